@@ -1,0 +1,5 @@
+`verilator_config
+// Every waiver names its reason.
+// The package holds constants and types for units of the whole block; a lint top that uses only
+// some of them leaves the rest unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/vtm_pkg.sv"

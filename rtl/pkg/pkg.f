@@ -1,0 +1,1 @@
+rtl/pkg/vtm_pkg.sv

@@ -1,0 +1,384 @@
+// vtm_pkg: shared definitions of the Vantage-MIMO receive block.
+// Function: fixed maxima of the release, number formats, encodings, register map offsets, the
+//   descriptor layout and the packed structs that pass between units.
+// Latency: none (package).
+// Handshakes: every struct here travels on a valid/ready interface unless its comment names a
+//   credit interface or a single-cycle pulse.
+// The per-configuration values (number of QR engines, lanes, rings, K_MAX, largest
+// constellation, AXI data width, trace and reorder depths) are module parameters of vtm_top;
+// the field widths below are sized for the largest shipped configuration so that both share one
+// set of structs.
+package vtm_pkg;
+
+  // ---------------------------------------------------------------------------------------------
+  // Release maxima. NT_MAX and NR_MAX stay parameters: every width below is derived from them.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned NT_MAX = 4;  // spatial layers
+  localparam int unsigned NR_MAX = 4;  // receive antennas
+  localparam int unsigned LEVELS_MAX = 2 * NT_MAX;  // real-valued tree levels
+  localparam int unsigned K_LIMIT = 16;  // largest K of any configuration
+  localparam int unsigned MBITS_MAX = 8;  // bits per symbol of 256-QAM
+  localparam int unsigned LLR_PER_VEC_MAX = NT_MAX * MBITS_MAX;
+  localparam int unsigned RINGS_LIMIT = 8;
+  localparam int unsigned CTX_PER_RING = 2;  // job contexts per ring
+  localparam int unsigned CTX_LIMIT = RINGS_LIMIT * CTX_PER_RING;
+  localparam int unsigned QR_LIMIT = 2;
+  localparam int unsigned LANES_LIMIT = 4;
+  localparam int unsigned Y_PER_TILE = 4;  // y vectors that pass through the QR engine with H
+
+  localparam int unsigned NT_W = $clog2(NT_MAX + 1);
+  localparam int unsigned NR_W = $clog2(NR_MAX + 1);
+  localparam int unsigned K_W = $clog2(K_LIMIT + 1);
+  localparam int unsigned RING_W = $clog2(RINGS_LIMIT);
+  localparam int unsigned CTX_W = $clog2(CTX_LIMIT);
+  localparam int unsigned QR_IDX_W = (QR_LIMIT > 1) ? $clog2(QR_LIMIT) : 1;
+  localparam int unsigned LANE_IDX_W = (LANES_LIMIT > 1) ? $clog2(LANES_LIMIT) : 1;
+  localparam int unsigned YT_W = $clog2(Y_PER_TILE + 1);
+
+  // ---------------------------------------------------------------------------------------------
+  // Bus parameters.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned AXI_AW = 40;
+  localparam int unsigned AXI_DW_MAX = 128;
+  localparam int unsigned AXI_RD_IDS = 16;
+  localparam int unsigned AXI_WR_IDS = 8;
+  localparam int unsigned AXI_RID_W = $clog2(AXI_RD_IDS);
+  localparam int unsigned AXI_WID_W = $clog2(AXI_WR_IDS);
+  localparam int unsigned AXI_BURST_MAX = 16;  // beats
+  localparam int unsigned AXI_4KB = 4096;
+  localparam int unsigned APB_AW = 12;
+  localparam int unsigned APB_DW = 32;
+
+  typedef enum logic [1:0] {
+    AXI_RESP_OKAY   = 2'b00,
+    AXI_RESP_EXOKAY = 2'b01,
+    AXI_RESP_SLVERR = 2'b10,
+    AXI_RESP_DECERR = 2'b11
+  } vtm_axi_resp_e;
+
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+
+  // ---------------------------------------------------------------------------------------------
+  // Number formats (the specification, section "Memory formats", gives the rationale).
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned SAMPLE_W = 16;  // H and y in memory: Q4.11 two's complement
+  localparam int unsigned SAMPLE_FRAC = 11;
+  localparam int unsigned RZ_W = 16;  // R and z from the QR engine to the lanes: Q5.10
+  localparam int unsigned RZ_FRAC = 10;
+  localparam int unsigned LLR_W = 8;  // LLR byte, two's complement
+  localparam int unsigned LLR_SCALE_W = 16;  // descriptor LLR scale, unsigned
+  localparam int unsigned LLR_CLIP_W = 7;  // descriptor LLR clip, 1..127
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] im;  // bits 31:16 in memory
+    logic signed [SAMPLE_W-1:0] re;  // bits 15:0 in memory
+  } vtm_sample_t;
+
+  typedef struct packed {
+    logic signed [RZ_W-1:0] im;
+    logic signed [RZ_W-1:0] re;
+  } vtm_rz_cplx_t;
+
+  localparam int unsigned SAMPLE_BYTES = 4;
+
+  // R: complex upper triangular, real non-negative diagonal (im = 0), entry [i][j] for j >= i,
+  // zero below the diagonal. A job with NT < NT_MAX uses entries [0..NT-1][0..NT-1]; the rest
+  // are zero. z: entries 0..NT-1 used, rest zero.
+  typedef vtm_rz_cplx_t [NT_MAX-1:0][NT_MAX-1:0] vtm_rmat_t;
+  typedef vtm_rz_cplx_t [NT_MAX-1:0] vtm_zvec_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Job sizes and their encodings.
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    MOD_QPSK   = 2'd0,
+    MOD_QAM16  = 2'd1,
+    MOD_QAM64  = 2'd2,
+    MOD_QAM256 = 2'd3
+  } vtm_mod_e;
+
+  // Detection parameters that travel with every tile and vector.
+  typedef struct packed {
+    logic [NT_W-1:0]        nt;       // 1..NT_MAX
+    logic [NR_W-1:0]        nr;       // nt..NR_MAX
+    vtm_mod_e               modu;     // constellation
+    logic [K_W-1:0]         k;        // 1..K_MAX
+    logic [LLR_SCALE_W-1:0] scale;    // LLR scale, unsigned Q8.8
+    logic [LLR_CLIP_W-1:0]  clip;     // LLR clip magnitude, 1..127
+    logic                   llr_inv;  // invert the LLR sign (global register bit)
+  } vtm_det_params_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Descriptor: 64 bytes, sixteen 32-bit words, little endian. Word offsets.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned DESC_WORDS = DESC_BYTES / 4;
+  localparam int unsigned DW_SIZES = 0;  // [2:0] NT, [6:4] NR, [9:8] constellation, [20:16] K
+  localparam int unsigned DW_FLAGS = 1;  // [0] irq on done, [1] status write-back,
+                                         // [2] capture, [3] single-step
+  localparam int unsigned DW_GROUP = 2;  // [12:0] subcarriers per H (G), 1..4096
+  localparam int unsigned DW_COUNT = 3;  // [19:0] vector count, 1..2^20-1
+  localparam int unsigned DW_LLR = 4;  // [15:0] LLR scale (Q8.8), [22:16] LLR clip (1..127)
+  localparam int unsigned DW_H_BASE = 5;  // H base address bits 31:0
+  localparam int unsigned DW_Y_BASE = 6;  // y base address bits 31:0
+  localparam int unsigned DW_LLR_BASE = 7;  // LLR base address bits 31:0
+  localparam int unsigned DW_BASE_HI = 8;  // [7:0] H, [15:8] y, [23:16] LLR base bits 39:32
+  localparam int unsigned DW_H_STRIDE = 9;  // bytes between groups, multiple of 4
+  localparam int unsigned DW_Y_STRIDE = 10;  // bytes between y vectors, multiple of 4
+  localparam int unsigned DW_JOB_TAG = 11;  // software tag, returned in capture and trace
+  localparam int unsigned DW_RSVD_APRIORI = 12;  // reserved: a priori LLR base (next release)
+  localparam int unsigned DW_RSVD_PREPROC = 13;  // reserved: MMSE and column ordering
+  localparam int unsigned DW_STATUS = 14;  // written back by the block
+  localparam int unsigned DW_RSVD_15 = 15;  // reserved, must be zero
+
+  localparam int unsigned G_W = 13;
+  localparam int unsigned VCOUNT_W = 20;
+  localparam int unsigned G_MAX = 4096;
+
+  // Status codes: descriptor status word bits [3:0], ring error code register.
+  typedef enum logic [3:0] {
+    ST_PENDING  = 4'd0,  // software writes this before ringing the doorbell
+    ST_OK       = 4'd1,
+    ST_BAD_DESC = 4'd2,
+    ST_DESC_ERR = 4'd3,  // descriptor read returned SLVERR or DECERR
+    ST_RD_ERR   = 4'd4,  // H or y read returned SLVERR or DECERR
+    ST_WR_ERR   = 4'd5,  // LLR write returned SLVERR or DECERR
+    ST_ABORTED  = 4'd6
+  } vtm_status_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // Ring states (register RING_STATE).
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    RING_IDLE     = 3'd0,
+    RING_RUNNING  = 3'd1,
+    RING_DRAINING = 3'd2,
+    RING_ABORTING = 3'd3,
+    RING_STOPPED  = 3'd4,
+    RING_HALTED   = 3'd5
+  } vtm_ring_state_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // Register map: byte offsets in the APB window.
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [APB_AW-1:0] REG_ID = 12'h000;  // read-only identification
+  localparam logic [APB_AW-1:0] REG_VERSION = 12'h004;
+  localparam logic [APB_AW-1:0] REG_CONFIG = 12'h008;  // shipped configuration, read-only
+  localparam logic [APB_AW-1:0] REG_CONFIG2 = 12'h00C;
+  localparam logic [APB_AW-1:0] REG_CTRL = 12'h010;  // [0] LLR sign invert
+  localparam logic [APB_AW-1:0] REG_AXI_ATTR = 12'h014;  // ARCACHE, ARPROT, AWCACHE, AWPROT
+  localparam logic [APB_AW-1:0] REG_IRQ_STATUS = 12'h020;  // write 1 to clear
+  localparam logic [APB_AW-1:0] REG_IRQ_ENABLE = 12'h024;
+  localparam logic [APB_AW-1:0] REG_RING_DONE = 12'h028;  // per-ring job-done bits, W1C
+  localparam logic [APB_AW-1:0] REG_RING_ERR = 12'h02C;  // per-ring job-error bits, W1C
+  localparam logic [APB_AW-1:0] REG_RING_BASE0 = 12'h100;  // first ring's registers
+  localparam int unsigned RING_STRIDE = 'h40;
+  // Offsets inside one ring's block.
+  localparam logic [APB_AW-1:0] RR_BASE_LO = 12'h00;  // ring base bits 31:6 (64-byte aligned)
+  localparam logic [APB_AW-1:0] RR_BASE_HI = 12'h04;  // ring base bits 39:32
+  localparam logic [APB_AW-1:0] RR_SIZE = 12'h08;  // descriptors in the ring, 2..65535
+  localparam logic [APB_AW-1:0] RR_PROD = 12'h0C;  // producer index (doorbell)
+  localparam logic [APB_AW-1:0] RR_CONS = 12'h10;  // consumer index, read-only
+  localparam logic [APB_AW-1:0] RR_CTRL = 12'h14;  // [0] enable [1] drain [2] abort
+                                                   // [3] single-step mode [4] step (W1 pulse)
+                                                   // [11:8] weight
+  localparam logic [APB_AW-1:0] RR_STATE = 12'h18;  // [2:0] vtm_ring_state_e, read-only
+  localparam logic [APB_AW-1:0] RR_ERR_CODE = 12'h1C;  // [3:0] vtm_status_e of the halt
+  localparam logic [APB_AW-1:0] RR_ERR_ADDR_LO = 12'h20;
+  localparam logic [APB_AW-1:0] RR_ERR_ADDR_HI = 12'h24;
+  localparam logic [APB_AW-1:0] RR_DONE_COUNT = 12'h28;  // completed jobs, wraps
+  localparam logic [APB_AW-1:0] REG_CNT_BASE = 12'h400;  // performance counter window
+  localparam logic [APB_AW-1:0] REG_TRACE_BASE = 12'h800;  // trace window
+  localparam logic [APB_AW-1:0] REG_CAP_BASE = 12'hC00;  // capture window
+
+  localparam logic [31:0] VTM_ID_VALUE = 32'h5654_4D31;  // "VTM1"
+  localparam logic [31:0] VTM_VERSION_VALUE = 32'h0001_0000;
+
+  localparam int unsigned RING_IDX_W = 16;
+  localparam int unsigned WEIGHT_W = 4;
+
+  // Interrupt bit positions in REG_IRQ_STATUS and REG_IRQ_ENABLE.
+  localparam int unsigned IRQ_JOB_DONE = 0;
+  localparam int unsigned IRQ_JOB_ERR = 1;
+  localparam int unsigned IRQ_CNT_OVF = 2;
+  localparam int unsigned IRQ_TRACE_FULL = 3;
+  localparam int unsigned IRQ_NUM = 4;
+
+  // ---------------------------------------------------------------------------------------------
+  // Tile buffer slot layout, in complex elements: H row-major at 0, y vector j at
+  // TB_Y_OFFSET + j * NR (compact).
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned TB_Y_OFFSET = NR_MAX * NT_MAX;
+  localparam int unsigned TB_SLOT_ELEMS = TB_Y_OFFSET + Y_PER_TILE * NR_MAX;
+  localparam int unsigned TB_ELEM_W = $clog2(TB_SLOT_ELEMS);
+  localparam int unsigned TB_SLOTS = 2;  // ping-pong
+
+  // ---------------------------------------------------------------------------------------------
+  // Job manager -> read DMA: fetch command.
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [0:0] {
+    FETCH_DESC = 1'b0,  // descriptor, data returns to the job manager
+    FETCH_TILE = 1'b1   // H or y samples, data returns to a tile buffer slot
+  } vtm_fetch_dest_e;
+
+  localparam int unsigned FETCH_LEN_W = 13;  // bytes, 4..4096
+
+  typedef struct packed {
+    logic [AXI_AW-1:0]      addr;    // byte address, multiple of 4
+    logic [FETCH_LEN_W-1:0] nbytes;  // multiple of 4
+    vtm_fetch_dest_e        dest;
+    logic [CTX_W-1:0]       ctx;     // owning job context (ring * 2 + slot)
+    logic [RING_W-1:0]      ring;
+    logic [QR_IDX_W-1:0]    engine;  // tile buffer (FETCH_TILE)
+    logic                   slot;    // tile slot (FETCH_TILE)
+    logic [TB_ELEM_W-1:0]   elem;    // first complex element in the slot (FETCH_TILE)
+  } vtm_fetch_cmd_t;
+
+  // Read DMA -> tile buffer: one beat's control; the beat's data (AXI_DW bits, complex element
+  // j of the beat in bits 32j+31:32j) travels beside it on its own port.
+  localparam int unsigned BEAT_LANES_MAX = AXI_DW_MAX / 32;
+
+  typedef struct packed {
+    logic [QR_IDX_W-1:0]       engine;
+    logic                      slot;
+    logic [TB_ELEM_W-1:0]      elem_lane0;  // slot element of beat lane 0, modulo 2^TB_ELEM_W
+    logic [BEAT_LANES_MAX-1:0] lane_valid;  // lanes that carry an element of this fetch
+    logic                      err;         // RRESP was SLVERR or DECERR
+  } vtm_tb_beat_t;
+
+  // Read DMA -> job manager: descriptor beat control (data beside it).
+  typedef struct packed {
+    logic [RING_W-1:0] ring;
+    logic [2:0]        beat;  // beat index within the 64-byte descriptor (aligned)
+    logic              last;
+    logic              err;
+  } vtm_desc_beat_t;
+
+  // Read DMA -> job manager: read error of a tile fetch, a single-cycle pulse.
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    logic [AXI_AW-1:0] addr;  // address of the failing burst
+  } vtm_rd_err_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Tiles and vectors.
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [0:0] {
+    TILE_H = 1'b0,  // H plus up to Y_PER_TILE y vectors, to the QR engine
+    TILE_Y = 1'b1   // y vectors only, sharing the group's earlier H (rotation replay)
+  } vtm_tile_kind_e;
+
+  localparam int unsigned LLR_BYTES_W = $clog2(LLR_PER_VEC_MAX + 1);
+
+  typedef struct packed {
+    logic [CTX_W-1:0]       ctx;
+    logic [RING_W-1:0]      ring;
+    vtm_tile_kind_e         kind;
+    vtm_det_params_t        params;
+    logic [YT_W-1:0]        nvec;        // y vectors in this tile, 1..Y_PER_TILE
+    logic [VCOUNT_W-1:0]    vec_first;   // job vector index of the tile's first vector
+    logic [AXI_AW-1:0]      llr_addr;    // LLR byte address of the tile's first vector
+    logic [LLR_BYTES_W-1:0] llr_bytes;   // NT * bits per symbol
+    logic                   group_last;  // last tile of its H group
+    logic                   job_last;    // last tile of the job
+    logic                   capture;     // the job has capture armed
+  } vtm_tile_hdr_t;
+
+  // Job manager -> tile buffer: tile command, queued in slot order.
+  typedef struct packed {
+    vtm_tile_hdr_t      hdr;
+    logic               slot;
+    logic [TB_ELEM_W:0] elems;  // complex elements the read DMA will write into the slot
+  } vtm_tile_cmd_t;
+
+  // Tile buffer -> QR engine: one complex number per cycle in the input schedule.
+  typedef struct packed {
+    vtm_tile_hdr_t       hdr;    // valid with first
+    vtm_sample_t sample;
+    logic                first;  // first element of the tile
+    logic                last;   // last element of the tile
+    logic                err;    // the tile's read error flag
+  } vtm_qr_in_t;
+
+  // QR engine -> distributor: one z vector per transfer, R repeated with each.
+  typedef struct packed {
+    vtm_tile_hdr_t   hdr;
+    logic [YT_W-1:0] vec;   // index in the tile, 0..nvec-1
+    logic            last;  // last vector of the tile
+    logic            err;   // the tile's read error flag
+    vtm_rmat_t       r;     // normalised by the constellation constant
+    vtm_zvec_t       z;
+  } vtm_qr_vec_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Distributor -> lanes -> output reorder -> write DMA.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned SEQ_W = 16;  // global sequence number, wraps
+  localparam int unsigned REORDER_LIMIT = 64;
+  localparam int unsigned ROB_W = $clog2(REORDER_LIMIT);
+
+  typedef struct packed {
+    logic [CTX_W-1:0]       ctx;
+    logic [RING_W-1:0]      ring;
+    logic [SEQ_W-1:0]       seq;        // global sequence number in tile dispatch order
+    logic [VCOUNT_W-1:0]    vec_index;  // index of the vector in its job
+    logic [AXI_AW-1:0]      llr_addr;   // LLR byte address of this vector
+    logic [LLR_BYTES_W-1:0] llr_bytes;
+    logic                   job_last;   // last vector of its job
+    logic                   killed;     // retire without writing
+    logic                   capture;
+  } vtm_vec_tag_t;
+
+  typedef struct packed {
+    vtm_vec_tag_t    tag;
+    vtm_det_params_t params;
+    vtm_rmat_t       r;
+    vtm_zvec_t       z;
+  } vtm_lane_in_t;
+
+  // LLR bytes in memory order: byte b of the vector at llr[b] (layer-major, then bit b0..b(m-1)).
+  typedef logic [LLR_PER_VEC_MAX-1:0][LLR_W-1:0] vtm_llr_vec_t;
+
+  localparam int unsigned DP_CNT_W = $clog2(K_LIMIT * LEVELS_MAX + 1);
+
+  typedef struct packed {
+    vtm_vec_tag_t        tag;
+    vtm_llr_vec_t        llr;
+    logic [DP_CNT_W-1:0] dp_used;        // discarded paths that filled a table entry
+    logic [DP_CNT_W-1:0] relaxed_fills;  // entries filled by the relaxed rule
+  } vtm_lane_out_t;
+
+  // Output reorder -> write DMA: vectors strictly in sequence order.
+  typedef struct packed {
+    vtm_vec_tag_t tag;
+    vtm_llr_vec_t llr;
+  } vtm_wr_vec_t;
+
+  // Write DMA -> job manager: vectors whose LLR writes have all been answered (or that were
+  // killed), a single-cycle pulse.
+  localparam int unsigned RETIRE_CNT_W = 9;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]        ctx;
+    logic [RETIRE_CNT_W-1:0] nvec;
+    logic                    err;   // a BRESP of these vectors was SLVERR or DECERR
+  } vtm_retire_t;
+
+  // Job manager -> write DMA: descriptor status write-back (one 32-bit word).
+  typedef struct packed {
+    logic [AXI_AW-1:0] addr;  // descriptor base + 4 * DW_STATUS
+    logic [31:0]       data;
+    logic [RING_W-1:0] ring;
+  } vtm_status_wr_t;
+
+  // Write DMA -> job manager: status write answered, a single-cycle pulse.
+  typedef struct packed {
+    logic [RING_W-1:0] ring;
+    logic              err;
+  } vtm_status_ack_t;
+
+  // Kill mask: bit c set while job context c is being aborted or has failed. Units look up a
+  // vector's context in it; it never removes an item from a pipeline.
+  typedef logic [CTX_LIMIT-1:0] vtm_ctx_mask_t;
+
+endpackage
