@@ -361,6 +361,7 @@ package vtm_pkg;
   typedef struct packed {
     logic [CTX_W-1:0]        ctx;
     logic [RETIRE_CNT_W-1:0] nvec;
+    logic [AXI_AW-1:0]       addr;  // AWADDR of the failing burst (valid with err)
     logic                    err;   // a BRESP of these vectors was SLVERR or DECERR
   } vtm_retire_t;
 

@@ -1,0 +1,170 @@
+Integration
+===========
+
+Configurations
+--------------
+
+``vtm_top`` is parameterised; two wrappers fix the shipped configurations and have the same ports
+as ``vtm_top``.
+
+==============  ======================================  ==================  ==================
+Parameter       Meaning                                 vtm_top_macro       vtm_top_testchip
+==============  ======================================  ==================  ==================
+NUM_QR          QR engines (each with rotation replay)  2                    1
+NUM_LANES       detection lanes                         4                   1
+K_MAX           largest K                               16                  4
+MOD_MAX         largest constellation (vtm_mod_e)       MOD_QAM256          MOD_QAM64
+NUM_RINGS       descriptor rings                        8                   2
+AXI_DW          AXI data width, bits                    128                 64
+TRACE_DEPTH     trace entries                           2048                64
+REORDER_DEPTH   output reorder entries                  64                  16
+==============  ======================================  ==================  ==================
+
+NT_MAX and NR_MAX are 4 in both. Legal parameter values: NUM_QR 1 or 2, NUM_LANES 1 to 4,
+K_MAX 1 to 16, NUM_RINGS 1 to 8, AXI_DW 64 or 128, REORDER_DEPTH a power of two from 4 to 64,
+TRACE_DEPTH a power of two; ``vtm_top`` stops elaboration with an error for any other value.
+The CONFIG and CONFIG2 registers report the values (:doc:`registers`). The test-chip
+configuration uses the smallest depth of every FIFO, store and buffer that sustains its one
+lane's full rate.
+
+Clocks
+------
+
+==========  ==========  ==============================================================
+Clock       Frequency   Used by
+==========  ==========  ==============================================================
+clk_i       500 MHz     every unit; the AXI4 port, the interrupts and ``test_mode_i``
+                        are in this domain
+pclk_i      100 MHz     the APB4 port and the APB side of ``vtm_apb_cdc`` only
+==========  ==========  ==============================================================
+
+The two clocks are asynchronous to each other; no frequency ratio is assumed. The design is
+timed for 2 ns (core) and 10 ns (APB) on asap7.
+
+Resets
+------
+
+- ``rst_ni`` resets the core domain, ``presetn_i`` the APB domain. Both are asynchronous and
+  active low.
+- Each goes through its own reset synchroniser ``vtm_rst_sync`` in its own domain: assertion is
+  asynchronous, de-assertion is synchronised to the domain's clock by two flops. The clock must
+  run while reset is released.
+- Control state is reset; datapath registers have no reset and are written before they are used.
+- Assert and release both resets together (from one reset source). Resetting only one domain
+  while the other is in operation is not supported: an APB transfer in progress is then lost.
+- After both resets are released and synchronised, every register has its reset value, every
+  ring is IDLE and the block issues no AXI transaction until a ring is enabled.
+
+Clock domain crossing
+---------------------
+
+``vtm_apb_cdc`` is the only block that crosses between the domains; no other signal crosses.
+It captures one APB transfer (address, write flag, write data) in the APB domain, holds it stable
+and passes a toggle request to the core domain through a two-flop synchroniser
+(``vtm_cdc_handshake``). The core-domain register file answers in one cycle; the response (read
+data, PSLVERR) returns by the same mechanism. PREADY is low until the response has arrived, so
+every access has wait states; a register access takes about 10 core cycles plus a few APB
+cycles. One transfer is in flight at a time. The SDC in ``syn/`` constrains the crossing: a
+maximum delay on the held payload and request paths, and no setup or hold check into the first
+flop of each synchroniser.
+
+Interrupts
+----------
+
+``irq_done_o``, ``irq_error_o``, ``irq_cnt_ovf_o``, ``irq_trace_full_o`` are level interrupts,
+active high, each the output of a flop in the core domain (IRQ_STATUS and IRQ_ENABLE of
+:doc:`registers`), so they are glitch-free. They stay high until software clears the status bit
+or the enable bit. An interrupt controller in another clock domain synchronises them.
+``irq_cnt_ovf_o`` and ``irq_trace_full_o`` stay low until counters and trace are built.
+
+Test mode
+---------
+
+``test_mode_i`` is held at 1 in scan test and at 0 in operation. When 1, every clock gate
+(``vtm_clk_gate``) is enabled and every reset synchroniser is bypassed, so the reset pins
+drive the flops' resets directly.
+
+AXI4 manager
+------------
+
+- 40-bit addresses; data width AXI_DW; full-width beats only (AxSIZE = log2(AXI_DW/8)); INCR
+  bursts of 1 to 16 beats; no burst crosses a 4 KB boundary; WSTRB marks partial beats.
+- Up to 16 read bursts in flight with distinct ARIDs (AXI_RID_W = 4) and up to 8 write bursts
+  with distinct AWIDs (AXI_WID_W = 3). Read data of different IDs may return interleaved.
+- ARCACHE, ARPROT, AWCACHE and AWPROT come from the AXI_ATTR register (reset: cache 0b0011,
+  protection 0).
+- The port has no AxLOCK, AxQOS, AxREGION or user signals; the interconnect ties them to 0
+  (normal access, no QoS).
+- SLVERR and DECERR on R or B are reported per job (:doc:`descriptor`).
+
+Top-level ports
+---------------
+
+Direction is seen from the block. Widths use the package constants APB_AW = 12,
+AXI_RID_W = 4, AXI_WID_W = 3 and the parameter AXI_DW.
+
+=====================  =========  ===============  ===============================================
+Port                   Direction  Width            Function
+=====================  =========  ===============  ===============================================
+clk_i                  in         1                core clock, 500 MHz
+rst_ni                 in         1                core reset, asynchronous, active low
+pclk_i                 in         1                APB clock, 100 MHz
+presetn_i              in         1                APB reset, asynchronous, active low
+test_mode_i            in         1                DFT: clock gates on, reset synchronisers
+                                                   bypassed
+psel_i                 in         1                APB select
+penable_i              in         1                APB enable
+pwrite_i               in         1                APB write
+paddr_i                in         APB_AW           APB byte address
+pwdata_i               in         32               APB write data
+pstrb_i                in         4                APB write strobes (ignored)
+pprot_i                in         3                APB protection (ignored)
+prdata_o               out        32               APB read data
+pready_o               out        1                APB ready
+pslverr_o              out        1                APB error
+m_axi_awid_o           out        AXI_WID_W        write address ID
+m_axi_awaddr_o         out        40               write address
+m_axi_awlen_o          out        8                burst length - 1 (0 .. 15)
+m_axi_awsize_o         out        3                log2(AXI_DW/8)
+m_axi_awburst_o        out        2                INCR
+m_axi_awcache_o        out        4                from AXI_ATTR
+m_axi_awprot_o         out        3                from AXI_ATTR
+m_axi_awvalid_o        out        1                write address valid
+m_axi_awready_i        in         1                write address ready
+m_axi_wdata_o          out        AXI_DW           write data
+m_axi_wstrb_o          out        AXI_DW/8         write strobes
+m_axi_wlast_o          out        1                last beat of the burst
+m_axi_wvalid_o         out        1                write data valid
+m_axi_wready_i         in         1                write data ready
+m_axi_bid_i            in         AXI_WID_W        write response ID
+m_axi_bresp_i          in         2                write response
+m_axi_bvalid_i         in         1                write response valid
+m_axi_bready_o         out        1                write response ready
+m_axi_arid_o           out        AXI_RID_W        read address ID
+m_axi_araddr_o         out        40               read address
+m_axi_arlen_o          out        8                burst length - 1 (0 .. 15)
+m_axi_arsize_o         out        3                log2(AXI_DW/8)
+m_axi_arburst_o        out        2                INCR
+m_axi_arcache_o        out        4                from AXI_ATTR
+m_axi_arprot_o         out        3                from AXI_ATTR
+m_axi_arvalid_o        out        1                read address valid
+m_axi_arready_i        in         1                read address ready
+m_axi_rid_i            in         AXI_RID_W        read data ID
+m_axi_rdata_i          in         AXI_DW           read data
+m_axi_rresp_i          in         2                read response
+m_axi_rlast_i          in         1                last beat of the burst
+m_axi_rvalid_i         in         1                read data valid
+m_axi_rready_o         out        1                read data ready
+irq_done_o             out        1                job done interrupt, level
+irq_error_o            out        1                job error interrupt, level
+irq_cnt_ovf_o          out        1                counter overflow interrupt, level
+irq_trace_full_o       out        1                trace full interrupt, level
+=====================  =========  ===============  ===============================================
+
+Software
+--------
+
+``sw/vtm_regs.h`` gives the register offsets, fields and encodings as C macros; ``sw/vtm_driver.h``
+and ``sw/vtm_driver.c`` are a small driver (ring set-up, descriptor write, doorbell, completion by
+polling or interrupt status, status read, abort and drain) that accesses registers and memory
+only through callbacks supplied by the caller.

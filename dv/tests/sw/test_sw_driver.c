@@ -1,0 +1,371 @@
+/* test_sw_driver.c: runs the software driver (sw/vtm_driver.c) against the C model of the
+ * register block (vtm_fake_regs.c) and checks every register access, in order and with its
+ * value, against sequences written from the specification's register map and programming
+ * sequences (chapter "Registers"); descriptor words in memory against the descriptor layout
+ * (chapter "Descriptors and rings"), computed here by hand. Offsets and values are literals typed
+ * from the specification, not taken from the software header. Prints TEST PASSED or TEST FAILED.
+ */
+#include <stdio.h>
+#include <string.h>
+
+#include "vtm_driver.h"
+#include "vtm_fake_regs.h"
+
+typedef struct {
+  char op;
+  uint32_t off;
+  uint32_t val;
+} exp_t;
+
+static int failures;
+static fake_t fk;
+static vtm_dev_t dev;
+
+#define CHECK(cond, ...)                      \
+  do {                                        \
+    if (!(cond)) {                            \
+      failures++;                             \
+      printf("FAIL line %d: ", __LINE__);     \
+      printf(__VA_ARGS__);                    \
+      printf("\n");                           \
+    }                                         \
+  } while (0)
+
+/* Compares the accesses logged since `from` with `e`; returns the number of mismatches. */
+static int seq_mismatch(const char *name, unsigned from, const exp_t *e, unsigned n, int quiet) {
+  unsigned i, got = fk.nlog - from;
+  int bad = 0;
+  for (i = 0; i < n || i < got; i++) {
+    const fake_access_t *a = (i < got) ? &fk.log[from + i] : NULL;
+    if (!a || i >= n || a->op != e[i].op || a->off != e[i].off || a->val != e[i].val ||
+        a->slverr) {
+      bad++;
+      if (!quiet) {
+        printf("  %s access %u: expected ", name, i);
+        if (i < n) printf("%c 0x%03x 0x%08x", e[i].op, (unsigned)e[i].off, (unsigned)e[i].val);
+        else printf("nothing");
+        printf(", got ");
+        if (a) printf("%c 0x%03x 0x%08x%s\n", a->op, (unsigned)a->off, (unsigned)a->val,
+                      a->slverr ? " PSLVERR" : "");
+        else printf("nothing\n");
+      }
+    }
+  }
+  return bad;
+}
+
+#define EXPECT_SEQ(name, from, arr)                                                    \
+  do {                                                                                 \
+    int m_ = seq_mismatch(name, from, arr, (unsigned)(sizeof(arr) / sizeof(arr[0])), 0); \
+    CHECK(m_ == 0, "%s: register sequence differs from the specification", name);     \
+  } while (0)
+
+static vtm_job_t job(uint32_t tag, uint32_t flags) {
+  vtm_job_t j;
+  memset(&j, 0, sizeof j);
+  j.nt = 4;
+  j.nr = 4;
+  j.modu = VTM_MOD_QAM64;
+  j.k = 10;
+  j.g = 4;
+  j.count = 16;
+  j.llr_scale = 0x0180;
+  j.llr_clip = 100;
+  j.flags = flags;
+  j.h_base = 0x1234008000ull;
+  j.y_base = 0x1234009004ull;
+  j.llr_base = 0x123400A003ull;
+  j.h_stride = 64;
+  j.y_stride = 16;
+  j.job_tag = tag;
+  return j;
+}
+
+static void start(int cfg) {
+  vtm_ops_t ops = {fake_reg_read, fake_reg_write, fake_mem_write, fake_mem_read, &fk};
+  unsigned from;
+  int rc;
+  fake_init(&fk, cfg);
+  from = fk.nlog;
+  rc = vtm_init(&dev, &ops);
+  CHECK(rc == VTM_OK, "vtm_init returned %d", rc);
+  {
+    const exp_t e[] = {{'R', 0x000, 0x56544D31u}, {'R', 0x004, 0x00010000u},
+                       {'R', 0x008, cfg ? 0x06324411u : 0x0B487042u},
+                       {'R', 0x00C, cfg ? 0x10u : 0x40u}};
+    EXPECT_SEQ("init", from, e);
+  }
+}
+
+static void test_macro(void) {
+  const uint64_t b1 = 0x1234001000ull, b0 = 0x1234002000ull;
+  vtm_job_t j;
+  vtm_ring_status_t st;
+  uint32_t w, s, d, e;
+  unsigned from, i;
+  int rc;
+
+  start(0);
+  CHECK(dev.num_rings == 8 && dev.k_max == 16 && dev.mod_max == 3, "macro CONFIG decode");
+
+  /* Ring set-up: STATE, BASE_LO, BASE_HI, SIZE, DONE_COUNT, CTRL. */
+  from = fk.nlog;
+  rc = vtm_ring_setup(&dev, 1, b1, 4, 3);
+  CHECK(rc == VTM_OK, "setup ring 1: %d", rc);
+  {
+    const exp_t e1[] = {{'R', 0x158, 0}, {'W', 0x140, 0x34001000u}, {'W', 0x144, 0x12},
+                        {'W', 0x148, 4}, {'R', 0x168, 0}, {'W', 0x154, 0x301}};
+    EXPECT_SEQ("ring set-up", from, e1);
+  }
+
+  /* Submission: CONS read, descriptor in memory, PROD write. */
+  j = job(0xBEEF1234u, VTM_FLAG_IRQ_ON_DONE | VTM_FLAG_STATUS_WB);
+  from = fk.nlog;
+  rc = vtm_submit(&dev, 1, &j);
+  CHECK(rc == VTM_OK, "submit A: %d", rc);
+  {
+    const exp_t e1[] = {{'R', 0x150, 0}, {'W', 0x14C, 1}};
+    EXPECT_SEQ("submit", from, e1);
+  }
+  {
+    /* Descriptor layout, word by word. */
+    const uint32_t want[16] = {0x000A0244u, 0x3u,        0x4u,        0x10u,
+                               0x00640180u, 0x34008000u, 0x34009004u, 0x3400A003u,
+                               0x00121212u, 0x40u,       0x10u,       0xBEEF1234u,
+                               0,           0,           0,           0};
+    /* The job completes only after further reads, so word 14 is still ST_PENDING here. */
+    for (i = 0; i < 16; i++) {
+      w = fake_mem_word(&fk, b1 + 4 * i);
+      CHECK(w == want[i], "descriptor word %u: 0x%08x, layout gives 0x%08x", i, (unsigned)w,
+            (unsigned)want[i]);
+    }
+  }
+
+  /* Completion by polling: DONE_COUNT, STATE, DONE_COUNT. */
+  from = fk.nlog;
+  rc = vtm_wait_poll(&dev, 1, 10);
+  CHECK(rc == VTM_OK, "wait_poll A: %d", rc);
+  {
+    const exp_t e1[] = {{'R', 0x168, 0}, {'R', 0x158, 1}, {'R', 0x168, 1}};
+    EXPECT_SEQ("poll", from, e1);
+  }
+  from = fk.nlog;
+  rc = vtm_job_status(&dev, 1, 0, &w);
+  CHECK(rc == VTM_OK && w == 0x12340001u, "status word of A: 0x%08x", (unsigned)w);
+  CHECK(fk.nlog == from, "job status must not touch registers");
+
+  /* Two descriptors per doorbell, wrap of PROD, ring full. */
+  from = fk.nlog;
+  j = job(0x101, VTM_FLAG_IRQ_ON_DONE | VTM_FLAG_STATUS_WB);
+  CHECK(vtm_ring_queue(&dev, 1, &j) == VTM_OK, "queue B");
+  j = job(0x102, VTM_FLAG_IRQ_ON_DONE | VTM_FLAG_STATUS_WB);
+  CHECK(vtm_ring_queue(&dev, 1, &j) == VTM_OK, "queue C");
+  CHECK(vtm_ring_doorbell(&dev, 1) == VTM_OK, "doorbell B, C");
+  j = job(0x103, VTM_FLAG_IRQ_ON_DONE | VTM_FLAG_STATUS_WB);
+  CHECK(vtm_ring_queue(&dev, 1, &j) == VTM_OK, "queue D");
+  j = job(0x104, VTM_FLAG_IRQ_ON_DONE | VTM_FLAG_STATUS_WB);
+  rc = vtm_ring_queue(&dev, 1, &j);
+  CHECK(rc == VTM_E_FULL, "queue E on a ring with SIZE-1 outstanding: %d", rc);
+  CHECK(vtm_ring_doorbell(&dev, 1) == VTM_OK, "doorbell D");
+  {
+    const exp_t e1[] = {{'R', 0x150, 1}, {'R', 0x150, 1}, {'W', 0x14C, 3},
+                        {'R', 0x150, 1}, {'R', 0x150, 1}, {'W', 0x14C, 0}};
+    EXPECT_SEQ("queue, doorbell, wrap, full", from, e1);
+  }
+
+  /* Completion by interrupt status. */
+  from = fk.nlog;
+  CHECK(vtm_irq_enable(&dev, VTM_IRQ_JOB_DONE | VTM_IRQ_JOB_ERR) == VTM_OK, "irq enable");
+  rc = vtm_wait_irq(&dev, 1, 10);
+  CHECK(rc == VTM_OK, "wait_irq: %d", rc);
+  {
+    const exp_t e1[] = {{'W', 0x024, 3},
+                        {'R', 0x020, 1}, {'W', 0x020, 1}, {'R', 0x028, 2}, {'W', 0x028, 2},
+                        {'R', 0x02C, 0}, {'R', 0x168, 3},
+                        {'R', 0x020, 1}, {'W', 0x020, 1}, {'R', 0x028, 2}, {'W', 0x028, 2},
+                        {'R', 0x02C, 0}, {'R', 0x168, 4}};
+    EXPECT_SEQ("interrupt wait", from, e1);
+  }
+
+  from = fk.nlog;
+  CHECK(vtm_ring_status(&dev, 1, &st) == VTM_OK, "ring status");
+  {
+    const exp_t e1[] = {{'R', 0x158, 1}, {'R', 0x150, 0}, {'R', 0x15C, 0},
+                        {'R', 0x160, 0}, {'R', 0x164, 0}, {'R', 0x168, 4}};
+    EXPECT_SEQ("ring status", from, e1);
+  }
+  CHECK(st.state == VTM_RING_RUNNING && st.cons == 0 && st.done_count == 4, "status values");
+
+  /* Set-up of an active ring is refused by the driver after reading STATE. */
+  from = fk.nlog;
+  rc = vtm_ring_setup(&dev, 1, b1, 4, 3);
+  CHECK(rc == VTM_E_STATE, "setup of a running ring: %d", rc);
+  {
+    const exp_t e1[] = {{'R', 0x158, 1}};
+    EXPECT_SEQ("refused set-up", from, e1);
+  }
+
+  /* Drain with two jobs active and a third waiting. */
+  from = fk.nlog;
+  CHECK(vtm_ring_setup(&dev, 0, b0, 8, 0) == VTM_OK, "setup ring 0");
+  for (i = 0; i < 3; i++) {
+    j = job(0x200 + i, VTM_FLAG_STATUS_WB);
+    CHECK(vtm_ring_queue(&dev, 0, &j) == VTM_OK, "queue ring 0 job %u", i);
+  }
+  CHECK(vtm_ring_doorbell(&dev, 0) == VTM_OK, "doorbell ring 0");
+  rc = vtm_ring_drain(&dev, 0, 10);
+  CHECK(rc == VTM_OK, "drain: %d", rc);
+  {
+    const exp_t e1[] = {{'R', 0x118, 0}, {'W', 0x100, 0x34002000u}, {'W', 0x104, 0x12},
+                        {'W', 0x108, 8}, {'R', 0x128, 0}, {'W', 0x114, 0x001},
+                        {'R', 0x110, 0}, {'R', 0x110, 0}, {'R', 0x110, 0}, {'W', 0x10C, 3},
+                        {'R', 0x118, 1}, {'W', 0x114, 0x003},
+                        {'R', 0x118, 2}, {'R', 0x118, 2}, {'R', 0x118, 2}, {'R', 0x118, 4}};
+    EXPECT_SEQ("drain", from, e1);
+  }
+  CHECK(fk.ring[0].cons == 2, "drain completed the two active jobs only");
+
+  /* Restart, two more jobs, abort with two jobs active. */
+  from = fk.nlog;
+  CHECK(vtm_ring_restart(&dev, 0) == VTM_OK, "restart ring 0");
+  fk.job_latency = 100;
+  j = job(0x203, VTM_FLAG_STATUS_WB);
+  CHECK(vtm_submit(&dev, 0, &j) == VTM_OK, "submit ring 0 job 3");
+  j = job(0x204, VTM_FLAG_STATUS_WB);
+  CHECK(vtm_submit(&dev, 0, &j) == VTM_OK, "submit ring 0 job 4");
+  rc = vtm_ring_abort(&dev, 0, 10);
+  CHECK(rc == VTM_OK, "abort: %d", rc);
+  {
+    const exp_t e1[] = {{'R', 0x118, 4}, {'W', 0x114, 0x001},
+                        {'R', 0x110, 2}, {'W', 0x10C, 4}, {'R', 0x110, 2}, {'W', 0x10C, 5},
+                        {'R', 0x118, 1}, {'W', 0x114, 0x005},
+                        {'R', 0x118, 3}, {'R', 0x118, 3}, {'R', 0x118, 4},
+                        {'W', 0x020, 2}, {'W', 0x02C, 1}, {'R', 0x02C, 0}};
+    EXPECT_SEQ("restart and abort", from, e1);
+  }
+  for (i = 0; i < 5; i++) {
+    const uint32_t want[5] = {0x02000001u, 0x02010001u, 0x02020006u, 0x02030006u, 0};
+    CHECK(vtm_job_status(&dev, 0, i, &w) == VTM_OK && w == want[i],
+          "ring 0 status word %u: 0x%08x, expected 0x%08x", i, (unsigned)w, (unsigned)want[i]);
+  }
+  from = fk.nlog;
+  rc = vtm_wait_poll(&dev, 0, 10);
+  CHECK(rc == VTM_E_HALTED, "wait on a stopped ring with a job left: %d", rc);
+  {
+    const exp_t e1[] = {{'R', 0x128, 4}, {'R', 0x118, 4}, {'R', 0x128, 4}};
+    EXPECT_SEQ("poll on a stopped ring", from, e1);
+  }
+
+  /* Descriptor read error: halt, status registers, restart. */
+  fk.job_latency = 2;
+  fk.ring[1].desc_err_at_cons = 1;
+  from = fk.nlog;
+  j = job(0xF00D, VTM_FLAG_IRQ_ON_DONE | VTM_FLAG_STATUS_WB);
+  CHECK(vtm_submit(&dev, 1, &j) == VTM_OK, "submit F");
+  rc = vtm_wait_poll(&dev, 1, 10);
+  CHECK(rc == VTM_E_HALTED, "wait on a halted ring: %d", rc);
+  CHECK(vtm_ring_status(&dev, 1, &st) == VTM_OK, "status of the halted ring");
+  CHECK(vtm_ring_restart(&dev, 1) == VTM_OK, "restart ring 1");
+  rc = vtm_wait_poll(&dev, 1, 10);
+  CHECK(rc == VTM_OK, "wait after restart: %d", rc);
+  CHECK(vtm_irq_service(&dev, &s, &d, &e) == VTM_OK && s == 3 && d == 2 && e == 2,
+        "irq service: status %u done %u err %u", (unsigned)s, (unsigned)d, (unsigned)e);
+  {
+    const exp_t e1[] = {{'R', 0x150, 0}, {'W', 0x14C, 1},
+                        {'R', 0x168, 4}, {'R', 0x158, 5}, {'R', 0x168, 4},
+                        {'R', 0x158, 5}, {'R', 0x150, 0}, {'R', 0x15C, 3},
+                        {'R', 0x160, 0x34001000u}, {'R', 0x164, 0x12}, {'R', 0x168, 4},
+                        {'R', 0x158, 5}, {'W', 0x154, 0x301},
+                        {'R', 0x168, 4}, {'R', 0x158, 1}, {'R', 0x168, 5},
+                        {'R', 0x020, 3}, {'W', 0x020, 3}, {'R', 0x028, 2}, {'W', 0x028, 2},
+                        {'R', 0x02C, 2}, {'W', 0x02C, 2}};
+    EXPECT_SEQ("descriptor error, halt, restart", from, e1);
+  }
+  CHECK(st.state == VTM_RING_HALTED && st.err_code == VTM_ST_DESC_ERR && st.err_addr == b1 &&
+            st.cons == 0,
+        "halt status: state %u code %u addr 0x%llx cons %u", (unsigned)st.state,
+        (unsigned)st.err_code, (unsigned long long)st.err_addr, (unsigned)st.cons);
+
+  /* Jobs the block would reject are refused without any access. */
+  from = fk.nlog;
+  j = job(1, 0);
+  j.g = 5;
+  CHECK(vtm_submit(&dev, 1, &j) == VTM_E_ARG, "G above 4 refused");
+  j = job(1, 0);
+  j.k = 17;
+  CHECK(vtm_submit(&dev, 1, &j) == VTM_E_ARG, "K above K_MAX refused");
+  j = job(1, 0);
+  j.y_base += 2;
+  CHECK(vtm_submit(&dev, 1, &j) == VTM_E_ARG, "y base not a multiple of 4 refused");
+  j = job(1, 0);
+  j.llr_clip = 0;
+  CHECK(vtm_submit(&dev, 1, &j) == VTM_E_ARG, "clip 0 refused");
+  j = job(1, 0);
+  j.nr = 3;
+  CHECK(vtm_submit(&dev, 1, &j) == VTM_E_ARG, "NR below NT refused");
+  CHECK(vtm_ring_setup(&dev, 1, b1 + 32, 4, 3) == VTM_E_ARG, "ring base not 64-byte aligned");
+  CHECK(vtm_ring_setup(&dev, 1, b1, 1, 3) == VTM_E_ARG, "ring size 1");
+  CHECK(fk.nlog == from, "refused calls made %u register accesses", fk.nlog - from);
+}
+
+static void test_testchip(void) {
+  vtm_job_t j;
+  uint32_t w[16];
+  unsigned from;
+  start(1);
+  CHECK(dev.num_rings == 2 && dev.k_max == 4 && dev.mod_max == 2, "test-chip CONFIG decode");
+  from = fk.nlog;
+  CHECK(vtm_ring_setup(&dev, 2, 0x1234001000ull, 4, 1) == VTM_E_ARG, "ring 2 absent");
+  CHECK(fk.nlog == from, "no access for an absent ring");
+  j = job(1, 0);
+  CHECK(vtm_desc_encode(&dev, &j, w) == VTM_E_ARG, "K 10 above the test-chip K_MAX");
+  j.k = 4;
+  CHECK(vtm_desc_encode(&dev, &j, w) == VTM_OK, "K 4, 64-QAM legal on the test chip");
+  j.modu = VTM_MOD_QAM256;
+  CHECK(vtm_desc_encode(&dev, &j, w) == VTM_E_ARG, "256-QAM above the test-chip MOD_MAX");
+}
+
+/* The checks above can fail: the model flags rule breaks and the comparison flags PSLVERR. */
+static void test_checker(void) {
+  const exp_t e1[] = {{'W', 0x110, 5}};
+  uint32_t v;
+  unsigned from, viol;
+  fake_init(&fk, 0);
+  printf("self-check of the model: the two rule violations reported next are provoked\n");
+  from = fk.nlog;
+  CHECK(fake_reg_write(&fk, 0x110, 5) != 0, "write of read-only CONS answers PSLVERR");
+  CHECK(seq_mismatch("self-check", from, e1, 1, 1) == 1, "comparison ignores PSLVERR");
+  CHECK(fake_reg_read(&fk, 0x400, &v) != 0 && v == 0, "counter window answers PSLVERR");
+  CHECK(fake_reg_read(&fk, 0x800, &v) != 0, "trace window answers PSLVERR");
+  CHECK(fake_reg_read(&fk, 0xC00, &v) != 0, "capture window answers PSLVERR");
+  CHECK(fake_reg_read(&fk, 0x300, &v) != 0, "0x300 answers PSLVERR");
+  CHECK(fake_reg_read(&fk, 0x012, &v) != 0, "unaligned offset answers PSLVERR");
+  CHECK(fake_reg_write(&fk, 0x108, 1) != 0, "SIZE 1 refused");
+  CHECK(fake_reg_write(&fk, 0x114, 1) != 0, "ENABLE with SIZE 0 refused");
+  viol = fk.violations;
+  fake_reg_write(&fk, 0x100, 0x34000000u);
+  fake_reg_write(&fk, 0x104, 0x12);
+  fake_reg_write(&fk, 0x108, 4);
+  fake_reg_write(&fk, 0x114, 0x21);
+  CHECK(fk.violations == viol + 1, "reserved CTRL bit not flagged");
+  CHECK(fake_reg_write(&fk, 0x108, 8) != 0, "SIZE write on a running ring refused");
+  fake_mem_put_word(&fk, 0x1234000000ull + 56, 1);
+  fake_reg_write(&fk, 0x10C, 1);
+  CHECK(fk.violations == viol + 2, "doorbell over a non-PENDING descriptor not flagged");
+  fake_init(&fk, 0);
+}
+
+int main(void) {
+  test_checker();
+  test_macro();
+  CHECK(fk.violations == 0, "register map rules broken %u times, last: %s", fk.violations,
+        fk.last_violation);
+  test_testchip();
+  CHECK(fk.violations == 0, "register map rules broken on the test chip");
+  if (failures) {
+    printf("%d check(s) failed\nTEST FAILED\n", failures);
+    return 1;
+  }
+  printf("TEST PASSED\n");
+  return 0;
+}

@@ -1,0 +1,149 @@
+/* vtm_driver.h: small driver for the Vantage-MIMO receive block.
+ * The driver touches registers and memory only through callbacks that the caller supplies, so it
+ * runs on a processor, in a simulation testbench or against a software model alike. It follows
+ * the programming sequences of the specification, chapter "Registers".
+ */
+#ifndef VTM_DRIVER_H
+#define VTM_DRIVER_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "vtm_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Return codes. */
+enum {
+  VTM_OK = 0,
+  VTM_E_BUS = -1,      /* a register access answered PSLVERR, or a memory callback failed */
+  VTM_E_ARG = -2,      /* an argument is out of range */
+  VTM_E_STATE = -3,    /* the ring is not in a state that allows the operation */
+  VTM_E_FULL = -4,     /* the ring has SIZE-1 descriptors outstanding */
+  VTM_E_TIMEOUT = -5,  /* the poll limit was reached */
+  VTM_E_ID = -6,       /* the ID register does not hold the block's value */
+  VTM_E_HALTED = -7    /* the ring halted or stopped before the awaited jobs completed */
+};
+
+/* Callbacks. Each returns 0 on success and non-zero on failure (for registers: PSLVERR). */
+typedef struct {
+  int (*reg_read)(void *ctx, uint32_t offset, uint32_t *value);
+  int (*reg_write)(void *ctx, uint32_t offset, uint32_t value);
+  /* Write nbytes at a 40-bit bus address; must be visible to the block's reads on return. */
+  int (*mem_write)(void *ctx, uint64_t addr, const void *data, size_t nbytes);
+  /* Read nbytes at a 40-bit bus address; optional (NULL): only vtm_job_status() needs it. */
+  int (*mem_read)(void *ctx, uint64_t addr, void *data, size_t nbytes);
+  void *ctx;
+} vtm_ops_t;
+
+/* A job, in the fields of the descriptor (chapter "Descriptors and rings"). */
+typedef struct {
+  unsigned nt;          /* 1..4 */
+  unsigned nr;          /* nt..4 */
+  unsigned modu;        /* VTM_MOD_* */
+  unsigned k;           /* 1..K_MAX */
+  unsigned g;           /* subcarriers per H, 1..4096 (1..4 until the rotation replay) */
+  uint32_t count;       /* vectors, 1..2^20-1 */
+  uint32_t llr_scale;   /* unsigned Q8.8 */
+  uint32_t llr_clip;    /* 1..127 */
+  uint32_t flags;       /* VTM_FLAG_* */
+  uint64_t h_base;      /* multiple of 4 */
+  uint64_t y_base;      /* multiple of 4 */
+  uint64_t llr_base;    /* any byte address */
+  uint32_t h_stride;    /* multiple of 4 */
+  uint32_t y_stride;    /* multiple of 4 */
+  uint32_t job_tag;
+} vtm_job_t;
+
+/* Per-ring software state. */
+typedef struct {
+  uint64_t base;        /* ring base address, 64-byte aligned */
+  uint32_t size;        /* descriptors */
+  uint32_t prod;        /* shadow of PROD: the next entry software fills */
+  uint32_t weight;      /* CTRL.WEIGHT */
+  uint32_t enable;      /* CTRL.ENABLE as last written */
+  uint32_t done_base;   /* DONE_COUNT when the ring was set up */
+  uint32_t submitted;   /* jobs submitted since set-up (doorbell written) */
+  uint32_t queued;      /* descriptors written, doorbell not yet written */
+} vtm_ring_t;
+
+#define VTM_DRV_RINGS_MAX 8u
+
+typedef struct {
+  vtm_ops_t ops;
+  uint32_t config;      /* CONFIG register */
+  uint32_t config2;     /* CONFIG2 register */
+  unsigned num_rings;
+  unsigned k_max;
+  unsigned mod_max;
+  uint32_t irq_pending_done;  /* ring bits seen by vtm_irq_service and not yet consumed */
+  uint32_t irq_pending_err;
+  vtm_ring_t ring[VTM_DRV_RINGS_MAX];
+} vtm_dev_t;
+
+/* Snapshot of a ring's registers. */
+typedef struct {
+  uint32_t state;       /* VTM_RING_* */
+  uint32_t cons;
+  uint32_t err_code;    /* VTM_ST_* */
+  uint64_t err_addr;
+  uint32_t done_count;
+} vtm_ring_status_t;
+
+/* Reads ID, VERSION major, CONFIG and CONFIG2. */
+int vtm_init(vtm_dev_t *dev, const vtm_ops_t *ops);
+/* CTRL.LLR_INV; applies to jobs dispatched after the write. */
+int vtm_set_llr_invert(vtm_dev_t *dev, int invert);
+/* AXI_ATTR; call only while no ring is active. */
+int vtm_set_axi_attr(vtm_dev_t *dev, unsigned arcache, unsigned arprot, unsigned awcache,
+                     unsigned awprot);
+/* IRQ_ENABLE. */
+int vtm_irq_enable(vtm_dev_t *dev, uint32_t mask);
+
+/* Encodes a job into the sixteen descriptor words (status word ST_PENDING). Checks the job
+ * against the validation rules for this configuration; returns VTM_E_ARG if the block would
+ * reject it. */
+int vtm_desc_encode(const vtm_dev_t *dev, const vtm_job_t *job, uint32_t words[VTM_DESC_WORDS]);
+
+/* Ring set-up: ring configurable (IDLE, STOPPED, HALTED); writes BASE_LO, BASE_HI, SIZE (PROD and
+ * CONS become 0), then CTRL with the weight and ENABLE = 1. */
+int vtm_ring_setup(vtm_dev_t *dev, unsigned ring, uint64_t base, uint32_t size, unsigned weight);
+/* Writes one descriptor at the next free entry; the doorbell is not rung. Reads CONS to check
+ * that the ring is not full. */
+int vtm_ring_queue(vtm_dev_t *dev, unsigned ring, const vtm_job_t *job);
+/* Writes PROD for every descriptor queued since the last doorbell. */
+int vtm_ring_doorbell(vtm_dev_t *dev, unsigned ring);
+/* vtm_ring_queue then vtm_ring_doorbell. */
+int vtm_submit(vtm_dev_t *dev, unsigned ring, const vtm_job_t *job);
+
+/* Reads STATE, CONS, ERR_CODE, ERR_ADDR_LO/HI and DONE_COUNT. */
+int vtm_ring_status(vtm_dev_t *dev, unsigned ring, vtm_ring_status_t *st);
+/* Reads the status word (descriptor word 14) of ring entry idx through mem_read. */
+int vtm_job_status(vtm_dev_t *dev, unsigned ring, uint32_t idx, uint32_t *status_word);
+
+/* Waits until every submitted job of the ring has completed, by polling DONE_COUNT and STATE.
+ * Returns VTM_OK, VTM_E_HALTED (ring HALTED or STOPPED first) or VTM_E_TIMEOUT. */
+int vtm_wait_poll(vtm_dev_t *dev, unsigned ring, unsigned max_polls);
+/* Interrupt service: reads and clears IRQ_STATUS, then reads and clears RING_DONE and RING_ERR;
+ * returns the ring bits seen (and adds them to the device's pending bits). */
+int vtm_irq_service(vtm_dev_t *dev, uint32_t *irq_status, uint32_t *ring_done,
+                    uint32_t *ring_err);
+/* Waits by interrupt status (IRQ_STATUS polled through vtm_irq_service) until the ring has
+ * raised done or error and every submitted job has completed. */
+int vtm_wait_irq(vtm_dev_t *dev, unsigned ring, unsigned max_polls);
+
+/* Drain: CTRL.DRAIN, then STATE until STOPPED (VTM_OK) or HALTED (VTM_E_HALTED). */
+int vtm_ring_drain(vtm_dev_t *dev, unsigned ring, unsigned max_polls);
+/* Abort: CTRL.ABORT, then STATE until STOPPED; clears the ring's RING_ERR bit and
+ * IRQ_STATUS.JOB_ERR. */
+int vtm_ring_abort(vtm_dev_t *dev, unsigned ring, unsigned max_polls);
+/* Restart a STOPPED or HALTED ring at CONS: CTRL with ENABLE = 1. */
+int vtm_ring_restart(vtm_dev_t *dev, unsigned ring);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif /* VTM_DRIVER_H */

@@ -1,0 +1,196 @@
+/* vtm_regs.h: register map, descriptor layout and encodings of the Vantage-MIMO receive block.
+ * Written by hand from the specification, chapters "Registers" and "Descriptors and rings".
+ * All offsets are byte offsets in the 4 KB APB window; all registers are 32 bits.
+ */
+#ifndef VTM_REGS_H
+#define VTM_REGS_H
+
+#include <stdint.h>
+
+/* ---- Identification values ---------------------------------------------------------------- */
+#define VTM_ID_VALUE        0x56544D31u /* "VTM1" */
+#define VTM_VERSION_VALUE   0x00010000u
+
+/* ---- Global registers --------------------------------------------------------------------- */
+#define VTM_REG_ID          0x000u /* RO */
+#define VTM_REG_VERSION     0x004u /* RO */
+#define VTM_REG_CONFIG      0x008u /* RO */
+#define VTM_REG_CONFIG2     0x00Cu /* RO */
+#define VTM_REG_CTRL        0x010u /* RW */
+#define VTM_REG_AXI_ATTR    0x014u /* RW */
+#define VTM_REG_IRQ_STATUS  0x020u /* W1C */
+#define VTM_REG_IRQ_ENABLE  0x024u /* RW */
+#define VTM_REG_RING_DONE   0x028u /* W1C, bit r = ring r */
+#define VTM_REG_RING_ERR    0x02Cu /* W1C, bit r = ring r */
+
+/* Windows of features that are not built: every access answers PSLVERR. */
+#define VTM_REG_CNT_BASE    0x400u
+#define VTM_REG_TRACE_BASE  0x800u
+#define VTM_REG_CAP_BASE    0xC00u
+
+/* ---- Field macros: VTM_GET(value, msb, lsb) extracts a field, VTM_PUT(x, msb, lsb) sets it - */
+#define VTM_MASK(msb, lsb)  ((0xFFFFFFFFu >> (31u - (msb))) & ~((1u << (lsb)) - 1u))
+#define VTM_GET(v, msb, lsb) (((uint32_t)(v) & VTM_MASK(msb, lsb)) >> (lsb))
+#define VTM_PUT(x, msb, lsb) (((uint32_t)(x) << (lsb)) & VTM_MASK(msb, lsb))
+
+/* CONFIG fields */
+#define VTM_CONFIG_NUM_QR_LSB      0
+#define VTM_CONFIG_NUM_QR_MSB      3
+#define VTM_CONFIG_NUM_LANES_LSB   4
+#define VTM_CONFIG_NUM_LANES_MSB   7
+#define VTM_CONFIG_K_MAX_LSB       8
+#define VTM_CONFIG_K_MAX_MSB       12
+#define VTM_CONFIG_MOD_MAX_LSB     13
+#define VTM_CONFIG_MOD_MAX_MSB     14
+#define VTM_CONFIG_NUM_RINGS_LSB   16
+#define VTM_CONFIG_NUM_RINGS_MSB   19
+#define VTM_CONFIG_AXI_BYTES_LSB   20 /* log2(AXI_DW / 8) */
+#define VTM_CONFIG_AXI_BYTES_MSB   23
+#define VTM_CONFIG_TRACE_LSB       24 /* log2(TRACE_DEPTH) */
+#define VTM_CONFIG_TRACE_MSB       31
+/* CONFIG2 fields */
+#define VTM_CONFIG2_REORDER_LSB    0
+#define VTM_CONFIG2_REORDER_MSB    7
+
+/* CTRL fields */
+#define VTM_CTRL_LLR_INV           (1u << 0)
+
+/* AXI_ATTR fields */
+#define VTM_AXI_ATTR_ARCACHE_LSB   0
+#define VTM_AXI_ATTR_ARCACHE_MSB   3
+#define VTM_AXI_ATTR_ARPROT_LSB    4
+#define VTM_AXI_ATTR_ARPROT_MSB    6
+#define VTM_AXI_ATTR_AWCACHE_LSB   8
+#define VTM_AXI_ATTR_AWCACHE_MSB   11
+#define VTM_AXI_ATTR_AWPROT_LSB    12
+#define VTM_AXI_ATTR_AWPROT_MSB    14
+#define VTM_AXI_ATTR_RESET         0x00000303u
+
+/* IRQ_STATUS / IRQ_ENABLE bits */
+#define VTM_IRQ_JOB_DONE           (1u << 0)
+#define VTM_IRQ_JOB_ERR            (1u << 1)
+#define VTM_IRQ_CNT_OVF            (1u << 2)
+#define VTM_IRQ_TRACE_FULL         (1u << 3)
+#define VTM_IRQ_ALL                0x0000000Fu
+
+/* ---- Ring registers: ring r at VTM_RING_REG(r, VTM_RR_x) ------------------------------------ */
+#define VTM_REG_RING_BASE0  0x100u
+#define VTM_RING_STRIDE     0x40u
+#define VTM_RING_REG(r, off) (VTM_REG_RING_BASE0 + (uint32_t)(r) * VTM_RING_STRIDE + (off))
+
+#define VTM_RR_BASE_LO      0x00u /* RW while IDLE/STOPPED/HALTED: base bits 31:6 in [31:6] */
+#define VTM_RR_BASE_HI      0x04u /* RW while IDLE/STOPPED/HALTED: base bits 39:32 in [7:0] */
+#define VTM_RR_SIZE         0x08u /* RW while IDLE/STOPPED/HALTED: 2..65535; clears PROD, CONS */
+#define VTM_RR_PROD         0x0Cu /* RW: producer index (doorbell), below SIZE */
+#define VTM_RR_CONS         0x10u /* RO: consumer index */
+#define VTM_RR_CTRL         0x14u /* RW and W1P */
+#define VTM_RR_STATE        0x18u /* RO */
+#define VTM_RR_ERR_CODE     0x1Cu /* RO */
+#define VTM_RR_ERR_ADDR_LO  0x20u /* RO */
+#define VTM_RR_ERR_ADDR_HI  0x24u /* RO */
+#define VTM_RR_DONE_COUNT   0x28u /* RO */
+
+#define VTM_RING_BASE_LO_MASK      0xFFFFFFC0u
+#define VTM_RING_BASE_HI_MASK      0x000000FFu
+#define VTM_RING_IDX_MASK          0x0000FFFFu
+#define VTM_RING_SIZE_MIN          2u
+#define VTM_RING_SIZE_MAX          65535u
+
+/* Ring CTRL fields */
+#define VTM_RCTRL_ENABLE           (1u << 0)
+#define VTM_RCTRL_DRAIN            (1u << 1) /* W1P */
+#define VTM_RCTRL_ABORT            (1u << 2) /* W1P */
+#define VTM_RCTRL_STEP_MODE        (1u << 3) /* not built */
+#define VTM_RCTRL_STEP             (1u << 4) /* W1P, not built */
+#define VTM_RCTRL_WEIGHT_LSB       8
+#define VTM_RCTRL_WEIGHT_MSB       11
+
+/* Ring states (STATE [2:0]) */
+#define VTM_RING_IDLE              0u
+#define VTM_RING_RUNNING           1u
+#define VTM_RING_DRAINING          2u
+#define VTM_RING_ABORTING          3u
+#define VTM_RING_STOPPED           4u
+#define VTM_RING_HALTED            5u
+#define VTM_RING_STATE_MASK        0x7u
+
+/* ---- Status codes: descriptor word 14 [3:0] and ring ERR_CODE [3:0] ---------------------- */
+#define VTM_ST_PENDING             0u
+#define VTM_ST_OK                  1u
+#define VTM_ST_BAD_DESC            2u
+#define VTM_ST_DESC_ERR            3u
+#define VTM_ST_RD_ERR              4u
+#define VTM_ST_WR_ERR              5u
+#define VTM_ST_ABORTED             6u
+#define VTM_ST_CODE_MASK           0xFu
+#define VTM_ST_TAG_LSB             16 /* [31:16] job tag bits 15:0 */
+
+/* ---- Constellations (vtm_mod_e) ------------------------------------------------------------ */
+#define VTM_MOD_QPSK               0u
+#define VTM_MOD_QAM16              1u
+#define VTM_MOD_QAM64              2u
+#define VTM_MOD_QAM256             3u
+
+/* ---- Descriptor: 64 bytes, sixteen 32-bit little-endian words ----------------------------- */
+#define VTM_DESC_BYTES             64u
+#define VTM_DESC_WORDS             16u
+#define VTM_DW_SIZES               0u
+#define VTM_DW_FLAGS               1u
+#define VTM_DW_GROUP               2u
+#define VTM_DW_COUNT               3u
+#define VTM_DW_LLR                 4u
+#define VTM_DW_H_BASE              5u
+#define VTM_DW_Y_BASE              6u
+#define VTM_DW_LLR_BASE            7u
+#define VTM_DW_BASE_HI             8u
+#define VTM_DW_H_STRIDE            9u
+#define VTM_DW_Y_STRIDE            10u
+#define VTM_DW_JOB_TAG             11u
+#define VTM_DW_RSVD_APRIORI        12u /* must be 0 */
+#define VTM_DW_RSVD_PREPROC        13u /* must be 0 */
+#define VTM_DW_STATUS              14u
+#define VTM_DW_RSVD_15             15u /* must be 0 */
+
+/* Word 0 (SIZES) */
+#define VTM_SIZES_NT_LSB           0
+#define VTM_SIZES_NT_MSB           2
+#define VTM_SIZES_NR_LSB           4
+#define VTM_SIZES_NR_MSB           6
+#define VTM_SIZES_MOD_LSB          8
+#define VTM_SIZES_MOD_MSB          9
+#define VTM_SIZES_K_LSB            16
+#define VTM_SIZES_K_MSB            20
+/* Word 1 (FLAGS) */
+#define VTM_FLAG_IRQ_ON_DONE       (1u << 0)
+#define VTM_FLAG_STATUS_WB         (1u << 1)
+#define VTM_FLAG_CAPTURE           (1u << 2) /* not built: ignored */
+#define VTM_FLAG_SINGLE_STEP       (1u << 3) /* not built: ignored */
+/* Word 2 (GROUP), word 3 (COUNT) */
+#define VTM_GROUP_G_LSB            0
+#define VTM_GROUP_G_MSB            12
+#define VTM_COUNT_V_LSB            0
+#define VTM_COUNT_V_MSB            19
+/* Word 4 (LLR) */
+#define VTM_LLR_SCALE_LSB          0 /* unsigned Q8.8 */
+#define VTM_LLR_SCALE_MSB          15
+#define VTM_LLR_CLIP_LSB           16 /* 1..127 */
+#define VTM_LLR_CLIP_MSB           22
+/* Word 8 (BASE_HI) */
+#define VTM_BASE_HI_H_LSB          0
+#define VTM_BASE_HI_H_MSB          7
+#define VTM_BASE_HI_Y_LSB          8
+#define VTM_BASE_HI_Y_MSB          15
+#define VTM_BASE_HI_LLR_LSB        16
+#define VTM_BASE_HI_LLR_MSB        23
+
+/* ---- Release limits ------------------------------------------------------------------------ */
+#define VTM_NT_MAX                 4u
+#define VTM_NR_MAX                 4u
+#define VTM_K_LIMIT                16u
+#define VTM_G_MAX                  4096u
+#define VTM_Y_PER_TILE             4u /* G limit until the rotation replay is built */
+#define VTM_VCOUNT_MAX             0xFFFFFu
+#define VTM_LLR_CLIP_MAX           127u
+#define VTM_ADDR_BITS              40u
+
+#endif /* VTM_REGS_H */
