@@ -38,12 +38,17 @@ lint-verilator:
 	  $(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module $$t; \
 	done
 
+# slang: every warning is an error, with these waivers:
+#   unused-def: the file list holds every module of the block, a lint top uses only some;
+#   unused-package-parameter, unused-package-typedef: vtm_pkg holds the definitions of every
+#   unit, a lint top uses only some.
+SLANG_FLAGS := --quiet -Weverything -Werror -Wno-unused-def -Wno-unused-package-parameter \
+  -Wno-unused-package-typedef
 lint-slang:
 	@test -n "$(LINT_TOPS)" || { echo "lint: no lint tops defined"; exit 1; }
 	@set -e; for t in $(LINT_TOPS); do \
 	  echo "slang lint: $$t"; \
-	  $(SLANG) --quiet -Weverything -Wno-unused-param -Wno-implicit-port-type-mismatch \
-	    -f $(RTL_F) --top $$t; \
+	  $(SLANG) $(SLANG_FLAGS) -f $(RTL_F) --top $$t; \
 	done
 
 FORMAT_FILES = $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
