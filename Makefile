@@ -54,7 +54,10 @@ lint-slang:
 FORMAT_FILES = $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 lint-format:
 	@test -n "$(FORMAT_FILES)" || { echo "lint-format: no files"; exit 1; }
-	@$(VERIBLE_FORMAT) $(VFMT_FLAGS) --verify $(FORMAT_FILES) && echo "verible format: ok"
+	@bad=0; for f in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) $(VFMT_FLAGS) --verify $$f >/dev/null 2>&1 || \
+	    { echo "verible format: $$f differs"; bad=1; }; \
+	done; test $$bad -eq 0 && echo "verible format: ok"
 
 elab:
 	@test -n "$(ELAB_TOPS)" || { echo "elab: no elaboration tops defined"; exit 1; }
