@@ -142,16 +142,19 @@ and LLR unit.
 Word lengths
 ------------
 
+Qm.n is a number with m integer and n fractional bits, plus a sign bit when it is signed (s): a
+16-bit signed Q5.10 code has 1 + 5 + 10 bits, as ``RZ_W`` and ``RZ_FRAC`` say.
+
 =====================  ======  ============  ==================================================
 Quantity               Bits    Format        Reason
 =====================  ======  ============  ==================================================
 r_ij, z_i (in)         16 s    Q5.10         QR engine output (``RZ_W``, ``RZ_FRAC``)
 d_i                    15 u    Q5.10         diagonal clamped at 0
 symbol                 5 s     integer       odd, -15 .. 15 (256-QAM)
-r_ij * symbol          20 s    Q10.10        \|r\| <= 2^15, \|symbol\| <= 15: < 2^19
-L                      23 s    Q13.10        \|z\| + 6 * 15 * 2^15 < 2^22: exact, never wraps
+r_ij * symbol          20 s    Q9.10         \|r\| <= 2^15, \|symbol\| <= 15: < 2^19
+L                      23 s    Q12.10        \|z\| + 6 * 15 * 2^15 < 2^22: exact, never wraps
 slicer threshold       19 u    Q9.10         2k * d_i for k <= 7: <= 14 * 32767 < 2^19
-e                      23 s    Q13.10        \|L\| + 15 * 32767 < 2^22: exact
+e                      23 s    Q12.10        \|L\| + 15 * 32767 < 2^22: exact
 \|e\| saturated        15 u    Q5.10         min(\|e\|, 2^15 - 1)
 e squared              30 u    Q10.20        exact square of the 15-bit magnitude
 PED increment          20 u    Q10.10        (e^2 + 2^9) >> 10 <= 1048512
@@ -160,7 +163,7 @@ sort key (K-Best)      24 u    {PED, rank}   parent rank 4 bits (K_LIMIT = 16)
 sort key (DP)          25 u    {PED, id}     DP id 5 bits (at most 25 DPs, below)
 PED difference         21 s    Q10.10        PED1 - PED0
 scale                  16 u    Q8.8          descriptor field
-scale * \|difference\| 36 u    Q18.18        16 x 20 bits
+scale * \|D\|          36 u    Q18.18        16 x 20 bits (D = PED difference)
 LLR                    8 s     integer       -clip .. +clip, clip 1 .. 127
 =====================  ======  ============  ==================================================
 
