@@ -39,4 +39,85 @@ Contract
 Microarchitecture
 -----------------
 
-Not written yet.
+Files: ``vtm_job_mgr.sv`` (top, fetch port, input registers, kill mask), ``vtm_jm_pkg.sv``
+(descriptor and tile structs, a shift-add 3 x 3 bit product), ``vtm_ring_ctrl.sv`` (one per
+ring), ``vtm_desc_fetch.sv``, ``vtm_desc_check.sv`` (one per ring), ``vtm_tile_gen.sv`` (one per
+ring), ``vtm_tile_disp.sv``, ``vtm_status_arb.sv``. Ring configuration, control pulses, state and
+events use the structs of ``rtl/regs/vtm_regs_pkg.sv``.
+
+Parameters
+   NUM_RINGS (1 .. 8), NUM_QR (1 .. 2), K_MAX, MOD_MAX, AXI_DW (64 or 128) and ORDER_DEPTH
+   (tile-order FIFO entries, default 8 * NUM_QR), checked at elaboration.
+
+Descriptor path
+   A ring requests its next descriptor when it is RUNNING without a pending error, PROD differs
+   from its fetch pointer and its descriptor buffer is empty. The buffer is separate from the two
+   job contexts, so the next descriptor is fetched while both contexts are busy. The descriptor
+   address (ring base + 64 * fetch pointer) is registered per ring; a request waits one cycle
+   after the fetch pointer moved. ``vtm_desc_fetch`` takes one request per cycle round-robin
+   (``vtm_rr_arb``) into a command register. Returning beats are registered once and seen by every
+   ring's ``vtm_desc_check``: word w of the descriptor is in beat w / (AXI_DW/32), lane
+   w mod (AXI_DW/32) (constants), so each field register is written straight from its lane with
+   no multiplexer. Each validation rule depends on one word only and is evaluated as that word
+   arrives; the flags accumulate. In the cycle after the last beat the buffer computes the derived
+   values (NR * NT, NT * m, 3 * Y_STRIDE, 3 * NT * m, the y run flag Y_STRIDE == NR * 4) and reports
+   ST_OK, ST_BAD_DESC or ST_DESC_ERR (a beat with ``err``). Beats are always accepted.
+
+Job start and tile generation
+   A validated descriptor starts when the ring is RUNNING without a pending error, the ring's tile
+   generator is idle and the context at the allocation pointer is free; contexts are allocated
+   and completed alternately (slot 0, 1, 0, ...), which is ring order. The generator copies the
+   job constants and samples CTRL.LLR_INV. Per tile it computes n = min(4, vectors left, vectors
+   left in the group) in one cycle, offers the tile, and on the take advances the running
+   addresses by accumulation: y by n * Y_STRIDE and LLR by n * NT * m, selecting the per-job
+   multiples x1, x2 (shift), x3 (precomputed) and x4 (shift); H by H_STRIDE after the group's last
+   tile. No multiplier by a variable and no divide. A ring offers at most one tile per two cycles.
+   In single-step mode (ring CTRL.STEP_MODE or the descriptor's step flag) each tile waits for a
+   STEP pulse; the credit of one pulse is held until the next tile is taken.
+
+Dispatch
+   ``vtm_tile_disp`` arbitrates between the rings with ``vtm_wrr_arb`` (WEIGHT tiles per turn). A
+   ring requests from job start to its last tile, also in the cycle in which its generator
+   computes the next tile, so it keeps its turn; the granted ring's tile is taken when the issue
+   register is free, an engine holds a slot credit (``vtm_credit_cnt``, 2 per engine, returned by
+   ``tb_jm_slot_free_i``) and the tile-order FIFO (``vtm_fifo``) has room. The engine is chosen
+   round-robin among engines with a credit (``vtm_rr_arb``); its slot alternates. At the take the
+   credit is consumed and the engine index is pushed into the tile-order FIFO. The issue register
+   then sends the tile command (``jm_tb_cmd_valid_o[e]``, shared ``jm_tb_cmd_o``) and, once it was
+   taken, the fetch commands one per cycle: H (TILE_H only), then one y run fetch or one fetch per
+   y vector (address stepped by Y_STRIDE, element by NR). A tile occupies the issue register for
+   2 to 6 cycles plus one idle cycle; two QR engines need one tile per 20 cycles.
+
+Fetch port
+   Descriptor commands have priority over tile commands (at most one per job, and on the
+   single-vector latency path); a ``vtm_skid`` registers the port in both directions.
+
+Completion
+   Retire pulses, read-error pulses and status acknowledges are registered once and seen by every
+   ring. Each context counts dispatched minus retired vectors (21 bits; added at the tile take,
+   subtracted at the retire). The head context is complete when it has no tile left (or was
+   killed) and the count is zero. Then, per ring: the status write request (if the write-back flag
+   is set) goes through ``vtm_status_arb`` (round-robin, one output register); after the
+   acknowledge (or at once) CONS advances, DONE_COUNT increments and JOB_DONE is raised for ST_OK
+   with the interrupt flag. The status word address is the job's descriptor address, kept in its
+   context, plus 56. One status write per ring is in flight at a time.
+
+Errors, drain and abort
+   Implemented as in :doc:`../descriptor`. The failing context's status takes the first error
+   (ST_RD_ERR or ST_WR_ERR; ERR_ADDR from ``vtm_rd_err_t.addr`` or ``vtm_retire_t.addr``); a
+   younger context of the ring is killed and discarded (no write-back, CONS stays at it); the
+   descriptor buffer is dropped. A failed status write halts the ring with the status word address.
+   The state stays RUNNING or DRAINING until every context is free, no descriptor read is
+   outstanding and no completion is in progress, then HALTED. ABORT kills every busy context
+   (ST_ABORTED) and ends in STOPPED with ERR_CODE ST_ABORTED. DRAIN and ABORT drop a descriptor that
+   is fetched but not yet in a context; the fetch pointer is set to CONS when the ring is enabled
+   again. JOB_ERR is raised when the ring reaches HALTED or an abort completes. A killed context's
+   generator stops in the cycle after the kill; tiles already dispatched flow on and retire.
+
+Kill mask
+   Bit ring * 2 + slot is the registered "busy and killed" flag of the context: set from the cycle
+   after the kill until the context is freed.
+
+Latency (cycle count of the design, with a read DMA that takes every command at once)
+   Register request of the PROD write to the descriptor fetch command valid at the port:
+   4 cycles. Last descriptor beat to the first H fetch command valid at the port: 8 cycles.

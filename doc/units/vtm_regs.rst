@@ -22,4 +22,32 @@ Contract
 Microarchitecture
 -----------------
 
-Not written yet.
+Files: ``vtm_regs.sv``, ``vtm_regs_pkg.sv`` (register request and response, ring
+configuration, ring control pulses, ring state, ring events).
+
+Parameters
+   NUM_QR, NUM_LANES, K_MAX, MOD_MAX, NUM_RINGS, AXI_DW, TRACE_DEPTH, REORDER_DEPTH: they give the
+   CONFIG and CONFIG2 values and are checked at elaboration.
+
+Request decode
+   One request per cycle (a valid pulse with write, address, write data). The global offsets are
+   decoded by an exact compare of the 12-bit address; ring registers by subtracting 0x100, taking
+   bits 11:6 as the ring index (hit when below NUM_RINGS) and bits 5:0 as the register. Every
+   other address, including unaligned ones and the counter, trace and capture windows, answers
+   slverr with data 0. The response (read data, slverr) is a register loaded in the request
+   cycle and read by ``vtm_apb_cdc`` in the next cycle.
+
+Writes
+   Take effect at the end of the request cycle. Refused writes (slverr, no effect): BASE_LO,
+   BASE_HI and SIZE while the ring's state is RUNNING, DRAINING or ABORTING; SIZE below 2; PROD
+   not below SIZE; CTRL with ENABLE = 1 while SIZE is below 2; any write of a read-only register.
+   An accepted SIZE write clears PROD and sends the ``idx_clr`` pulse that clears CONS and the
+   fetch pointer in the job manager. A CTRL write stores ENABLE, STEP_MODE and WEIGHT and sends
+   the ring control pulses (``enable_set`` or ``enable_clr``, ``drain_req``, ``abort_req``,
+   ``step_req``) registered, one cycle after the request, together with the updated
+   configuration.
+
+Interrupts
+   IRQ_STATUS, RING_DONE and RING_ERR are set by the job manager's per-ring event pulses (and the
+   debug unit's pulses for bits 2 and 3) and cleared by writing 1; an event in the clearing cycle
+   wins. Each interrupt output is a flop of (IRQ_STATUS and IRQ_ENABLE).

@@ -1,0 +1,241 @@
+// vtm_job_mgr_chk: assertions for vtm_job_mgr, bound into every instance (bind below).
+// Function: vtm_hs_chk on every valid/ready interface of the unit (fetch port, tile commands,
+//   tile order, status write, and the internal descriptor command, tile fetch and per-ring
+//   status requests); one-hot-or-zero grants (ring tile takes, descriptor and status request
+//   takes, engine tile command valids), grants only to requesters, descriptor beats only for a
+//   ring that is loading, command field ranges, and kill mask bits only for built contexts.
+//   The slot credits, arbiters, the tile-order FIFO and the skid buffer carry the checkers of
+//   rtl/common (dv/common).
+module vtm_job_mgr_chk
+  import vtm_pkg::*;
+  import vtm_jm_pkg::*;
+#(
+    parameter int unsigned NUM_RINGS = 8,
+    parameter int unsigned NUM_QR    = 2
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    // Ports of the unit
+    input logic                           jm_rd_fetch_valid_o,
+    input logic                           jm_rd_fetch_ready_i,
+    input vtm_fetch_cmd_t                 jm_rd_fetch_o,
+    input logic           [   NUM_QR-1:0] jm_tb_cmd_valid_o,
+    input logic           [   NUM_QR-1:0] jm_tb_cmd_ready_i,
+    input vtm_tile_cmd_t                  jm_tb_cmd_o,
+    input logic                           jm_dist_order_valid_o,
+    input logic                           jm_dist_order_ready_i,
+    input logic           [ QR_IDX_W-1:0] jm_dist_order_engine_o,
+    input logic                           jm_wr_status_valid_o,
+    input logic                           jm_wr_status_ready_i,
+    input vtm_status_wr_t                 jm_wr_status_o,
+    input vtm_ctx_mask_t                  jm_kill_mask_o,
+    // Internal interfaces
+    input logic                           desc_cmd_valid,
+    input logic                           desc_cmd_ready,
+    input vtm_fetch_cmd_t                 desc_cmd,
+    input logic                           tile_fetch_valid,
+    input logic                           tile_fetch_ready,
+    input vtm_fetch_cmd_t                 tile_fetch,
+    input logic           [NUM_RINGS-1:0] desc_req,
+    input logic           [NUM_RINGS-1:0] desc_req_take,
+    input logic           [NUM_RINGS-1:0] dc_busy,
+    input logic                           beat_valid,
+    input vtm_desc_beat_t                 beat,
+    input logic           [NUM_RINGS-1:0] tile_valid,
+    input logic           [NUM_RINGS-1:0] tile_take,
+    input vtm_jm_tile_t   [NUM_RINGS-1:0] tile,
+    input logic           [NUM_RINGS-1:0] sw_req,
+    input logic           [NUM_RINGS-1:0] sw_take,
+    input vtm_status_wr_t [NUM_RINGS-1:0] sw
+);
+
+  localparam int unsigned CtxBuilt = NUM_RINGS * CTX_PER_RING;
+
+  // ---------------------------------------------------------------------------------------------
+  // Valid/ready interfaces.
+  // ---------------------------------------------------------------------------------------------
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_fetch_cmd_t))
+  ) u_fetch_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(jm_rd_fetch_valid_o),
+      .ready_i(jm_rd_fetch_ready_i),
+      .data_i (jm_rd_fetch_o)
+  );
+
+  for (genvar e = 0; e < NUM_QR; e++) begin : gen_tb_hs
+    vtm_hs_chk #(
+        .WIDTH($bits(vtm_tile_cmd_t))
+    ) u_tb_cmd_hs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(jm_tb_cmd_valid_o[e]),
+        .ready_i(jm_tb_cmd_ready_i[e]),
+        .data_i (jm_tb_cmd_o)
+    );
+  end
+
+  vtm_hs_chk #(
+      .WIDTH(QR_IDX_W)
+  ) u_order_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(jm_dist_order_valid_o),
+      .ready_i(jm_dist_order_ready_i),
+      .data_i (jm_dist_order_engine_o)
+  );
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_status_wr_t))
+  ) u_status_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(jm_wr_status_valid_o),
+      .ready_i(jm_wr_status_ready_i),
+      .data_i (jm_wr_status_o)
+  );
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_fetch_cmd_t))
+  ) u_desc_cmd_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(desc_cmd_valid),
+      .ready_i(desc_cmd_ready),
+      .data_i (desc_cmd)
+  );
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_fetch_cmd_t))
+  ) u_tile_fetch_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(tile_fetch_valid),
+      .ready_i(tile_fetch_ready),
+      .data_i (tile_fetch)
+  );
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : gen_ring
+    vtm_hs_chk #(
+        .WIDTH($bits(vtm_status_wr_t))
+    ) u_sw_hs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(sw_req[r]),
+        .ready_i(sw_take[r]),
+        .data_i (sw[r])
+    );
+
+    // A tile offer may be withdrawn when its job is killed, but never changes while offered.
+    a_tile_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tile_valid[r] && !tile_take[r] |=> !tile_valid[r] || $stable(
+        tile[r]
+    ))
+    else $error("%m: ring %0d tile changed while offered", r);
+
+    a_desc_take_loads :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) desc_req_take[r] |=> dc_busy[r])
+    else $error("%m: ring %0d descriptor fetch taken but the buffer is not loading", r);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // One-hot selects and grants.
+  // ---------------------------------------------------------------------------------------------
+  a_tile_take_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      tile_take
+  ) && ((tile_take & ~tile_valid) == '0))
+  else $error("%m: tile take not one-hot or not offered");
+
+  a_desc_take_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      desc_req_take
+  ) && ((desc_req_take & ~desc_req) == '0))
+  else $error("%m: descriptor take not one-hot or not requested");
+
+  a_sw_take_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      sw_take
+  ) && ((sw_take & ~sw_req) == '0))
+  else $error("%m: status take not one-hot or not requested");
+
+  a_tb_valid_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(jm_tb_cmd_valid_o))
+  else $error("%m: tile command valid for more than one engine");
+
+  // ---------------------------------------------------------------------------------------------
+  // Beats, command fields, kill mask.
+  // ---------------------------------------------------------------------------------------------
+  a_beat_for_loading_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid |-> (32'(beat.ring) < NUM_RINGS) && dc_busy[beat.ring])
+  else $error("%m: descriptor beat for ring %0d, which is not loading", beat.ring);
+
+  a_fetch_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jm_rd_fetch_valid_o |-> (jm_rd_fetch_o.addr[1:0] == 2'b00) &&
+      (jm_rd_fetch_o.nbytes[1:0] == 2'b00) && (jm_rd_fetch_o.nbytes != '0) &&
+      ((jm_rd_fetch_o.dest == FETCH_TILE) ||
+       ((jm_rd_fetch_o.nbytes == FETCH_LEN_W'(DESC_BYTES)) && (jm_rd_fetch_o.addr[5:0] == '0))))
+  else $error("%m: fetch command with illegal address or length");
+
+  a_tile_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (jm_tb_cmd_valid_o != '0) |-> (jm_tb_cmd_o.hdr.nvec != '0) &&
+      (32'(jm_tb_cmd_o.hdr.nvec) <= Y_PER_TILE) && (32'(jm_tb_cmd_o.elems) <= TB_SLOT_ELEMS))
+  else $error("%m: tile command with illegal vector or element count");
+
+  a_status_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jm_wr_status_valid_o |-> (jm_wr_status_o.data[15:4] == '0) &&
+      (jm_wr_status_o.addr[5:0] == 6'(4 * DW_STATUS)))
+  else $error("%m: status write with reserved bits or a wrong word address");
+
+  if (CtxBuilt < CTX_LIMIT) begin : gen_kill_range
+    a_kill_built :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        jm_kill_mask_o[CTX_LIMIT-1:CtxBuilt] == '0)
+    else $error("%m: kill mask bit of a context that is not built");
+  end
+
+endmodule
+
+bind vtm_job_mgr vtm_job_mgr_chk #(
+    .NUM_RINGS(NUM_RINGS),
+    .NUM_QR   (NUM_QR)
+) u_vtm_job_mgr_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .jm_rd_fetch_valid_o   (jm_rd_fetch_valid_o),
+    .jm_rd_fetch_ready_i   (jm_rd_fetch_ready_i),
+    .jm_rd_fetch_o         (jm_rd_fetch_o),
+    .jm_tb_cmd_valid_o     (jm_tb_cmd_valid_o),
+    .jm_tb_cmd_ready_i     (jm_tb_cmd_ready_i),
+    .jm_tb_cmd_o           (jm_tb_cmd_o),
+    .jm_dist_order_valid_o (jm_dist_order_valid_o),
+    .jm_dist_order_ready_i (jm_dist_order_ready_i),
+    .jm_dist_order_engine_o(jm_dist_order_engine_o),
+    .jm_wr_status_valid_o  (jm_wr_status_valid_o),
+    .jm_wr_status_ready_i  (jm_wr_status_ready_i),
+    .jm_wr_status_o        (jm_wr_status_o),
+    .jm_kill_mask_o        (jm_kill_mask_o),
+    .desc_cmd_valid        (desc_cmd_valid),
+    .desc_cmd_ready        (desc_cmd_ready),
+    .desc_cmd              (desc_cmd),
+    .tile_fetch_valid      (tile_fetch_valid),
+    .tile_fetch_ready      (tile_fetch_ready),
+    .tile_fetch            (tile_fetch),
+    .desc_req              (desc_req),
+    .desc_req_take         (desc_req_take),
+    .dc_busy               (dc_busy),
+    .beat_valid            (beat_valid),
+    .beat                  (beat),
+    .tile_valid            (tile_valid),
+    .tile_take             (tile_take),
+    .tile                  (tile),
+    .sw_req                (sw_req),
+    .sw_take               (sw_take),
+    .sw                    (sw)
+);

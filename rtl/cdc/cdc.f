@@ -1,0 +1,1 @@
+rtl/cdc/vtm_apb_cdc.sv

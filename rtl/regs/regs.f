@@ -1,0 +1,2 @@
+rtl/regs/vtm_regs_pkg.sv
+rtl/regs/vtm_regs.sv

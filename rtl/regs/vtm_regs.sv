@@ -1,0 +1,429 @@
+// vtm_regs: register file of the block (core clock domain).
+// Function: the global registers (identification, configuration, control, AXI attributes,
+//   interrupt status/enable, per-ring done/error bits) and the per-ring registers (base, size,
+//   producer index, control, and the job manager's consumer index, state, error code and
+//   address, done count). Reads of an unmapped offset (including the counter, trace and capture
+//   windows, whose features are not built) and writes to read-only registers answer slverr with
+//   read data 0. Writes that the ring's state does not allow are refused with slverr and have no
+//   effect: BASE_LO, BASE_HI and SIZE while the ring is active, SIZE below 2, PROD not below
+//   SIZE, CTRL with enable = 1 while SIZE is below 2. An accepted SIZE write sets PROD and CONS
+//   to 0.
+// Latency: one request per cycle, answered in the next cycle; register writes and the ring
+//   control pulses take effect one cycle after the request; interrupt outputs are registered
+//   (one cycle after the status or enable changes).
+// Handshakes: request valid pulse from vtm_apb_cdc, response in the next cycle; pulses and levels
+//   toward the job manager; single-cycle event pulses from the job manager and the debug unit.
+module vtm_regs
+  import vtm_pkg::*;
+  import vtm_regs_pkg::*;
+#(
+    parameter int unsigned NUM_QR        = 2,
+    parameter int unsigned NUM_LANES     = 4,
+    parameter int unsigned K_MAX         = 16,
+    parameter vtm_mod_e    MOD_MAX       = MOD_QAM256,
+    parameter int unsigned NUM_RINGS     = 8,
+    parameter int unsigned AXI_DW        = 128,
+    parameter int unsigned TRACE_DEPTH   = 2048,
+    parameter int unsigned REORDER_DEPTH = 64
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Register request from vtm_apb_cdc, answered in the next cycle
+    input  logic                           cdc_regs_req_valid_i,
+    input  vtm_reg_req_t                   cdc_regs_req_i,
+    output vtm_reg_rsp_t                   regs_cdc_rsp_o,
+    // Ring configuration (levels) and control pulses to vtm_job_mgr
+    output vtm_ring_cfg_t  [NUM_RINGS-1:0] regs_jm_ring_cfg_o,
+    output vtm_ring_cmd_t  [NUM_RINGS-1:0] regs_jm_ring_cmd_o,
+    output logic                           regs_jm_llr_inv_o,
+    // Ring state (levels) and interrupt events (pulses) from vtm_job_mgr
+    input  vtm_ring_stat_t [NUM_RINGS-1:0] jm_regs_ring_stat_i,
+    input  vtm_ring_evt_t  [NUM_RINGS-1:0] jm_regs_ring_evt_i,
+    // Interrupt events (pulses) from the debug unit; tied low until it is built
+    input  logic                           dbg_regs_cnt_ovf_i,
+    input  logic                           dbg_regs_trace_full_i,
+    // AXI attributes to the read and write DMA (levels)
+    output logic           [          3:0] regs_axi_arcache_o,
+    output logic           [          2:0] regs_axi_arprot_o,
+    output logic           [          3:0] regs_axi_awcache_o,
+    output logic           [          2:0] regs_axi_awprot_o,
+    // Level interrupts
+    output logic                           irq_done_o,
+    output logic                           irq_error_o,
+    output logic                           irq_cnt_ovf_o,
+    output logic                           irq_trace_full_o
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Parameter checks.
+  // ---------------------------------------------------------------------------------------------
+  if (NUM_RINGS < 1 || NUM_RINGS > RINGS_LIMIT) begin : gen_rings_check
+    $error("vtm_regs: NUM_RINGS must be 1..RINGS_LIMIT");
+  end
+  if (NUM_QR < 1 || NUM_QR > QR_LIMIT) begin : gen_qr_check
+    $error("vtm_regs: NUM_QR must be 1..QR_LIMIT");
+  end
+  if (NUM_LANES < 1 || NUM_LANES > LANES_LIMIT) begin : gen_lanes_check
+    $error("vtm_regs: NUM_LANES must be 1..LANES_LIMIT");
+  end
+  if (K_MAX < 1 || K_MAX > K_LIMIT) begin : gen_k_check
+    $error("vtm_regs: K_MAX must be 1..K_LIMIT");
+  end
+  if (AXI_DW != 64 && AXI_DW != 128) begin : gen_dw_check
+    $error("vtm_regs: AXI_DW must be 64 or 128");
+  end
+  if (TRACE_DEPTH < 2 || (TRACE_DEPTH & (TRACE_DEPTH - 1)) != 0) begin : gen_trace_check
+    $error("vtm_regs: TRACE_DEPTH must be a power of two of at least 2");
+  end
+  if (REORDER_DEPTH < 1 || REORDER_DEPTH > REORDER_LIMIT) begin : gen_rob_check
+    $error("vtm_regs: REORDER_DEPTH must be 1..REORDER_LIMIT");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Constants.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned RingSelW = APB_AW - RING_BASE_LSB;
+  localparam int RingIdxW = (NUM_RINGS > 1) ? $clog2(NUM_RINGS) : 1;
+  localparam logic [RingSelW-1:0] RingCount = RingSelW'(NUM_RINGS);
+  localparam logic [RING_IDX_W-1:0] SizeMin = 2;
+
+  localparam logic [31:0] ConfigValue = {
+    8'($clog2(TRACE_DEPTH)),
+    4'($clog2(AXI_DW / 8)),
+    4'(NUM_RINGS),
+    1'b0,
+    2'(MOD_MAX),
+    5'(K_MAX),
+    4'(NUM_LANES),
+    4'(NUM_QR)
+  };
+  localparam logic [31:0] Config2Value = REORDER_DEPTH;
+
+  // AXI_ATTR field positions and reset value (ARCACHE = AWCACHE = bufferable and modifiable).
+  localparam logic [31:0] AxiAttrReset = 32'h0000_0303;
+  localparam logic [31:0] AxiAttrMask = 32'h0000_7F7F;
+
+  // Bit positions of the ring CTRL register.
+  localparam int unsigned RingCtrlEnable = 0;
+  localparam int unsigned RingCtrlDrain = 1;
+  localparam int unsigned RingCtrlAbort = 2;
+  localparam int unsigned RingCtrlStep = 3;
+  localparam int unsigned RingCtrlStepPulse = 4;
+  localparam int unsigned RingCtrlWeightLsb = 8;
+
+  // ---------------------------------------------------------------------------------------------
+  // State.
+  // ---------------------------------------------------------------------------------------------
+  vtm_ring_cfg_t  [ NUM_RINGS-1:0] ring_cfg_q;
+  vtm_ring_cfg_t  [ NUM_RINGS-1:0] ring_cfg_d;
+  logic           [ NUM_RINGS-1:0] ring_enable_q;
+  logic           [ NUM_RINGS-1:0] ring_enable_d;
+  vtm_ring_cmd_t  [ NUM_RINGS-1:0] ring_cmd_q;
+  vtm_ring_cmd_t  [ NUM_RINGS-1:0] ring_cmd_d;
+  logic           [ NUM_RINGS-1:0] ring_done_q;
+  logic           [ NUM_RINGS-1:0] ring_done_d;
+  logic           [ NUM_RINGS-1:0] ring_err_q;
+  logic           [ NUM_RINGS-1:0] ring_err_d;
+  logic           [   IRQ_NUM-1:0] irq_status_q;
+  logic           [   IRQ_NUM-1:0] irq_status_d;
+  logic           [   IRQ_NUM-1:0] irq_enable_q;
+  logic           [   IRQ_NUM-1:0] irq_enable_d;
+  logic           [   IRQ_NUM-1:0] irq_q;
+  logic                            llr_inv_q;
+  logic                            llr_inv_d;
+  logic           [          31:0] axi_attr_q;
+  logic           [          31:0] axi_attr_d;
+  vtm_reg_rsp_t                    rsp_q;
+  vtm_reg_rsp_t                    rsp_d;
+
+  // ---------------------------------------------------------------------------------------------
+  // Address decode.
+  // ---------------------------------------------------------------------------------------------
+  logic                            req_rd;
+  logic                            req_wr;
+  logic           [    APB_AW-1:0] ring_off;
+  logic           [  RingSelW-1:0] ring_sel;
+  logic           [  RingIdxW-1:0] ring_idx;
+  logic                            ring_hit;
+  logic           [    APB_AW-1:0] ring_reg;
+  logic           [    APB_DW-1:0] wdata;
+  logic           [RING_IDX_W-1:0] wdata_idx;
+  vtm_ring_cfg_t                   sel_cfg;
+  vtm_ring_stat_t                  sel_stat;
+  logic                            sel_enable;
+  logic                            sel_config_open;
+  logic           [    APB_DW-1:0] glob_rdata;
+  logic                            glob_hit;
+  logic                            glob_ro;
+  logic           [    APB_DW-1:0] ring_rdata;
+  logic                            ring_map;
+  logic                            ring_ro;
+  logic                            ring_refuse;
+  logic           [   IRQ_NUM-1:0] irq_event;
+
+  assign req_rd    = cdc_regs_req_valid_i & ~cdc_regs_req_i.write;
+  assign req_wr    = cdc_regs_req_valid_i & cdc_regs_req_i.write;
+  assign wdata     = cdc_regs_req_i.wdata;
+  assign wdata_idx = wdata[RING_IDX_W-1:0];
+  assign ring_off  = cdc_regs_req_i.addr - REG_RING_BASE0;
+  assign ring_sel  = ring_off[APB_AW-1:RING_BASE_LSB];
+  assign ring_idx  = ring_sel[RingIdxW-1:0];
+  assign ring_hit  = (cdc_regs_req_i.addr >= REG_RING_BASE0) && (ring_sel < RingCount);
+  assign ring_reg  = {{RingSelW{1'b0}}, ring_off[RING_BASE_LSB-1:0]};
+
+  // Selected ring (index clipped to the built rings; ring_hit qualifies every use).
+  always_comb begin
+    sel_cfg    = ring_cfg_q[0];
+    sel_stat   = jm_regs_ring_stat_i[0];
+    sel_enable = ring_enable_q[0];
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      if (ring_idx == RingIdxW'(r)) begin
+        sel_cfg    = ring_cfg_q[r];
+        sel_stat   = jm_regs_ring_stat_i[r];
+        sel_enable = ring_enable_q[r];
+      end
+    end
+    sel_config_open = (sel_stat.state == RING_IDLE) || (sel_stat.state == RING_STOPPED) ||
+        (sel_stat.state == RING_HALTED);
+  end
+
+  // Global registers: read data, hit and read-only flags.
+  always_comb begin
+    glob_rdata = '0;
+    glob_hit   = 1'b1;
+    glob_ro    = 1'b0;
+    case (cdc_regs_req_i.addr)
+      REG_ID: begin
+        glob_rdata = VTM_ID_VALUE;
+        glob_ro    = 1'b1;
+      end
+      REG_VERSION: begin
+        glob_rdata = VTM_VERSION_VALUE;
+        glob_ro    = 1'b1;
+      end
+      REG_CONFIG: begin
+        glob_rdata = ConfigValue;
+        glob_ro    = 1'b1;
+      end
+      REG_CONFIG2: begin
+        glob_rdata = Config2Value;
+        glob_ro    = 1'b1;
+      end
+      REG_CTRL:       glob_rdata = {31'b0, llr_inv_q};
+      REG_AXI_ATTR:   glob_rdata = axi_attr_q;
+      REG_IRQ_STATUS: glob_rdata = 32'(irq_status_q);
+      REG_IRQ_ENABLE: glob_rdata = 32'(irq_enable_q);
+      REG_RING_DONE:  glob_rdata = 32'(ring_done_q);
+      REG_RING_ERR:   glob_rdata = 32'(ring_err_q);
+      default:        glob_hit = 1'b0;
+    endcase
+  end
+
+  // Ring registers: read data, map and read-only flags, refused writes.
+  always_comb begin
+    ring_rdata  = '0;
+    ring_map    = 1'b1;
+    ring_ro     = 1'b0;
+    ring_refuse = 1'b0;
+    case (ring_reg)
+      RR_BASE_LO: begin
+        ring_rdata  = {sel_cfg.base[31:RING_BASE_LSB], {RING_BASE_LSB{1'b0}}};
+        ring_refuse = ~sel_config_open;
+      end
+      RR_BASE_HI: begin
+        ring_rdata  = 32'(sel_cfg.base[AXI_AW-1:32]);
+        ring_refuse = ~sel_config_open;
+      end
+      RR_SIZE: begin
+        ring_rdata  = 32'(sel_cfg.size);
+        ring_refuse = ~sel_config_open || (wdata_idx < SizeMin);
+      end
+      RR_PROD: begin
+        ring_rdata  = 32'(sel_cfg.prod);
+        ring_refuse = (wdata_idx >= sel_cfg.size);
+      end
+      RR_CONS: begin
+        ring_rdata = 32'(sel_stat.cons);
+        ring_ro    = 1'b1;
+      end
+      RR_CTRL: begin
+        ring_rdata                              = '0;
+        ring_rdata[RingCtrlEnable]              = sel_enable;
+        ring_rdata[RingCtrlStep]                = sel_cfg.single_step;
+        ring_rdata[RingCtrlWeightLsb+:WEIGHT_W] = sel_cfg.weight;
+        ring_refuse                             = wdata[RingCtrlEnable] && (sel_cfg.size < SizeMin);
+      end
+      RR_STATE: begin
+        ring_rdata = 32'(sel_stat.state);
+        ring_ro    = 1'b1;
+      end
+      RR_ERR_CODE: begin
+        ring_rdata = 32'(sel_stat.err_code);
+        ring_ro    = 1'b1;
+      end
+      RR_ERR_ADDR_LO: begin
+        ring_rdata = sel_stat.err_addr[31:0];
+        ring_ro    = 1'b1;
+      end
+      RR_ERR_ADDR_HI: begin
+        ring_rdata = 32'(sel_stat.err_addr[AXI_AW-1:32]);
+        ring_ro    = 1'b1;
+      end
+      RR_DONE_COUNT: begin
+        ring_rdata = sel_stat.done_count;
+        ring_ro    = 1'b1;
+      end
+      default: ring_map = 1'b0;
+    endcase
+  end
+
+  // Response: read data, or slverr with data 0.
+  always_comb begin
+    rsp_d = '0;
+    if (glob_hit) begin
+      rsp_d.slverr = req_wr & glob_ro;
+      rsp_d.rdata  = req_rd ? glob_rdata : '0;
+    end else if (ring_hit && ring_map) begin
+      rsp_d.slverr = req_wr & (ring_ro | ring_refuse);
+      rsp_d.rdata  = req_rd ? ring_rdata : '0;
+    end else begin
+      rsp_d.slverr = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Global register writes and interrupt status.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    llr_inv_d    = llr_inv_q;
+    axi_attr_d   = axi_attr_q;
+    irq_enable_d = irq_enable_q;
+    if (req_wr && (cdc_regs_req_i.addr == REG_CTRL)) begin
+      llr_inv_d = wdata[0];
+    end
+    if (req_wr && (cdc_regs_req_i.addr == REG_AXI_ATTR)) begin
+      axi_attr_d = wdata & AxiAttrMask;
+    end
+    if (req_wr && (cdc_regs_req_i.addr == REG_IRQ_ENABLE)) begin
+      irq_enable_d = wdata[IRQ_NUM-1:0];
+    end
+  end
+
+  // Status bits: set by their event, cleared by writing 1; an event in the clearing cycle wins.
+  always_comb begin
+    irq_event = '0;
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      irq_event[IRQ_JOB_DONE] = irq_event[IRQ_JOB_DONE] | jm_regs_ring_evt_i[r].job_done;
+      irq_event[IRQ_JOB_ERR]  = irq_event[IRQ_JOB_ERR] | jm_regs_ring_evt_i[r].job_err;
+    end
+    irq_event[IRQ_CNT_OVF]    = dbg_regs_cnt_ovf_i;
+    irq_event[IRQ_TRACE_FULL] = dbg_regs_trace_full_i;
+    irq_status_d              = irq_status_q;
+    if (req_wr && (cdc_regs_req_i.addr == REG_IRQ_STATUS)) begin
+      irq_status_d = irq_status_q & ~wdata[IRQ_NUM-1:0];
+    end
+    irq_status_d = irq_status_d | irq_event;
+  end
+
+  always_comb begin
+    ring_done_d = ring_done_q;
+    ring_err_d  = ring_err_q;
+    if (req_wr && (cdc_regs_req_i.addr == REG_RING_DONE)) begin
+      ring_done_d = ring_done_q & ~wdata[NUM_RINGS-1:0];
+    end
+    if (req_wr && (cdc_regs_req_i.addr == REG_RING_ERR)) begin
+      ring_err_d = ring_err_q & ~wdata[NUM_RINGS-1:0];
+    end
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      ring_done_d[r] = ring_done_d[r] | jm_regs_ring_evt_i[r].job_done;
+      ring_err_d[r]  = ring_err_d[r] | jm_regs_ring_evt_i[r].job_err;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Ring register writes and control pulses.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    ring_cfg_d    = ring_cfg_q;
+    ring_enable_d = ring_enable_q;
+    ring_cmd_d    = '0;
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      if (req_wr && ring_hit && (ring_idx == RingIdxW'(r)) && !ring_refuse) begin
+        case (ring_reg)
+          RR_BASE_LO: ring_cfg_d[r].base[31:RING_BASE_LSB] = wdata[31:RING_BASE_LSB];
+          RR_BASE_HI: ring_cfg_d[r].base[AXI_AW-1:32] = wdata[AXI_AW-33:0];
+          RR_SIZE: begin
+            ring_cfg_d[r].size    = wdata_idx;
+            ring_cfg_d[r].prod    = '0;
+            ring_cmd_d[r].idx_clr = 1'b1;
+          end
+          RR_PROD:    ring_cfg_d[r].prod = wdata_idx;
+          RR_CTRL: begin
+            ring_enable_d[r]          = wdata[RingCtrlEnable];
+            ring_cfg_d[r].single_step = wdata[RingCtrlStep];
+            ring_cfg_d[r].weight      = wdata[RingCtrlWeightLsb+:WEIGHT_W];
+            ring_cmd_d[r].enable_set  = wdata[RingCtrlEnable];
+            ring_cmd_d[r].enable_clr  = ~wdata[RingCtrlEnable];
+            ring_cmd_d[r].drain_req   = wdata[RingCtrlDrain];
+            ring_cmd_d[r].abort_req   = wdata[RingCtrlAbort];
+            ring_cmd_d[r].step_req    = wdata[RingCtrlStepPulse];
+          end
+          default:    ;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers.
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_cfg_q    <= '0;
+      ring_enable_q <= '0;
+      ring_cmd_q    <= '0;
+      ring_done_q   <= '0;
+      ring_err_q    <= '0;
+      irq_status_q  <= '0;
+      irq_enable_q  <= '0;
+      irq_q         <= '0;
+      llr_inv_q     <= 1'b0;
+      axi_attr_q    <= AxiAttrReset;
+    end else begin
+      ring_cfg_q    <= ring_cfg_d;
+      ring_enable_q <= ring_enable_d;
+      ring_cmd_q    <= ring_cmd_d;
+      ring_done_q   <= ring_done_d;
+      ring_err_q    <= ring_err_d;
+      irq_status_q  <= irq_status_d;
+      irq_enable_q  <= irq_enable_d;
+      irq_q         <= irq_status_q & irq_enable_q;
+      llr_inv_q     <= llr_inv_d;
+      axi_attr_q    <= axi_attr_d;
+    end
+  end
+
+  // Response register: loaded by every request, read by vtm_apb_cdc in the next cycle.
+  always_ff @(posedge clk_i) begin
+    if (cdc_regs_req_valid_i) begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Outputs.
+  // ---------------------------------------------------------------------------------------------
+  assign regs_cdc_rsp_o     = rsp_q;
+  assign regs_jm_ring_cfg_o = ring_cfg_q;
+  assign regs_jm_ring_cmd_o = ring_cmd_q;
+  assign regs_jm_llr_inv_o  = llr_inv_q;
+  assign regs_axi_arcache_o = axi_attr_q[3:0];
+  assign regs_axi_arprot_o  = axi_attr_q[6:4];
+  assign regs_axi_awcache_o = axi_attr_q[11:8];
+  assign regs_axi_awprot_o  = axi_attr_q[14:12];
+  assign irq_done_o         = irq_q[IRQ_JOB_DONE];
+  assign irq_error_o        = irq_q[IRQ_JOB_ERR];
+  assign irq_cnt_ovf_o      = irq_q[IRQ_CNT_OVF];
+  assign irq_trace_full_o   = irq_q[IRQ_TRACE_FULL];
+
+endmodule
