@@ -1,0 +1,92 @@
+// vtm_out_reorder_chk: concurrent assertions on vtm_out_reorder, bound into every instance.
+// Function: handshake rules on every lane input and on the output; the lane grant is one-hot or
+//   zero; a lane result is written only into a free slot (the distributor reserved it); the
+//   output FIFO never refuses a read-ahead entry; vectors leave in sequence order (the n-th
+//   vector out of reset has seq n, modulo 2^SEQ_W, as the distributor numbers them from 0).
+module vtm_out_reorder_chk
+  import vtm_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 4,
+    parameter int unsigned DEPTH = 64
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic          [    NUM_LANES-1:0] lane_rob_valid_i,
+    input logic          [    NUM_LANES-1:0] lane_rob_ready_o,
+    input vtm_lane_out_t [    NUM_LANES-1:0] lane_rob_data_i,
+    input logic                              rob_wr_valid_o,
+    input logic                              rob_wr_ready_i,
+    input vtm_wr_vec_t                       rob_wr_vec_o,
+    input logic                              rob_dist_free_o,
+    // Internal: write stage, slot valid bits, read-ahead push and the output FIFO's ready
+    input logic                              wr_valid,
+    input logic          [$clog2(DEPTH)-1:0] wr_slot,
+    input logic          [        DEPTH-1:0] slot_valid,
+    input logic                              out_push,
+    input logic                              out_in_ready
+);
+
+  logic [SEQ_W-1:0] out_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_seq_q <= '0;
+    end else if (rob_wr_valid_o && rob_wr_ready_i) begin
+      out_seq_q <= out_seq_q + 1'b1;
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_hs
+    vtm_hs_chk #(
+        .WIDTH($bits(vtm_lane_out_t))
+    ) u_lane_hs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(lane_rob_valid_i[l]),
+        .ready_i(lane_rob_ready_o[l]),
+        .data_i (lane_rob_data_i[l])
+    );
+  end
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_wr_vec_t))
+  ) u_out_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rob_wr_valid_o),
+      .ready_i(rob_wr_ready_i),
+      .data_i (rob_wr_vec_o)
+  );
+
+  a_grant_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_rob_ready_o))
+  else $error("%m: more than one lane granted");
+
+  a_grant_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lane_rob_ready_o & ~lane_rob_valid_i) == '0)
+  else $error("%m: grant to a lane that does not request");
+
+  a_grant_some :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lane_rob_valid_i != '0) |-> (lane_rob_ready_o != '0))
+  else $error("%m: no lane accepted while lanes offer results");
+
+  a_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid |-> !slot_valid[wr_slot])
+  else $error("%m: lane result written into an occupied slot (slot not reserved)");
+
+  a_out_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_in_ready)
+  else $error("%m: read-ahead entry refused by the output FIFO");
+
+  a_out_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rob_wr_valid_o |->
+      (rob_wr_vec_o.tag.seq == out_seq_q))
+  else $error("%m: vector released out of sequence order");
+
+  a_free_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(rob_dist_free_o))
+  else $error("%m: free pulse is X");
+
+endmodule

@@ -1,0 +1,35 @@
+// Binds vtm_rd_dma_chk into every vtm_rd_dma instance.
+bind vtm_rd_dma vtm_rd_dma_chk #(
+    .AXI_DW(AXI_DW),
+    .NUM_QR(NUM_QR)
+) u_vtm_rd_dma_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .jm_rd_fetch_valid_i(jm_rd_fetch_valid_i),
+    .jm_rd_fetch_ready_o(jm_rd_fetch_ready_o),
+    .jm_rd_fetch_i      (jm_rd_fetch_i),
+    .rd_jm_desc_valid_o (rd_jm_desc_valid_o),
+    .rd_jm_desc_ready_i (rd_jm_desc_ready_i),
+    .rd_jm_desc_beat_o  (rd_jm_desc_beat_o),
+    .rd_jm_desc_data_o  (rd_jm_desc_data_o),
+    .rd_jm_err_valid_o  (rd_jm_err_valid_o),
+    .rd_tb_valid_o      (rd_tb_valid_o),
+    .m_axi_arid_o       (m_axi_arid_o),
+    .m_axi_araddr_o     (m_axi_araddr_o),
+    .m_axi_arlen_o      (m_axi_arlen_o),
+    .m_axi_arsize_o     (m_axi_arsize_o),
+    .m_axi_arburst_o    (m_axi_arburst_o),
+    .m_axi_arcache_o    (m_axi_arcache_o),
+    .m_axi_arprot_o     (m_axi_arprot_o),
+    .m_axi_arvalid_o    (m_axi_arvalid_o),
+    .m_axi_arready_i    (m_axi_arready_i),
+    .m_axi_rid_i        (m_axi_rid_i),
+    .m_axi_rdata_i      (m_axi_rdata_i),
+    .m_axi_rresp_i      (m_axi_rresp_i),
+    .m_axi_rlast_i      (m_axi_rlast_i),
+    .m_axi_rvalid_i     (m_axi_rvalid_i),
+    .m_axi_rready_o     (m_axi_rready_o),
+    .split_tab_alloc    (split_tab_alloc),
+    .tab_split_id       (tab_split_id),
+    .tab_free_ids       (u_resp.free_q)
+);

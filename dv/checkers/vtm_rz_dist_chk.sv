@@ -1,0 +1,119 @@
+// vtm_rz_dist_chk: concurrent assertions on vtm_rz_dist, bound into every instance.
+// Function: handshake rules on the tile-order input and each QR engine output; only the engine
+//   at the head of the tile order is taken; the lane valid is one-hot or zero; an independent
+//   model of every lane's credits (LANE_DEPTH after reset, one per send, one back per credit
+//   pulse) never goes below zero or above LANE_DEPTH; at most REORDER_DEPTH vectors are sent and
+//   not yet freed by the reorder; sequence numbers count up by one from 0.
+module vtm_rz_dist_chk
+  import vtm_pkg::*;
+#(
+    parameter int unsigned NUM_QR = 2,
+    parameter int unsigned NUM_LANES = 4,
+    parameter int unsigned LANE_DEPTH = 2,
+    parameter int unsigned REORDER_DEPTH = 64
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         jm_dist_order_valid_i,
+    input logic                         jm_dist_order_ready_o,
+    input logic         [ QR_IDX_W-1:0] jm_dist_order_engine_i,
+    input logic         [   NUM_QR-1:0] qr_dist_valid_i,
+    input logic         [   NUM_QR-1:0] qr_dist_ready_o,
+    input vtm_qr_vec_t  [   NUM_QR-1:0] qr_dist_data_i,
+    input logic                         rob_dist_free_i,
+    input logic         [NUM_LANES-1:0] dist_lane_valid_o,
+    input vtm_lane_in_t                 dist_lane_data_o,
+    input logic         [NUM_LANES-1:0] lane_dist_credit_i
+);
+
+  localparam int unsigned LaneCntW = unsigned'($clog2(LANE_DEPTH + 2));
+  localparam int unsigned RobCntW = unsigned'($clog2(REORDER_DEPTH + 2));
+
+  logic [NUM_LANES-1:0][LaneCntW-1:0] lane_cnt_q;
+  logic [  RobCntW-1:0]               rob_out_q;
+  logic [    SEQ_W-1:0]               seq_q;
+  logic                               sent;
+
+  assign sent = (dist_lane_valid_o != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        lane_cnt_q[l] <= LaneCntW'(LANE_DEPTH);
+      end
+      rob_out_q <= '0;
+      seq_q     <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        lane_cnt_q[l] <= lane_cnt_q[l] - LaneCntW'(dist_lane_valid_o[l]) +
+            LaneCntW'(lane_dist_credit_i[l]);
+      end
+      rob_out_q <= rob_out_q + RobCntW'(sent) - RobCntW'(rob_dist_free_i);
+      if (sent) begin
+        seq_q <= seq_q + 1'b1;
+      end
+    end
+  end
+
+  vtm_hs_chk #(
+      .WIDTH(QR_IDX_W)
+  ) u_order_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(jm_dist_order_valid_i),
+      .ready_i(jm_dist_order_ready_o),
+      .data_i (jm_dist_order_engine_i)
+  );
+
+  for (genvar e = 0; e < NUM_QR; e++) begin : gen_qr_hs
+    vtm_hs_chk #(
+        .WIDTH($bits(vtm_qr_vec_t))
+    ) u_qr_hs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(qr_dist_valid_i[e]),
+        .ready_i(qr_dist_ready_o[e]),
+        .data_i (qr_dist_data_i[e])
+    );
+
+    a_qr_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) qr_dist_ready_o[e] |->
+        jm_dist_order_valid_i && ((NUM_QR == 1) || (jm_dist_order_engine_i == QR_IDX_W'(e))))
+    else $error("%m: vector taken from an engine that is not at the head of the tile order");
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_credit
+    a_credit_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dist_lane_valid_o[l] |->
+        (lane_cnt_q[l] != '0))
+    else $error("%m: vector sent to a lane without a credit");
+
+    a_credit_max :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lane_dist_credit_i[l] |->
+        ((lane_cnt_q[l] - LaneCntW'(dist_lane_valid_o[l])) < LaneCntW'(LANE_DEPTH)))
+    else $error("%m: lane returned more credits than it was given");
+  end
+
+  a_qr_ready_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(qr_dist_ready_o))
+  else $error("%m: more than one engine taken");
+
+  a_lane_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dist_lane_valid_o))
+  else $error("%m: vector sent to more than one lane");
+
+  a_rob_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent |->
+      (rob_out_q < RobCntW'(REORDER_DEPTH)) || rob_dist_free_i)
+  else $error("%m: more vectors outstanding than reorder slots");
+
+  a_rob_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rob_dist_free_i |-> (rob_out_q != '0))
+  else $error("%m: reorder freed a slot that was not taken");
+
+  a_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent |->
+      (dist_lane_data_o.tag.seq == seq_q))
+  else $error("%m: sequence numbers not consecutive");
+
+endmodule

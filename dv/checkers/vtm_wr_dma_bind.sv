@@ -1,0 +1,37 @@
+// Binds vtm_wr_dma_chk into every vtm_wr_dma instance.
+bind vtm_wr_dma vtm_wr_dma_chk #(
+    .AXI_DW(AXI_DW)
+) u_vtm_wr_dma_chk (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .rob_wr_valid_i          (rob_wr_valid_i),
+    .rob_wr_ready_o          (rob_wr_ready_o),
+    .rob_wr_vec_i            (rob_wr_vec_i),
+    .jm_wr_status_valid_i    (jm_wr_status_valid_i),
+    .jm_wr_status_ready_o    (jm_wr_status_ready_o),
+    .jm_wr_status_i          (jm_wr_status_i),
+    .wr_jm_retire_valid_o    (wr_jm_retire_valid_o),
+    .wr_jm_status_ack_valid_o(wr_jm_status_ack_valid_o),
+    .m_axi_awid_o            (m_axi_awid_o),
+    .m_axi_awaddr_o          (m_axi_awaddr_o),
+    .m_axi_awlen_o           (m_axi_awlen_o),
+    .m_axi_awsize_o          (m_axi_awsize_o),
+    .m_axi_awburst_o         (m_axi_awburst_o),
+    .m_axi_awcache_o         (m_axi_awcache_o),
+    .m_axi_awprot_o          (m_axi_awprot_o),
+    .m_axi_awvalid_o         (m_axi_awvalid_o),
+    .m_axi_awready_i         (m_axi_awready_i),
+    .m_axi_wdata_o           (m_axi_wdata_o),
+    .m_axi_wstrb_o           (m_axi_wstrb_o),
+    .m_axi_wlast_o           (m_axi_wlast_o),
+    .m_axi_wvalid_o          (m_axi_wvalid_o),
+    .m_axi_wready_i          (m_axi_wready_i),
+    .m_axi_bid_i             (m_axi_bid_i),
+    .m_axi_bresp_i           (m_axi_bresp_i),
+    .m_axi_bvalid_i          (m_axi_bvalid_i),
+    .m_axi_bready_o          (m_axi_bready_o),
+    .w_fifo_push             (u_tab.w_inflight_q),
+    .w_fifo_in_ready         (u_tab.w_fifo_in_ready),
+    .wbuf_we                 (u_pack.pack_wbuf_we_o),
+    .wbuf_full               (u_pack.wb_full)
+);

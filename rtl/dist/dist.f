@@ -1,0 +1,1 @@
+rtl/dist/vtm_rz_dist.sv

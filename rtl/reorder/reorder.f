@@ -1,0 +1,1 @@
+rtl/reorder/vtm_out_reorder.sv
