@@ -28,7 +28,7 @@ Contract
 Microarchitecture
 -----------------
 
-Files: ``rtl/rddma/vtm_rd_dma.sv`` (top, per-ring busy), ``vtm_rd_split.sv`` (command splitter,
+Files: ``rtl/rddma/vtm_rd_dma.sv`` (top), ``vtm_rd_split.sv`` (command splitter,
 AR issue), ``vtm_rd_resp.sv`` (read-ID table, R routing), ``vtm_rd_pkg.sv`` (the burst record);
 file list ``rtl/rddma/rddma.f``. Parameters AXI_DW (64 or 128) and NUM_QR (1 .. QR_LIMIT),
 checked at elaboration. Assertions: ``dv/checkers/vtm_rd_dma_chk.sv``, bound by
@@ -48,7 +48,6 @@ Ports
    - ``rd_jm_desc_data_o[AXI_DW]`` (out): descriptor beat data
    - ``rd_jm_err_valid_o`` (out): read error pulse, once per failing tile burst
    - ``rd_jm_err_o`` (out): ``vtm_rd_err_t`` {ctx, ARADDR of the burst}
-   - ``rd_jm_ring_busy_o[8]`` (out): ring r has a command held or a burst in flight (level)
    - ``rd_tb_valid_o[NUM_QR]`` (out): beat strobe per tile buffer (one-hot or zero)
    - ``rd_tb_beat_o`` (out): ``vtm_tb_beat_t`` (shared by all tile buffers)
    - ``rd_tb_data_o[AXI_DW]`` (out): beat data (shared)
@@ -85,8 +84,9 @@ Read-ID table and R path (``vtm_rd_resp``)
    never happens there). RLAST frees the ID. SLVERR/DECERR (RRESP[1]) set the beat's ``err``; at
    RLAST of a tile burst with any failing beat one ``vtm_rd_err_t`` pulse carries the context and
    ARADDR. A beat whose RID has no burst in flight is consumed and dropped (the checker flags it).
-   Per ring a count of bursts in flight (+1 at allocation, -1 at RLAST) and the splitter's held
-   command give ``rd_jm_ring_busy_o``.
+   No per-ring count of reads in flight is kept: the job manager needs none, because a tile's
+   vectors retire only after all of its reads have returned (errors included) and its own
+   descriptor-fetch state tracks descriptor reads.
 
 Latency and throughput
    Command to ARVALID 2 cycles; R beat to the tile buffer or descriptor output 2 cycles. One AR

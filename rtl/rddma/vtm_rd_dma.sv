@@ -6,8 +6,7 @@
 //   indexed by RID routes each returning beat (interleaving across IDs allowed): tile beats to
 //   tile buffer `engine` with the slot element of lane 0 and the valid lanes, descriptor beats to
 //   the job manager. SLVERR/DECERR set the beat's err flag, and each failing tile burst sends one
-//   vtm_rd_err_t pulse. rd_jm_ring_busy_o[r] is high while ring r has a command held or a burst
-//   in flight.
+//   vtm_rd_err_t pulse.
 // Latency: command to ARVALID 2 cycles; R beat to tile buffer or job manager 2 cycles.
 // Throughput: one AR per cycle and one R beat per cycle.
 // Handshakes: jm_rd_fetch valid/ready; AXI AR and R valid/ready (AR and R through skid buffers);
@@ -21,46 +20,44 @@ module vtm_rd_dma
     parameter int unsigned AXI_DW = 128,
     parameter int unsigned NUM_QR = 2
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // AXI attributes from the register file
-    input  logic           [            3:0] regs_rd_arcache_i,
-    input  logic           [            2:0] regs_rd_arprot_i,
+    input  logic           [          3:0] regs_rd_arcache_i,
+    input  logic           [          2:0] regs_rd_arprot_i,
     // Fetch commands from the job manager
-    input  logic                             jm_rd_fetch_valid_i,
-    output logic                             jm_rd_fetch_ready_o,
-    input  vtm_fetch_cmd_t                   jm_rd_fetch_i,
+    input  logic                           jm_rd_fetch_valid_i,
+    output logic                           jm_rd_fetch_ready_o,
+    input  vtm_fetch_cmd_t                 jm_rd_fetch_i,
     // Descriptor beats to the job manager
-    output logic                             rd_jm_desc_valid_o,
-    input  logic                             rd_jm_desc_ready_i,
-    output vtm_desc_beat_t                   rd_jm_desc_beat_o,
-    output logic           [     AXI_DW-1:0] rd_jm_desc_data_o,
+    output logic                           rd_jm_desc_valid_o,
+    input  logic                           rd_jm_desc_ready_i,
+    output vtm_desc_beat_t                 rd_jm_desc_beat_o,
+    output logic           [   AXI_DW-1:0] rd_jm_desc_data_o,
     // Read error of a tile burst, single-cycle pulse
-    output logic                             rd_jm_err_valid_o,
-    output vtm_rd_err_t                      rd_jm_err_o,
-    // Rings with a fetch not yet complete on AXI
-    output logic           [RINGS_LIMIT-1:0] rd_jm_ring_busy_o,
+    output logic                           rd_jm_err_valid_o,
+    output vtm_rd_err_t                    rd_jm_err_o,
     // Beats to the tile buffers (valid per engine), always accepted
-    output logic           [     NUM_QR-1:0] rd_tb_valid_o,
-    output vtm_tb_beat_t                     rd_tb_beat_o,
-    output logic           [     AXI_DW-1:0] rd_tb_data_o,
+    output logic           [   NUM_QR-1:0] rd_tb_valid_o,
+    output vtm_tb_beat_t                   rd_tb_beat_o,
+    output logic           [   AXI_DW-1:0] rd_tb_data_o,
     // AXI4 read address channel
-    output logic           [  AXI_RID_W-1:0] m_axi_arid_o,
-    output logic           [     AXI_AW-1:0] m_axi_araddr_o,
-    output logic           [            7:0] m_axi_arlen_o,
-    output logic           [            2:0] m_axi_arsize_o,
-    output logic           [            1:0] m_axi_arburst_o,
-    output logic           [            3:0] m_axi_arcache_o,
-    output logic           [            2:0] m_axi_arprot_o,
-    output logic                             m_axi_arvalid_o,
-    input  logic                             m_axi_arready_i,
+    output logic           [AXI_RID_W-1:0] m_axi_arid_o,
+    output logic           [   AXI_AW-1:0] m_axi_araddr_o,
+    output logic           [          7:0] m_axi_arlen_o,
+    output logic           [          2:0] m_axi_arsize_o,
+    output logic           [          1:0] m_axi_arburst_o,
+    output logic           [          3:0] m_axi_arcache_o,
+    output logic           [          2:0] m_axi_arprot_o,
+    output logic                           m_axi_arvalid_o,
+    input  logic                           m_axi_arready_i,
     // AXI4 read data channel
-    input  logic           [  AXI_RID_W-1:0] m_axi_rid_i,
-    input  logic           [     AXI_DW-1:0] m_axi_rdata_i,
-    input  logic           [            1:0] m_axi_rresp_i,
-    input  logic                             m_axi_rlast_i,
-    input  logic                             m_axi_rvalid_i,
-    output logic                             m_axi_rready_o
+    input  logic           [AXI_RID_W-1:0] m_axi_rid_i,
+    input  logic           [   AXI_DW-1:0] m_axi_rdata_i,
+    input  logic           [          1:0] m_axi_rresp_i,
+    input  logic                           m_axi_rlast_i,
+    input  logic                           m_axi_rvalid_i,
+    output logic                           m_axi_rready_o
 );
 
   if ((AXI_DW != 64) && (AXI_DW != 128)) begin : gen_dw_check
@@ -70,13 +67,10 @@ module vtm_rd_dma
     $error("vtm_rd_dma: NUM_QR must be 1..QR_LIMIT");
   end
 
-  logic                            tab_split_id_avail;
-  logic          [  AXI_RID_W-1:0] tab_split_id;
-  logic                            split_tab_alloc;
-  vtm_rd_burst_t                   split_tab_burst;
-  logic                            split_busy_valid;
-  logic          [     RING_W-1:0] split_busy_ring;
-  logic          [RINGS_LIMIT-1:0] tab_ring_busy;
+  logic                          tab_split_id_avail;
+  logic          [AXI_RID_W-1:0] tab_split_id;
+  logic                          split_tab_alloc;
+  vtm_rd_burst_t                 split_tab_burst;
 
   vtm_rd_split #(
       .AXI_DW(AXI_DW)
@@ -92,8 +86,6 @@ module vtm_rd_dma
       .tab_split_id_i      (tab_split_id),
       .split_tab_alloc_o   (split_tab_alloc),
       .split_tab_burst_o   (split_tab_burst),
-      .split_busy_valid_o  (split_busy_valid),
-      .split_busy_ring_o   (split_busy_ring),
       .m_axi_arid_o        (m_axi_arid_o),
       .m_axi_araddr_o      (m_axi_araddr_o),
       .m_axi_arlen_o       (m_axi_arlen_o),
@@ -129,16 +121,7 @@ module vtm_rd_dma
       .rd_jm_desc_beat_o   (rd_jm_desc_beat_o),
       .rd_jm_desc_data_o   (rd_jm_desc_data_o),
       .rd_jm_err_valid_o   (rd_jm_err_valid_o),
-      .rd_jm_err_o         (rd_jm_err_o),
-      .tab_ring_busy_o     (tab_ring_busy)
+      .rd_jm_err_o         (rd_jm_err_o)
   );
-
-  // A ring is busy from the cycle after its command is accepted until its last RLAST.
-  always_comb begin
-    for (int unsigned r = 0; r < RINGS_LIMIT; r++) begin
-      rd_jm_ring_busy_o[r] = tab_ring_busy[r] ||
-          (split_busy_valid && (split_busy_ring == RING_W'(r)));
-    end
-  end
 
 endmodule

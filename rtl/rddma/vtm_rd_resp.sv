@@ -19,34 +19,32 @@ module vtm_rd_resp
     parameter int unsigned AXI_DW = 128,
     parameter int unsigned NUM_QR = 2
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // Burst records from the splitter
-    input  logic                             split_tab_alloc_i,
-    input  vtm_rd_burst_t                    split_tab_burst_i,
-    output logic                             tab_split_id_avail_o,
-    output logic           [  AXI_RID_W-1:0] tab_split_id_o,
+    input  logic                           split_tab_alloc_i,
+    input  vtm_rd_burst_t                  split_tab_burst_i,
+    output logic                           tab_split_id_avail_o,
+    output logic           [AXI_RID_W-1:0] tab_split_id_o,
     // AXI4 read data channel
-    input  logic           [  AXI_RID_W-1:0] m_axi_rid_i,
-    input  logic           [     AXI_DW-1:0] m_axi_rdata_i,
-    input  logic           [            1:0] m_axi_rresp_i,
-    input  logic                             m_axi_rlast_i,
-    input  logic                             m_axi_rvalid_i,
-    output logic                             m_axi_rready_o,
+    input  logic           [AXI_RID_W-1:0] m_axi_rid_i,
+    input  logic           [   AXI_DW-1:0] m_axi_rdata_i,
+    input  logic           [          1:0] m_axi_rresp_i,
+    input  logic                           m_axi_rlast_i,
+    input  logic                           m_axi_rvalid_i,
+    output logic                           m_axi_rready_o,
     // Beats to the tile buffers (one valid per engine), always accepted
-    output logic           [     NUM_QR-1:0] rd_tb_valid_o,
-    output vtm_tb_beat_t                     rd_tb_beat_o,
-    output logic           [     AXI_DW-1:0] rd_tb_data_o,
+    output logic           [   NUM_QR-1:0] rd_tb_valid_o,
+    output vtm_tb_beat_t                   rd_tb_beat_o,
+    output logic           [   AXI_DW-1:0] rd_tb_data_o,
     // Descriptor beats to the job manager
-    output logic                             rd_jm_desc_valid_o,
-    input  logic                             rd_jm_desc_ready_i,
-    output vtm_desc_beat_t                   rd_jm_desc_beat_o,
-    output logic           [     AXI_DW-1:0] rd_jm_desc_data_o,
+    output logic                           rd_jm_desc_valid_o,
+    input  logic                           rd_jm_desc_ready_i,
+    output vtm_desc_beat_t                 rd_jm_desc_beat_o,
+    output logic           [   AXI_DW-1:0] rd_jm_desc_data_o,
     // Read error of a tile burst, single-cycle pulse
-    output logic                             rd_jm_err_valid_o,
-    output vtm_rd_err_t                      rd_jm_err_o,
-    // Rings with a burst in flight
-    output logic           [RINGS_LIMIT-1:0] tab_ring_busy_o
+    output logic                           rd_jm_err_valid_o,
+    output vtm_rd_err_t                    rd_jm_err_o
 );
 
   localparam int unsigned Lanes = AXI_DW / 32;
@@ -54,8 +52,6 @@ module vtm_rd_resp
   localparam int unsigned DescWordW = unsigned'($clog2(DESC_WORDS));
   localparam int unsigned DescBeatW = DescWordW - LaneW;
   localparam logic [DescBeatW-1:0] DescBeatLast = '1;
-  localparam int unsigned RingCntW = unsigned'($clog2(AXI_RD_IDS + 1));
-  localparam logic [RingCntW-1:0] RingCntOne = 1;
   localparam logic [TB_ELEM_W-1:0] ElemStep = TB_ELEM_W'(Lanes);
 
   if ((AXI_DW != 64) && (AXI_DW != 128)) begin : gen_dw_check
@@ -118,8 +114,6 @@ module vtm_rd_resp
   logic                                              err_valid_q;
   vtm_rd_err_t                                       err_info_q;
   // Rings in flight.
-  logic          [   RINGS_LIMIT-1:0][ RingCntW-1:0] ring_cnt_q;
-  logic          [   RINGS_LIMIT-1:0][ RingCntW-1:0] ring_cnt_d;
 
   // R channel input register: RREADY comes from a flop.
   vtm_skid #(
@@ -209,28 +203,6 @@ module vtm_rd_resp
 
   assign tab_split_id_avail_o = |free_q;
   assign tab_split_id_o       = free_id;
-
-  // Bursts in flight per ring.
-  always_comb begin
-    for (int unsigned r = 0; r < RINGS_LIMIT; r++) begin
-      ring_cnt_d[r] = ring_cnt_q[r];
-      if (split_tab_alloc_i && (split_tab_burst_i.ring == RING_W'(r))) begin
-        ring_cnt_d[r] = ring_cnt_d[r] + RingCntOne;
-      end
-      if (r_fire && r_known && r_beat.last && (r_burst.ring == RING_W'(r))) begin
-        ring_cnt_d[r] = ring_cnt_d[r] - RingCntOne;
-      end
-      tab_ring_busy_o[r] = (ring_cnt_q[r] != '0);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_cnt_q <= '0;
-    end else begin
-      ring_cnt_q <= ring_cnt_d;
-    end
-  end
 
   // Descriptor beats: beat index from the word index of lane 0.
   always_comb begin

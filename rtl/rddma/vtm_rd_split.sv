@@ -32,9 +32,6 @@ module vtm_rd_split
     // Burst record into the read-ID table
     output logic                           split_tab_alloc_o,
     output vtm_rd_burst_t                  split_tab_burst_o,
-    // Command held (the ring has work not yet issued)
-    output logic                           split_busy_valid_o,
-    output logic           [   RING_W-1:0] split_busy_ring_o,
     // AXI4 read address channel
     output logic           [AXI_RID_W-1:0] m_axi_arid_o,
     output logic           [   AXI_AW-1:0] m_axi_araddr_o,
@@ -209,9 +206,7 @@ module vtm_rd_split
     split_tab_burst_o.addr       = {baddr_q, {OffW{1'b0}}};
   end
 
-  assign split_tab_alloc_o  = issue;
-  assign split_busy_valid_o = cmd_valid_q;
-  assign split_busy_ring_o  = attr_q.ring;
+  assign split_tab_alloc_o = issue;
 
   // AR channel: the attributes are sampled with the burst so they stay stable on the bus. The
   // skid's ready is a flop, so offering the burst only when it is taken forms no loop and keeps
