@@ -1,0 +1,93 @@
+Synthesis and layout
+====================
+
+The block is synthesized and laid out with the OpenROAD flow scripts on the asap7 platform, at
+the specified clocks: core clock 500 MHz (2.000 ns), APB clock 100 MHz (10.000 ns). This page says
+what the flow does, which constraints it uses, and what was measured; each figure names the make
+target that measured it.
+
+Make targets
+------------
+
+``make syn-unit UNIT=<module>``
+   One unit alone with its default parameters (the macro-cell configuration's): synthesis and
+   floorplan, then static timing of the floorplan result at the slow (WC: 0.63 V, 100 C) and fast
+   (BC: 0.77 V, 25 C) corners with ``syn/unit.sdc`` (2 ns). It prints the cell count, the worst
+   setup and hold path of each corner (slack, start, end, logic depth) and the worst
+   register-to-register setup path, and fails on a negative setup slack. Build folder
+   ``build/syn/unit/<module>``.
+``make synth``
+   The macro-cell top ``vtm_top_macro``: synthesis, then static timing of the netlist at both
+   corners with ``syn/vtm.sdc``; fails on a negative setup slack. Build folder
+   ``build/syn/macro``.
+``make pnr``
+   The test-chip top ``vtm_top_testchip`` through the whole stock flow (synthesis, floorplan,
+   placement, clock tree, routing, finish), then timing at both corners with the extracted
+   parasitics and propagated clocks; fails on a negative setup or hold slack at either corner, an
+   unrouted net, or a violation left by the detailed router. It takes hours and runs outside the
+   per-landing CI. Build folder ``build/syn/testchip``.
+
+Every target starts from an empty build folder and fails when a tool is missing, the flow or the
+timing script exits non-zero, or a section of the timing report is missing or does not parse.
+
+Flow settings
+-------------
+
+``syn/config/`` holds one flow configuration per target (``unit.mk``, ``macro.mk``,
+``testchip.mk``) and the settings they share (``common.mk``): the slang front end, Yosys
+synthesis without ABC's restructuring of arithmetic (``SYNTH_ARGS = -noabc``, empty
+``ADDER_MAP_FILE``), the corners WC and BC, and the RAM macros.
+
+RAM wrappers: in the flow, ``syn/ram/vtm_ram_1p.sv`` and ``syn/ram/vtm_ram_1r1w.sv`` replace the
+behavioural wrappers of ``rtl/common``. An array of up to 4,096 bits stays in flops; a larger one
+becomes columns of the platform's macros: 1R1W arrays use the register-file macros
+(fakeregfile_32x46, _64x64, _128x64), single-port arrays the single-port RAM macros
+(fakeram7_256x32, fakeram7_2048x39). ``syn/ram`` also holds a simulation model of each macro, so
+that a netlist with macros simulates.
+
+Constraints
+-----------
+
+``syn/vtm.sdc`` (top level): the two clocks; asynchronous clock groups between them, because the
+only logic between the domains is the toggle handshake of ``vtm_apb_cdc``, whose payload is held
+stable while the toggles pass their two-flop synchronisers; input and output delays of 30% of the
+clock period on every port, relative to the port's clock (APB ports to the APB clock, AXI,
+interrupt and test-mode ports to the core clock); and one exception, a false path from the two
+reset ports, which reach only the asynchronous clear of their reset synchronisers (whose outputs
+reset the block and stay timed). ``syn/unit.sdc`` (one unit): the core clock on ``clk_i`` and
+delays of 30% of the period on every other port, the reset included, with no exception.
+
+Before placement, reset nets are not buffered, so the timing report of ``make syn-unit`` and
+``make synth`` times data pins only (recovery and removal checks are left out); ``make pnr``
+times them.
+
+Results
+-------
+
+Measured by ``make syn-unit UNIT=<module>`` for each unit below, default parameters (macro-cell
+configuration), at the floorplan, before placement (no wire parasitics). Cells: standard cells
+without physical-only cells. Slack: worst setup slack at 2 ns at the slow corner (WC), over all
+paths including those to and from ports; depth: cells on that path between its start and end.
+
+=================== ======= ====== ========== ====================================================
+unit                cells   RAM    WC setup   worst WC setup path (logic depth)
+                            macros slack (ps)
+=================== ======= ====== ========== ====================================================
+vtm_job_mgr         57,477  0      310.5      input regs_jm_ring_cfg_i[217] to ring 5's
+                                              ``u_ring_ctrl.ctx_out_q[19]`` (20)
+vtm_rd_dma          9,500   0      849.5      ``u_split.baddr_q[4]`` to output
+                                              jm_rd_fetch_ready_o (9)
+vtm_wr_dma          16,233  4      914.8      input kill_mask_i[3] to
+                                              ``u_align.u_vec_skid.skid_data_q[301]`` (12)
+vtm_rz_dist         3,682   0      392.8      input jm_dist_order_engine_i to output
+                                              jm_dist_order_ready_o (9)
+vtm_out_reorder     7,925   6      446.8      input lane_rob_valid_i[2] to output
+                                              lane_rob_ready_o[2] (7)
+=================== ======= ====== ========== ====================================================
+
+Every one of these units meets setup at 2 ns at both corners before placement. Hold is reported
+but not checked before the clock tree: the one negative figure, -1.9 ps at the fast corner in
+vtm_out_reorder (a register to a RAM macro's write-data pin), is the kind of path that the flow's
+hold repair after the clock tree fixes, and only ``make pnr`` checks hold. ``make synth`` and
+``make pnr`` have not been run: the tops do not elaborate yet, because the detection lane is not
+built.

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Checks a syn/vtm_timing.tcl report and prints its summary line.
+# usage: check_timing.sh TARGET REPORT MODE [ROUTE_METRICS_JSON]
+#   MODE setup:  worst setup slack >= 0 at every corner (synthesis and floorplan results)
+#   MODE signoff: setup and hold slack >= 0 at every corner, no unrouted net, and no violation
+#                 left by the detailed router (ROUTE_METRICS_JSON, the flow's 5_2_route.json)
+# Fails (exit 1) when the report or a section of it is missing, a number does not parse, or a
+# limit is missed; the last line says PASSED or FAILED.
+set -uo pipefail
+target="$1"
+rpt="$2"
+mode="$3"
+metrics="${4:-}"
+fail() { echo "$target: $*"; echo "$target: FAILED"; exit 1; }
+[ -s "$rpt" ] || fail "timing report $rpt missing or empty"
+grep -qx 'vtm_timing: complete' "$rpt" || fail "timing report $rpt is incomplete"
+num='^-?[0-9]+(\.[0-9]+)?$'
+
+cells=$(awk '$2 == "cells" { print $3 }' "$rpt")
+macros=$(awk '$2 == "cells" { print $5 }' "$rpt")
+[[ "$cells" =~ ^[0-9]+$ && "$macros" =~ ^[0-9]+$ ]] || fail "no cell count in $rpt"
+echo "$target: cells $cells, RAM macros $macros"
+
+bad=0
+corners=$(awk '$2 == "corner" { print $3 }' "$rpt" | sort -u)
+[ -n "$corners" ] || fail "no corner in $rpt"
+for c in WC BC; do
+  grep -qw "$c" <<<"$corners" || fail "corner $c missing from $rpt"
+done
+for c in WC BC; do
+  for check in setup hold; do
+    line=$(awk -v c="$c" -v k="$check" '$2 == "corner" && $3 == c && $4 == k' "$rpt")
+    [ -n "$line" ] || fail "no $check line for corner $c"
+    slack=$(awk '{ print $5 }' <<<"$line")
+    [[ "$slack" =~ $num ]] ||
+      fail "corner $c $check: no constrained path or unparsed slack '$slack'"
+    path=$(awk '{ print "from", $7, "to", $9, "logic depth", $11 }' <<<"$line")
+    echo "$target: corner $c worst $check slack $slack ps, $path"
+    if [ "$check" = setup ] || [ "$mode" = signoff ]; then
+      if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+        echo "$target: negative $check slack at $c"
+        bad=1
+      fi
+    fi
+  done
+done
+
+internal=$(awk '$2 == "internal" && $3 == "WC" && $4 == "setup"' "$rpt")
+if [ -n "$internal" ]; then
+  awk -v t="$target" '{ print t ": corner WC worst register-to-register setup slack", $5,
+    "ps, from", $7, "to", $9, "logic depth", $11 }' <<<"$internal"
+fi
+
+if [ "$mode" = signoff ]; then
+  unrouted=$(awk '$2 == "unrouted_nets" { print $3 }' "$rpt")
+  [[ "$unrouted" =~ ^[0-9]+$ ]] || fail "no unrouted-net count in $rpt"
+  echo "$target: unrouted nets $unrouted"
+  [ "$unrouted" -eq 0 ] || bad=1
+  [ -s "$metrics" ] || fail "route metrics $metrics missing"
+  drc=$(grep -o '"detailedroute__route__drc_errors": *[0-9]*' "$metrics" | grep -o '[0-9]*$')
+  [[ "$drc" =~ ^[0-9]+$ ]] || fail "no detailed-route violation count in $metrics"
+  echo "$target: detailed-route violations $drc"
+  [ "$drc" -eq 0 ] || bad=1
+elif [ "$mode" != setup ]; then
+  fail "unknown mode $mode"
+fi
+
+[ "$bad" -eq 0 ] || { echo "$target: FAILED"; exit 1; }
+echo "$target: PASSED"

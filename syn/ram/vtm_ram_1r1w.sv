@@ -1,0 +1,115 @@
+// vtm_ram_1r1w (layout flow view): replaces rtl/common/vtm_ram_1r1w.sv in the layout flow only;
+//   same parameters, ports and behaviour (see that file).
+// Function: an array of up to MacroMinBits (4,096) bits stays in flops, as in the behavioural
+//   model. A larger one becomes columns of the asap7 platform's 1R1W register-file macro, side
+//   by side, each column holding MacroW bits of every word: fakeregfile_32x46 up to 32 words,
+//   fakeregfile_64x64 up to 64, fakeregfile_128x64 up to 128. A deeper array is refused at
+//   elaboration (add a macro or a depth split here when one appears). The write mask is all
+//   ones; unused macro bits are written with zero and not read.
+// Latency: one cycle read, as the behavioural model; the macro's clock-to-output delay lands in
+//   the first stage after the read, which the unit timing runs measure.
+// Handshakes: none. No reset: the contents are undefined until written.
+module vtm_ram_1r1w #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64,
+    localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic             clk_i,
+    // Write port
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [WIDTH-1:0] wdata_i,
+    // Read port
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [WIDTH-1:0] rdata_o
+);
+
+  localparam int unsigned MacroMinBits = 4096;
+  localparam int unsigned Bits = WIDTH * DEPTH;
+  localparam int unsigned MacroDepth = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+  localparam int unsigned MacroW = (MacroDepth == 32) ? 46 : 64;
+  localparam int unsigned MacroAw = $clog2(MacroDepth);
+  localparam int unsigned Cols = (WIDTH + MacroW - 1) / MacroW;
+
+  if (WIDTH < 1) begin : gen_width_check
+    $error("vtm_ram_1r1w: WIDTH must be at least 1");
+  end
+  if (DEPTH < 2) begin : gen_depth_check
+    $error("vtm_ram_1r1w: DEPTH must be at least 2");
+  end
+  if ((Bits > MacroMinBits) && (DEPTH > 128)) begin : gen_macro_check
+    $error("vtm_ram_1r1w: no 1R1W macro mapping for more than 128 words");
+  end
+
+  if (Bits <= MacroMinBits) begin : gen_flops
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end else begin : gen_macro
+    logic [Cols*MacroW-1:0] wdata_pad;
+    logic [Cols*MacroW-1:0] rdata_pad;
+    logic [    MacroAw-1:0] waddr_pad;
+    logic [    MacroAw-1:0] raddr_pad;
+
+    assign wdata_pad = (Cols * MacroW)'(wdata_i);
+    assign waddr_pad = MacroAw'(waddr_i);
+    assign raddr_pad = MacroAw'(raddr_i);
+
+    for (genvar c = 0; c < Cols; c++) begin : gen_col
+      if (MacroDepth == 32) begin : gen_rf32
+        fakeregfile_32x46 u_macro (
+            .rdata_out(rdata_pad[c*MacroW+:MacroW]),
+            .raddr_in (raddr_pad),
+            .ren_in   (re_i),
+            .rclk     (clk_i),
+            .wdata_in (wdata_pad[c*MacroW+:MacroW]),
+            .waddr_in (waddr_pad),
+            .wen_in   (we_i),
+            .wmask_in ({MacroW{1'b1}}),
+            .wclk     (clk_i)
+        );
+      end else if (MacroDepth == 64) begin : gen_rf64
+        fakeregfile_64x64 u_macro (
+            .rdata_out(rdata_pad[c*MacroW+:MacroW]),
+            .raddr_in (raddr_pad),
+            .ren_in   (re_i),
+            .rclk     (clk_i),
+            .wdata_in (wdata_pad[c*MacroW+:MacroW]),
+            .waddr_in (waddr_pad),
+            .wen_in   (we_i),
+            .wmask_in ({MacroW{1'b1}}),
+            .wclk     (clk_i)
+        );
+      end else begin : gen_rf128
+        fakeregfile_128x64 u_macro (
+            .rdata_out(rdata_pad[c*MacroW+:MacroW]),
+            .raddr_in (raddr_pad),
+            .ren_in   (re_i),
+            .rclk     (clk_i),
+            .wdata_in (wdata_pad[c*MacroW+:MacroW]),
+            .waddr_in (waddr_pad),
+            .wen_in   (we_i),
+            .wmask_in ({MacroW{1'b1}}),
+            .wclk     (clk_i)
+        );
+      end
+    end
+
+    assign rdata_o = rdata_pad[WIDTH-1:0];
+  end
+
+endmodule

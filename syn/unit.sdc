@@ -1,0 +1,30 @@
+# Timing constraints of one unit synthesized alone (make syn-unit UNIT=<module>).
+# Units: the asap7 Liberty files are in picoseconds, so every time below is in ps.
+#
+# One clock: the core clock at 500 MHz (2.000 ns) on the unit's clock port (clk_i unless the
+# environment variable VTM_UNIT_CLOCK_PORT names another one). Ideal: a unit run stops at the
+# floorplan, before clock tree synthesis.
+set clk_port clk_i
+if {[info exists ::env(VTM_UNIT_CLOCK_PORT)] && $::env(VTM_UNIT_CLOCK_PORT) != ""} {
+  set clk_port $::env(VTM_UNIT_CLOCK_PORT)
+}
+set core_period 2000.0
+create_clock -name core_clk -period $core_period [get_ports $clk_port]
+
+# Port budgets: a unit port connects to a neighbouring unit inside the block. Most unit outputs
+# are registered, but valid/ready handshakes can pass through a few gates on each side, so each
+# side of a unit boundary is given 30% of the period for its part of a path (the same budget as
+# the block's external ports), and the unit keeps 70% (1.400 ns) from an input or to an output.
+set io_delay [expr {$core_period * 0.30}]
+
+# Input drive and output load as at the top level: a BUFx2 drives each input; each output drives
+# four BUFx2 inputs (3.898 fF).
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 3.898 [all_outputs]
+
+# Every input but the clock, the reset included, and every output: relative to the core clock.
+# At unit level rst_ni is the output of the core reset synchroniser (vtm_rst_sync), de-asserted
+# synchronously to the clock, so it is a timed input with no exception; before placement the
+# unit timing report times data pins only (reset nets are not buffered yet).
+set_input_delay $io_delay -clock core_clk [all_inputs -no_clocks]
+set_output_delay $io_delay -clock core_clk [all_outputs]

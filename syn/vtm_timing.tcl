@@ -1,0 +1,121 @@
+# Static timing report of one layout-flow result at both corners, for dv/mk/syn.mk.
+# Runs in openroad through the flow's "run" target, so the flow's environment (libraries of
+# both corners, RC settings, results folder) is set. Environment:
+#   VTM_TIMING_ODB     database in the results folder (1_synth.odb, 2_floorplan.odb, 6_final.odb)
+#   VTM_TIMING_SDC     its constraints (1_synth.sdc, 2_floorplan.sdc, 6_final.sdc)
+#   VTM_TIMING_STAGE   "unplaced": ideal clocks, data pins only (reset nets are not buffered
+#                      before placement, so recovery/removal checks are left out);
+#                      "routed": propagated clocks, recovery/removal checked, parasitics from
+#                      the flow's extraction (6_final.spef), and a count of unrouted nets
+#   VTM_TIMING_REPORT  output file; each result line starts with "vtm_timing:"
+# The last line, "vtm_timing: complete", is written only when every section was written: the
+# make target refuses a report without it.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design $::env(VTM_TIMING_ODB) $::env(VTM_TIMING_SDC)
+
+set stage $::env(VTM_TIMING_STAGE)
+set rpt [open $::env(VTM_TIMING_REPORT) w]
+proc out { line } {
+  upvar rpt rpt
+  puts $rpt "vtm_timing: $line"
+  puts "vtm_timing: $line"
+}
+
+if { $stage == "unplaced" } {
+  sta::set_recovery_removal_checks_enabled 0
+} elseif { $stage == "routed" } {
+  sta::set_recovery_removal_checks_enabled 1
+  set_propagated_clock [all_clocks]
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if { ![file exists $spef] } {
+    error "vtm_timing: routed stage needs $spef"
+  }
+  read_spef $spef
+} else {
+  error "vtm_timing: unknown VTM_TIMING_STAGE $stage"
+}
+
+out "design $::env(DESIGN_NAME) stage $stage database $::env(VTM_TIMING_ODB)"
+
+# Cell count: standard cells and macros, without physical-only cells (taps, fill, decap).
+set n_std 0
+set n_macro 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if { [$master getType] == "BLOCK" } {
+    incr n_macro
+  } elseif { ![$master isFiller] && ![$master isEndCap]
+    && ![string match "CORE_WELLTAP" [$master getType]]
+    && ![string match "CORE_ANTENNACELL" [$master getType]]
+    && ![string match "TAPCELL*" [$master getName]]
+    && ![string match "DECAP*" [$master getName]]
+    && ![string match "FILLER*" [$master getName]] } {
+    incr n_std
+  }
+}
+out "cells $n_std macros $n_macro"
+
+# Worst path of one check at one corner: slack (ps), start, end, and logic depth (cells on the
+# path between the launching register or input port and the capturing pin).
+# Extra arguments (such as -from and -to) narrow the paths searched.
+proc worst_path { kind corner args } {
+  set min_max [expr { $kind == "setup" ? "max" : "min" }]
+  set pes [find_timing_paths -path_delay $min_max -corner $corner -group_path_count 1 \
+    -sort_by_slack {*}$args]
+  if { [llength $pes] == 0 } {
+    return "none"
+  }
+  set pe [lindex $pes 0]
+  set start [get_full_name [get_property $pe startpoint]]
+  set end [get_full_name [get_property $pe endpoint]]
+  set depth 0
+  set first_inst ""
+  foreach point [get_property $pe points] {
+    set pin [get_property $point pin]
+    if { [$pin is_top_level_port] } {
+      continue
+    }
+    set inst [get_full_name [$pin instance]]
+    if { $first_inst == "" } {
+      set first_inst $inst
+    }
+    if { [get_property $pin direction] == "output" && $inst != $first_inst } {
+      incr depth
+    }
+  }
+  # A path from an input port starts at its first cell, which is logic.
+  set start_pin [get_property $pe startpoint]
+  if { [$start_pin is_top_level_port] && $first_inst != "" } {
+    incr depth
+  }
+  return [format "%.1f start %s end %s depth %d" [get_property $pe slack] $start $end $depth]
+}
+
+foreach corner $::env(CORNERS) {
+  out "corner $corner setup [worst_path setup $corner]"
+  out "corner $corner hold [worst_path hold $corner]"
+}
+# For the designers: the worst register-to-register setup path at the slow corner, which the
+# port budgets do not affect (informative; the checks above cover it).
+set regs [all_registers]
+if { [llength $regs] > 0 } {
+  out "internal WC setup [worst_path setup WC -from $regs -to $regs]"
+}
+
+if { $stage == "routed" } {
+  # Signal nets with more than one connected terminal and no wire.
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if { [$net isSpecial] || [$net getSigType] == "POWER" || [$net getSigType] == "GROUND" } {
+      continue
+    }
+    set terms [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+    if { $terms > 1 && [$net getWire] == "NULL" } {
+      incr unrouted
+    }
+  }
+  out "unrouted_nets $unrouted"
+}
+
+out "complete"
+close $rpt
