@@ -1,5 +1,6 @@
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
+-f rtl/tilebuf/tilebuf.f
 -f rtl/regs/regs.f
 -f rtl/cdc/cdc.f
 -f rtl/jobmgr/jobmgr.f

@@ -1,0 +1,235 @@
+// vtm_tile_buf_chk: assertions for vtm_tile_buf, bound into every instance (bind at the end).
+// Function: both valid/ready interfaces follow the handshake rules (vtm_hs_chk); tile commands
+//   are legal H tiles whose element count matches their sizes; beats carry at least one valid
+//   lane and none above the bus width; a shadow of the slot state (commands, fill counts,
+//   releases) checks that no beat lands in a complete or draining slot, that no slot is
+//   overfilled, and that the credit pulse follows the last element of each tile; the bank write
+//   and read selects are one-hot or zero and never meet in one bank; the output queue and the
+//   slot order queue always take what they are given; output elements are framed (first after
+//   last) and never X.
+module vtm_tile_buf_chk
+  import vtm_pkg::*;
+#(
+    parameter  int unsigned AXI_DW = 128,
+    localparam int unsigned Lanes  = AXI_DW / 32
+) (
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     jm_tb_cmd_valid_i,
+    input logic                                     jm_tb_cmd_ready_o,
+    input vtm_tile_cmd_t                            jm_tb_cmd_i,
+    input logic                                     rd_tb_valid_i,
+    input vtm_tb_beat_t                             rd_tb_beat_i,
+    input logic                                     tb_jm_slot_free_o,
+    input logic                                     tb_qr_valid_o,
+    input logic                                     tb_qr_ready_i,
+    input vtm_qr_in_t                               tb_qr_data_o,
+    // Internal selects and queue flags
+    input logic          [ TB_SLOTS-1:0][Lanes-1:0] wr_bank_we,
+    input logic                                     rd_req_valid,
+    input logic                                     rd_req_slot,
+    input logic          [TB_ELEM_W-1:0]            rd_req_elem,
+    input logic                                     rd_valid_q,
+    input logic                                     out_fifo_in_ready,
+    input logic                                     order_fifo_in_ready
+);
+
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned ElemsW = TB_ELEM_W + 1;
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_tile_cmd_t))
+  ) u_cmd_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(jm_tb_cmd_valid_i),
+      .ready_i(jm_tb_cmd_ready_o),
+      .data_i (jm_tb_cmd_i)
+  );
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_qr_in_t))
+  ) u_qr_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(tb_qr_valid_o),
+      .ready_i(tb_qr_ready_i),
+      .data_i (tb_qr_data_o)
+  );
+
+  // Shadow slot state, built from the ports only.
+  logic         [      TB_SLOTS-1:0]             sh_held_q;
+  logic         [      TB_SLOTS-1:0][ElemsW-1:0] sh_fill_q;
+  logic         [      TB_SLOTS-1:0][ElemsW-1:0] sh_elems_q;
+  logic                                          sh_beat_valid_q;
+  vtm_tb_beat_t                                  sh_beat_q;
+  logic                                          out_last_pop;
+  logic                                          out_last_pop_q;
+  logic                                          out_in_tile_q;
+  logic         [        ElemsW-1:0]             beat_count;
+  logic         [      TB_SLOTS-1:0]             sh_complete;
+  logic         [Lanes*TB_SLOTS-1:0]             bank_re_flat;
+  logic         [Lanes*TB_SLOTS-1:0]             bank_we_flat;
+
+  assign out_last_pop = tb_qr_valid_o & tb_qr_ready_i & tb_qr_data_o.last;
+
+  always_comb begin
+    beat_count = '0;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      beat_count = beat_count + ElemsW'(sh_beat_q.lane_valid[j]);
+    end
+    for (int unsigned s = 0; s < TB_SLOTS; s++) begin
+      sh_complete[s] = sh_held_q[s] && (sh_fill_q[s] == sh_elems_q[s]);
+    end
+  end
+
+  // Slots drain in command order, so the slot released by a tile's last element is the oldest
+  // held one; the shadow keeps the command order in a queue.
+  logic sh_order_q[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sh_held_q       <= '0;
+      sh_fill_q       <= '0;
+      sh_beat_valid_q <= 1'b0;
+      out_last_pop_q  <= 1'b0;
+      out_in_tile_q   <= 1'b0;
+      sh_order_q.delete();
+    end else begin
+      sh_beat_valid_q <= rd_tb_valid_i;
+      sh_beat_q       <= rd_tb_beat_i;
+      out_last_pop_q  <= out_last_pop;
+      if (tb_qr_valid_o && tb_qr_ready_i) begin
+        out_in_tile_q <= ~tb_qr_data_o.last;
+      end
+      for (int unsigned s = 0; s < TB_SLOTS; s++) begin
+        if (sh_beat_valid_q && (sh_beat_q.slot == 1'(s))) begin
+          sh_fill_q[s] <= sh_fill_q[s] + beat_count;
+        end
+      end
+      if (out_last_pop && (sh_order_q.size() != 0)) begin
+        sh_held_q[sh_order_q[0]] <= 1'b0;
+        sh_fill_q[sh_order_q[0]] <= '0;
+        void'(sh_order_q.pop_front());
+      end
+      if (jm_tb_cmd_valid_i && jm_tb_cmd_ready_o) begin
+        sh_held_q[jm_tb_cmd_i.slot]  <= 1'b1;
+        sh_elems_q[jm_tb_cmd_i.slot] <= jm_tb_cmd_i.elems;
+        sh_order_q.push_back(jm_tb_cmd_i.slot);
+      end
+    end
+  end
+
+  a_cmd_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jm_tb_cmd_valid_i |-> jm_tb_cmd_i.hdr.kind == TILE_H)
+  else $error("%m: TILE_Y command (rotation replay tiles are not supported by the tile buffer)");
+
+  a_cmd_sizes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jm_tb_cmd_valid_i |-> jm_tb_cmd_i.hdr.params.nt >= 1 && jm_tb_cmd_i.hdr.params.nt <= NT_MAX
+      && jm_tb_cmd_i.hdr.params.nr >= jm_tb_cmd_i.hdr.params.nt
+      && jm_tb_cmd_i.hdr.params.nr <= NR_MAX
+      && jm_tb_cmd_i.hdr.nvec >= 1 && jm_tb_cmd_i.hdr.nvec <= Y_PER_TILE)
+  else $error("%m: illegal tile sizes");
+
+  a_cmd_elems :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jm_tb_cmd_valid_i |-> int'(jm_tb_cmd_i.elems) == int'(jm_tb_cmd_i.hdr.params.nr)
+      * (int'(jm_tb_cmd_i.hdr.params.nt) + int'(jm_tb_cmd_i.hdr.nvec)))
+  else $error("%m: command elems %0d does not match NR*NT + nvec*NR", jm_tb_cmd_i.elems);
+
+  a_cmd_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jm_tb_cmd_valid_i && jm_tb_cmd_ready_o |-> order_fifo_in_ready)
+  else $error("%m: command taken while the slot order queue is full");
+
+  a_beat_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_tb_valid_i |-> rd_tb_beat_i.lane_valid[Lanes-1:0] != '0
+      && (rd_tb_beat_i.lane_valid >> Lanes) == '0)
+  else $error("%m: beat without a valid lane or with a lane above the bus width");
+
+  a_beat_not_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sh_beat_valid_q |-> !sh_complete[sh_beat_q.slot])
+  else $error("%m: beat for slot %0d, which is complete or draining", sh_beat_q.slot);
+
+  for (genvar s = 0; s < TB_SLOTS; s++) begin : gen_slot_chk
+    a_no_overfill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sh_held_q[s] |-> sh_fill_q[s] <= sh_elems_q[s])
+    else $error("%m: slot %0d holds more elements than its command", s);
+  end
+
+  a_free_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tb_jm_slot_free_o == out_last_pop_q)
+  else $error("%m: slot credit pulse not one cycle after a tile's last element");
+
+  always_comb begin
+    for (int unsigned s = 0; s < TB_SLOTS; s++) begin
+      for (int unsigned b = 0; b < Lanes; b++) begin
+        bank_we_flat[s*Lanes+b] = wr_bank_we[s][b];
+        bank_re_flat[s*Lanes+b] = rd_req_valid && (rd_req_slot == 1'(s))
+                                  && (rd_req_elem[LaneW-1:0] == LaneW'(b));
+      end
+    end
+  end
+
+  a_read_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_re_flat))
+  else $error("%m: more than one bank read in a cycle");
+
+  for (genvar b = 0; b < Lanes; b++) begin : gen_bank_chk
+    logic [TB_SLOTS-1:0] bank_slot_we;
+    for (genvar s = 0; s < TB_SLOTS; s++) begin : gen_slot_we
+      assign bank_slot_we[s] = wr_bank_we[s][b];
+    end
+    a_write_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_slot_we))
+    else $error("%m: bank %0d written in both slots", b);
+  end
+
+  a_no_bank_conflict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_we_flat & bank_re_flat) == '0)
+  else $error("%m: bank written and read in the same cycle");
+
+  a_out_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_q |-> out_fifo_in_ready)
+  else $error("%m: read data with no room in the output queue");
+
+  a_out_framing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tb_qr_valid_o |-> tb_qr_data_o.first == !out_in_tile_q)
+  else $error("%m: element framing broken (first flag)");
+
+  a_out_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tb_qr_valid_o |-> !$isunknown(
+      {tb_qr_data_o.first, tb_qr_data_o.last, tb_qr_data_o.err}
+  ))
+  else $error("%m: X on the element flags");
+
+endmodule
+
+bind vtm_tile_buf vtm_tile_buf_chk #(
+    .AXI_DW(AXI_DW)
+) u_vtm_tile_buf_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .jm_tb_cmd_valid_i  (jm_tb_cmd_valid_i),
+    .jm_tb_cmd_ready_o  (jm_tb_cmd_ready_o),
+    .jm_tb_cmd_i        (jm_tb_cmd_i),
+    .rd_tb_valid_i      (rd_tb_valid_i),
+    .rd_tb_beat_i       (rd_tb_beat_i),
+    .tb_jm_slot_free_o  (tb_jm_slot_free_o),
+    .tb_qr_valid_o      (tb_qr_valid_o),
+    .tb_qr_ready_i      (tb_qr_ready_i),
+    .tb_qr_data_o       (tb_qr_data_o),
+    .wr_bank_we         (wr_bank_we),
+    .rd_req_valid       (rd_req_valid),
+    .rd_req_slot        (rd_req_slot),
+    .rd_req_elem        (rd_req_elem),
+    .rd_valid_q         (rd_valid_q),
+    .out_fifo_in_ready  (unused_out_in_ready),
+    .order_fifo_in_ready(u_slot_ctrl.order_in_ready)
+);

@@ -1,0 +1,87 @@
+// tb_tilebuf: unit testbench top of vtm_tile_buf (unit page "vtm_tile_buf (Tile buffer)").
+// Function: 500 MHz clock, active-low reset, the tile buffer at parameter AXI_DW with its bound
+//   checker, the port bundle tb_tilebuf_if, the generic handshake checker on the QR port, and
+//   the test named by +TEST= (tb_tilebuf and tb_tilebuf_dw64: functional; tb_tilebuf_perf and
+//   tb_tilebuf_perf_dw64: latency and interval) seeded by +SEED=; prints TEST PASSED or TEST
+//   FAILED.
+// Latency: none (testbench).
+// Handshakes: jm_tb_cmd_* and tb_qr_* valid/ready; rd_tb_* and tb_jm_slot_free pulses.
+module tb_tilebuf #(
+    parameter int unsigned AXI_DW = 128
+);
+  import vtm_pkg::*;
+  import tb_tilebuf_pkg::*;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1ns clk = ~clk;
+
+  tb_tilebuf_if u_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  vtm_tile_buf #(
+      .AXI_DW(AXI_DW)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .jm_tb_cmd_valid_i(u_if.jm_tb_cmd_valid),
+      .jm_tb_cmd_ready_o(u_if.jm_tb_cmd_ready),
+      .jm_tb_cmd_i      (u_if.jm_tb_cmd),
+      .rd_tb_valid_i    (u_if.rd_tb_valid),
+      .rd_tb_beat_i     (u_if.rd_tb_beat),
+      .rd_tb_data_i     (u_if.rd_tb_data[AXI_DW-1:0]),
+      .tb_jm_slot_free_o(u_if.tb_jm_slot_free),
+      .tb_qr_valid_o    (u_if.tb_qr_valid),
+      .tb_qr_ready_i    (u_if.tb_qr_ready),
+      .tb_qr_data_o     (u_if.tb_qr_data)
+  );
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_qr_in_t))
+  ) u_qr_chk (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .valid_i(u_if.tb_qr_valid),
+      .ready_i(u_if.tb_qr_ready),
+      .data_i (u_if.tb_qr_data)
+  );
+
+  initial begin
+    tilebuf_test_base test;
+    tilebuf_test_func t_func;
+    tilebuf_test_perf t_perf;
+    string name;
+    int seed;
+    rst_n = 1'b0;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", name)) name = "tb_tilebuf";
+    void'($urandom(seed));
+    $display("%s: AXI_DW=%0d seed %0d", name, AXI_DW, seed);
+    if (name == "tb_tilebuf_perf" || name == "tb_tilebuf_perf_dw64") begin
+      t_perf = new(u_if, AXI_DW / 32);
+      test   = t_perf;
+    end else if (name == "tb_tilebuf" || name == "tb_tilebuf_dw64") begin
+      t_func = new(u_if, AXI_DW / 32);
+      test   = t_func;
+    end else begin
+      $display("unknown test %s", name);
+      $display("TEST FAILED");
+      $fatal(1, "unknown test");
+    end
+    test.test_name = name;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    test.run();
+    if (test.passed()) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%s failed", name);
+    end
+  end
+endmodule

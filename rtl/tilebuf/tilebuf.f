@@ -1,0 +1,4 @@
+rtl/tilebuf/vtm_tb_beat_wr.sv
+rtl/tilebuf/vtm_tb_slot_ctrl.sv
+rtl/tilebuf/vtm_tb_rd_sched.sv
+rtl/tilebuf/vtm_tile_buf.sv
