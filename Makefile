@@ -40,13 +40,13 @@ lint-verilator:
 
 # slang: every warning is an error, with these waivers:
 #   unused-def: the file list holds every module of the block, a lint top uses only some;
-#   unused-package-parameter, unused-package-typedef: vtm_pkg holds the definitions of every
-#   unit, a lint top uses only some;
+#   unused-package-parameter, unused-package-typedef, unused-package-subroutine: a package holds
+#   the definitions (and functions) of several units, a lint top uses only some;
 #   unused-but-set-variable: outputs of common cells that a user leaves unread on purpose (fill
 #   counts, a ready that cannot fall by construction); Verilator -Wall still reports every unused
 #   signal, and each such site carries a lint_off with its reason.
 SLANG_FLAGS := --quiet -Weverything -Werror -Wno-unused-def -Wno-unused-package-parameter \
-  -Wno-unused-package-typedef -Wno-unused-but-set-variable
+  -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-but-set-variable
 lint-slang:
 	@test -n "$(LINT_TOPS)" || { echo "lint: no lint tops defined"; exit 1; }
 	@set -e; for t in $(LINT_TOPS); do \

@@ -1,0 +1,85 @@
+// vtm_qr_ms3d: one register stage of the Householder 3D CORDIC processor, one micro-rotation.
+// Function: micro-rotation N (i = N + 1) of the specification's Householder 3D CORDIC, with
+//   a_k = rs(x_k, i-1) and b_k = rs(x_k, 2i-1): x1' = x1 - b1 + s1 a2 + s2 a3,
+//   x2' = x2 - s1 a1 - s1 s2 b3, x3' = x3 - s2 a1 - s1 s2 b2 (carry-save sums, one
+//   carry-propagate add each). A vectoring takes s1, s2 from the signs of x2, x3 and stores them
+//   in the stage's direction register of its (slot, set); rotations use the stored bits.
+// Latency: 1 cycle. Handshakes: none.
+module vtm_qr_ms3d
+  import vtm_qr_pkg::*;
+#(
+    parameter int unsigned SLOTS = 2,
+    parameter int unsigned N     = 0
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    // Operation in
+    input  logic                 in_valid_i,
+    input  vtm_qr_op_t           in_op_i,
+    input  vtm_qr_c_t      [2:0] in_x_i,
+    input  vtm_qr_re_dir_t       in_dir_i,
+    // Operation out, registered
+    output logic                 out_valid_o,
+    output vtm_qr_op_t           out_op_o,
+    output vtm_qr_c_t      [2:0] out_x_o,
+    output vtm_qr_re_dir_t       out_dir_o
+);
+
+  localparam int unsigned ShiftA = N;
+  localparam int unsigned ShiftB = 2 * N + 1;
+
+  if (N >= CORDIC_H3_ITER) begin : gen_n_check
+    $error("vtm_qr_ms3d: N must be below CORDIC_H3_ITER");
+  end
+
+  logic           [SLOTS-1:0][QR_SETS-1:0][1:0] dir_q;
+  logic           [      1:0]                   d;
+  logic                                         d12;
+  vtm_qr_c_t      [      2:0]                   x_next;
+  vtm_qr_re_dir_t                               dir_next;
+
+  always_comb begin
+    d = in_op_i.vec ? {in_x_i[2][QR_C-1], in_x_i[1][QR_C-1]} : dir_q[in_op_i.slot][in_op_i.set];
+    d12 = d[0] ^ d[1];
+    x_next[0] = qr_sum4(
+      in_x_i[0],
+      qr_term(
+        in_x_i[0], ShiftB, 1'b1
+      ),
+      qr_term(
+        in_x_i[1], ShiftA, d[0]
+      ),
+      qr_term(
+        in_x_i[2], ShiftA, d[1])
+    );
+    x_next[1] =
+        qr_sum3(in_x_i[1], qr_term(in_x_i[0], ShiftA, ~d[0]), qr_term(in_x_i[2], ShiftB, ~d12));
+    x_next[2] =
+        qr_sum3(in_x_i[2], qr_term(in_x_i[0], ShiftA, ~d[1]), qr_term(in_x_i[1], ShiftB, ~d12));
+    dir_next = in_dir_i;
+    dir_next.dir[N][1:0] = d;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_op_i.vec) begin
+      dir_q[in_op_i.slot][in_op_i.set] <= d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+    end else begin
+      out_valid_o <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      out_op_o  <= in_op_i;
+      out_x_o   <= x_next;
+      out_dir_o <= dir_next;
+    end
+  end
+
+endmodule

@@ -1,0 +1,121 @@
+// vtm_qr_ms4d: one register stage of the 4D/2D configurable CORDIC processor, one
+//   micro-rotation.
+// Function: micro-rotation N of the 4D CORDIC of the specification (shift QR_4D_SHIFT[N]):
+//   x1' = x1 + s1 r2 + s2 r3 + s3 r4, x2' = x2 - s1 r1 - s3 r3 + s2 r4,
+//   x3' = x3 - s2 r1 + s3 r2 - s1 r4, x4' = x4 - s3 r1 - s2 r2 + s1 r3, r_k = rs(x_k, i), each
+//   output one four-operand sum (two carry-save levels, one carry-propagate add). In 2D mode
+//   (IM operations) the stage performs 2D micro-rotation QR_4D_AS_2D[N] on (x1, x2) with the
+//   terms of x3 and x4 forced to zero, or passes its operands through where that index is -1.
+//   Directions: a vectoring takes s_k from the signs of x2, x3, x4 (2D: of x2) and stores them
+//   in the stage's direction register of its (slot, set); rotations use the stored bits.
+// Latency: 1 cycle. Handshakes: none.
+module vtm_qr_ms4d
+  import vtm_qr_pkg::*;
+#(
+    parameter int unsigned SLOTS = 3,
+    parameter int unsigned N     = 0
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    // Operation in
+    input  logic                 in_valid_i,
+    input  vtm_qr_op_t           in_op_i,
+    input  vtm_qr_c_t      [3:0] in_x_i,
+    input  vtm_qr_re_dir_t       in_dir_i,
+    // Operation out, registered
+    output logic                 out_valid_o,
+    output vtm_qr_op_t           out_op_o,
+    output vtm_qr_c_t      [3:0] out_x_o,
+    output vtm_qr_re_dir_t       out_dir_o
+);
+
+  localparam int unsigned Shift = QR_4D_SHIFT[N];
+  localparam int Index2d = QR_4D_AS_2D[N];
+  localparam int unsigned Index2dSafe = (Index2d >= 0) ? Index2d : 0;
+
+  if (N >= CORDIC_4D_ITER) begin : gen_n_check
+    $error("vtm_qr_ms4d: N must be below CORDIC_4D_ITER");
+  end
+
+  logic           [SLOTS-1:0][QR_SETS-1:0][2:0] dir_q;
+  logic           [      2:0]                   d;
+  logic                                         mode_2d;
+  vtm_qr_term_t   [      3:0][        3:0]      t;
+  vtm_qr_term_t                                 t_zero;
+  vtm_qr_c_t      [      3:0]                   x_next;
+  vtm_qr_re_dir_t                               dir_next;
+
+  assign mode_2d = (in_op_i.kind == QR_OP_IM);
+  assign t_zero  = '0;
+
+  always_comb begin
+    if (in_op_i.vec) begin
+      d = mode_2d ? {2'b00, in_x_i[1][QR_C-1]}
+                  : {in_x_i[3][QR_C-1], in_x_i[2][QR_C-1], in_x_i[1][QR_C-1]};
+    end else begin
+      d = dir_q[in_op_i.slot][in_op_i.set];
+    end
+  end
+
+  // t[k][m]: the term of operand m in output k.
+  always_comb begin
+    t = '0;
+    t[0][1] = qr_term(in_x_i[1], Shift, d[0]);
+    t[0][2] = qr_term(in_x_i[2], Shift, d[1]);
+    t[0][3] = qr_term(in_x_i[3], Shift, d[2]);
+    t[1][0] = qr_term(in_x_i[0], Shift, ~d[0]);
+    t[1][2] = qr_term(in_x_i[2], Shift, ~d[2]);
+    t[1][3] = qr_term(in_x_i[3], Shift, d[1]);
+    t[2][0] = qr_term(in_x_i[0], Shift, ~d[1]);
+    t[2][1] = qr_term(in_x_i[1], Shift, d[2]);
+    t[2][3] = qr_term(in_x_i[3], Shift, ~d[0]);
+    t[3][0] = qr_term(in_x_i[0], Shift, ~d[2]);
+    t[3][1] = qr_term(in_x_i[1], Shift, ~d[1]);
+    t[3][2] = qr_term(in_x_i[2], Shift, d[0]);
+    if (mode_2d) begin
+      t[0][2] = t_zero;
+      t[0][3] = t_zero;
+      t[1][2] = t_zero;
+      t[1][3] = t_zero;
+    end
+  end
+
+  always_comb begin
+    x_next[0] = qr_sum4(in_x_i[0], t[0][1], t[0][2], t[0][3]);
+    x_next[1] = qr_sum4(in_x_i[1], t[1][0], t[1][2], t[1][3]);
+    x_next[2] = qr_sum4(in_x_i[2], t[2][0], t[2][1], t[2][3]);
+    x_next[3] = qr_sum4(in_x_i[3], t[3][0], t[3][1], t[3][2]);
+    dir_next  = in_dir_i;
+    if (!mode_2d) begin
+      dir_next.dir[N] = d;
+    end else if (Index2d >= 0) begin
+      dir_next.dir[Index2dSafe][0] = d[0];
+    end
+    if (mode_2d && (Index2d < 0)) begin
+      x_next = in_x_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_op_i.vec) begin
+      dir_q[in_op_i.slot][in_op_i.set] <= d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+    end else begin
+      out_valid_o <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      out_op_o  <= in_op_i;
+      out_x_o   <= x_next;
+      out_dir_o <= dir_next;
+    end
+  end
+
+endmodule

@@ -1,0 +1,371 @@
+// vtm_qr_out_stage: output controller of the QR engine.
+// Function: takes each tile from S4 into a one-slot register bank (results still in S4's
+//   processor are forwarded into it) and converts it as its words become final, which the word
+//   tags tell (row i is final at tag min(2i + 2, passes)): first R row by row, R[i][k] for
+//   i <= k < NT multiplied by the constellation's normalisation constant (canonical-signed-digit
+//   shift-add, vtm_qr_csd, round half up, saturation to Q5.10), then z vector by vector,
+//   z_v[i] for i < NT rounded to Q5.10 (rs(w, 5), saturation); every other entry, and the
+//   imaginary part of the diagonal, is 0. Once R and every z are converted the vectors leave
+//   (vtm_qr_vec_t, R repeated) on consecutive cycles; the direction record of a TILE_H tile with
+//   group_last = 0 is offered once R is converted (its last vectoring has then been written).
+//   The slot is free when every vector and the record have been taken and S4 has sent its last
+//   result.
+// Latency: 1 cycle from the last z word to the first vector; 3 from the last R word.
+// Handshakes: qr_dist and qr_rep valid/ready, each payload held while not accepted.
+module vtm_qr_out_stage
+  import vtm_pkg::*;
+  import vtm_qr_pkg::*;
+#(
+    parameter vtm_mod_e MOD_MAX = MOD_QAM256
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // From S4
+    output logic                         prev_load_ready_o,
+    output logic         [QR_SLOT_W-1:0] prev_load_slot_o,
+    input  logic                         prev_load_valid_i,
+    input  vtm_qr_mat_t                  prev_load_mat_i,
+    input  vtm_qr_tags_t                 prev_load_tags_i,
+    input  vtm_qr_meta_t                 prev_load_meta_i,
+    input  logic                         prev_load_busy_i,
+    input  vtm_qr_wr_t                   prev_fwd_i,
+    input  logic                         prev_done_valid_i,
+    input  logic         [QR_SLOT_W-1:0] prev_done_slot_i,
+    // Vectors to the distributor
+    output logic                         qr_dist_valid_o,
+    input  logic                         qr_dist_ready_i,
+    output vtm_qr_vec_t                  qr_dist_data_o,
+    // Direction record to the rotation replay
+    output logic                         qr_rep_valid_o,
+    input  logic                         qr_rep_ready_i,
+    output vtm_dirrec_t                  qr_rep_rec_o,
+    // A tile has left (every vector and its record taken), and a tile is held
+    output logic                         tile_done_o,
+    output logic                         busy_o
+);
+
+  localparam int unsigned NSel = int'(MOD_MAX) + 1;
+  localparam int unsigned NormPc = QR_CSD_NORM_P;
+  localparam int unsigned NormShift = NormPc + QR_Z_SHIFT;
+  localparam int unsigned NormOutW = QR_ACC_W - NormShift;
+  localparam int unsigned SelW = (NSel > 1) ? $clog2(NSel) : 1;
+  localparam int unsigned ZW = QR_W - QR_Z_SHIFT + 1;
+  // Conversion items: R rows 0 .. NR_MAX-1, then z vectors 0 .. Y_PER_TILE-1.
+  localparam int unsigned Items = NR_MAX + Y_PER_TILE;
+  localparam int unsigned ItemW = $clog2(Items + 1);
+
+  // Normalisation constants up to MOD_MAX, all aligned to 2^-QR_CSD_NORM_P.
+  function automatic vtm_qr_csd_t [NSel-1:0] norm_consts();
+    vtm_qr_csd_t [NSel-1:0] c;
+    for (int unsigned m = 0; m < NSel; m++) begin
+      c[m] = QR_CSD_NORM[m];
+    end
+    return c;
+  endfunction
+
+  localparam vtm_qr_csd_t [NSel-1:0] NormConsts = norm_consts();
+  localparam int unsigned YIdxW = $clog2(Y_PER_TILE);
+
+  typedef logic signed [NormOutW-1:0] norm_out_t;
+  typedef logic signed [RZ_W-1:0] rz_t;
+  localparam rz_t RzMax = signed'({1'b0, {(RZ_W - 1) {1'b1}}});
+  localparam rz_t RzMin = signed'({1'b1, {(RZ_W - 1) {1'b0}}});
+  localparam rz_t RzZero = signed'(RZ_W'(0));
+
+  logic                                                       full_q;
+  logic                                                       prev_busy_q;
+  logic          [     ItemW-1:0]                             item_q;
+  logic          [    NR_MAX-1:0]                             r_row_done_q;
+  logic          [Y_PER_TILE-1:0]                             z_done_q;
+  logic          [      YT_W-1:0]                             vec_q;
+  logic                                                       vecs_sent_q;
+  logic                                                       rec_needed;
+  logic                                                       rec_taken_q;
+  vtm_qr_mat_t   [           0:0]                             bank_mat;
+  vtm_qr_tags_t  [           0:0]                             bank_tags;
+  vtm_qr_meta_t  [           0:0]                             bank_meta;
+  vtm_qr_cw_t    [    NR_MAX-1:0]                             unused_rd_data;
+  logic          [    NR_MAX-1:0][         1:0][QR_TAG_W-1:0] unused_rd_tags;
+  vtm_qr_wr_t                                                 no_wr;
+  vtm_qr_wr_t                                                 fwd_in;
+  vtm_tile_hdr_t                                              hdr;
+  logic          [   QR_PASS_W:0]                             npass;
+  logic          [    NR_MAX-1:0][QR_TAG_W-1:0]               row_final;
+  logic                                                       item_is_r;
+  logic          [  QR_ROW_W-1:0]                             item_row;
+  logic          [      YT_W-1:0]                             item_vec;
+  logic          [     YIdxW-1:0]                             item_yv;
+  logic          [  QR_COL_W-1:0]                             item_zcol;
+  logic                                                       item_ready;
+  logic                                                       item_next;
+  logic                                                       z_all;
+  logic                                                       r_issue;
+  logic                                                       z_issue;
+  logic          [    NR_MAX-1:0][         1:0]               csd_valid;
+  norm_out_t     [    NR_MAX-1:0][         1:0]               csd_y;
+  logic                                                       conv_a_q;
+  logic                                                       conv_b_q;
+  logic          [  QR_ROW_W-1:0]                             row_a_q;
+  logic          [  QR_ROW_W-1:0]                             row_b_q;
+  logic                                                       r_done;
+  logic                                                       vec_take;
+  logic                                                       vec_last;
+  logic                                                       rec_take;
+  logic                                                       done;
+  vtm_rmat_t                                                  r_q;
+  vtm_rz_cplx_t  [Y_PER_TILE-1:0][  NT_MAX-1:0]               z_q;
+
+  assign no_wr = '0;
+
+  always_comb begin
+    fwd_in      = prev_fwd_i;
+    fwd_in.slot = '0;
+  end
+
+  vtm_qr_bank #(
+      .SLOTS(1)
+  ) u_bank (
+      .clk_i       (clk_i),
+      .load_valid_i(prev_load_valid_i),
+      .load_slot_i (1'b0),
+      .load_mat_i  (prev_load_mat_i),
+      .load_tags_i (prev_load_tags_i),
+      .load_meta_i (prev_load_meta_i),
+      .wr_own_i    (no_wr),
+      .wr_fwd_i    (fwd_in),
+      .rd_slot_i   (1'b0),
+      .rd_col_i    ('0),
+      .rd_data_o   (unused_rd_data),
+      .rd_tags_o   (unused_rd_tags),
+      .mat_o       (bank_mat),
+      .tags_o      (bank_tags),
+      .meta_o      (bank_meta)
+  );
+
+  assign hdr               = bank_meta[0].hdr;
+  assign prev_load_ready_o = !full_q;
+  assign prev_load_slot_o  = '0;
+  assign npass             = qr_num_passes(hdr.params.nr, hdr.params.nt);
+
+  // Final tag of row i: the last pass touching row i is RE i, or the tile's last pass.
+  always_comb begin
+    for (int unsigned i = 0; i < NR_MAX; i++) begin
+      row_final[i] = ((2 * i + 2) < npass) ? QR_TAG_W'(2 * i + 2) : npass;
+    end
+  end
+
+  // The next conversion item and whether its words are final (rows at and above NT are 0 and
+  // need no word).
+  assign item_is_r = (item_q < ItemW'(NR_MAX));
+  assign item_row  = item_q[QR_ROW_W-1:0];
+  assign item_vec  = YT_W'(item_q - ItemW'(NR_MAX));
+  assign item_yv   = item_vec[YIdxW-1:0];
+  assign item_zcol = QR_COL_W'(NT_MAX) + QR_COL_W'(item_yv);  // register bank column of z
+
+  always_comb begin
+    item_ready = 1'b1;
+    if (item_is_r) begin
+      for (int unsigned k = 0; k < NT_MAX; k++) begin
+        if ((QR_ROW_W'(k) >= item_row) && (k < hdr.params.nt) && (NT_W'(item_row) < hdr.params.nt)) begin
+          if (bank_tags[0][k][item_row][0] != row_final[item_row]) begin
+            item_ready = 1'b0;
+          end
+          if ((QR_ROW_W'(k) != item_row) && (bank_tags[0][k][item_row][1] != row_final[item_row]))
+          begin
+            item_ready = 1'b0;
+          end
+        end
+      end
+    end else begin
+      for (int unsigned i = 0; i < NR_MAX; i++) begin
+        if (i < hdr.params.nt) begin
+          if ((bank_tags[0][item_zcol][i][0] != row_final[i])
+              || (bank_tags[0][item_zcol][i][1] != row_final[i])) begin
+            item_ready = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // An item advances when its words are final; z items beyond nvec are skipped.
+  assign item_next = full_q && (item_q != ItemW'(Items))
+                     && (item_ready || (!item_is_r && (item_vec >= hdr.nvec)));
+  assign r_issue = item_next && item_is_r;
+  assign z_issue = item_next && !item_is_r && (item_vec < hdr.nvec);
+  assign r_done = &r_row_done_q;
+  assign vec_take = qr_dist_valid_o & qr_dist_ready_i;
+  assign vec_last = (vec_q == hdr.nvec - 1'b1);
+  assign rec_needed = (hdr.kind == TILE_H) && !hdr.group_last;
+  assign rec_take = qr_rep_valid_o & qr_rep_ready_i;
+  assign done     = full_q && (vecs_sent_q || (vec_take && vec_last))
+                    && (!rec_needed || rec_taken_q || rec_take) && !prev_busy_q;
+
+  // Control: load, convert item by item, send, free.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q       <= 1'b0;
+      prev_busy_q  <= 1'b0;
+      item_q       <= '0;
+      r_row_done_q <= '0;
+      z_done_q     <= '0;
+      vec_q        <= '0;
+      vecs_sent_q  <= 1'b0;
+      rec_taken_q  <= 1'b0;
+    end else begin
+      if (prev_done_valid_i) begin
+        prev_busy_q <= 1'b0;
+      end
+      if (!full_q) begin
+        if (prev_load_valid_i) begin
+          full_q       <= 1'b1;
+          prev_busy_q  <= prev_load_busy_i;
+          item_q       <= '0;
+          r_row_done_q <= '0;
+          z_done_q     <= '0;
+          vec_q        <= '0;
+          vecs_sent_q  <= 1'b0;
+          rec_taken_q  <= 1'b0;
+        end
+      end else if (done) begin
+        full_q <= 1'b0;
+      end else begin
+        if (item_next) begin
+          item_q <= item_q + 1'b1;
+        end
+        if (conv_b_q) begin
+          r_row_done_q[row_b_q] <= 1'b1;
+        end
+        if (z_issue) begin
+          z_done_q[item_yv] <= 1'b1;
+        end
+        if (vec_take) begin
+          if (vec_last) begin
+            vecs_sent_q <= 1'b1;
+          end else begin
+            vec_q <= vec_q + 1'b1;
+          end
+        end
+        if (rec_take) begin
+          rec_taken_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // R: one row per issue through eight canonical-signed-digit units.
+  for (genvar k = 0; k < NR_MAX; k++) begin : gen_norm_col
+    for (genvar p = 0; p < 2; p++) begin : gen_norm_part
+      vtm_qr_w_t w;
+      assign w = (p == 0) ? bank_mat[0][k][item_row].re : bank_mat[0][k][item_row].im;
+      vtm_qr_csd #(
+          .IN_W  (QR_W),
+          .NSEL  (NSel),
+          .CONSTS(NormConsts),
+          .PC    (NormPc),
+          .SHIFT (NormShift)
+      ) u_csd (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (r_issue),
+          .in_x_i     (w),
+          .sel_i      (SelW'(hdr.params.modu)),
+          .out_valid_o(csd_valid[k][p]),
+          .out_y_o    (csd_y[k][p])
+      );
+    end
+  end
+
+  // Row of each conversion stage (the units' own valid flags run alongside).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conv_a_q <= 1'b0;
+      conv_b_q <= 1'b0;
+    end else begin
+      conv_a_q <= r_issue;
+      conv_b_q <= conv_a_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_issue) begin
+      row_a_q <= item_row;
+    end
+    if (conv_a_q) begin
+      row_b_q <= row_a_q;
+    end
+  end
+
+  function automatic rz_t sat_rz(input norm_out_t x);
+    if (x > NormOutW'(2 ** (RZ_W - 1) - 1)) begin
+      return RzMax;
+    end else if (x < -NormOutW'(2 ** (RZ_W - 1))) begin
+      return RzMin;
+    end
+    return signed'(x[RZ_W-1:0]);
+  endfunction
+
+  // z = sat(rs(w, 5), 16).
+  // The rounding bit enters zero-extended: unsigned' keeps every tool from extending its sign.
+  function automatic rz_t conv_z(input vtm_qr_w_t w);
+    logic signed [ZW-1:0] t;
+    t = ZW'(w >>> QR_Z_SHIFT) + signed'(ZW'(unsigned'(w[QR_Z_SHIFT-1])));
+    if (t > ZW'(2 ** (RZ_W - 1) - 1)) begin
+      return RzMax;
+    end else if (t < -ZW'(2 ** (RZ_W - 1))) begin
+      return RzMin;
+    end
+    return signed'(t[RZ_W-1:0]);
+  endfunction
+
+  // Output registers: R row i two cycles after its issue, z vector v in its issue cycle;
+  // entries outside the tile's NT x NT (and vectors beyond nvec) are 0.
+  always_ff @(posedge clk_i) begin
+    if (conv_b_q) begin
+      for (int unsigned k = 0; k < NT_MAX; k++) begin
+        logic in_range;
+        in_range = (QR_ROW_W'(k) >= row_b_q) && (k < hdr.params.nt);
+        r_q[row_b_q][k].re <= in_range ? sat_rz(csd_y[k][0]) : RzZero;
+        r_q[row_b_q][k].im <= (in_range && (QR_ROW_W'(k) != row_b_q)) ? sat_rz(
+            csd_y[k][1]
+        ) : RzZero;
+      end
+    end
+    if (z_issue) begin
+      for (int unsigned i = 0; i < NT_MAX; i++) begin
+        logic in_range;
+        in_range = (i < hdr.params.nt);
+        z_q[item_yv][i].re <= in_range ? conv_z(bank_mat[0][item_zcol][i].re) : RzZero;
+        z_q[item_yv][i].im <= in_range ? conv_z(bank_mat[0][item_zcol][i].im) : RzZero;
+      end
+    end
+  end
+
+  // The vectors of a tile leave on consecutive cycles: the first waits until every z of the
+  // tile is converted.
+  always_comb begin
+    z_all = 1'b1;
+    for (int unsigned v = 0; v < Y_PER_TILE; v++) begin
+      if ((v < hdr.nvec) && !z_done_q[v]) begin
+        z_all = 1'b0;
+      end
+    end
+  end
+
+  assign qr_dist_valid_o = full_q && r_done && z_all && !vecs_sent_q;
+  assign qr_dist_data_o.hdr = hdr;
+  assign qr_dist_data_o.vec = vec_q;
+  assign qr_dist_data_o.last = vec_last;
+  assign qr_dist_data_o.err = bank_meta[0].err;
+  assign qr_dist_data_o.r = r_q;
+  assign qr_dist_data_o.z = z_q[vec_q[YIdxW-1:0]];
+  // The record is offered with R complete, so never after the tile's first vector.
+  assign qr_rep_valid_o = full_q && r_done && rec_needed && !rec_taken_q;
+  assign qr_rep_rec_o = bank_meta[0].rec;
+  assign busy_o = full_q;
+  assign tile_done_o = done;
+
+  logic unused_signals;
+  assign unused_signals = ^{unused_rd_data, unused_rd_tags, prev_done_slot_i, csd_valid};
+
+endmodule

@@ -1,0 +1,213 @@
+// vtm_qr_proc2d: pipelined 2D CORDIC processor (stages S1 and S4).
+// Function: one 2D operation per cycle on (x, y) W words: input stage (W to C, and for an Im
+//   pass vectoring the input coarse rotation: negate both operands when x < 0), 16
+//   micro-rotations in 8 register stages of two (vtm_qr_ms2d), gain compensation by the K2
+//   canonical-signed-digit constant (vtm_qr_csd, 2 stages), output stage (for an Im pass
+//   rotation the output inverse coarse rotation: negate when its vectoring's coarse flag is set;
+//   saturation to W). Vectorings keep only x (the pivot). Direction bits and coarse flags are
+//   held per (slot, set) in the stages that use them; a vectoring carries its bits to the output
+//   as its direction record field (IM: {coarse, dir}; RE: dir[n][0]).
+// Latency: 11 register stages; the result (combinational from the last one) is written into a
+//   register bank at the end of the 11th cycle after issue. One operation per cycle, no stall.
+// Handshakes: none; in_valid_i qualifies the operation.
+module vtm_qr_proc2d
+  import vtm_qr_pkg::*;
+#(
+    parameter int unsigned SLOTS = 2
+) (
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    // Operation and operands
+    input  logic           in_valid_i,
+    input  vtm_qr_op_t     in_op_i,
+    input  vtm_qr_w_t      in_x_i,
+    input  vtm_qr_w_t      in_y_i,
+    // Result
+    output logic           out_valid_o,
+    output vtm_qr_op_t     out_op_o,
+    output vtm_qr_w_t      out_x_o,
+    output vtm_qr_w_t      out_y_o,
+    output vtm_qr_re_dir_t out_dir_o
+);
+
+  localparam int unsigned Stages = CORDIC_2D_ITER / 2;
+  localparam int unsigned CsdOutW = QR_ACC_W - QR_CSD_K2_P;
+
+  // Input stage: W to C and the coarse rotation.
+  logic       p0_valid_q;
+  vtm_qr_op_t p0_op_q;
+  vtm_qr_c_t  p0_x_q;
+  vtm_qr_c_t  p0_y_q;
+  vtm_qr_op_t p0_op_d;
+  vtm_qr_c_t  p0_x_d;
+  vtm_qr_c_t  p0_y_d;
+
+  always_comb begin
+    p0_op_d        = in_op_i;
+    p0_x_d         = vtm_qr_c_t'(in_x_i);
+    p0_y_d         = vtm_qr_c_t'(in_y_i);
+    p0_op_d.coarse = 1'b0;
+    if ((in_op_i.kind == QR_OP_IM) && in_op_i.vec && in_x_i[QR_W-1]) begin
+      p0_op_d.coarse = 1'b1;
+      p0_x_d         = -p0_x_d;
+      p0_y_d         = -p0_y_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p0_valid_q <= 1'b0;
+    end else begin
+      p0_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      p0_op_q <= p0_op_d;
+      p0_x_q  <= p0_x_d;
+      p0_y_q  <= p0_y_d;
+    end
+  end
+
+  // Micro-rotation stages.
+  logic       [Stages:0]                     ms_valid;
+  vtm_qr_op_t [Stages:0]                     ms_op;
+  vtm_qr_c_t  [Stages:0]                     ms_x;
+  vtm_qr_c_t  [Stages:0]                     ms_y;
+  logic       [Stages:0][CORDIC_2D_ITER-1:0] ms_dir;
+
+  assign ms_valid[0] = p0_valid_q;
+  assign ms_op[0]    = p0_op_q;
+  assign ms_x[0]     = p0_x_q;
+  assign ms_y[0]     = p0_y_q;
+  assign ms_dir[0]   = '0;
+
+  for (genvar k = 0; k < Stages; k++) begin : gen_ms
+    vtm_qr_ms2d #(
+        .SLOTS(SLOTS),
+        .SHIFT(2 * k)
+    ) u_ms (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (ms_valid[k]),
+        .in_op_i    (ms_op[k]),
+        .in_x_i     (ms_x[k]),
+        .in_y_i     (ms_y[k]),
+        .in_dir_i   (ms_dir[k]),
+        .out_valid_o(ms_valid[k+1]),
+        .out_op_o   (ms_op[k+1]),
+        .out_x_o    (ms_x[k+1]),
+        .out_y_o    (ms_y[k+1]),
+        .out_dir_o  (ms_dir[k+1])
+    );
+  end
+
+  // Gain compensation of both outputs; the operation waits beside it.
+  logic                                          cx_valid;
+  logic                                          cy_valid;
+  logic signed [CsdOutW-1:0]                     cx;
+  logic signed [CsdOutW-1:0]                     cy;
+  vtm_qr_op_t  [        1:0]                     cd_op_q;
+  logic        [        1:0][CORDIC_2D_ITER-1:0] cd_dir_q;
+
+  vtm_qr_csd #(
+      .IN_W  (QR_C),
+      .NSEL  (1),
+      .CONSTS(QR_CSD_K2),
+      .PC    (QR_CSD_K2_P),
+      .SHIFT (QR_CSD_K2_P)
+  ) u_csd_x (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ms_valid[Stages]),
+      .in_x_i     (ms_x[Stages]),
+      .sel_i      (1'b0),
+      .out_valid_o(cx_valid),
+      .out_y_o    (cx)
+  );
+
+  vtm_qr_csd #(
+      .IN_W  (QR_C),
+      .NSEL  (1),
+      .CONSTS(QR_CSD_K2),
+      .PC    (QR_CSD_K2_P),
+      .SHIFT (QR_CSD_K2_P)
+  ) u_csd_y (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ms_valid[Stages] & ~ms_op[Stages].vec),
+      .in_x_i     (ms_y[Stages]),
+      .sel_i      (1'b0),
+      .out_valid_o(cy_valid),
+      .out_y_o    (cy)
+  );
+
+  logic cd_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cd_valid_q <= 1'b0;
+    end else begin
+      cd_valid_q <= ms_valid[Stages];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ms_valid[Stages]) begin
+      cd_op_q[0]  <= ms_op[Stages];
+      cd_dir_q[0] <= ms_dir[Stages];
+    end
+    if (cd_valid_q) begin
+      cd_op_q[1]  <= cd_op_q[0];
+      cd_dir_q[1] <= cd_dir_q[0];
+    end
+  end
+
+  // Output stage: inverse coarse rotation of Im pass rotations, saturation to W.
+  logic           [SLOTS-1:0][QR_SETS-1:0] coarse_q;
+  vtm_qr_op_t                              fin_op;
+  logic                                    fin_neg;
+  vtm_qr_c_t                               fin_x;
+  vtm_qr_c_t                               fin_y;
+  vtm_qr_re_dir_t                          fin_dir;
+
+  assign fin_op = cd_op_q[1];
+
+  always_comb begin
+    fin_neg = (fin_op.kind == QR_OP_IM) && !fin_op.vec && coarse_q[fin_op.slot][fin_op.set];
+    fin_x   = vtm_qr_c_t'(cx);
+    fin_y   = vtm_qr_c_t'(cy);
+    if (fin_neg) begin
+      fin_x = -fin_x;
+      fin_y = -fin_y;
+    end
+    fin_dir = '0;
+    if (fin_op.kind == QR_OP_IM) begin
+      fin_dir[CORDIC_2D_ITER:0] = {fin_op.coarse, cd_dir_q[1]};
+    end else begin
+      for (int unsigned n = 0; n < CORDIC_2D_ITER; n++) begin
+        fin_dir.dir[n][0] = cd_dir_q[1][n];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cx_valid && fin_op.vec && (fin_op.kind == QR_OP_IM)) begin
+      coarse_q[fin_op.slot][fin_op.set] <= fin_op.coarse;
+    end
+  end
+
+  // The result goes straight into the register bank, whose words are the output register.
+  assign out_valid_o = cx_valid;
+  assign out_op_o    = fin_op;
+  assign out_x_o     = qr_sat_w(fin_x);
+  assign out_y_o     = fin_op.vec ? vtm_qr_w_t'(0) : qr_sat_w(fin_y);
+  assign out_dir_o   = fin_dir;
+
+  // cy_valid equals cx_valid for rotations; vectorings leave y uncompensated.
+  // The compensated words fit C; the wider bits of the csd result are its sign extension.
+  logic unused_cy_valid;
+  assign unused_cy_valid = ^{cy_valid, cx[CsdOutW-1:QR_C], cy[CsdOutW-1:QR_C]};
+
+endmodule
