@@ -122,11 +122,72 @@ Output controller (``vtm_qr_out_stage``)
 
 Global controller (``vtm_qr_global_ctrl``)
    Admission at a tile's first element: not while a direction record waits for
-   ``qr_rep_ready_i`` if the new tile needs one (``spec/qr``, "Emission"), and not while five
-   tiles are inside the engine (enough for the 40-cycle interval at the 4 x 4 latency; with more,
-   tiles of a back-to-back stream would only queue inside and their latency grow past 200
-   cycles); S1 also needs a free S2 slot. Until the rotation replay exists, ``vtm_top`` ties ``qr_rep_ready_i`` high; the job
-   manager rejects G above Y_PER_TILE, so every tile has ``group_last`` = 1 and no record is sent.
+   ``qr_rep_ready_i`` if the new tile needs one (``spec/qr``, "Emission"); not while five tiles
+   are between their first element taken and their first vector taken; and not earlier than
+   39 cycles after the first element of a full-size tile (NR = NT = 4, four y vectors). The
+   engine's own period for back-to-back full-size tiles is about 38.2 cycles: without these
+   limits such a stream only queues inside and the latency of its tiles passes 200 cycles.
+   Counting a tile only until its first vector (not until its slot is freed) keeps the five
+   tiles within the 200 cycles that a stream offered every 40 cycles needs, so such a stream is
+   never held. S1 also needs a free S2 slot.
+
+Direction record
+   Each tile's record (``vtm_dirrec_t``, layout in ``spec/qr``, "Direction record") lives in
+   its slot's metadata and moves with the tile from stage to stage. The claim of the S2 slot
+   clears it and sets ``nr`` and ``nt``. Every vectoring carries its direction bits down the
+   processor beside its operands (each micro-rotation register stage sets the bits of its own
+   micro-rotations) and its write-back sets one field: IM j row i takes {coarse, dir[15:0]};
+   RE j takes dir[n][b] for the pass's processor (4D: n < 23, b < 3; Householder 3D: n < 17,
+   b < 2; 2D: n < 16, b = 0), the rest of the field zero. Fields of passes a size does not have
+   are never written and stay zero, as ``spec/qr`` requires. A forwarded vectoring (a result
+   that leaves a processor after its tile has moved on) sets the field in the next stage's
+   slot. The record is offered when R is converted (see "Choices" below).
+
+Flow control and stalls
+   - The processors never stall: every operation issued leaves its pipeline a fixed number of
+     cycles later and is written into a register bank (its own stage's, or the next stage's if
+     the tile has moved on).
+   - Inside a tile ``tb_qr_ready_o`` is high in every cycle: S1 needs no slot beyond the one
+     claimed. At a tile's first element it is high only when S2 offers a free slot and the
+     global controller admits the tile (fewer than five tiles before their first vector, 39
+     cycles since the last full-size tile's first element, no direction record waiting on ``qr_rep_ready_i`` if the
+     new tile needs one). ``tb_qr_ready_o`` is a few gates
+     from ``qr_rep_ready_i`` and the slot state (the only combinational port-to-port path).
+   - Back-pressure moves by whole tiles: a stage hands a tile on only into a free slot of the
+     next stage; while ``qr_dist_ready_i`` is low the output slot stays full, S4 keeps its
+     tiles, and so on back to S2, which then offers no slot to a new first element.
+   - ``qr_dist_data_o`` and ``qr_rep_rec_o`` hold while valid and not ready (registers that
+     change only on a transfer); the vectors of a tile leave on consecutive cycles while
+     ``qr_dist_ready_i`` is high.
+
+Latency and interval (make run-tb_qr_perf)
+   Latency of one tile into an idle engine, outputs always ready, in core clock cycles from the
+   first element taken to the first vector valid (one y vector / four y vectors), as
+   ``make run-tb_qr_perf`` (seed 205) printed it:
+
+   ====  =====  =======  =======  =======
+   NR    NT=1   NT=2     NT=3     NT=4
+   ====  =====  =======  =======  =======
+   1     23/28
+   2     36/45  51/61
+   3     50/67  75/89    92/106
+   4     56/73  112/132  137/155  155/173
+   ====  =====  =======  =======  =======
+
+   Smaller NT has fewer passes (2 NT - 1 for NR = NT, 2 NT for NR > NT) and so less latency;
+   a stage with no pass for the size only hands the tile on.
+
+   Streams, same run (outputs always ready, every result compared bit for bit with the
+   reference model): 300 full-size tiles (4 x 4, four y) offered on a 40-cycle grid, with and
+   without direction records: every first element taken in its grid cycle, latency at most 193.
+   300 full-size tiles offered back to back: one taken every 39.00 cycles (the admission
+   spacing), latency at most 194. Every smaller size back to back (40 tiles, one and four y):
+   mean interval 8.0 to 34.9 cycles, latency in the stream at most 182 (4 x 3, four y). The
+   targets (40 cycles, 200 cycles) are met with 6 cycles of latency margin; the margin is
+   small, and a schedule change of a few cycles per pass would use it up.
+
+Timing (make syn-qr)
+   SYN_TEXT
 
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or
@@ -139,36 +200,22 @@ Choices where ``spec/qr`` leaves room
      cycle the first vector can be valid. Vectors may leave while the record waits ("the engine
      may continue the tile"); the output slot, and with it the tile, is freed only when both are
      taken.
-   - Admission limit of five tiles (global controller): not in ``spec/qr``; without it a
-     back-to-back stream of 4 x 4 tiles queues inside the engine and the latency of a tile in
-     the stream passes 200 cycles.
+   - Admission limits (global controller: five tiles, 39-cycle spacing of full-size tiles): not
+     in ``spec/qr``; they hold the latency of every tile of a back-to-back stream to the
+     single-stream figure instead of letting the tiles queue inside the engine.
    - Processor depth: the results of each processor are written into the register bank straight
-     from its last register stage (no separate output register), one cycle less per pass than
-     the reference microarchitecture's count; the bits are unchanged.
+     from its last register stage (no separate output register), one cycle less per processor
+     than the reference microarchitecture's count; the bits are unchanged.
 
 What was run
-   ``verilator --lint-only -Wall`` and slang (Makefile flags) with ``vtm_qr_engine`` as top,
-   clean; Yosys elaboration as ``make elab`` does it, clean; Verible format check on every file.
-   A throwaway harness (not in the project) fed random tiles of every NR x NT, 1 to 4 y
-   vectors, all four constellations, entries within +-2, full range and a few LSBs, zero columns,
-   identical columns and all-zero H, with random input gaps and random ``qr_dist_ready_i`` and
-   ``qr_rep_ready_i``, and compared R, z, the vector fields and every direction record bit for bit
-   with ``vtm_model_qr`` over DPI, with both checkers and the common cells' checkers bound: 1,000
-   tiles, no mismatch, no assertion. The same harness measured, in cycles of the core clock,
-   from the first element taken to the first vector valid, one tile alone (input every cycle,
-   outputs always ready):
-
-   ====  =====  =======  =======  =======
-   NR    NT=1   NT=2     NT=3     NT=4
-   ====  =====  =======  =======  =======
-   1     23/28
-   2     36/45  51/61
-   3     50/67  75/89    92/106
-   4     56/73  112/132  137/155  155/173
-   ====  =====  =======  =======  =======
-
-   (one y vector / four y vectors). A 4 x 4 tile with four y offered every 40 cycles for 300
-   tiles: taken every 40 cycles without stalling the input, latency 173 to 193 (the tiles share
-   the processors, so a tile can wait for the one ahead of it). Offered back to back for 300
-   tiles: one tile taken every 38 cycles, latency 173 to 198. These are measurements of a throwaway harness; the
-   project's performance test (``dv/tests/qr``) is written by another author.
+   - Lint, with ``vtm_qr_engine`` and ``vtm_tile_buf`` as tops: ``verilator --lint-only -Wall
+     lint/verilator.vlt -f rtl/vtm.f --top-module <top>`` and slang with the Makefile's
+     ``SLANG_FLAGS`` (nothing reported in ``rtl/qr``; slang run the same way with every other
+     lint top also reports nothing there); Verible format check of every file of ``rtl/qr``
+     and the checkers; Yosys elaboration as ``make elab`` does it, for both tops: clean.
+   - Unit tests (``dv/tests/qr``, ``make run-<test>``): tb_qr_directed, tb_qr_random,
+     tb_qr_stall, tb_qr_corner, tb_qr_reset, tb_qr_perf and tb_qr_mod64 (MOD_MAX = 64-QAM)
+     pass (R, z, the vector fields and every direction record bit for bit with
+     ``vtm_model_qr``, both checkers bound); the five tile-buffer tests (``dv/tests/tilebuf``)
+     pass.
+   - ``make syn-qr``: see "Timing" above.

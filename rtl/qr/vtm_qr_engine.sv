@@ -8,9 +8,9 @@
 //   controller (normalisation, vectors, direction record), global controller (admission). Each
 //   compute stage has its register bank, operand multiplexers and stage controller; a tile moves
 //   on when its stage has issued its operations, its last results following it.
-// Latency: 168 cycles for 4 x 4 with four y from the first element taken to the first vector
-//   valid, in an idle engine; fewer passes and less latency for smaller NT. Interval: one 4 x 4
-//   tile with four y every 40 cycles or faster; at most five tiles inside.
+// Latency: 173 cycles for 4 x 4 with four y from the first element taken to the first vector
+//   valid, in an idle engine (make run-tb_qr_perf); fewer passes and less latency for smaller
+//   NT. Interval: one 4 x 4 tile with four y every 39 cycles at most (admission spacing).
 // Handshakes: tb_qr, qr_dist and qr_rep valid/ready; outputs held while not accepted.
 module vtm_qr_engine
   import vtm_pkg::*;
@@ -38,9 +38,12 @@ module vtm_qr_engine
   localparam int unsigned S3Slots = 2;
   localparam int unsigned S4Slots = 2;
   localparam int unsigned BusyW = S2Slots + S3Slots + S4Slots + 1;
-  // Tiles admitted at once: enough for the 40-cycle interval at the 4 x 4 latency (180 / 40
-  // rounded up), few enough that no tile queues behind more.
+  // Tiles admitted at once, counted from the first element taken to the first vector taken: the
+  // 40-cycle interval at the 4 x 4 latency (200 / 40); the spacing of full-size tiles (39
+  // cycles, just above the engine's period of 38.2 for them) keeps a back-to-back stream of
+  // them from queueing inside.
   localparam int unsigned TilesMax = 5;
+  localparam int unsigned FullGap = 39;
 
   if ((MOD_MAX != MOD_QAM256) && (MOD_MAX != MOD_QAM64)) begin : gen_mod_check
     $error("vtm_qr_engine: MOD_MAX must be MOD_QAM256 or MOD_QAM64");
@@ -63,20 +66,24 @@ module vtm_qr_engine
   logic         [BusyW-1:0]                stage_busy;
   logic                                    admit;
   logic                                    unused_busy;
-  logic                                    tile_done;
+  logic                                    tile_out;
 
   vtm_qr_global_ctrl #(
       .STAGE_SLOTS(BusyW),
-      .TILES_MAX  (TilesMax)
+      .TILES_MAX  (TilesMax),
+      .FULL_GAP   (FullGap)
   ) u_global_ctrl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .in_kind_i      (tb_qr_data_i.hdr.kind),
       .in_group_last_i(tb_qr_data_i.hdr.group_last),
+      .in_nr_i        (tb_qr_data_i.hdr.params.nr),
+      .in_nt_i        (tb_qr_data_i.hdr.params.nt),
+      .in_nvec_i      (tb_qr_data_i.hdr.nvec),
       .rep_valid_i    (qr_rep_valid_o),
       .rep_ready_i    (qr_rep_ready_i),
       .tile_in_i      (tb_qr_valid_i & tb_qr_ready_o & tb_qr_data_i.first),
-      .tile_out_i     (tile_done),
+      .tile_out_i     (tile_out),
       .stage_busy_i   (stage_busy),
       .admit_o        (admit),
       .busy_o         (unused_busy)
@@ -214,7 +221,7 @@ module vtm_qr_engine
       .qr_rep_valid_o   (qr_rep_valid_o),
       .qr_rep_ready_i   (qr_rep_ready_i),
       .qr_rep_rec_o     (qr_rep_rec_o),
-      .tile_done_o      (tile_done),
+      .tile_out_o       (tile_out),
       .busy_o           (stage_busy[BusyW-1])
   );
 

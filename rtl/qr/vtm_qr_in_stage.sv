@@ -155,6 +155,16 @@ module vtm_qr_in_stage
 
   // Per S2 slot: results in flight and whether the tile's last element has been taken; the
   // done pulse follows the write of the last result.
+  logic [S2_SLOTS-1:0] iss;
+  logic [S2_SLOTS-1:0] wr;
+
+  always_comb begin
+    for (int unsigned s = 0; s < S2_SLOTS; s++) begin
+      iss[s] = take && (cur_slot == QR_SLOT_W'(s));
+      wr[s]  = proc_valid && (proc_op.slot == QR_SLOT_W'(s));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tile_issued_q   <= '0;
@@ -164,18 +174,14 @@ module vtm_qr_in_stage
     end else begin
       s2_done_valid_o <= 1'b0;
       for (int unsigned s = 0; s < S2_SLOTS; s++) begin
-        logic iss;
-        logic wr;
-        iss = take && (cur_slot == QR_SLOT_W'(s));
-        wr  = proc_valid && (proc_op.slot == QR_SLOT_W'(s));
-        inflight_q[s] <= inflight_q[s] + InflW'(iss) - InflW'(wr);
+        inflight_q[s] <= inflight_q[s] + InflW'(iss[s]) - InflW'(wr[s]);
         if (take_first && (cur_slot == QR_SLOT_W'(s))) begin
           tile_issued_q[s] <= 1'b0;
         end
-        if (iss && tb_qr_data_i.last) begin
+        if (iss[s] && tb_qr_data_i.last) begin
           tile_issued_q[s] <= 1'b1;
         end
-        if (tile_issued_q[s] && wr && (inflight_q[s] == InflW'(1'b1))) begin
+        if (tile_issued_q[s] && wr[s] && (inflight_q[s] == InflW'(1'b1))) begin
           tile_issued_q[s] <= 1'b0;
           s2_done_valid_o  <= 1'b1;
           s2_done_slot_o   <= QR_SLOT_W'(s);

@@ -39,8 +39,8 @@ module vtm_qr_out_stage
     output logic                         qr_rep_valid_o,
     input  logic                         qr_rep_ready_i,
     output vtm_dirrec_t                  qr_rep_rec_o,
-    // A tile has left (every vector and its record taken), and a tile is held
-    output logic                         tile_done_o,
+    // A tile's first vector taken (it no longer counts for admission), and a tile is held
+    output logic                         tile_out_o,
     output logic                         busy_o
 );
 
@@ -363,7 +363,7 @@ module vtm_qr_out_stage
   assign qr_rep_valid_o = full_q && r_done && rec_needed && !rec_taken_q;
   assign qr_rep_rec_o = bank_meta[0].rec;
   assign busy_o = full_q;
-  assign tile_done_o = done;
+  assign tile_out_o = vec_take && (vec_q == '0);
 
   logic unused_signals;
   assign unused_signals = ^{unused_rd_data, unused_rd_tags, prev_done_slot_i, csd_valid};

@@ -259,14 +259,6 @@ package vtm_qr_pkg;
       }
   };
 
-  // The package's users are separate lint tops (the QR engine, the rotation replay): under a
-  // top that does not use a function, slang would report it unused. Verilator -Wall still
-  // reports every unused signal.
-  // verilog_format: off
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-package-subroutine"
-  // verilog_format: on
-
   // Passes of a size: 2 NT - 1 for NR = NT, 2 NT for NR > NT.
   function automatic logic [QR_PASS_W:0] qr_num_passes(input logic [NR_W-1:0] nr,
                                                        input logic [NT_W-1:0] nt);
@@ -409,9 +401,5 @@ package vtm_qr_pkg;
     end
     return x[QR_C-1] ? signed'({1'b1, {(QR_W - 1) {1'b0}}}) : signed'({1'b0, {(QR_W - 1) {1'b1}}});
   endfunction
-
-  // verilog_format: off
-  `pragma diagnostic pop
-  // verilog_format: on
 
 endpackage

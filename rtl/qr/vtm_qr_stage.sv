@@ -261,6 +261,14 @@ module vtm_qr_stage
   end
 
   // Slot state, in-flight counts and forwarding targets.
+  logic [SLOTS-1:0][InflW-1:0] infl;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      infl[s] = inflight_q[s] + InflW'(seq_take[s]) - InflW'(slot_wb[s]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -271,9 +279,7 @@ module vtm_qr_stage
       fwd_slot_q  <= '0;
     end else begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        logic [InflW-1:0] infl;
-        infl = inflight_q[s] + InflW'(seq_take[s]) - InflW'(slot_wb[s]);
-        inflight_q[s] <= infl;
+        inflight_q[s] <= infl[s];
         if (slot_load[s]) begin
           state_q[s]     <= SLOT_ACTIVE;
           prev_busy_q[s] <= prev_load_busy_i;
@@ -281,9 +287,9 @@ module vtm_qr_stage
           prev_busy_q[s] <= 1'b0;
         end
         if (slot_hand[s]) begin
-          state_q[s]    <= (infl != '0) ? SLOT_DRAIN : SLOT_FREE;
+          state_q[s]    <= (infl[s] != '0) ? SLOT_DRAIN : SLOT_FREE;
           fwd_slot_q[s] <= next_load_slot_i;
-        end else if ((state_q[s] == SLOT_DRAIN) && (infl == '0)) begin
+        end else if ((state_q[s] == SLOT_DRAIN) && (infl[s] == '0)) begin
           state_q[s] <= SLOT_FREE;
         end
       end

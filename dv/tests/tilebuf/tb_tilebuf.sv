@@ -2,8 +2,9 @@
 // Function: 500 MHz clock, active-low reset, the tile buffer at parameter AXI_DW with its bound
 //   checker, the port bundle tb_tilebuf_if, the generic handshake checker on the QR port, and
 //   the test named by +TEST= (tb_tilebuf and tb_tilebuf_dw64: functional; tb_tilebuf_perf and
-//   tb_tilebuf_perf_dw64: latency and interval) seeded by +SEED=; prints TEST PASSED or TEST
-//   FAILED.
+//   tb_tilebuf_perf_dw64: latency and interval; tb_tilebuf_reset and tb_tilebuf_reset_dw64:
+//   reset under traffic) seeded by +SEED=; a cycle watchdog (+MAX_CYCLES=, default 2,000,000)
+//   fails a test that does not end; prints TEST PASSED or TEST FAILED.
 // Latency: none (testbench).
 // Handshakes: jm_tb_cmd_* and tb_qr_* valid/ready; rd_tb_* and tb_jm_slot_free pulses.
 module tb_tilebuf #(
@@ -14,6 +15,7 @@ module tb_tilebuf #(
 
   logic clk;
   logic rst_n;
+  logic por_n;  // reset at the start of the simulation
 
   initial clk = 1'b0;
   always #1ns clk = ~clk;
@@ -22,6 +24,8 @@ module tb_tilebuf #(
       .clk  (clk),
       .rst_n(rst_n)
   );
+
+  assign rst_n = por_n & u_if.rst_req_n;
 
   vtm_tile_buf #(
       .AXI_DW(AXI_DW)
@@ -50,13 +54,24 @@ module tb_tilebuf #(
       .data_i (u_if.tb_qr_data)
   );
 
+  // Cycle watchdog: a test still running after max_cycles clock cycles fails.
+  initial begin
+    int unsigned max_cycles;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2000000;
+    repeat (max_cycles) @(posedge clk);
+    $display("TEST ERROR: watchdog, test still running after %0d cycles", max_cycles);
+    $display("TEST FAILED");
+    $fatal(1, "watchdog");
+  end
+
   initial begin
     tilebuf_test_base test;
     tilebuf_test_func t_func;
     tilebuf_test_perf t_perf;
+    tilebuf_test_reset t_reset;
     string name;
     int seed;
-    rst_n = 1'b0;
+    por_n = 1'b0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", name)) name = "tb_tilebuf";
     void'($urandom(seed));
@@ -64,6 +79,9 @@ module tb_tilebuf #(
     if (name == "tb_tilebuf_perf" || name == "tb_tilebuf_perf_dw64") begin
       t_perf = new(u_if, AXI_DW / 32);
       test   = t_perf;
+    end else if (name == "tb_tilebuf_reset" || name == "tb_tilebuf_reset_dw64") begin
+      t_reset = new(u_if, AXI_DW / 32);
+      test = t_reset;
     end else if (name == "tb_tilebuf" || name == "tb_tilebuf_dw64") begin
       t_func = new(u_if, AXI_DW / 32);
       test   = t_func;
@@ -74,7 +92,7 @@ module tb_tilebuf #(
     end
     test.test_name = name;
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    por_n <= 1'b1;
     test.run();
     if (test.passed()) begin
       $display("TEST PASSED");

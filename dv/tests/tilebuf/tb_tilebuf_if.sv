@@ -5,7 +5,8 @@
 //   (they see the values of the cycle that ends at that edge, and cyc of that cycle).
 // Handshakes: jm_tb_cmd_* valid/ready; rd_tb_* beats are pulses (always accepted);
 //   tb_jm_slot_free is a pulse; tb_qr_* valid/ready. rd_tb_data is AXI_DW_MAX wide; the top
-//   connects its low AXI_DW bits.
+//   connects its low AXI_DW bits. rst_req_n lets a test reset the tile buffer under traffic;
+//   the top ANDs it into the reset.
 interface tb_tilebuf_if (
     input logic clk,
     input logic rst_n
@@ -22,6 +23,8 @@ interface tb_tilebuf_if (
   logic                             tb_qr_valid;
   logic                             tb_qr_ready;
   vtm_qr_in_t                       tb_qr_data;
+  // Reset request of the test (reset under traffic): low resets the tile buffer.
+  logic                             rst_req_n = 1'b1;
   // Cycle number, counted from the start of the simulation.
   longint unsigned                  cyc = 0;
 

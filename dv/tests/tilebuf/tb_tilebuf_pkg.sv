@@ -30,4 +30,5 @@ package tb_tilebuf_pkg;
   `include "tilebuf_test_base.svh"
   `include "tilebuf_test_func.svh"
   `include "tilebuf_test_perf.svh"
+  `include "tilebuf_test_reset.svh"
 endpackage

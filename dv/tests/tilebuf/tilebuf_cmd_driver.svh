@@ -4,7 +4,8 @@
 // read driver after beat_delay cycles and queues the tile command, sent cmd_delay cycles after
 // allocation and never before the previous command (commands go in slot order). A slot's credit
 // returns with a tb_jm_slot_free pulse, for the oldest slot in use. Commands that the tile
-// buffer accepted are passed to the scoreboard.
+// buffer accepted are passed to the scoreboard. A reset frees both slots and drops the tiles
+// whose command was not yet taken.
 class tilebuf_cmd_driver;
   virtual tb_tilebuf_if vif;
   tilebuf_rd_driver rd;
@@ -22,6 +23,7 @@ class tilebuf_cmd_driver;
   bit cmd_active;
   int unsigned n_alloc;
   int unsigned n_accepted;
+  int unsigned n_lost;  // allocated tiles dropped by a reset before their command was taken
   int unsigned slot_use[TB_SLOTS];
   bit credit_error;
   bit hold_error;
@@ -40,6 +42,7 @@ class tilebuf_cmd_driver;
     alloc_gap_max = 0;
     n_alloc = 0;
     n_accepted = 0;
+    n_lost = 0;
     credit_error = 0;
     hold_error = 0;
     cmd_ready_wait = 0;
@@ -68,6 +71,8 @@ class tilebuf_cmd_driver;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
+        // Tiles allocated whose command was not taken are lost with the reset.
+        n_lost += cmd_q.size() + int'(cmd_active);
         reset_state();
         vif.jm_tb_cmd_valid <= 1'b0;
         continue;

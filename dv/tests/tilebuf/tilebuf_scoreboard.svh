@@ -5,7 +5,8 @@
 // beat excepted: their samples may hold any code), first on the first element, last on the
 // last, err equal to the OR of the tile's beat error flags on every element, and the tile's
 // header with its first element. Each tile's last transfer must be followed one cycle later by
-// one tb_jm_slot_free pulse, and there must be no other pulse.
+// one tb_jm_slot_free pulse, and there must be no other pulse. A reset (rst_n low) discards the
+// tiles whose command was taken and that have not drained (counted as lost) and the pulses due.
 class tilebuf_scoreboard;
   virtual tb_tilebuf_if vif;
   mailbox #(tilebuf_tile) accepted;
@@ -13,11 +14,13 @@ class tilebuf_scoreboard;
   tilebuf_monitor mon;
   tilebuf_tile pending[$];
   tilebuf_tile done[$];  // drained tiles, in order
+  tilebuf_tile t_flush;
   int unsigned pos;  // output position within pending[0]
   longint unsigned want_free[$];
   int unsigned errors;
   int unsigned n_elems;
   int unsigned n_tiles;
+  int unsigned n_lost;  // tiles discarded by a reset
   int unsigned n_err_tiles;
   int unsigned n_free;
 
@@ -31,6 +34,7 @@ class tilebuf_scoreboard;
     errors = 0;
     n_elems = 0;
     n_tiles = 0;
+    n_lost = 0;
     n_err_tiles = 0;
     n_free = 0;
   endfunction
@@ -122,8 +126,19 @@ class tilebuf_scoreboard;
       end
       // A pulse is due one cycle after a last element; both have been seen by now when due.
       if (want_free.size() > 0 && want_free[0] + 1 < vif.cyc) check_free();
+      if (!vif.rst_n) flush();
     end
   endtask
+
+  // Reset: the tiles not drained are lost, and so are the credit pulses not yet given.
+  function void flush();
+    while (accepted.try_get(t_flush)) n_lost++;
+    n_lost += pending.size();
+    pending.delete();
+    want_free.delete();
+    mon.free_cyc.delete();
+    pos = 0;
+  endfunction
 
   // End-of-test checks: every pulse accounted for.
   function void final_check();

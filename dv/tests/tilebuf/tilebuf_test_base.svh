@@ -1,6 +1,6 @@
 // tilebuf_test_base: common part of the tile-buffer tests: environment, tile making, draining,
 // the checks every test ends with (scoreboard, hold and X on the QR port, credits, every tile
-// back) and the verdict. A test class extends it and overrides body().
+// back or discarded by a reset) and the verdict. A test class extends it and overrides body().
 class tilebuf_test_base;
   tilebuf_env env;
   virtual tb_tilebuf_if vif;
@@ -98,8 +98,17 @@ class tilebuf_test_base;
     end
     if (env.mon.x_errors != 0) error("X on tb_qr_valid or tb_jm_slot_free");
     if (env.cmd.credit_error) error("slot free pulse with no slot in use");
-    if (env.sb.n_tiles != n_made || n_made == 0) begin
-      error($sformatf("%0d tiles drained of %0d sent", env.sb.n_tiles, n_made));
+    if (env.sb.n_tiles + env.sb.n_lost + env.cmd.n_lost != n_made || n_made == 0 ||
+        env.sb.n_elems == 0) begin
+      error($sformatf(
+            "%0d tiles drained and %0d lost to a reset, of %0d sent",
+            env.sb.n_tiles,
+            env.sb.n_lost + env.cmd.n_lost,
+            n_made
+            ));
+    end
+    if (env.sb.n_lost + env.cmd.n_lost != 0) begin
+      $display("  %0d tiles discarded by resets", env.sb.n_lost + env.cmd.n_lost);
     end
     $display("%s: %0d tiles (%0d with an error beat), %0d elements, %0d beats, %0d slot credits,",
              test_name, env.sb.n_tiles, env.sb.n_err_tiles, env.sb.n_elems, env.rd.n_beats,
