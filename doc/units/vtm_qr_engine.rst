@@ -93,7 +93,10 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    the register bank directly (its words are the output register). 2D (S1, S4): two
    micro-rotations per register stage, 8 stages, 11 in all. 4D/2D (S2) and Householder 3D (S3):
    one micro-rotation per register stage (each output a four-operand sum: two carry-save levels,
-   one carry-propagate add), 23 and 17 stages, 26 and 20 in all. The micro-rotation adders take
+   one carry-propagate add), 23 and 17 stages, 27 and 20 in all: the 4D/2D processor has an
+   operand register in front of its input stage, because S2's four-slot operand multiplexers
+   and issue arbitration leave no time for the coarse rotation's negation in the same cycle
+   (see "Timing"). The micro-rotation adders take
    the round-half-up bit of each shifted term as a carry-in (the carry-save levels' free bit 0 and
    the final adder's carry-in), so rounding costs no adder. In 2D mode the 4D/2D processor runs
    the 2D operation on lanes 1 and 2 with the other terms forced to zero and the stages
@@ -125,8 +128,9 @@ Global controller (``vtm_qr_global_ctrl``)
    ``qr_rep_ready_i`` if the new tile needs one (``spec/qr``, "Emission"); not while five tiles
    are between their first element taken and their first vector taken; and not earlier than
    39 cycles after the first element of a full-size tile (NR = NT = 4, four y vectors). The
-   engine's own period for back-to-back full-size tiles is about 38.2 cycles: without these
-   limits such a stream only queues inside and the latency of its tiles passes 200 cycles.
+   engine's own period for back-to-back full-size tiles is a little below 40 cycles (38.2
+   before the S2 operand register): without these limits such a stream only queues inside and
+   the latency of its tiles passes 200 cycles.
    Counting a tile only until its first vector (not until its slot is freed) keeps the five
    tiles within the 200 cycles that a stream offered every 40 cycles needs, so such a stream is
    never held. S1 also needs a free S2 slot.
@@ -150,9 +154,10 @@ Flow control and stalls
    - Inside a tile ``tb_qr_ready_o`` is high in every cycle: S1 needs no slot beyond the one
      claimed. At a tile's first element it is high only when S2 offers a free slot and the
      global controller admits the tile (fewer than five tiles before their first vector, 39
-     cycles since the last full-size tile's first element, no direction record waiting on ``qr_rep_ready_i`` if the
-     new tile needs one). ``tb_qr_ready_o`` is a few gates
-     from ``qr_rep_ready_i`` and the slot state (the only combinational port-to-port path).
+     cycles since the last full-size tile's first element, no direction record waiting on
+     ``qr_rep_ready_i`` if the new tile needs one). ``tb_qr_ready_o`` is a few gates from
+     ``qr_rep_ready_i``, the header of the offered element and the slot state (the only
+     combinational port-to-port path).
    - Back-pressure moves by whole tiles: a stage hands a tile on only into a free slot of the
      next stage; while ``qr_dist_ready_i`` is low the output slot stays full, S4 keeps its
      tiles, and so on back to S2, which then offers no slot to a new first element.
@@ -171,7 +176,7 @@ Latency and interval (make run-tb_qr_perf)
    1     23/28
    2     36/45  51/61
    3     50/67  75/89    92/106
-   4     56/73  112/132  137/155  155/173
+   4     57/74  114/134  139/157  157/175
    ====  =====  =======  =======  =======
 
    Smaller NT has fewer passes (2 NT - 1 for NR = NT, 2 NT for NR > NT) and so less latency;
@@ -179,15 +184,33 @@ Latency and interval (make run-tb_qr_perf)
 
    Streams, same run (outputs always ready, every result compared bit for bit with the
    reference model): 300 full-size tiles (4 x 4, four y) offered on a 40-cycle grid, with and
-   without direction records: every first element taken in its grid cycle, latency at most 193.
-   300 full-size tiles offered back to back: one taken every 39.00 cycles (the admission
-   spacing), latency at most 194. Every smaller size back to back (40 tiles, one and four y):
-   mean interval 8.0 to 34.9 cycles, latency in the stream at most 182 (4 x 3, four y). The
-   targets (40 cycles, 200 cycles) are met with 6 cycles of latency margin; the margin is
-   small, and a schedule change of a few cycles per pass would use it up.
+   without direction records: every first element taken in its grid cycle, latency at most 196.
+   300 full-size tiles offered back to back: mean interval 39.33 cycles (largest 41), latency
+   at most 196. Every smaller size back to back (40 tiles, one and four y): mean interval 8.0 to
+   35.4 cycles, latency in the stream at most 186 (4 x 3, four y). The targets (40 cycles, 200
+   cycles) are met with 4 cycles of latency margin; the margin is small, and a schedule change
+   of a few cycles per pass would use it up.
 
 Timing (make syn-qr)
-   SYN_TEXT
+   ``make syn-qr`` (synthesis with the layout flow, platform asap7, hierarchical, then timing
+   of the synthesized netlist at both corners with ideal clocks, data pins only, 2.000 ns core
+   clock, ports budgeted 30% of the period outside the engine, ``syn/qr/constraint.sdc``) was
+   run once, on the RTL before the admission change and before the S2 operand register above;
+   the synthesis took about 90 minutes. Its report
+   (``build/rtl-qr/syn/timing.rpt``):
+
+   - cells: 388,160 standard cells, no macros (every register bank word is a flop);
+   - slow corner (WC) setup: worst slack -29.4 ps, from S2's sequencer (``pass_q``) through the
+     tag check, the issue arbitration, the operand multiplexers and the coarse rotation's
+     negation to the 4D/2D processor's input register (logic depth 42);
+   - slow corner hold: +70.2 ps; fast corner (BC) setup: +718.9 ps (``tb_qr_data_i`` to
+     ``tb_qr_ready_o``), hold +32.4 ps.
+
+   The failing path is cut by the S2 operand register (one cycle more per S2 operation; the
+   latency figures above were measured with it). ``make syn-qr`` has not been rerun since, so
+   the slack of the design as it stands is not measured: the next worst paths are not known,
+   and S3's and S4's issue paths (two slots each, shorter multiplexers, no register added) are
+   the first to check.
 
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or
@@ -204,8 +227,10 @@ Choices where ``spec/qr`` leaves room
      in ``spec/qr``; they hold the latency of every tile of a back-to-back stream to the
      single-stream figure instead of letting the tiles queue inside the engine.
    - Processor depth: the results of each processor are written into the register bank straight
-     from its last register stage (no separate output register), one cycle less per processor
-     than the reference microarchitecture's count; the bits are unchanged.
+     from its last register stage (no separate output register), so the 2D and Householder 3D
+     processors are one cycle shorter than the reference microarchitecture's count (11 and 20);
+     the 4D/2D processor spends that cycle on its operand register instead (27, as the
+     reference). The bits are unchanged.
 
 What was run
    - Lint, with ``vtm_qr_engine`` and ``vtm_tile_buf`` as tops: ``verilator --lint-only -Wall

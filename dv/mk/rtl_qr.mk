@@ -11,7 +11,6 @@ ELAB_TOPS += vtm_tile_buf vtm_qr_engine
 FLOW_HOME ?= /opt/orfs/flow
 SYN_QR_WORK := $(CURDIR)/$(BUILD)/rtl-qr/syn
 SYN_QR_CONFIG := $(CURDIR)/syn/qr/config.mk
-SYN_QR_RESULTS := $(SYN_QR_WORK)/results/asap7/vtm_qr_engine/base
 SYN_QR_REPORT := $(SYN_QR_WORK)/timing.rpt
 SYN_QR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_QR_CONFIG) \
   WORK_HOME=$(SYN_QR_WORK)
@@ -23,7 +22,7 @@ syn-qr:
 	@rm -f $(SYN_QR_REPORT)
 	$(SYN_QR_FLOW) synth
 	$(SYN_QR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/vtm_timing.tcl \
-	  VTM_TIMING_ODB=$(SYN_QR_RESULTS)/1_synth.odb VTM_TIMING_SDC=$(SYN_QR_RESULTS)/1_synth.sdc \
+	  VTM_TIMING_ODB=1_synth.odb VTM_TIMING_SDC=1_synth.sdc \
 	  VTM_TIMING_STAGE=unplaced VTM_TIMING_REPORT=$(SYN_QR_REPORT) RUN_LOG_NAME_STEM=timing_qr
 	@grep -q "^vtm_timing: complete" $(SYN_QR_REPORT) \
 	  || { echo "syn-qr: timing report incomplete"; exit 1; }

@@ -8,7 +8,7 @@
 //   controller (normalisation, vectors, direction record), global controller (admission). Each
 //   compute stage has its register bank, operand multiplexers and stage controller; a tile moves
 //   on when its stage has issued its operations, its last results following it.
-// Latency: 173 cycles for 4 x 4 with four y from the first element taken to the first vector
+// Latency: 175 cycles for 4 x 4 with four y from the first element taken to the first vector
 //   valid, in an idle engine (make run-tb_qr_perf); fewer passes and less latency for smaller
 //   NT. Interval: one 4 x 4 tile with four y every 39 cycles at most (admission spacing).
 // Handshakes: tb_qr, qr_dist and qr_rep valid/ready; outputs held while not accepted.
@@ -40,8 +40,8 @@ module vtm_qr_engine
   localparam int unsigned BusyW = S2Slots + S3Slots + S4Slots + 1;
   // Tiles admitted at once, counted from the first element taken to the first vector taken: the
   // 40-cycle interval at the 4 x 4 latency (200 / 40); the spacing of full-size tiles (39
-  // cycles, just above the engine's period of 38.2 for them) keeps a back-to-back stream of
-  // them from queueing inside.
+  // cycles, about the engine's own period for them) keeps a back-to-back stream of them from
+  // queueing inside.
   localparam int unsigned TilesMax = 5;
   localparam int unsigned FullGap = 39;
 

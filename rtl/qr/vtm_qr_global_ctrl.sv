@@ -6,7 +6,7 @@
 //   needs a record (group_last = 0) is accepted, so a full direction store stalls the engine
 //   (specification, "Emission"); at most TILES_MAX tiles are between their first element taken
 //   and their first vector taken; and the first element of a tile comes at least FULL_GAP
-//   cycles after that of a full-size tile (NR_MAX x NT_MAX, Y_PER_TILE vectors), a little above
+//   cycles after that of a full-size tile (NR_MAX x NT_MAX, Y_PER_TILE vectors), about
 //   the engine's own period for such tiles. Both bound the latency of every tile of a stream,
 //   and neither holds a stream of full-size tiles offered every 40 cycles.
 // Latency: combinational admission. Handshakes: none of its own.

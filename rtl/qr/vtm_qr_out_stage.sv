@@ -166,7 +166,8 @@ module vtm_qr_out_stage
     item_ready = 1'b1;
     if (item_is_r) begin
       for (int unsigned k = 0; k < NT_MAX; k++) begin
-        if ((QR_ROW_W'(k) >= item_row) && (k < hdr.params.nt) && (NT_W'(item_row) < hdr.params.nt)) begin
+        if ((QR_ROW_W'(k) >= item_row) && (k < hdr.params.nt)
+            && (NT_W'(item_row) < hdr.params.nt)) begin
           if (bank_tags[0][k][item_row][0] != row_final[item_row]) begin
             item_ready = 1'b0;
           end

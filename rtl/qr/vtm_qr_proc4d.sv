@@ -7,9 +7,9 @@
 //   coarse rotation for a rotation. Every output is saturated to W; vectorings keep only x1.
 //   Both constants share one canonical-signed-digit tree per lane (vtm_qr_csd, aligned to
 //   2^-19).
-// Latency: 26 register stages (1 input, 23 micro-rotation, 2 compensation); the output inverse
-//   coarse rotation and saturation feed the register bank, written at the end of the 26th cycle
-//   after issue. One operation per cycle, no stall.
+// Latency: 27 register stages (operand register, coarse rotation, 23 micro-rotation, 2
+//   compensation); the output inverse coarse rotation and saturation feed the register bank,
+//   written at the end of the 27th cycle after issue. One operation per cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the operation.
 module vtm_qr_proc4d
   import vtm_qr_pkg::*;
@@ -35,6 +35,27 @@ module vtm_qr_proc4d
 
   typedef logic signed [CsdOutW-1:0] csd_out_t;
 
+  // Operand register: the operands leave the register bank's multiplexers (a long path from the
+  // issue arbitration) and are registered before the coarse rotation's negation.
+  logic             pi_valid_q;
+  vtm_qr_op_t       pi_op_q;
+  vtm_qr_w_t  [3:0] pi_x_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pi_valid_q <= 1'b0;
+    end else begin
+      pi_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      pi_op_q <= in_op_i;
+      pi_x_q  <= in_x_i;
+    end
+  end
+
   // Input stage: W to C and the coarse rotation of an IM vectoring.
   logic             p0_valid_q;
   vtm_qr_op_t       p0_op_q;
@@ -43,12 +64,12 @@ module vtm_qr_proc4d
   vtm_qr_c_t  [3:0] p0_x_d;
 
   always_comb begin
-    p0_op_d        = in_op_i;
+    p0_op_d        = pi_op_q;
     p0_op_d.coarse = 1'b0;
     for (int unsigned k = 0; k < 4; k++) begin
-      p0_x_d[k] = vtm_qr_c_t'(in_x_i[k]);
+      p0_x_d[k] = vtm_qr_c_t'(pi_x_q[k]);
     end
-    if ((in_op_i.kind == QR_OP_IM) && in_op_i.vec && in_x_i[0][QR_W-1]) begin
+    if ((pi_op_q.kind == QR_OP_IM) && pi_op_q.vec && pi_x_q[0][QR_W-1]) begin
       p0_op_d.coarse = 1'b1;
       p0_x_d[0]      = -p0_x_d[0];
       p0_x_d[1]      = -p0_x_d[1];
@@ -59,12 +80,12 @@ module vtm_qr_proc4d
     if (!rst_ni) begin
       p0_valid_q <= 1'b0;
     end else begin
-      p0_valid_q <= in_valid_i;
+      p0_valid_q <= pi_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
+    if (pi_valid_q) begin
       p0_op_q <= p0_op_d;
       p0_x_q  <= p0_x_d;
     end

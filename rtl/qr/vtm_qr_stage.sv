@@ -10,7 +10,7 @@
 //   operations and the previous stage has finished with it, it is handed to the next stage in
 //   arrival order (whole-slot copy); results still in this stage's processor are then
 //   forwarded to the next stage's slot, which is told when the last one has arrived.
-// Latency: operation issue to write-back is the processor latency (S2 27, S3 21, S4 12 cycles);
+// Latency: operation issue to write-back is the processor latency (S2 28, S3 21, S4 12 cycles);
 //   hand-over 1 cycle.
 // Handshakes: load (next_load_ready_i / next_load_slot_i then load_valid) and the done pulses
 //   between neighbouring stages; no interface stalls a processor.
