@@ -4,6 +4,7 @@
 -f rtl/regs/regs.f
 -f rtl/cdc/cdc.f
 -f rtl/jobmgr/jobmgr.f
+-f rtl/lane/lane.f
 -f rtl/qr/qr.f
 -f rtl/rddma/rddma.f
 -f rtl/wrdma/wrdma.f

@@ -27,4 +27,29 @@ Contract
 Microarchitecture
 -----------------
 
-Not written yet.
+The level pipeline and the lane top are described in :doc:`lane`, the discarded-path unit and
+the last-level/LLR unit in :doc:`lane_dp_llr`. In short: an input FIFO, seven K-Best level
+stages (``vtm_kb_level``: first-child block of 5 pipeline stages, insertion sorter, NC loop),
+the DP unit beside them and the last-level/LLR unit. Each level takes K + 6 cycles from its
+first parent to its first path one level down (with K parents); a stage that a smaller job
+skips passes the vector's context in one cycle.
+
+Measured with ``make run-tb_lane`` (seed 1, macro-cell set: 12,199 vectors, LLRs, counters,
+survivor lists and tags all equal to the reference model, no bound-checker assertion), FIFO pop
+to ``lane_rob_valid_o`` of isolated vectors: NT = 4 256-QAM K = 16: 201 cycles (target 211);
+NT = 4 64-QAM K = 10: 145 .. 148 (157); NT = 3 256-QAM K = 12: 130 (139); NT = 2 16-QAM
+K = 4: 59 .. 61 (63); NT = 1 QPSK K = 1: 27 (43); NT = 4 64-QAM K = 4 (a DP-bound size):
+102 .. 104 (103), above the target. The same run fails its interval check for NT = 4 QPSK
+K = 4 (127 cycles for 31 vectors, limit 126). Both misses are after the level pipeline (the
+last-level unit did not take the last stage's paths in time in the K = 4 interval case that was
+probed); they are open.
+
+Timing
+------
+
+One level stage alone, ``make syn-lane-level`` (asap7, 2 ns, synthesized netlist before
+placement, ideal clock, 30% of the period on each port; stage ST = 6, K_MAX = 16, 256-QAM):
+worst setup slack +34.1 ps at the slow corner (input ``up_kb_i`` into the first-child
+products), worst register-to-register setup slack +435.1 ps (slow corner), +686.4 ps setup at
+the fast corner, worst hold slack +44.6 ps. Details in :doc:`lane`, section "Timing". The whole
+lane and the DP and last-level units were not synthesized by this target.

@@ -7,7 +7,7 @@ class lane_env;
   lane_monitor mon;
   lane_scoreboard sb;
   mailbox #(lane_item) sent;
-  mailbox #(vtm_lane_out_t) got;
+  mailbox #(lane_obs) got;
 
   function new(virtual tb_lane_if vif, int unsigned in_depth);
     sent = new();

@@ -1,5 +1,6 @@
 // lane_item: one vector for the lane: sizes, LLR parameters, R and z codes (the reference
-// model's int layout), tag, and the expected result from vtm_model_detect.
+// model's int layout), tag, the expected result from vtm_model_detect (LLRs, survivor list,
+// counters) and what the scoreboard saw of it (FIFO pop and output cycles, chosen DPs).
 class lane_item;
   int unsigned nt;
   int unsigned modu;
@@ -19,6 +20,9 @@ class lane_item;
   bit kill_seen;  // the context's kill-mask bit was high on some cycle
   bit kill_always = 1'b1;  // ... and on every cycle
   longint unsigned sent_cycle;
+  longint unsigned pop_cycle;
+  longint unsigned out_cycle;
+  int unsigned n_cdp;  // chosen DPs seen at the DP unit's output
 
   function int unsigned mbits();
     return 2 * (modu + 1);
@@ -50,6 +54,32 @@ class lane_item;
       v.z[i].im = RZ_W'(z[2*i+1]);
     end
     return v;
+  endfunction
+
+  // Number of model survivor entries with the same PED as the entry before them.
+  function int unsigned surv_ties();
+    int unsigned n;
+    n = 0;
+    for (int e = 1; e < int'(K_LIMIT); e++) begin
+      if (exp_surv[e*SURV_STRIDE] != 0 && exp_surv[e*SURV_STRIDE+SURV_STRIDE-1] ==
+          exp_surv[(e-1)*SURV_STRIDE+SURV_STRIDE-1])
+        n++;
+    end
+    return n;
+  endfunction
+
+  // R and z codes of the used entries, for a reproducer.
+  function string sprint_rz();
+    string s;
+    s = "r=";
+    for (int i = 0; i < int'(nt); i++) begin
+      for (int j = i; j < int'(nt); j++) begin
+        s = {s, $sformatf("[%0d][%0d]=(%0d,%0d) ", i, j, r[(i*NT_MAX+j)*2], r[(i*NT_MAX+j)*2+1])};
+      end
+    end
+    s = {s, "z="};
+    for (int i = 0; i < int'(nt); i++) s = {s, $sformatf("(%0d,%0d) ", z[2*i], z[2*i+1])};
+    return s;
   endfunction
 
   function string sprint();

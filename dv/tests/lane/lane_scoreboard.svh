@@ -1,15 +1,17 @@
 // lane_scoreboard: predicts every sent vector with vtm_model_detect (DPI) and compares each lane
 // output with the oldest outstanding prediction (the lane delivers in input order, specification
 // section "Interval and latency contract"): the tag (killed excepted), every LLR byte (bytes at
-// and above NT*m must be 0), dp_used and relaxed_fills. tag.killed must be set when it was set at
-// dispatch or the context's kill-mask bit was high on every cycle the vector was in the lane
-// (the lane samples the mask once, inside that time), must be clear when the bit was never high
-// and may be either otherwise. With lat_check set (isolated vectors, no back-pressure) it
-// also compares each vector's latency, send to output, with the specification's target.
+// and above NT*m must be 0), dp_used, relaxed_fills and the survivor list beside the output
+// (every entry's PED and symbols of every level; entries at and above min(K, E), and symbols of
+// layers at and above NT, must be 0). tag.killed must be set when it was set at dispatch or the
+// context's kill-mask bit was high on every cycle the vector was in the lane (the lane samples
+// the mask once, inside that time), must be clear when the bit was never high and may be either
+// otherwise. With lat_check set (isolated vectors, no back-pressure) it also compares each
+// vector's latency, input FIFO pop to output valid, with the specification's target.
 class lane_scoreboard;
   virtual tb_lane_if vif;
   mailbox #(lane_item) sent;
-  mailbox #(vtm_lane_out_t) got;
+  mailbox #(lane_obs) got;
   lane_kill_driver kill;
   lane_item pending[$];
   longint unsigned cycle;
@@ -18,9 +20,14 @@ class lane_scoreboard;
   int unsigned n_killed;
   int unsigned worst_lat_excess;  // largest latency minus its target, when above 0
   int unsigned worst_lat;  // largest latency seen with lat_check set
+  longint unsigned surv_ties;  // model survivor entries with the PED of the entry before
+  longint unsigned cdp_ties;  // adjacent chosen DPs with equal PEDs (DP sorter output)
+  int unsigned max_cdp;  // most chosen DPs of one vector
   bit lat_check;
+  bit lat_print;
+  bit dumped;
 
-  function new(virtual tb_lane_if vif, mailbox#(lane_item) sent, mailbox#(vtm_lane_out_t) got,
+  function new(virtual tb_lane_if vif, mailbox#(lane_item) sent, mailbox#(lane_obs) got,
                lane_kill_driver kill);
     this.vif = vif;
     this.sent = sent;
@@ -32,7 +39,12 @@ class lane_scoreboard;
     n_killed = 0;
     worst_lat_excess = 0;
     worst_lat = 0;
+    surv_ties = 0;
+    cdp_ties = 0;
+    max_cdp = 0;
     lat_check = 0;
+    lat_print = 0;
+    dumped = 0;
   endfunction
 
   function void error(string msg);
@@ -47,11 +59,66 @@ class lane_scoreboard;
     return 2 * nt * (ii + 6) + (ii - 1) + 20;
   endfunction
 
-  function void compare(lane_item it, vtm_lane_out_t o);
-    vtm_vec_tag_t t_exp;
-    vtm_vec_tag_t t_got;
-    int unsigned  nb;
-    int unsigned  lat;
+  // Expected symbol of layer j, real (re = 1) or imaginary part, of survivor entry e: level
+  // l = 2 (NT-1-j) + 1 holds the imaginary part, level l + 1 the real part.
+  function int exp_sym(lane_item it, int e, int j, bit re);
+    int l;
+    if (j >= int'(it.nt)) return 0;
+    l = 2 * (int'(it.nt) - 1 - j) + (re ? 2 : 1);
+    return it.exp_surv[e*SURV_STRIDE+l-1];
+  endfunction
+
+  function void compare_surv(lane_item it, vtm_llr_surv_t s);
+    int unsigned bad;
+    bad = 0;
+    for (int e = 0; e < int'(K_LIMIT); e++) begin
+      if (int'(s[e].ped) != it.exp_surv[e*SURV_STRIDE+SURV_STRIDE-1]) begin
+        bad++;
+        if (bad <= 3)
+          error($sformatf(
+                "survivor %0d PED %0d, model %0d (%s)",
+                e,
+                s[e].ped,
+                it.exp_surv[e*SURV_STRIDE+SURV_STRIDE-1],
+                it.sprint()
+                ));
+      end
+      for (int j = 0; j < NT_MAX; j++) begin
+        int re;
+        int im;
+        int xre;
+        int xim;
+        re  = int'($signed(s[e].sym[j].re));
+        im  = int'($signed(s[e].sym[j].im));
+        xre = exp_sym(it, e, j, 1'b1);
+        xim = exp_sym(it, e, j, 1'b0);
+        if (re != xre || im != xim) begin
+          bad++;
+          if (bad <= 3)
+            error($sformatf(
+                  "survivor %0d layer %0d symbol (%0d,%0d), model (%0d,%0d) (%s)",
+                  e,
+                  j,
+                  re,
+                  im,
+                  xre,
+                  xim,
+                  it.sprint()
+                  ));
+        end
+      end
+    end
+  endfunction
+
+  function void compare(lane_item it, lane_obs ob);
+    vtm_lane_out_t o;
+    vtm_vec_tag_t  t_exp;
+    vtm_vec_tag_t  t_got;
+    int unsigned   nb;
+    int unsigned   lat;
+    int unsigned   e0;
+    o = ob.o;
+    e0 = errors;
     t_exp = it.tag;
     t_got = o.tag;
     t_exp.killed = 1'b0;
@@ -67,10 +134,11 @@ class lane_scoreboard;
     nb = it.nt * it.mbits();
     for (int b = 0; b < LLR_PER_VEC_MAX; b++) begin
       int want;
+      int have;
       want = (b < int'(nb)) ? it.exp_llr[b] : 0;
-      if (int'($signed(o.llr[b])) != want) begin
-        error($sformatf(
-              "LLR byte %0d = %0d, model %0d (%s)", b, $signed(o.llr[b]), want, it.sprint()));
+      have = int'($signed(o.llr[b]));
+      if (have != want) begin
+        error($sformatf("LLR byte %0d = %0d, model %0d (%s)", b, have, want, it.sprint()));
       end
     end
     if (int'(o.dp_used) != it.exp_counts[0] || int'(o.relaxed_fills) != it.exp_counts[1]) begin
@@ -83,11 +151,30 @@ class lane_scoreboard;
             it.sprint()
             ));
     end
-    lat = int'(cycle - it.sent_cycle);
+    compare_surv(it, ob.surv);
+    if (errors != e0 && !dumped) begin
+      dumped = 1;
+      $display("SCOREBOARD first failing vector: %s %s", it.sprint(), it.sprint_rz());
+    end
+    surv_ties += it.surv_ties();
+    cdp_ties += ob.cdp_ties;
+    it.n_cdp = ob.n_cdp;
+    if (ob.n_cdp > max_cdp) max_cdp = ob.n_cdp;
+    it.out_cycle = ob.out_cycle;
+    it.pop_cycle = ob.pop_cycle;
+    if (!ob.pop_known) error({"output without a recorded FIFO pop: ", it.sprint()});
+    lat = int'(ob.out_cycle - ob.pop_cycle);
     if (lat_check) begin
+      if (lat_print) begin
+        $display("latency NT=%0d mod=%0d K=%0d: %0d cycles FIFO pop to output valid (target %0d)",
+                 it.nt, it.modu, it.k, lat, lat_target(it.nt, it.k));
+      end
       if (lat > worst_lat) worst_lat = lat;
-      if (lat > lat_target(it.nt, it.k) && lat - lat_target(it.nt, it.k) > worst_lat_excess) begin
-        worst_lat_excess = lat - lat_target(it.nt, it.k);
+      if (lat > lat_target(it.nt, it.k)) begin
+        error($sformatf(
+              "latency %0d above target %0d (%s)", lat, lat_target(it.nt, it.k), it.sprint()));
+        if (lat - lat_target(it.nt, it.k) > worst_lat_excess)
+          worst_lat_excess = lat - lat_target(it.nt, it.k);
       end
     end
     n_checked++;
@@ -96,7 +183,7 @@ class lane_scoreboard;
   task run();
     forever begin
       lane_item it;
-      vtm_lane_out_t o;
+      lane_obs  ob;
       @(posedge vif.clk);
       cycle++;
       while (sent.try_get(
@@ -112,14 +199,14 @@ class lane_scoreboard;
         else pending[n].kill_always = 0;
       end
       while (got.try_get(
-          o
+          ob
       )) begin
         if (pending.size() == 0) begin
           error("output without an outstanding vector");
           continue;
         end
         it = pending.pop_front();
-        compare(it, o);
+        compare(it, ob);
         kill.outstanding[it.tag.ctx]--;
       end
     end

@@ -2,7 +2,8 @@
 // NR x NT Gaussian channel has chi-distributed diagonal and Gaussian entries above it, so no QR
 // decomposition is needed), normalised by the constellation constant and quantised to Q5.10,
 // and the corner constructions: zero and tiny diagonal entries, equal PEDs (zero R and z, z on
-// the slicer thresholds, z = 0 with a diagonal R), and full-range codes.
+// the slicer thresholds, z on constellation points of a diagonal R with one diagonal value for
+// every layer, z = 0), and full-range codes.
 class lane_stim;
   int unsigned seq;
   int unsigned kill_permille;  // tag.killed set at dispatch, per mille of vectors
@@ -90,7 +91,7 @@ class lane_stim;
   endfunction
 
   // Makes one vector of the given sizes; kind is one of snr, zero_diag, tiny_diag, zero_all,
-  // threshold, zero_z, big.
+  // threshold, lattice, zero_z, big.
   function lane_item make(int unsigned nt, int unsigned modu, int unsigned k, real snr_db,
                           string kind);
     lane_item it;
@@ -126,6 +127,18 @@ class lane_stim;
           end
           it.z[2*i]   = 2 * urange(-(big_m / 2 - 1), big_m / 2 - 1) * d;
           it.z[2*i+1] = 2 * urange(-(big_m / 2 - 1), big_m / 2 - 1) * d;
+        end
+      end
+      "lattice": begin
+        // Diagonal R with the same d on every layer, z on a constellation point (2u+1) d: the
+        // first child is exact and its two neighbours tie, at every level and for every parent.
+        int d;
+        d = urange(64, 2048);
+        foreach (it.r[n]) it.r[n] = 0;
+        for (int i = 0; i < int'(nt); i++) begin
+          it.r[(i*NT_MAX+i)*2] = d;
+          it.z[2*i] = (2 * urange(-(big_m / 2), big_m / 2 - 1) + 1) * d;
+          it.z[2*i+1] = (2 * urange(-(big_m / 2), big_m / 2 - 1) + 1) * d;
         end
       end
       "zero_z": foreach (it.z[n]) it.z[n] = 0;

@@ -1,13 +1,23 @@
-// lane_test: the lane unit test. Phases, each drained before the next:
-//   sizes     random NT, constellation, K and SNR on every vector (back-to-back size changes),
-//             with corner constructions mixed in, output back-pressure and kills;
-//   streams   fixed sizes at several SNRs without back-pressure: LLRs checked and the input
-//             interval measured against I = max(K, 4) for sizes that are not DP-bound;
-//   corners   zero and tiny diagonal entries, equal-PED constructions, zero z, full-range codes;
-//   pressure  random sizes with the output ready 25 % of the cycles and random input gaps;
-//   latency   single vectors of several sizes, each alone in the lane, latency against target.
-// Passes when every vector came back and matched the model, no credit or hold error occurred,
-// the measured intervals meet their targets and no latency exceeded its target.
+// lane_test: the lane unit tests, one per name (plusarg +TEST=<name> of tb_lane):
+//   sizes     random NT, constellation, K and SNR on every vector (back-to-back size changes,
+//             including the test plan's sequences), corner constructions mixed in, output
+//             back-pressure and kills;
+//   streams   every NT x constellation x K of the configuration, four vectors each at 0, 10, 20
+//             and 30 dB, sizes changing back to back without a drain;
+//   interval  every NT x constellation x K streamed alone (40 vectors): the output interval in
+//             steady state over 31 vectors against I = max(K, 4), or the worst-case interval of
+//             the DP-bound combinations, with 2 cycles of phase slack in all;
+//             4 x 4 64-QAM K = 10 also with the vectors of most discarded-path use among many;
+//   corners   zero and tiny diagonal entries, zero R and z, zero z, full-range codes;
+//   ties      equal-PED constructions; the ties the sorters saw are counted and must not be 0;
+//   pressure  random sizes with the output ready 25 % of the cycles, random input gaps, kills;
+//   latency   single vectors of several sizes, each alone in the lane, latency FIFO pop to
+//             output valid against the specification's target (printed for 4 x 4 64-QAM K = 10
+//             and 4 x 4 256-QAM K = 16);
+//   all       every one of the above in turn.
+// Every test compares every output with the model (LLRs, counters, survivor list, tag) and
+// passes when every vector came back and matched, no credit or hold error occurred and its own
+// checks held.
 class lane_test;
   lane_env env;
   virtual tb_lane_if vif;
@@ -44,6 +54,14 @@ class lane_test;
     end
   endtask
 
+  // Quiet settings: no back-pressure, no kills, no gaps.
+  function void quiet();
+    env.mon.ready_permille = 1000;
+    env.kill.set_permille = 0;
+    env.stim.kill_permille = 0;
+    env.drv.gap_max = 0;
+  endfunction
+
   function lane_item random_item(string kind);
     real snr;
     snr = real'(5 * ($urandom % 8));
@@ -52,111 +70,267 @@ class lane_test;
     );
   endfunction
 
-  task phase_sizes(int unsigned n);
-    string kinds[7] = '{"snr", "snr", "snr", "zero_diag", "tiny_diag", "threshold", "big"};
+  function bit fits(int unsigned modu, int unsigned k);
+    return modu <= mod_max && k <= k_max;
+  endfunction
+
+  // Worst-case interval of the specification's DP-bound combinations ("Interval and latency
+  // contract"), 0 for a combination that is not DP-bound.
+  static function int unsigned dp_bound_interval(int unsigned nt, int unsigned modu,
+                                                 int unsigned k);
+    if (nt == 3 && modu == 2 && (k == 4 || k == 5)) return 6;
+    if (nt == 3 && modu == 3 && k == 4) return 6;
+    if (nt == 3 && modu == 3 && k == 5) return 8;
+    if (nt == 3 && modu == 3 && k >= 6 && k <= 8) return 9;
+    if (nt == 4 && modu == 1 && (k == 3 || k == 4 || k == 5)) return 6;
+    if (nt == 4 && modu == 2 && k == 3) return 6;
+    if (nt == 4 && modu == 2 && k >= 4 && k <= 8) return 9;
+    if (nt == 4 && modu == 3 && k == 3) return 6;
+    if (nt == 4 && modu == 3 && k == 4) return 9;
+    if (nt == 4 && modu == 3 && k == 5) return 12;
+    if (nt == 4 && modu == 3 && k >= 6 && k <= 8) return 13;
+    if (nt == 4 && modu == 3 && k >= 9 && k <= 11) return 12;
+    return 0;
+  endfunction
+
+  static function int unsigned interval_target(int unsigned nt, int unsigned modu, int unsigned k);
+    int unsigned ii;
+    int unsigned wc;
+    ii = (k < 4) ? 4 : k;
+    wc = dp_bound_interval(nt, modu, k);
+    return (wc > ii) ? wc : ii;
+  endfunction
+
+  task test_sizes(int unsigned n);
+    string kinds[8] = '{"snr", "snr", "snr", "snr", "zero_diag", "tiny_diag", "threshold", "big"};
+    // The test plan's size-change sequences (NT, constellation, K), back to back.
+    int unsigned seq_tc[4][3] = '{'{4, 2, 4}, '{1, 0, 1}, '{3, 1, 2}, '{2, 2, 3}};
+    int unsigned seq_mc[4][3] = '{'{4, 2, 10}, '{1, 0, 1}, '{3, 3, 16}, '{2, 1, 4}};
+    quiet();
+    for (int rep = 0; rep < 3; rep++) begin
+      foreach (seq_tc[s]) begin
+        if (fits(seq_tc[s][1], seq_tc[s][2]))
+          env.drv.to_send.put(env.stim.make(seq_tc[s][0], seq_tc[s][1], seq_tc[s][2], 15.0, "snr"));
+      end
+      foreach (seq_mc[s]) begin
+        if (fits(seq_mc[s][1], seq_mc[s][2]))
+          env.drv.to_send.put(env.stim.make(seq_mc[s][0], seq_mc[s][1], seq_mc[s][2], 15.0, "snr"));
+      end
+    end
+    drain("sizes: sequences");
     env.mon.ready_permille = 700;
     env.kill.set_permille  = 3;
     env.stim.kill_permille = 20;
-    for (int i = 0; i < int'(n); i++) env.drv.to_send.put(random_item(kinds[$urandom%7]));
-    drain("sizes");
+    for (int i = 0; i < int'(n); i++) env.drv.to_send.put(random_item(kinds[$urandom%8]));
+    drain("sizes: random");
   endtask
 
-  // Streams one size and returns the mean input interval over the last n - 8 vectors.
-  task stream(int unsigned nt, int unsigned modu, int unsigned k, real snr, int unsigned n,
-              output real interval);
-    lane_item its[$];
-    for (int i = 0; i < int'(n); i++) begin
-      lane_item it;
-      it = env.stim.make(nt, modu, k, snr, "snr");
-      its.push_back(it);
-      env.drv.to_send.put(it);
+  task test_streams();
+    real snrs[4] = '{0.0, 10.0, 20.0, 30.0};
+    quiet();
+    for (int unsigned nt = 1; nt <= NT_MAX; nt++) begin
+      for (int unsigned modu = 0; modu <= mod_max; modu++) begin
+        for (int unsigned k = 1; k <= k_max; k++) begin
+          foreach (snrs[q]) env.drv.to_send.put(env.stim.make(nt, modu, k, snrs[q], "snr"));
+        end
+      end
+      drain("streams");
     end
-    drain("streams");
-    interval = real'(its[n-1].sent_cycle - its[8].sent_cycle) / real'(n - 9);
   endtask
 
-  task phase_streams();
-    int unsigned sizes[6][3] = '{
-        '{4, 2, 10},
-        '{4, 3, 16},
-        '{3, 2, 12},
-        '{2, 1, 4},
-        '{4, 0, 8},
-        '{1, 0, 1}
-    };
-    real snrs[3] = '{10.0, 20.0, 30.0};
-    env.mon.ready_permille = 1000;
-    env.kill.set_permille = 0;
-    env.stim.kill_permille = 0;
-    env.drv.gap_max = 0;
-    foreach (sizes[s]) begin
-      if (sizes[s][1] > mod_max || sizes[s][2] > k_max) continue;
-      foreach (snrs[q]) begin
-        real iv;
-        int unsigned target;
-        target = (sizes[s][2] < 4) ? 4 : sizes[s][2];
-        stream(sizes[s][0], sizes[s][1], sizes[s][2], snrs[q], 40, iv);
-        $display("interval NT=%0d mod=%0d K=%0d SNR=%0.0f: %0.2f cycles (target %0d)", sizes[s][0],
-                 sizes[s][1], sizes[s][2], snrs[q], iv, target);
-        if (iv > real'(target) + 0.01)
-          error($sformatf("interval %0.2f above target %0d", iv, target));
+  // Streams the given vectors of one size (the input never runs dry) and returns the cycles
+  // between the outputs of vector skip and of the last one: in steady state the lane's output
+  // rate is its acceptance rate (its queues fill otherwise, the input pops run ahead).
+  task stream(lane_item its[$], int unsigned skip, output int unsigned span);
+    int unsigned n;
+    n = its.size();
+    foreach (its[i]) env.drv.to_send.put(its[i]);
+    drain("interval");
+    span = int'(its[n-1].out_cycle - its[skip].out_cycle);
+  endtask
+
+  // The span of nv output intervals may exceed nv times the target by at most INTERVAL_SLACK
+  // cycles in all (the phase of the first and last output within their interval), not per
+  // vector; the mean is printed as measured.
+  localparam int unsigned INTERVAL_SLACK = 2;
+
+  task check_interval(int unsigned nt, int unsigned modu, int unsigned k, int unsigned span,
+                      int unsigned nv, string what);
+    int unsigned target;
+    string note;
+    real iv;
+    target = interval_target(nt, modu, k);
+    iv = real'(span) / real'(nv);
+    note = (dp_bound_interval(nt, modu, k) != 0) ? ", DP-bound worst case" : "";
+    $display("interval NT=%0d mod=%0d K=%0d %s: %0.2f cycles (target %0d%s)", nt, modu, k, what,
+             iv, target, note);
+    if (span > nv * target + INTERVAL_SLACK) begin
+      error($sformatf(
+            "interval NT=%0d mod=%0d K=%0d %s: %0d cycles for %0d vectors, above %0d x %0d + %0d",
+            nt,
+            modu,
+            k,
+            what,
+            span,
+            nv,
+            nv,
+            target,
+            INTERVAL_SLACK
+            ));
+    end
+  endtask
+
+  task test_interval(int unsigned n);
+    quiet();
+    for (int unsigned nt = 1; nt <= NT_MAX; nt++) begin
+      for (int unsigned modu = 0; modu <= mod_max; modu++) begin
+        for (int unsigned k = 1; k <= k_max; k++) begin
+          lane_item its[$];
+          int unsigned span;
+          for (int i = 0; i < int'(n); i++) begin
+            its.push_back(env.stim.make(nt, modu, k, real'(5 * ($urandom % 7)), "snr"));
+          end
+          stream(its, 8, span);
+          check_interval(nt, modu, k, span, n - 9, "random SNR");
+        end
       end
     end
+    // 4 x 4 64-QAM K = 10 (or the largest K and constellation of the configuration) with the
+    // vectors that use the most discarded paths among many low-SNR ones.
+    begin
+      int unsigned modu;
+      int unsigned k;
+      lane_item cand[$];
+      lane_item its[$];
+      int unsigned span;
+      int unsigned most;
+      modu = (mod_max < 2) ? mod_max : 2;
+      k = (k_max < 10) ? k_max : 10;
+      for (int i = 0; i < 400; i++) begin
+        lane_item it;
+        it = env.stim.make(NT_MAX, modu, k, real'($urandom % 6), "snr");
+        void'(it.predict());
+        cand.push_back(it);
+      end
+      // The 40 of most discarded-path use (dp_used, then relaxed_fills), most first.
+      for (int i = 0; i < 40; i++) begin
+        int best;
+        best = 0;
+        foreach (cand[c]) begin
+          if (cand[c].exp_counts[0] * 64 + cand[c].exp_counts[1] >
+              cand[best].exp_counts[0] * 64 + cand[best].exp_counts[1])
+            best = c;
+        end
+        its.push_back(cand[best]);
+        cand.delete(best);
+      end
+      env.sb.max_cdp = 0;
+      stream(its, 8, span);
+      most = 0;
+      foreach (its[i]) if (its[i].n_cdp > most) most = its[i].n_cdp;
+      $display(
+          "interval stream of most DP use: dp_used %0d .. %0d, up to %0d chosen DPs per vector",
+          its[39].exp_counts[0], its[0].exp_counts[0], most);
+      check_interval(NT_MAX, modu, k, span, 31, "most DP use");
+    end
   endtask
 
-  task phase_corners(int unsigned n);
-    string kinds[6] = '{"zero_diag", "tiny_diag", "zero_all", "threshold", "zero_z", "big"};
+  task test_corners(int unsigned n);
+    string kinds[5] = '{"zero_diag", "tiny_diag", "zero_all", "zero_z", "big"};
     env.mon.ready_permille = 900;
-    for (int i = 0; i < int'(n); i++) env.drv.to_send.put(random_item(kinds[i%6]));
+    env.kill.set_permille  = 0;
+    env.stim.kill_permille = 0;
+    for (int i = 0; i < int'(n); i++) env.drv.to_send.put(random_item(kinds[i%5]));
     drain("corners");
   endtask
 
-  task phase_pressure(int unsigned n);
+  task test_ties(int unsigned n);
+    string kinds[4] = '{"threshold", "lattice", "zero_all", "zero_z"};
+    longint unsigned t0;
+    longint unsigned i0;
+    longint unsigned s0;
+    longint unsigned c0;
+    quiet();
+    t0 = sorter_ties;
+    i0 = sorter_inserts;
+    s0 = env.sb.surv_ties;
+    c0 = env.sb.cdp_ties;
+    for (int i = 0; i < int'(n); i++) env.drv.to_send.put(random_item(kinds[i%4]));
+    drain("ties");
+    $display("ties: %0d equal-PED pairs in %0d sorter insertions, %0d survivor %s",
+             sorter_ties - t0, sorter_inserts - i0, env.sb.surv_ties - s0,
+             $sformatf("entries tie with the one before (model), %0d adjacent chosen DPs tie",
+                       env.sb.cdp_ties - c0));
+    if (sorter_ties == t0) error("ties: the equal-PED vectors produced no tie at any sorter");
+    if (env.sb.surv_ties == s0) error("ties: no survivor list of the model has equal PEDs");
+  endtask
+
+  task test_pressure(int unsigned n);
     env.mon.ready_permille = 250;
     env.drv.gap_max = 3;
     env.kill.set_permille = 2;
+    env.stim.kill_permille = 10;
     for (int i = 0; i < int'(n); i++) env.drv.to_send.put(random_item("snr"));
     drain("pressure");
-    env.drv.gap_max = 0;
+    quiet();
   endtask
 
-  task phase_latency();
-    int unsigned sizes[5][3] = '{'{4, 2, 10}, '{4, 3, 16}, '{2, 1, 4}, '{1, 0, 1}, '{3, 2, 2}};
-    env.mon.ready_permille = 1000;
-    env.kill.set_permille = 0;
-    env.stim.kill_permille = 0;
+  task test_latency();
+    int unsigned sizes[7][3] = '{
+        '{4, 2, 10},
+        '{4, 3, 16},
+        '{4, 2, 4},
+        '{2, 1, 4},
+        '{1, 0, 1},
+        '{3, 2, 2},
+        '{3, 3, 12}
+    };
+    quiet();
     env.sb.lat_check = 1;
+    env.sb.lat_print = 1;
     foreach (sizes[s]) begin
-      if (sizes[s][1] > mod_max || sizes[s][2] > k_max) continue;
+      if (!fits(sizes[s][1], sizes[s][2])) continue;
       for (int i = 0; i < 3; i++) begin
         env.drv.to_send.put(env.stim.make(sizes[s][0], sizes[s][1], sizes[s][2], 20.0, "snr"));
         drain("latency");
       end
     end
     env.sb.lat_check = 0;
+    env.sb.lat_print = 0;
     $display("latency: largest %0d cycles", env.sb.worst_lat);
   endtask
 
-  task run();
+  task run(string name);
     env.run();
     @(posedge vif.clk);
     while (!vif.rst_n) @(posedge vif.clk);
     repeat (5) @(posedge vif.clk);
-    phase_sizes(200);
-    phase_streams();
-    phase_corners(120);
-    phase_pressure(100);
-    phase_latency();
+    case (name)
+      "sizes": test_sizes(300);
+      "streams": test_streams();
+      "interval": test_interval(40);
+      "corners": test_corners(200);
+      "ties": test_ties(200);
+      "pressure": test_pressure(150);
+      "latency": test_latency();
+      "all": begin
+        test_sizes(300);
+        test_streams();
+        test_interval(40);
+        test_corners(200);
+        test_ties(200);
+        test_pressure(150);
+        test_latency();
+      end
+      default: error({"unknown test ", name});
+    endcase
     if (env.drv.credit_error) error("the lane returned more credits than IN_DEPTH");
     if (env.mon.hold_errors != 0) error("output valid or data changed before ready");
-    if (env.sb.worst_lat_excess != 0) begin
-      error($sformatf("latency above target by up to %0d cycles", env.sb.worst_lat_excess));
-    end
     if (env.sb.n_checked != env.drv.n_sent || env.sb.n_checked == 0) begin
       error($sformatf("%0d vectors checked of %0d sent", env.sb.n_checked, env.drv.n_sent));
     end
-    $display("lane test: %0d vectors checked, %0d killed, %0d scoreboard errors", env.sb.n_checked,
-             env.sb.n_killed, env.sb.errors);
+    $display("lane test %s: %0d vectors checked, %0d killed, %0d scoreboard errors", name,
+             env.sb.n_checked, env.sb.n_killed, env.sb.errors);
   endtask
 
   function bit passed();

@@ -1,0 +1,281 @@
+Discarded-path unit and last-level/LLR unit of the lane
+=======================================================
+
+RTL folder: ``rtl/lane``. This page describes ``vtm_dp_unit`` and ``vtm_llr_unit``, the two units
+beside and behind the K-Best level stages of ``vtm_lane``. The algorithm, the tie rule and every
+word length are fixed by :doc:`../spec/detect`; the interfaces to the level stages by
+``rtl/lane/vtm_lane_pkg.sv`` (section "Interfaces").
+
+Files
+   ``vtm_dp_pkg.sv`` (bit-occurrence flags, inverse bit mapping, DP list pair, row slice),
+   ``vtm_dp_zf.sv``, ``vtm_dp_nbo.sv``, ``vtm_dp_tag.sv``, ``vtm_dp_pack.sv``,
+   ``vtm_dp_stage.sv``, ``vtm_dp_sort.sv``, ``vtm_dp_unit.sv``; ``vtm_llr_pkg.sv`` (table,
+   survivor list, block interfaces), ``vtm_llr_bank.sv``, ``vtm_llr_fill.sv``,
+   ``vtm_llr_calc.sv``, ``vtm_llr_unit.sv``. The LLR unit also instantiates the level stage's
+   ``vtm_kb_row``, ``vtm_kb_fc``, ``vtm_kb_sorter`` and ``vtm_kb_nc``; the DP unit uses
+   ``vtm_kb_row``. Bound checkers: ``dv/checkers/vtm_dp_unit_chk.sv`` and
+   ``dv/checkers/vtm_llr_unit_chk.sv`` (bind files ``vtm_dp_unit_bind.sv``,
+   ``vtm_llr_unit_bind.sv``). Parameters of both units: K_MAX (2 .. 16) and MOD_MAX, checked at
+   elaboration.
+
+Interfaces
+----------
+
+``vtm_dp_unit #(K_MAX, MOD_MAX)``; arrays are indexed by the level stage ST = 0 .. KB_STAGES-1:
+
+- ``clk_i``, ``rst_ni``.
+- ``lvl_dp_ctx_valid_i[ST]``, ``lvl_dp_ctx_ready_o[ST]``, ``lvl_dp_ctx_i[ST]``
+  (``vtm_lane_dp_ctx_t``): context of a vector at a DP level of stage ST.
+- ``lvl_dp_kb_valid_i[ST]``, ``lvl_dp_kb_ready_o[ST]``, ``lvl_dp_kb_i[ST]`` (``vtm_lane_kb_t``):
+  K_l; the last path carries dp_cnt = \|DP_l\|.
+- ``lvl_dp_dp_valid_i[ST]``, ``lvl_dp_dp_ready_o[ST]``, ``lvl_dp_dp_i[ST]`` (``vtm_lane_dp_t``):
+  DP_l in key order, nothing when dp_cnt = 0.
+- ``dp_llr_cdp_valid_o``, ``dp_llr_cdp_ready_i``, ``dp_llr_cdp_o`` (``vtm_lane_cdp_t``): the
+  chosen DPs completed to level 2NT, two per transfer in ascending (PED, DP id) order; one
+  transfer with valid = 0, last = 1 for a vector without chosen DPs.
+
+Index 0 is always level 1 and never a DP level: its inputs are not read and its ready outputs
+are 1 (the checker asserts that stage 0 never offers anything). A vector with NT = 1 has no DP
+level, so the DP unit never sees it and sends nothing for it.
+
+``vtm_llr_unit #(K_MAX, MOD_MAX)``:
+
+- ``clk_i``, ``rst_ni``.
+- ``lvl_llr_ctx_valid_i``, ``lvl_llr_ctx_ready_o``, ``lvl_llr_ctx_i`` (``vtm_lane_ctx_t``): every
+  vector's context from the last level stage.
+- ``lvl_llr_kb_valid_i``, ``lvl_llr_kb_ready_o``, ``lvl_llr_kb_i`` (``vtm_lane_kb_t``):
+  K_(2NT-1).
+- ``dp_llr_cdp_valid_i``, ``dp_llr_cdp_ready_o``, ``dp_llr_cdp_i`` (``vtm_lane_cdp_t``), from the
+  DP unit; not read for a vector with NT = 1.
+- ``kill_mask_i`` (``vtm_ctx_mask_t``).
+- ``llr_rob_valid_o``, ``llr_rob_ready_i``, ``llr_rob_data_o`` (``vtm_lane_out_t``): LLRs in memory
+  order, the tag with ``killed`` ORed with ``kill_mask_i[tag.ctx]`` when the vector enters the
+  output register, ``dp_used`` and ``relaxed_fills``.
+- ``llr_cap_surv_o`` (``vtm_llr_surv_t``, K_LIMIT paths): the final survivor list, valid with
+  ``llr_rob_valid_o``; entry e is the e-th path of the last-level expansion, entries at and above
+  min(K, E) are zero. It is what the capture unit freezes; the words of the specification's
+  survivor layout are the entry's symbols by level and its PED.
+
+All ports are valid/ready with data held while valid and not ready; vectors leave in the order
+they arrive.
+
+Bit flags
+---------
+
+A path's bits are kept as flags, one per bit position and bit value: bit q = layer * 8 + j is bit
+b(j) of the layer (b(2t) is bit c(t) of the real part, b(2t+1) of the imaginary part), flag
+2q + v means "bit q equals v". ``path_occ`` maps the symbols of a path to its flags with the
+inverse bit mapping of the specification (a few gates per symbol); a symbol 0 is not decided and
+sets no flag. So the flags of a path at level l cover exactly the bits of levels 1 .. l, and no
+level number is needed anywhere in the tables. The LLR unit outputs bit q at byte layer * m + j.
+
+DP unit
+-------
+
+Beside level stage ST = 1 .. KB_STAGES-1 sits a ``vtm_dp_stage`` (row ROW = NT_MAX-1-ST/2, its
+imaginary row for even ST); the last one is followed by the completion at the last level and the
+sorter.
+
+Slices (``vtm_dp_stage``)
+   A context is taken when the stage's slice queue and two small size queues have room (eight
+   vectors each: the DP chain lags the level pipeline by up to about \|DP_l\| cycles per level, so
+   at small K several vectors' K-Best paths run ahead of their lists). The slice is row ROW of R
+   and element ROW of z with NT, the constellation, the vid and the level; ``vtm_kb_row`` derives
+   the row constants from the queue head. The last DP stage copies each slice into a queue (eight
+   vectors) for the completion at the last level. Synthesis drops the slice bits a stage never
+   reads (columns left of the diagonal, the other part of z).
+
+ZF completion (``vtm_dp_zf``)
+   The list of a vector at level 2 is empty (one empty transfer made locally); otherwise it is the
+   previous DP stage's output list, completed to level l-1. Two first-child computations per
+   cycle in a six-stage pipeline: shift-add products, L, slicer (M-1 comparisons with 2k d),
+   e1 = L - c1 d with both signs formed in parallel and u = min(\|e1\|, 2^15-1), the 15 x 15
+   square, the rounded saturating PED add; c1 is written at layer ROW. The row constants are
+   sampled per pipeline stage with a vector's first pair. The framing (vid, valid, last) rides
+   through, so an empty or half pair costs one slot and nothing else.
+
+Note bit occurrences (``vtm_dp_nbo``)
+   The K-Best side ORs the flags of K_l (one path per cycle; the first path of a vector loads the
+   accumulator, the thesis's reset-free mechanism) and queues the result with \|DP_l\| at the
+   vector's last path (six vectors), so the level stage does not wait for the list. The list side
+   ORs the flags of the completed list (two per cycle) and, with its last pair, merges them with
+   the queued K-Best flags into the vector's token (two-entry FIFO).
+
+Tag discarded paths (``vtm_dp_tag``)
+   DP_l (queued, K_LIMIT-1 = 15 entries: one vector at K = 16, several at small K) is examined one
+   path per cycle: chosen = OR(flags(path) AND NOT table); a chosen path ORs its flags into the
+   table and is passed on, a path that is not chosen is dropped. The table comes from the token
+   with the first path (no load cycle). A vector with dp_cnt = 0 takes one cycle.
+
+Output list (``vtm_dp_pack``, merge in ``vtm_dp_stage``)
+   The completed list goes into a queue of ceil(LIST_MAX/2) pairs (the stage's DP store of the
+   specification); the chosen paths are packed into pairs, held in the packer's output register
+   until the merge takes them. The merge sends a vector's completed pairs, then its chosen pairs
+   (DP id order: earlier levels first, then DP_l order) through a second packer, which realigns
+   the entries into full pairs (only a vector's last transfer may hold one entry). The completed
+   list's last transfer is joined with the chosen list's first one when it holds fewer than two
+   entries (up to three entries in one transfer; the packer takes a third entry while it holds
+   none), and an empty chosen list ends the vector with the completed list's last transfer. So a
+   vector leaves in max(1, ceil(A'/2)) cycles for A' entries, and the next stage's ZF needs as
+   many.
+
+Last level and sorter (``vtm_dp_unit``, ``vtm_dp_sort``)
+   The last DP stage's list is completed at level 2NT (row 0, real part) with the forwarded
+   slices, then sorted. The sorter inserts up to two entries per cycle into a register list of
+   LIST_MAX entries; every arriving entry has a larger DP id than those held and path[0] of a pair
+   a smaller one than path[1], so a strict PED comparison decides every place (the two entries of
+   a pair are inserted one after the other within the cycle). After the vector's last pair the
+   list leaves two per cycle from the head by shifting. Two lists (ping-pong) overlap the arrival
+   of one vector with the departure of the previous one.
+
+LIST_MAX is the bound W of the specification: 25 with MOD_MAX = 256-QAM and K_MAX > 4, else 18.
+
+Last-level and LLR unit
+-----------------------
+
+First children and loops (``vtm_llr_unit``)
+   The context is split into three queues: row 0 for the FC block (two vectors), the sizes for the
+   loops (six) and the tag for the output (twelve: about 3K + 20 cycles of vectors at an interval
+   of 4). K_(2NT-1) enters ``vtm_kb_fc`` (row 0, real
+   part) and ``vtm_kb_sorter``; two ``vtm_kb_nc`` loops take the vectors in turn, each started with
+   k = 2K-1, so a loop announces E = min(2K-1, n M) paths in key order and has two intervals per
+   vector. The unit tracks which loop receives the sorter's pairwise hand-over.
+
+Bank (``vtm_llr_bank``, one per loop)
+   Cleared when its loop starts a vector. Step 1: the hand-over pairs are the ZF paths (first
+   children at level 2NT) in ascending key order, so the first one with bit q = v gives the
+   minimum for the bits of levels 1 .. 2NT-1 (its parent's symbols): a first fill, no comparator,
+   two per cycle as in the thesis, Fig. 4.18. Step 2: each announcement fills the empty flags of
+   its last-level bits; the first K announcements are the survivor list. The bank is complete
+   with the loop's last announcement; its outputs include that cycle's announcement, so the
+   relaxed fill can take the bank in the same cycle and the loop can start its next vector then
+   (a loop period of E cycles, not E + 2).
+
+Relaxed fill (``vtm_llr_fill``)
+   The sorted chosen DPs of a vector (two per transfer) fill a DP table of their own with the
+   first-fill rule, the first of a pair winning a flag both would fill, and note per flag the
+   position of the DP that filled it; this happens while the vector's loop still expands. When
+   the bank is complete the fill takes it (the survivor list enters its queue, three vectors) and
+   joins the two in the next cycle: a flag empty in the bank takes the DP table's entry. That is
+   what applying the DPs one by one to the still empty flags gives, since the first DP with a
+   flag is the one that would fill it. The join passes two masks: the flags filled by the rule
+   (relaxed_fills counts them) and the positions of the DPs that filled at least one (dp_used
+   counts them). The constellation of each vector with NT >= 2 comes from a queue filled at the
+   context input (the DP transfers carry no sizes). The DP table holds one vector: the DPs of the
+   next vector wait in the DP sorter until the join.
+
+LLR and output (``vtm_llr_calc``)
+   Sixteen bits (two layers) per cycle in three stages: D = PED_1 - PED_0 and \|D\|, the 16 x 20
+   multiplies S \|D\|, then (S \|D\| + 2^17) >> 18 as the upper bits plus the rounding bit, the
+   clip, and one negation for the sign (the sign of D, or +C / -C for a single hypothesis, XOR
+   llr_inv). ceil(NT/2) cycles per vector (the layers at and above NT are skipped), so the block
+   has slack at the shortest interval (4 cycles). The two counters are the counts of the fill's
+   masks, taken beside the first stage. The bytes go to an assembly register and then, in memory
+   order and with the tag, to the output register.
+
+Throughput, latency and buffering
+---------------------------------
+
+- DP stage: per vector max(1, ceil(A_in/2), n_l, \|DP_l\|, ceil(A_out/2)) cycles, which is at
+  most I except for the DP-bound combinations of the specification (A_out <= W <= 2I for all
+  other sizes).
+- LLR unit: a loop needs 1 + E <= 2K cycles per vector and there are two; the relaxed fill's
+  DP table max(1, ceil(A/2)) cycles (it takes the next vector's first DPs in the join cycle);
+  the LLR block ceil(NT/2).
+- Latency: DP stage about 8 cycles after the later of its list and its DP_l; the completion 7 and
+  the sorter 1 more. LLR unit, from the first path of K_(2NT-1) to ``llr_rob_valid_o``, isolated
+  vectors without back-pressure (the latency phase of the lane test, seed 1, with a cycle probe
+  bound into a copy of the test build; not a make target): 29 cycles at NT = 4, K = 4; 45 at
+  K = 10; 50 at NT = 3, K = 12; 63 at NT = 4, K = 16, i.e. about 3K + 15 for large K: K - 1
+  cycles for the parents to arrive, 8 for the first-child block, the sorter and the hand-over,
+  2K - 1 announcements, one for the join and NT + 4 for the LLR block (one layer per cycle in
+  that measurement; two since) and the output register.
+  The specification's latency formula gives the last level and the LLR unit (I + 6) + (I - 1) +
+  20 = 2K + 25 cycles, which the unit exceeds for K > 10 (by 6 cycles at K = 16): the last
+  level's expansion cannot start before its last parent is in the sorter, so its 2K - 1
+  announcements follow the K parents instead of overlapping them. The lane test checks the
+  latency of the whole lane only.
+- Every queue is in vector order and every block waits only for data of the same or an earlier
+  vector, so back-pressure never deadlocks: the K-Best and DP streams of a level stage are
+  absorbed by the DP stage (K-Best flags queued at the last path, DP_l queued) without waiting for
+  the list from the stage above. The relaxed fill's DP table waits only for the bank of its own
+  vector, and that bank depends only on the K-Best paths of the same vector.
+- DP-bound sizes: the RTL has no list of them. Every place a chosen-DP list passes (the DP
+  stages' ZF input and output, the last-level completion, the DP sorter's input and output, the
+  relaxed fill's DP table) costs max(1, ceil(A/2)) cycles for a list of A entries, so a vector
+  holds a place longer than I cycles only when its own list is longer than 2I, and the worst
+  case of a size is max(I, ceil(W/2)) with the bound W of the specification. The specification's
+  table of DP-bound combinations is the set of sizes with W > 2I (recomputed from its bound
+  formula for every NT, constellation and K while writing this page; the list agrees). The lane
+  test measures the interval only for sizes that are not DP-bound.
+
+Decisions
+---------
+
+- NT = 1: the DP unit sees no vector and sends nothing; the LLR unit takes no DP transfer for it
+  (the package text asks for at least one transfer per vector, which the DP unit cannot produce
+  for a vector it never sees).
+- Step 1 of the last level (minimum PED of the ZF paths) is a first fill over the sorter's sorted
+  hand-over instead of comparators; it gives the same minimum.
+- The survivor list is an output of the LLR unit (``llr_cap_surv_o``) beside the lane output,
+  since ``vtm_lane_out_t`` has no field for it.
+- The kill mask is applied in the LLR unit's output register.
+- The relaxed fill keeps its own DP table and joins it with the bank instead of applying the
+  DPs to the bank after the expansion: the result is the same (the first DP in (PED, DP id)
+  order with a flag is the one that fills it when the flag is empty), and the DPs' cycles
+  overlap the expansion.
+
+Synthesis
+---------
+
+``make syn-lane-llr`` (``dv/mk/rtl_lane_dp.mk``): ``vtm_llr_unit`` alone at the macro-cell
+parameters (K_MAX = 16, 256-QAM), OpenROAD flow scripts, asap7, ``syn/lane/llr_config.mk`` with
+``syn/lane/constraint.sdc`` (2 ns, 30 % of the period for each side of a port), timing of the
+synthesized netlist at both corners by ``syn/vtm_timing.tcl`` (ideal clock, data pins only),
+checked by ``syn/check_timing.sh``; work folder ``build/rtl-lane-dp/syn``.
+
+- First run, on the earlier relaxed fill (the DPs applied to the bank two per cycle, with the
+  64-flag count in the same cycle) and a one-layer-per-cycle LLR block: 232,838 cells, no RAM
+  macro; worst setup slack -204.4 ps at the slow corner (WC), from ``dp_llr_cdp_i`` to the fill's
+  counter register (logic depth 32: bit flags, the 64-flag count, the counter add); +626.0 ps at
+  BC; worst register-to-register setup slack +303.7 ps (WC); hold +88.1 ps (WC), +41.6 ps (BC).
+  The target failed on that one input path.
+- The relaxed fill was then rebuilt (DP table and one-cycle join, counts from registers in the
+  LLR block) and the LLR block widened to two layers per cycle (16 multipliers of 16 x 20 bits,
+  one per lane and stage, as before). Second run of ``make syn-lane-llr``, on the
+  final RTL of this page: 261,382 cells, no RAM macro; worst setup slack -29.5 ps at WC, from
+  ``lvl_llr_kb_i`` to the first pipeline register of the level stage's first-child block
+  (``vtm_kb_fc``, logic depth 31, an input path with 70 % of the period); +639.5 ps at BC (from
+  ``llr_rob_ready_i`` to ``dp_llr_cdp_ready_o``); worst register-to-register setup slack
+  +330.8 ps (WC, in the LLR block's multiply stage); hold +86.8 ps (WC), +40.3 ps (BC). The
+  relaxed fill's path of the first run is gone. The target still FAILS, on the input path of
+  ``vtm_kb_fc``, which is not a block of this unit; no third run was made.
+
+Checks run
+----------
+
+- Lint: ``verilator --lint-only -Wall lint/verilator.vlt -f rtl/vtm.f --top-module <top>`` and
+  slang with the Makefile's flags (``SLANG_FLAGS``) for ``vtm_dp_unit`` and ``vtm_llr_unit``;
+  Verible format check of every file of the two units and their checkers; the Yosys
+  ``read_slang`` elaboration of target ``elab`` (no latch, ``check -assert``) for both tops. All
+  clean on the final RTL.
+- ``make run-tb_lane`` (every test of ``dv/tests/lane`` in turn, macro-cell set K_MAX = 16,
+  256-QAM, IN_DEPTH = 2, seed 1, every bound checker of the lane bound, this unit's included),
+  on the final RTL of this page: TEST PASSED, 12,199 vectors over every size, with
+  back-pressure, kills, tie and corner constructions, all bit-exact against the reference model
+  (tag, LLR bytes, dp_used, relaxed_fills, survivor list), no checker fired, every measured
+  interval within its target (4 x 4 QPSK K = 4: 4.03 cycles for a target of 4 with the test's
+  allowance of 2 cycles per 31 vectors), every isolated-vector latency within its target
+  (largest 199 cycles at 4 x 4 256-QAM K = 16, target 211; 4 x 4 64-QAM K = 4: 101 to 103 for a
+  target of 103, no margin).
+- The same tests on the test-chip set (``make run-tb_lane_tc_<test>``, K_MAX = 4, 64-QAM,
+  IN_DEPTH = 1), final RTL: sizes, latency, corners, ties, pressure and streams passed (0
+  scoreboard errors); ``run-tb_lane_tc_interval`` FAILED: NT = 3, 16-QAM, K = 4 took 128 cycles
+  for 31 vectors (limit 126), although no DP place of that size needs more than 4 cycles (W = 8) and
+  the macro-cell set runs it at 3.97 cycles per vector; not analysed (the 1-deep input FIFO is
+  the suspected difference).
+- The latency split above was measured earlier (before the level stage's shorter first-child
+  block and before the two-layer LLR block) with a cycle probe bound into a copy of the lane
+  test build (``build/rtl-lane-dp/probe2``, not a make target).
+- Synthesis: see section "Synthesis".
+

@@ -1,0 +1,164 @@
+// vtm_llr_unit_chk: concurrent assertions on vtm_llr_unit, bound into every instance.
+// Function: handshake rules (vtm_hs_chk) on the context, path and DP inputs and on the output
+//   (data and survivor list); the paths belong to the context at the head of the FC queue; a
+//   loop starts only with a free bank and at most one loop takes a sorter pair per cycle (and
+//   only while one is offered); a bank is taken only when complete; the DP transfers of a vector
+//   carry one vid and are joined with the bank of that vector; every used bit of a final table
+//   has at least one filled value (the specification proves it); the output joins a tag and an
+//   LLR result of the same vector and has its survivor list; dp_used <= relaxed_fills <=
+//   LLR_PER_VEC_MAX.
+module vtm_llr_unit_chk
+  import vtm_pkg::*;
+  import vtm_lane_pkg::*;
+  import vtm_dp_pkg::*;
+  import vtm_llr_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      lvl_llr_ctx_valid_i,
+    input logic                      lvl_llr_ctx_ready_o,
+    input vtm_lane_ctx_t             lvl_llr_ctx_i,
+    input logic                      lvl_llr_kb_valid_i,
+    input logic                      lvl_llr_kb_ready_o,
+    input vtm_lane_kb_t              lvl_llr_kb_i,
+    input logic                      dp_llr_cdp_valid_i,
+    input logic                      dp_llr_cdp_ready_o,
+    input vtm_lane_cdp_t             dp_llr_cdp_i,
+    input logic                      llr_rob_valid_o,
+    input logic                      llr_rob_ready_i,
+    input vtm_lane_out_t             llr_rob_data_o,
+    input vtm_llr_surv_t             llr_cap_surv_o,
+    // Internal: FC queue head, loops and banks, relaxed fill, output join
+    input logic                      row_valid,
+    input logic          [VID_W-1:0] row_vid,
+    input logic                      pair_valid,
+    input logic          [      1:0] take,
+    input logic          [      1:0] start,
+    input logic          [      1:0] bank_free,
+    input logic          [      1:0] bank_done,
+    input logic          [      1:0] bank_take,
+    input logic                      cdp_fire,
+    input logic                      cdp_first,
+    input logic          [VID_W-1:0] dp_vid,
+    input logic                      dp_join,
+    input logic          [VID_W-1:0] fill_vid,
+    input logic                      res_valid,
+    input logic                      res_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    input vtm_llr_res_t              res,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                      tag_pop,
+    input logic          [VID_W-1:0] tag_vid,
+    input logic          [VID_W-1:0] asm_vid,
+    input logic                      surv_valid
+);
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_lane_ctx_t))
+  ) u_ctx_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(lvl_llr_ctx_valid_i),
+      .ready_i(lvl_llr_ctx_ready_o),
+      .data_i (lvl_llr_ctx_i)
+  );
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_lane_kb_t))
+  ) u_kb_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(lvl_llr_kb_valid_i),
+      .ready_i(lvl_llr_kb_ready_o),
+      .data_i (lvl_llr_kb_i)
+  );
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_lane_cdp_t))
+  ) u_cdp_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(dp_llr_cdp_valid_i),
+      .ready_i(dp_llr_cdp_ready_o),
+      .data_i (dp_llr_cdp_i)
+  );
+
+  vtm_hs_chk #(
+      .WIDTH($bits(vtm_lane_out_t) + $bits(vtm_llr_surv_t))
+  ) u_out_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(llr_rob_valid_o),
+      .ready_i(llr_rob_ready_i),
+      .data_i ({llr_rob_data_o, llr_cap_surv_o})
+  );
+
+  a_kb_vid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lvl_llr_kb_valid_i && lvl_llr_kb_ready_o |-> row_valid && (lvl_llr_kb_i.vid == row_vid))
+  else $error("%m: path of another vector than the FC queue head");
+
+  a_take_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      take
+  ) && ((take == '0) || pair_valid))
+  else $error("%m: sorter pair taken by two loops or while not offered");
+
+  a_start_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      start
+  ) && ((start & ~bank_free) == '0))
+  else $error("%m: loop started without a free bank");
+
+  a_take_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      bank_take
+  ) && ((bank_take & ~bank_done) == '0))
+  else $error("%m: bank taken before it is complete");
+
+  a_cdp_vid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cdp_fire && !cdp_first |-> (dp_llr_cdp_i.vid == dp_vid))
+  else $error("%m: DP transfers of one vector with different vids");
+
+  a_join_dp_vid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dp_join |-> (dp_vid == fill_vid))
+  else $error("%m: relaxed fill joins a bank with the DPs of another vector");
+
+  // Every bit of the vector has at least one hypothesis in its final table.
+  logic res_hole;
+
+  always_comb begin
+    int unsigned m;
+    m        = 2 * (32'(res.info.params.modu) + 1);
+    res_hole = 1'b0;
+    for (int unsigned i = 0; i < NT_MAX; i++) begin
+      for (int unsigned j = 0; j < MBITS_MAX; j++) begin
+        if ((i < 32'(res.info.params.nt)) && (j < m)) begin
+          if (!res.tab.filled[2*(i*MBITS_MAX+j)] && !res.tab.filled[2*(i*MBITS_MAX+j)+1]) begin
+            res_hole = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_no_hole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid && res_ready |-> !res_hole)
+  else $error("%m: a bit of the final table has no hypothesis");
+
+  a_join_vid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_pop |-> (tag_vid == asm_vid))
+  else $error("%m: output joins the tag and the LLRs of different vectors");
+
+  a_out_surv :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) llr_rob_valid_o |-> surv_valid)
+  else $error("%m: output without its survivor list");
+
+  a_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      llr_rob_valid_o |-> (llr_rob_data_o.dp_used <= llr_rob_data_o.relaxed_fills) &&
+      (32'(llr_rob_data_o.relaxed_fills) <= LLR_PER_VEC_MAX))
+  else $error("%m: counters out of range");
+
+endmodule

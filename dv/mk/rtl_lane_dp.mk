@@ -1,0 +1,42 @@
+# Discarded-path unit and last-level/LLR unit of the detection lane: lint and elaboration tops,
+# and the synthesis and timing run of the last-level/LLR unit. Their files
+# (rtl/lane/vtm_dp_*.sv, rtl/lane/vtm_llr_*.sv, the packages vtm_dp_pkg and vtm_llr_pkg first)
+# are listed in rtl/lane/lane.f; the bound checkers are dv/checkers/vtm_dp_unit_chk.sv and
+# dv/checkers/vtm_llr_unit_chk.sv with their bind files (dv/checkers/lane_dp_llr_chk.f).
+#   make syn-lane-llr  synthesis of vtm_llr_unit (K_MAX = 16, 256-QAM) with the OpenROAD flow
+#                      scripts in FLOW_HOME, platform asap7, syn/lane/llr_config.mk and
+#                      syn/lane/constraint.sdc (2 ns), then a timing report of the synthesized
+#                      netlist at both corners (ideal clock, data pins only) in
+#                      $(BUILD)/rtl-lane-dp/syn/timing.rpt, checked by syn/check_timing.sh
+#                      (fails on negative setup slack). A missing tool, a failed step or an
+#                      incomplete report fails the target.
+LINT_TOPS += vtm_dp_unit vtm_llr_unit
+ELAB_TOPS += vtm_dp_unit vtm_llr_unit
+
+SYN_LLR_WORK = $(CURDIR)/$(BUILD)/rtl-lane-dp/syn
+SYN_LLR_CONFIG = $(CURDIR)/syn/lane/llr_config.mk
+SYN_LLR_CORES ?= 2
+SYN_LLR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES TMPDIR=/tmp \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(SYN_LLR_WORK) \
+  DESIGN_CONFIG=$(SYN_LLR_CONFIG) NUM_CORES=$(SYN_LLR_CORES)
+
+.PHONY: syn-lane-llr
+syn-lane-llr:
+	@for tool in yosys openroad; do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "syn-lane-llr: $$tool not found"; \
+	    echo "syn-lane-llr: FAILED"; exit 1; }; \
+	done
+	@test -f $(FLOW_HOME)/Makefile || { echo "syn-lane-llr: no flow in $(FLOW_HOME)"; \
+	  echo "syn-lane-llr: FAILED"; exit 1; }
+	@rm -rf $(SYN_LLR_WORK) && mkdir -p $(SYN_LLR_WORK)
+	@echo "syn-lane-llr: synthesis, log $(SYN_LLR_WORK)/flow.log"
+	@$(SYN_LLR_FLOW) synth > $(SYN_LLR_WORK)/flow.log 2>&1 \
+	  || { tail -n 30 $(SYN_LLR_WORK)/flow.log; echo "syn-lane-llr: FAILED"; exit 1; }
+	@echo "syn-lane-llr: timing, log $(SYN_LLR_WORK)/timing.log"
+	@cd $(SYN_LLR_WORK) && VTM_TIMING_ODB=1_synth.odb \
+	  VTM_TIMING_SDC=1_synth.sdc VTM_TIMING_STAGE=unplaced \
+	  VTM_TIMING_REPORT=$(SYN_LLR_WORK)/timing.rpt \
+	  $(SYN_LLR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/vtm_timing.tcl \
+	  RUN_LOG_NAME_STEM=timing_lane_llr > $(SYN_LLR_WORK)/timing.log 2>&1 \
+	  || { tail -n 30 $(SYN_LLR_WORK)/timing.log; echo "syn-lane-llr: FAILED"; exit 1; }
+	@syn/check_timing.sh syn-lane-llr $(SYN_LLR_WORK)/timing.rpt setup

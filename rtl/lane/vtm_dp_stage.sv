@@ -1,0 +1,447 @@
+// vtm_dp_stage: the DP unit beside level stage ST+1 (one DP level l = 2 .. 2NT-1 of a vector).
+// Function: (1) ZF completion of the chosen DPs of the earlier levels by this level, two per
+//   cycle (vtm_dp_zf; a vector at level 2 has an empty list); (2) the bit-occurrence table from
+//   the level's K-Best paths and the completed list (vtm_dp_nbo); (3) tagging of DP_l in key
+//   order (vtm_dp_tag); (4) the vector's new list, the completed entries then the chosen ones
+//   (DP id order), packed into pairs for the next DP stage (vtm_dp_pack). The row of the level
+//   is derived from the stage's slice of the vector context (vtm_kb_row).
+// Latency: the list leaves about 8 cycles after the later of the list's last pair and the last
+//   discarded path (ZF 6, merge, pack).
+// Throughput: per vector max(ceil(A/2), n_l, |DP_l|, ceil(A'/2)) cycles with A entries in and
+//   A' out; the level stage never waits for the list (its paths are queued here).
+// Handshakes: valid/ready everywhere. ctx is taken when the slice and both info FIFOs (and, with
+//   FWD_SLICE, the slice output) have room; the output list comes from a register.
+module vtm_dp_stage
+  import vtm_pkg::*;
+  import vtm_lane_pkg::*;
+  import vtm_dp_pkg::*;
+#(
+    parameter int unsigned ST        = 1,
+    parameter int unsigned K_MAX     = 16,
+    parameter vtm_mod_e    MOD_MAX   = MOD_QAM256,
+    parameter int unsigned LIST_MAX  = 25,
+    parameter bit          FWD_SLICE = 1'b0         // copy each slice to slice_o (last DP stage)
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    // From the level stage: context, K-Best paths and discarded paths of the level
+    input  logic             ctx_valid_i,
+    output logic             ctx_ready_o,
+    input  vtm_lane_dp_ctx_t ctx_i,
+    input  logic             kb_valid_i,
+    output logic             kb_ready_o,
+    input  vtm_lane_kb_t     kb_i,
+    input  logic             dp_valid_i,
+    output logic             dp_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  vtm_lane_dp_t     dp_i,           // vid, level and idx are for the bound checker
+    // verilator lint_on UNUSEDSIGNAL
+    // Chosen-DP list from the DP stage above (vectors above level 2 here)
+    input  logic             prev_valid_i,
+    output logic             prev_ready_o,
+    input  vtm_dp_pair_t     prev_i,
+    // Chosen-DP list to the next DP stage
+    output logic             next_valid_o,
+    input  logic             next_ready_i,
+    output vtm_dp_pair_t     next_o,
+    // Copy of each vector's slice (FWD_SLICE), for the completion at the last level
+    output logic             slice_valid_o,
+    input  logic             slice_ready_i,
+    output vtm_dp_slice_t    slice_o
+);
+
+  localparam int unsigned ROW = NT_MAX - 1 - ST / 2;
+  localparam bit IS_IM = ((ST % 2) == 0);
+  // Vectors whose K-Best paths may run ahead of their list from the DP stage above: the DP chain
+  // is slower than the level pipeline by about |DP_l| cycles per level.
+  localparam int unsigned SLICE_DEPTH = 8;
+  localparam int unsigned KBQ_DEPTH = 6;
+  localparam int unsigned CMP_DEPTH = (LIST_MAX + 1) / 2;  // pairs of the completed list
+  // Discarded paths: DP_l of one vector at K_LIMIT, or of several vectors at small K, where the
+  // DP chain lags the level pipeline by more vectors.
+  localparam int unsigned DP_DEPTH = K_LIMIT - 1;
+  localparam logic [LVL_W-1:0] LVL_TWO = 2;  // the first DP level
+
+  if ((ST < 1) || (ST >= KB_STAGES)) begin : gen_st_check
+    $error("vtm_dp_stage: ST must be 1 .. KB_STAGES-1 (stage 1 is never a DP level)");
+  end
+  if ((K_MAX < 2) || (K_MAX > K_LIMIT)) begin : gen_k_check
+    $error("vtm_dp_stage: K_MAX must be 2 .. K_LIMIT");
+  end
+
+  typedef struct packed {
+    logic [VID_W-1:0] vid;
+    vtm_mod_e         modu;
+  } info_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Contexts: the slice for the ZF completion, the sizes for both sides of the table.
+  // ---------------------------------------------------------------------------------------------
+  vtm_dp_slice_t                             slc_in;
+  logic                                      slc_in_ready;
+  logic                                      slc_valid;
+  logic                                      slc_pop;
+  vtm_dp_slice_t                             slc;
+  logic                                      kbi_in_ready;
+  logic                                      kbi_valid;
+  logic                                      kbi_ready;
+  logic          [                      1:0] kbi_modu;
+  logic                                      lsi_in_ready;
+  logic                                      lsi_valid;
+  logic                                      lsi_ready;
+  info_t                                     lsi;
+  logic                                      ctx_fire;
+  logic          [$clog2(SLICE_DEPTH+1)-1:0] slc_count;
+  logic          [$clog2(SLICE_DEPTH+1)-1:0] kbi_count;
+  logic          [$clog2(SLICE_DEPTH+1)-1:0] lsi_count;
+  logic          [  $clog2(CMP_DEPTH+1)-1:0] cmp_count;
+  logic          [   $clog2(DP_DEPTH+1)-1:0] dp_count;
+  // Values no logic reads (the FIFO fill levels, for the bound checker); slang exempts the name _
+  // from its unused checks.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                      _;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign _ = ^{slc_count, kbi_count, lsi_count, cmp_count, dp_count};
+
+  always_comb begin
+    slc_in.vid   = ctx_i.ctx.vid;
+    slc_in.level = ctx_i.level;
+    slc_in.nt    = ctx_i.ctx.params.nt;
+    slc_in.modu  = ctx_i.ctx.params.modu;
+    slc_in.r     = ctx_i.ctx.r[ROW];
+    slc_in.z     = ctx_i.ctx.z[ROW];
+  end
+
+  assign ctx_ready_o   = slc_in_ready & kbi_in_ready & lsi_in_ready & (~FWD_SLICE | slice_ready_i);
+  assign ctx_fire      = ctx_valid_i & ctx_ready_o;
+  assign slice_valid_o = FWD_SLICE & ctx_valid_i & slc_in_ready & kbi_in_ready & lsi_in_ready;
+  assign slice_o       = slc_in;
+
+  vtm_fifo #(
+      .WIDTH($bits(vtm_dp_slice_t)),
+      .DEPTH(SLICE_DEPTH)
+  ) u_slc_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ctx_fire),
+      .in_ready_o (slc_in_ready),
+      .in_data_i  (slc_in),
+      .out_valid_o(slc_valid),
+      .out_ready_i(slc_pop),
+      .out_data_o (slc),
+      .count_o    (slc_count)
+  );
+
+  vtm_fifo #(
+      .WIDTH($bits(vtm_mod_e)),
+      .DEPTH(SLICE_DEPTH)
+  ) u_kbi_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ctx_fire),
+      .in_ready_o (kbi_in_ready),
+      .in_data_i  (slc_in.modu),
+      .out_valid_o(kbi_valid),
+      .out_ready_i(kbi_ready),
+      .out_data_o (kbi_modu),
+      .count_o    (kbi_count)
+  );
+
+  vtm_fifo #(
+      .WIDTH($bits(info_t)),
+      .DEPTH(SLICE_DEPTH)
+  ) u_lsi_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ctx_fire),
+      .in_ready_o (lsi_in_ready),
+      .in_data_i  ({slc_in.vid, slc_in.modu}),
+      .out_valid_o(lsi_valid),
+      .out_ready_i(lsi_ready),
+      .out_data_o (lsi),
+      .count_o    (lsi_count)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // ZF completion: the list from the stage above, or an empty list at level 2.
+  // ---------------------------------------------------------------------------------------------
+  logic         zf_in_valid;
+  logic         zf_in_ready;
+  vtm_dp_pair_t zf_in;
+  logic         lvl_first;
+  vtm_rmat_t    slc_r;
+  vtm_zvec_t    slc_z;
+  vtm_kb_row_t  row;
+  logic         zf_out_valid;
+  logic         zf_out_ready;
+  vtm_dp_pair_t zf_out;
+
+  assign lvl_first = (slc.level == LVL_TWO);
+
+  always_comb begin
+    if (lvl_first) begin
+      zf_in       = '0;
+      zf_in.vid   = slc.vid;
+      zf_in.last  = 1'b1;
+      zf_in_valid = slc_valid;
+    end else begin
+      zf_in       = prev_i;
+      zf_in_valid = slc_valid & prev_valid_i;
+    end
+  end
+
+  assign prev_ready_o = slc_valid & ~lvl_first & zf_in_ready;
+  assign slc_pop      = zf_in_valid & zf_in_ready & zf_in.last;
+
+  always_comb begin
+    slc_r      = '0;
+    slc_z      = '0;
+    slc_r[ROW] = slc.r;
+    slc_z[ROW] = slc.z;
+  end
+
+  vtm_kb_row #(
+      .ROW  (ROW),
+      .IS_IM(IS_IM)
+  ) u_row (
+      .r_i   (slc_r),
+      .z_i   (slc_z),
+      .nt_i  (slc.nt),
+      .modu_i(slc.modu),
+      .row_o (row)
+  );
+
+  vtm_dp_zf #(
+      .ROW    (ROW),
+      .IS_IM  (IS_IM),
+      .MOD_MAX(MOD_MAX)
+  ) u_zf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (zf_in_valid),
+      .in_ready_o (zf_in_ready),
+      .in_pair_i  (zf_in),
+      .row_i      (row),
+      .out_valid_o(zf_out_valid),
+      .out_ready_i(zf_out_ready),
+      .out_pair_o (zf_out)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // The completed list goes to the table and to the output queue.
+  // ---------------------------------------------------------------------------------------------
+  logic nbo_lst_ready;
+  logic cmp_in_ready;
+
+  assign zf_out_ready = nbo_lst_ready & cmp_in_ready;
+
+  logic        tok_valid;
+  logic        tok_ready;
+  vtm_dp_tok_t tok;
+
+  vtm_dp_nbo #(
+      .KBQ_DEPTH(KBQ_DEPTH)
+  ) u_nbo (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .kb_info_valid_i (kbi_valid),
+      .kb_info_ready_o (kbi_ready),
+      .kb_info_modu_i  (vtm_mod_e'(kbi_modu)),
+      .lst_info_valid_i(lsi_valid),
+      .lst_info_ready_o(lsi_ready),
+      .lst_info_vid_i  (lsi.vid),
+      .lst_info_modu_i (lsi.modu),
+      .kb_valid_i      (kb_valid_i),
+      .kb_ready_o      (kb_ready_o),
+      .kb_i            (kb_i),
+      .lst_valid_i     (zf_out_valid & cmp_in_ready),
+      .lst_ready_o     (nbo_lst_ready),
+      .lst_i           (zf_out),
+      .tok_valid_o     (tok_valid),
+      .tok_ready_i     (tok_ready),
+      .tok_o           (tok)
+  );
+
+  logic         cmp_valid;
+  logic         cmp_ready;
+  vtm_dp_pair_t cmp;
+
+  vtm_fifo #(
+      .WIDTH($bits(vtm_dp_pair_t)),
+      .DEPTH(CMP_DEPTH)
+  ) u_cmp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (zf_out_valid & nbo_lst_ready),
+      .in_ready_o (cmp_in_ready),
+      .in_data_i  (zf_out),
+      .out_valid_o(cmp_valid),
+      .out_ready_i(cmp_ready),
+      .out_data_o (cmp),
+      .count_o    (cmp_count)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Tagging of DP_l.
+  // ---------------------------------------------------------------------------------------------
+  // A queued discarded path: vid, level and idx are for the bound checker only.
+  typedef struct packed {
+    logic      last;
+    vtm_path_t path;
+  } dpq_t;
+
+  logic         dpq_valid;
+  logic         dpq_ready;
+  dpq_t         dpq;
+  logic         tag_valid;
+  logic         tag_ready;
+  vtm_dp_pair_t tag;
+  logic         tgp_valid;
+  logic         tgp_ready;
+  vtm_dp_pair_t tgp;
+
+  vtm_fifo #(
+      .WIDTH($bits(dpq_t)),
+      .DEPTH(DP_DEPTH)
+  ) u_dp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (dp_valid_i),
+      .in_ready_o (dp_ready_o),
+      .in_data_i  ({dp_i.last, dp_i.path}),
+      .out_valid_o(dpq_valid),
+      .out_ready_i(dpq_ready),
+      .out_data_o (dpq),
+      .count_o    (dp_count)
+  );
+
+  vtm_dp_tag u_tag (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tok_valid_i(tok_valid),
+      .tok_ready_o(tok_ready),
+      .tok_i      (tok),
+      .dp_valid_i (dpq_valid),
+      .dp_ready_o (dpq_ready),
+      .dp_last_i  (dpq.last),
+      .dp_path_i  (dpq.path),
+      .out_valid_o(tag_valid),
+      .out_ready_i(tag_ready),
+      .out_o      (tag)
+  );
+
+  vtm_dp_pack u_tag_pack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (tag_valid),
+      .in_ready_o  (tag_ready),
+      .in_i        (tag),
+      .in_x_valid_i(1'b0),
+      .in_x_i      ('0),
+      .out_valid_o (tgp_valid),
+      .out_ready_i (tgp_ready),
+      .out_o       (tgp)
+  );
+
+  // The packer's output register holds the chosen pairs until the merge takes them.
+  logic         chs_valid;
+  logic         chs_ready;
+  vtm_dp_pair_t chs;
+
+  assign chs_valid = tgp_valid;
+  assign chs       = tgp;
+  assign tgp_ready = chs_ready;
+
+  // ---------------------------------------------------------------------------------------------
+  // Output list: the completed entries of the vector, then its chosen ones, repacked. The
+  // completed list's last transfer is joined with the chosen list's first one when that keeps
+  // at most three entries (the packer aligns them), so a vector costs ceil(A'/2) transfers and
+  // not one more per half or empty end.
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic {
+    MRG_OLD = 1'b0,  // completed entries of the earlier levels
+    MRG_NEW = 1'b1   // entries chosen at this level
+  } mrg_e;
+
+  mrg_e         mrg_q;
+  logic         mrg_valid;
+  logic         mrg_ready;
+  vtm_dp_pair_t mrg;
+  logic         mrg_x_valid;
+  vtm_path_t    mrg_x;
+  logic         cmp_end;  // the head is the completed list's last transfer
+  logic         chs_none;  // the chosen list's head says: no entry chosen
+  logic         join_two;  // the last completed transfer carries two entries
+  logic         mrg_join;  // both heads go out in one transfer
+  logic         cmp_fire;
+  logic         chs_fire;
+
+  assign cmp_end  = (mrg_q == MRG_OLD) & cmp_valid & cmp.last;
+  assign chs_none = chs.last & (chs.valid == 2'b00);
+  assign join_two = cmp.valid[1];
+  assign mrg_join = cmp_end & chs_valid & (chs_none | ~join_two);
+
+  always_comb begin
+    mrg         = cmp;
+    mrg.last    = 1'b0;
+    mrg_valid   = 1'b0;
+    mrg_x_valid = 1'b0;
+    mrg_x       = chs.path[1];
+    if (mrg_q == MRG_NEW) begin
+      mrg       = chs;
+      mrg_valid = chs_valid;
+    end else if (!cmp.last) begin
+      mrg_valid = cmp_valid;
+    end else if (chs_valid && chs_none) begin
+      // No entry chosen: the completed list ends the vector.
+      mrg.last  = 1'b1;
+      mrg_valid = cmp_valid;
+    end else if (chs_valid && join_two) begin
+      // Aligned: the completed list's last pair goes alone, the chosen pairs follow.
+      mrg_valid = cmp_valid;
+    end else if (chs_valid) begin
+      // Zero or one completed entry, then the chosen list's first one or two.
+      mrg.last  = chs.last;
+      mrg_valid = cmp_valid;
+      if (cmp.valid[0]) begin
+        mrg.valid   = {1'b1, 1'b1};
+        mrg.path[1] = chs.path[0];
+        mrg_x_valid = chs.valid[1];
+      end else begin
+        mrg.valid   = chs.valid;
+        mrg.path[0] = chs.path[0];
+        mrg.path[1] = chs.path[1];
+      end
+    end
+  end
+
+  assign cmp_ready = (mrg_q == MRG_OLD) & mrg_ready & (~cmp.last | chs_valid);
+  assign chs_ready = ((mrg_q == MRG_NEW) | mrg_join) & mrg_ready;
+  assign cmp_fire  = cmp_valid & cmp_ready;
+  assign chs_fire  = chs_valid & chs_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mrg_q <= MRG_OLD;
+    end else if (chs_fire && chs.last) begin
+      mrg_q <= MRG_OLD;
+    end else if (cmp_fire && cmp.last) begin
+      mrg_q <= MRG_NEW;
+    end
+  end
+
+  vtm_dp_pack u_out_pack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (mrg_valid),
+      .in_ready_o  (mrg_ready),
+      .in_i        (mrg),
+      .in_x_valid_i(mrg_x_valid),
+      .in_x_i      (mrg_x),
+      .out_valid_o (next_valid_o),
+      .out_ready_i (next_ready_i),
+      .out_o       (next_o)
+  );
+
+endmodule

@@ -1,0 +1,77 @@
+// vtm_kb_dpq: store of one level's discarded paths (DP_l) on their way to the DP unit.
+// Function: in the cycle of a vector's last announcement the NC loop hands over DP_l (at most
+//   K_MAX-1 paths, in key order, valid ones first) with its length; the store sends them one
+//   per cycle, first one first, with the vector number, the level, the index and a last flag.
+//   It is free again when the last one has left (a list of length 0 leaves it free).
+// Latency: the first path is offered in the cycle after the load.
+// Throughput: one path per cycle.
+// Handshakes: load_i only while free_o; output valid/ready (valid and data from flops).
+module vtm_kb_dpq
+  import vtm_pkg::*;
+  import vtm_lane_pkg::*;
+#(
+    parameter int unsigned K_MAX = 16
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Load from the NC loop
+    input  logic                      load_i,
+    input  logic         [ VID_W-1:0] load_vid_i,
+    input  logic         [ LVL_W-1:0] load_level_i,
+    input  vtm_path_t    [ K_MAX-2:0] load_path_i,
+    input  logic         [RANK_W-1:0] load_cnt_i,
+    output logic                      free_o,
+    // Discarded paths to the DP unit
+    output logic                      out_valid_o,
+    input  logic                      out_ready_i,
+    output vtm_lane_dp_t              out_o
+);
+
+  if ((K_MAX < 2) || (K_MAX > K_LIMIT)) begin : gen_k_check
+    $error("vtm_kb_dpq: K_MAX must be 2 .. K_LIMIT");
+  end
+
+  vtm_path_t [ K_MAX-2:0] path_q;
+  logic      [RANK_W-1:0] left_q;  // paths still to send
+  logic      [RANK_W-1:0] idx_q;
+  logic      [ VID_W-1:0] vid_q;
+  logic      [ LVL_W-1:0] level_q;
+  logic                   pop;
+
+  assign pop = out_valid_o & out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q <= '0;
+      idx_q  <= '0;
+    end else if (load_i) begin
+      left_q <= load_cnt_i;
+      idx_q  <= '0;
+    end else if (pop) begin
+      left_q <= left_q - RANK_W'(1'b1);
+      idx_q  <= idx_q + RANK_W'(1'b1);
+    end
+  end
+
+  // The paths move one place toward the output per pop.
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      path_q  <= load_path_i;
+      vid_q   <= load_vid_i;
+      level_q <= load_level_i;
+    end else if (pop) begin
+      for (int unsigned j = 0; j + 1 < K_MAX - 1; j++) begin
+        path_q[j] <= path_q[j+1];
+      end
+    end
+  end
+
+  assign free_o      = (left_q == '0);
+  assign out_valid_o = (left_q != '0);
+  assign out_o.vid   = vid_q;
+  assign out_o.level = level_q;
+  assign out_o.idx   = idx_q;
+  assign out_o.last  = (left_q == RANK_W'(1'b1));
+  assign out_o.path  = path_q[0];
+
+endmodule

@@ -1,0 +1,501 @@
+// vtm_kb_fc: first-child (FC) block of one tree level.
+// Function: for each parent, the interference-cancelled value L of the level's row (shift-add
+//   products of the row coefficients with the parent's symbols, no multiplier), the first child
+//   c1 by comparing L with the multiples 2k * d (no divide; a value on a threshold rounds up),
+//   e1 = L - d * c1 and the Schnorr-Euchner (SE) direction, then the next LOOKAHEAD children
+//   in SE order with their PEDs, the child after those (its saturated |e|) and the SE frontier
+//   behind it; every PED is sat(parent PED + (min(|e|, 2^15-1)^2 + 2^9) >> 10, 2^20-1).
+//   The row (vtm_kb_row) is sampled with the first parent of each vector and travels down the
+//   pipeline with that vector's parents.
+// Latency: 5 cycles (products; L; slicer with the errors of every candidate and the one-hot
+//   selection of e1 and the side steps; squares beside the SE order; PEDs). Throughput: one
+//   parent per cycle.
+// Handshakes: valid/ready in and out; in_ready_o = out_ready_i or a free pipeline stage
+//   (combinational through the stages).
+module vtm_kb_fc
+  import vtm_pkg::*;
+  import vtm_lane_pkg::*;
+#(
+    parameter int unsigned ROW     = 0,
+    parameter bit          IS_IM   = 1'b1,
+    parameter vtm_mod_e    MOD_MAX = MOD_QAM256
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    // Parents and the row of their vector (row_i read with the first parent)
+    input  logic        in_valid_i,
+    output logic        in_ready_o,
+    input  vtm_kb_par_t in_par_i,
+    input  vtm_kb_row_t row_i,
+    // First children with their lookahead, in parent order
+    output logic        out_valid_o,
+    input  logic        out_ready_i,
+    output vtm_kb_ent_t out_ent_o,
+    output logic        out_last_o
+);
+
+  localparam int unsigned MLOG_MAX = int'(MOD_MAX);
+  localparam int unsigned MMAX = 2 << MLOG_MAX;  // largest M (levels per real dimension)
+  localparam int unsigned HALF = MMAX / 2;
+  localparam int unsigned NSTG = 5;
+  localparam int unsigned JMAX = LOOKAHEAD + 2;  // side steps the SE order can reach here
+  localparam int unsigned CNT_W = $clog2(MMAX);
+
+  if (ROW >= NT_MAX) begin : gen_row_check
+    $error("vtm_kb_fc: ROW must be below NT_MAX");
+  end
+  if (LOOKAHEAD != 2) begin : gen_la_check
+    $error("vtm_kb_fc: the SE selection is written for LOOKAHEAD = 2");
+  end
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [L_W-1:0] lval_t;
+  typedef logic signed [DMUL_W:0] cd_t;  // c * d, signed
+
+  // Shift-add product of a coefficient with an odd symbol (the thesis, section 4.4.1, MU):
+  // |s| * c = c + 2c * b0 + 4c * b1 + 8c * b2 with (|s| - 1) / 2 = {b2, b1, b0}; the sign of s
+  // is applied to the coefficient first. A zero symbol (not decided) gives 0.
+  function automatic prod_t mul_sym(logic signed [RZ_W-1:0] c, vtm_sym_t s);
+    prod_t       cc;
+    prod_t       acc;
+    logic  [2:0] b;
+    logic        neg;
+    neg = (s < 0);
+    b   = 3'(unsigned'(neg ? -s : s) >> 1);
+    cc  = neg ? -prod_t'(c) : prod_t'(c);
+    acc = cc + (b[0] ? (cc <<< 1) : prod_t'(0));
+    acc = acc + (b[1] ? (cc <<< 2) : prod_t'(0)) + (b[2] ? (cc <<< 3) : prod_t'(0));
+    return (s == 0) ? prod_t'(0) : acc;
+  endfunction
+
+  // Symbol j steps from c1 upward (up = 1) or downward: c1 +- 2j.
+  function automatic vtm_sym_t se_sym(vtm_sym_t c1, logic up, logic [2:0] j);
+    vtm_sym_t j2;
+    j2 = vtm_sym_t'({j, 1'b0});
+    return up ? (c1 + j2) : (c1 - j2);
+  endfunction
+
+  // Fields every stage passes on.
+  typedef struct packed {
+    logic              first;
+    logic              last;
+    logic [RANK_W-1:0] rank;
+    logic [PED_W-1:0]  ped_par;
+    vtm_path_sym_t     path;
+  } pass_t;
+
+  typedef struct packed {
+    pass_t              p;
+    prod_t [NT_MAX-1:0] px;
+    prod_t [NT_MAX-1:0] py;
+  } s1_t;
+
+  typedef struct packed {
+    pass_t p;
+    lval_t l;
+  } s2_t;
+
+  typedef struct packed {
+    pass_t                       p;
+    vtm_sym_t                    c1;
+    logic                        dir_up;  // toward side is +2 (e1 >= 0)
+    logic [U_W-1:0]              u1;
+    logic [LOOKAHEAD:1][U_W-1:0] u_up;    // saturated |e| of step j above c1
+    logic [LOOKAHEAD:1][U_W-1:0] u_dn;    // saturated |e| of step j below c1
+    logic [JMAX:1][MAG_W-1:0]    mag_up;  // |e| of step j above c1
+    logic [JMAX:1][MAG_W-1:0]    mag_dn;  // |e| of step j below c1
+  } s3_t;
+
+  typedef struct packed {
+    pass_t                          p;
+    vtm_sym_t                       c1;
+    logic [SQ_W-1:0]                sq1;
+    logic [LOOKAHEAD-1:0]           la_ok;
+    vtm_sym_t [LOOKAHEAD-1:0]       la_sym;
+    logic [LOOKAHEAD-1:0][SQ_W-1:0] la_sq;
+    logic                           nx_ok;
+    vtm_sym_t                       nx_sym;
+    logic [U_W-1:0]                 nx_u;
+    vtm_kb_se_t                     se;
+  } s4_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Pipeline control: stage k loads when it is empty or its content moves on.
+  // ---------------------------------------------------------------------------------------------
+  logic [NSTG:0] stg_valid;  // stg_valid[0] = input
+  logic [NSTG:0] stg_ready;  // stg_ready[k]: stage k can take a new item
+  logic [NSTG:1] stg_load;
+  logic [NSTG:1] stg_valid_q;
+
+  assign stg_valid[0] = in_valid_i;
+  assign stg_ready[0] = stg_ready[1];
+  for (genvar k = 1; k <= NSTG; k++) begin : gen_ctl
+    assign stg_valid[k] = stg_valid_q[k];
+    if (k == NSTG) begin : gen_last
+      assign stg_ready[k] = ~stg_valid_q[k] | out_ready_i;
+    end else begin : gen_mid
+      assign stg_ready[k] = ~stg_valid_q[k] | stg_ready[k+1];
+    end
+    assign stg_load[k] = stg_valid[k-1] & stg_ready[k];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stg_valid_q <= '0;
+    end else begin
+      for (int unsigned k = 1; k <= NSTG; k++) begin
+        if (stg_ready[k]) begin
+          stg_valid_q[k] <= stg_valid[k-1];
+        end
+      end
+    end
+  end
+
+  assign in_ready_o = stg_ready[0];
+
+  // ---------------------------------------------------------------------------------------------
+  // Row constants, sampled with each vector's first parent and copied stage by stage.
+  // ---------------------------------------------------------------------------------------------
+  vtm_coef_t [NT_MAX-1:0]             row_cx_q;
+  vtm_coef_t [NT_MAX-1:0]             row_cy_q;
+  vtm_coef_t                          row_zp_q;
+  logic      [MULT_N-1:0][DMUL_W-1:0] row_dmul_q;
+  logic      [       1:0]             row_mlog_q;
+  vtm_coef_t [NT_MAX-1:0]             cur_cx;
+  vtm_coef_t [NT_MAX-1:0]             cur_cy;
+  vtm_coef_t                          cur_zp;
+  logic      [MULT_N-1:0][DMUL_W-1:0] cur_dmul;
+  logic      [       1:0]             cur_mlog;
+  vtm_coef_t                          s1_zp_q;
+  logic      [MULT_N-1:0][DMUL_W-1:0] s1_dmul_q;
+  logic      [       1:0]             s1_mlog_q;
+  lval_t     [  MMAX-1:1]             s2_thr_q;  // 2k d at index k + HALF, signed
+  cd_t       [  MMAX-1:0]             s2_cd_q;  // c d for odd c, index (c + MMAX - 1) / 2
+  logic      [       1:0]             s2_mlog_q;
+  logic      [       1:0]             s3_mlog_q;
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_ready_o && in_par_i.first) begin
+      row_cx_q   <= row_i.cx;
+      row_cy_q   <= row_i.cy;
+      row_zp_q   <= row_i.zp;
+      row_dmul_q <= row_i.dmul;
+      row_mlog_q <= row_i.mlog;
+    end
+  end
+
+  // The first parent uses the row at the input; later parents the sampled one.
+  always_comb begin
+    if (in_par_i.first) begin
+      cur_cx   = row_i.cx;
+      cur_cy   = row_i.cy;
+      cur_zp   = row_i.zp;
+      cur_dmul = row_i.dmul;
+      cur_mlog = row_i.mlog;
+    end else begin
+      cur_cx   = row_cx_q;
+      cur_cy   = row_cy_q;
+      cur_zp   = row_zp_q;
+      cur_dmul = row_dmul_q;
+      cur_mlog = row_mlog_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 1: products r * symbol. Imaginary row: x * b + y * a; real row: x * a + y * (-b).
+  // ---------------------------------------------------------------------------------------------
+  s1_t s1_d;
+  s1_t s1_q;
+
+  always_comb begin
+    s1_d.p.first   = in_par_i.first;
+    s1_d.p.last    = in_par_i.last;
+    s1_d.p.rank    = in_par_i.rank;
+    s1_d.p.ped_par = in_par_i.ped;
+    s1_d.p.path    = in_par_i.path;
+    for (int unsigned j = 0; j < NT_MAX; j++) begin
+      if (j > ROW) begin
+        if (IS_IM) begin
+          s1_d.px[j] = mul_sym(cur_cx[j], in_par_i.path[j].im);
+          s1_d.py[j] = mul_sym(cur_cy[j], in_par_i.path[j].re);
+        end else begin
+          s1_d.px[j] = mul_sym(cur_cx[j], in_par_i.path[j].re);
+          s1_d.py[j] = mul_sym(cur_cy[j], -in_par_i.path[j].im);
+        end
+      end else begin
+        s1_d.px[j] = '0;
+        s1_d.py[j] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stg_load[1]) begin
+      s1_q <= s1_d;
+    end
+    if (stg_load[1] && in_par_i.first) begin
+      s1_zp_q   <= cur_zp;
+      s1_dmul_q <= cur_dmul;
+      s1_mlog_q <= cur_mlog;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 2: L = z - sum of the products (exact in L_W bits).
+  // ---------------------------------------------------------------------------------------------
+  s2_t s2_d;
+  s2_t s2_q;
+
+  always_comb begin
+    lval_t acc;
+    acc = lval_t'(s1_zp_q);
+    for (int unsigned j = 0; j < NT_MAX; j++) begin
+      acc = acc - lval_t'(s1_q.px[j]) - lval_t'(s1_q.py[j]);
+    end
+    s2_d.p = s1_q.p;
+    s2_d.l = acc;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stg_load[2]) begin
+      s2_q <= s2_d;
+    end
+    if (stg_load[2] && s1_q.p.first) begin
+      for (int unsigned x = 1; x < MMAX; x++) begin
+        if (x >= HALF) begin
+          s2_thr_q[x] <= lval_t'(s1_dmul_q[2*(x-HALF)]);
+        end else begin
+          s2_thr_q[x] <= -lval_t'(s1_dmul_q[2*(HALF-x)]);
+        end
+      end
+      for (int unsigned i = 0; i < MMAX; i++) begin
+        // Odd symbol c = 2i - (MMAX - 1): c * d = +-(|c| * d).
+        if (i >= HALF) begin
+          s2_cd_q[i] <= cd_t'({1'b0, s1_dmul_q[2*i-MMAX+1]});
+        end else begin
+          s2_cd_q[i] <= -cd_t'({1'b0, s1_dmul_q[MMAX-1-2*i]});
+        end
+      end
+      s2_mlog_q <= s1_mlog_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 3: slicer and errors in parallel. The threshold flags t(k) = (L >= 2k d) form a
+  // thermometer (d >= 0), so c1 = 2k + 1 is the one place with t(k) = 1 and t(k+1) = 0; the
+  // errors L - c d and c d - L of every odd c are formed beside the compares and the one-hot c1
+  // selects e1, |e1| and the |e| of the first JMAX steps on each side: above c1 (c > c1, e < 0)
+  // c d - L, below c1 (c < c1, e >= 0) L - c d. Thresholds with |k| >= M/2 are forced.
+  // ---------------------------------------------------------------------------------------------
+  s3_t s3_d;
+  s3_t s3_q;
+
+  always_comb begin
+    logic     [   MMAX:0]            tk;  // t(k) at index k + HALF
+    logic     [ MMAX-1:0]            oh;  // one-hot c1, index (c1 + MMAX - 1) / 2
+    logic     [ MMAX-1:0][MAG_W-1:0] pe;  // L - c d (two's complement)
+    logic     [ MMAX-1:0][MAG_W-1:0] ne;  // c d - L (two's complement)
+    logic     [ MMAX-1:0][MAG_W-1:0] ae;  // |L - c d|
+    logic     [MAG_W-1:0]            u1m;
+    logic     [  CNT_W:0]            mhalf;
+    logic                            e1neg;
+    vtm_sym_t                        c1;
+    mhalf = (CNT_W + 1)'(1'b1) << s2_mlog_q;
+    tk    = '0;
+    tk[0] = 1'b1;
+    for (int unsigned x = 1; x < MMAX; x++) begin
+      // k = x - HALF
+      if (((x < HALF) ? (CNT_W + 1)'(HALF - x) : (CNT_W + 1)'(x - HALF)) >= mhalf) begin
+        tk[x] = (x < HALF);
+      end else begin
+        tk[x] = (s2_q.l >= s2_thr_q[x]);
+      end
+    end
+    for (int unsigned i = 0; i < MMAX; i++) begin
+      oh[i] = tk[i] & ~tk[i+1];
+      pe[i] = unsigned'(MAG_W'(s2_q.l) - MAG_W'(s2_cd_q[i]));
+      ne[i] = unsigned'(MAG_W'(s2_cd_q[i]) - MAG_W'(s2_q.l));
+      ae[i] = pe[i][MAG_W-1] ? ne[i] : pe[i];
+    end
+    c1    = '0;
+    e1neg = 1'b0;
+    u1m   = '0;
+    s3_d.mag_up = '0;
+    s3_d.mag_dn = '0;
+    for (int unsigned i = 0; i < MMAX; i++) begin
+      if (oh[i]) begin
+        c1    = c1 | vtm_sym_t'(2 * i + 1 - MMAX);
+        e1neg = e1neg | pe[i][MAG_W-1];
+        u1m   = u1m | ae[i];
+      end
+      for (int unsigned j = 1; j <= JMAX; j++) begin
+        if (oh[i] && (i + j < MMAX)) begin
+          s3_d.mag_up[j] = s3_d.mag_up[j] | ne[i+j];
+        end
+        if (oh[i] && (i >= j)) begin
+          s3_d.mag_dn[j] = s3_d.mag_dn[j] | pe[i-j];
+        end
+      end
+    end
+    s3_d.p      = s2_q.p;
+    s3_d.c1     = c1;
+    s3_d.dir_up = ~e1neg;
+    s3_d.u1     = kb_sat_u(u1m);
+    for (int unsigned j = 1; j <= LOOKAHEAD; j++) begin
+      s3_d.u_up[j] = kb_sat_u(s3_d.mag_up[j]);
+      s3_d.u_dn[j] = kb_sat_u(s3_d.mag_dn[j]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stg_load[3]) begin
+      s3_q <= s3_d;
+    end
+    if (stg_load[3] && s2_q.p.first) begin
+      s3_mlog_q <= s2_mlog_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 4: squares of the saturated |e| of c1 and of the first two steps on each side, and
+  // beside them the Schnorr-Euchner order of the next children (kb_se_pick: alternate sides,
+  // starting toward, one side only when the other has left Omega): c2, c3 (lookahead) with
+  // their squares, c4 (nx) with its saturated |e|, and the frontier behind it.
+  // ---------------------------------------------------------------------------------------------
+  s4_t s4_d;
+  s4_t s4_q;
+
+  always_comb begin
+    logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_up;
+    logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_dn;
+    logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_tw;
+    logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_aw;
+    logic     [     JMAX:1][MAG_W-1:0] mag_tw;
+    logic     [     JMAX:1][MAG_W-1:0] mag_aw;
+    logic     [    SYM_W:0]            mm1;
+    logic     [    SYM_W:0]            c1_off;
+    logic     [ LEFT_W-1:0]            left_up;
+    logic     [ LEFT_W-1:0]            left_dn;
+    logic                              side_aw;
+    logic     [ LEFT_W-1:0]            lt;
+    logic     [ LEFT_W-1:0]            la;
+    logic     [        2:0]            jt;
+    logic     [        2:0]            ja;
+    logic     [        1:0]            pick;
+    vtm_sym_t                          sym;
+    logic     [  MAG_W-1:0]            mag;
+    logic     [   SQ_W-1:0]            sq;
+    logic                              ok;
+    for (int unsigned j = 1; j <= LOOKAHEAD; j++) begin
+      sq_up[j] = SQ_W'(s3_q.u_up[j]) * SQ_W'(s3_q.u_up[j]);
+      sq_dn[j] = SQ_W'(s3_q.u_dn[j]) * SQ_W'(s3_q.u_dn[j]);
+      sq_tw[j] = s3_q.dir_up ? sq_up[j] : sq_dn[j];
+      sq_aw[j] = s3_q.dir_up ? sq_dn[j] : sq_up[j];
+    end
+    for (int unsigned j = 1; j <= JMAX; j++) begin
+      mag_tw[j] = s3_q.dir_up ? s3_q.mag_up[j] : s3_q.mag_dn[j];
+      mag_aw[j] = s3_q.dir_up ? s3_q.mag_dn[j] : s3_q.mag_up[j];
+    end
+    // Steps inside Omega above and below c1.
+    mm1         = ((SYM_W + 1)'(2'd2) << s3_mlog_q) - (SYM_W + 1)'(1'b1);
+    c1_off      = unsigned'((SYM_W + 1)'(s3_q.c1));
+    left_up     = LEFT_W'((mm1 - c1_off) >> 1);
+    left_dn     = LEFT_W'((mm1 + c1_off) >> 1);
+    side_aw     = 1'b0;
+    lt          = s3_q.dir_up ? left_up : left_dn;
+    la          = s3_q.dir_up ? left_dn : left_up;
+    jt          = 3'd1;
+    ja          = 3'd1;
+    s4_d.p      = s3_q.p;
+    s4_d.c1     = s3_q.c1;
+    s4_d.sq1    = SQ_W'(s3_q.u1) * SQ_W'(s3_q.u1);
+    s4_d.la_ok  = '0;
+    s4_d.la_sym = '0;
+    s4_d.la_sq  = '0;
+    s4_d.nx_ok  = 1'b0;
+    s4_d.nx_sym = '0;
+    s4_d.nx_u   = '0;
+    for (int unsigned n = 0; n <= LOOKAHEAD; n++) begin
+      pick = kb_se_pick(side_aw, lt, la);
+      ok   = pick[1];
+      if (pick[0]) begin
+        sym = se_sym(s3_q.c1, ~s3_q.dir_up, ja);
+        mag = mag_aw[ja];
+        sq  = (ja == 3'd1) ? sq_aw[1] : sq_aw[2];
+      end else begin
+        sym = se_sym(s3_q.c1, s3_q.dir_up, jt);
+        mag = mag_tw[jt];
+        sq  = (jt == 3'd1) ? sq_tw[1] : sq_tw[2];
+      end
+      if (ok) begin
+        if (pick[0]) begin
+          ja = ja + 3'd1;
+          la = la - 1'b1;
+        end else begin
+          jt = jt + 3'd1;
+          lt = lt - 1'b1;
+        end
+        side_aw = ~pick[0];
+      end
+      if (n < LOOKAHEAD) begin
+        s4_d.la_ok[n]  = ok;
+        s4_d.la_sym[n] = sym;
+        s4_d.la_sq[n]  = sq;
+      end else begin
+        s4_d.nx_ok  = ok;
+        s4_d.nx_sym = sym;
+        s4_d.nx_u   = kb_sat_u(mag);
+      end
+    end
+    s4_d.se.tw_up   = s3_q.dir_up;
+    s4_d.se.side_aw = side_aw;
+    s4_d.se.sym_tw  = se_sym(s3_q.c1, s3_q.dir_up, jt);
+    s4_d.se.sym_aw  = se_sym(s3_q.c1, ~s3_q.dir_up, ja);
+    s4_d.se.mag_tw  = mag_tw[jt];
+    s4_d.se.mag_aw  = mag_aw[ja];
+    s4_d.se.left_tw = lt;
+    s4_d.se.left_aw = la;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stg_load[4]) begin
+      s4_q <= s4_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 5: PEDs, rounded and saturating; the entry for the sorter.
+  // ---------------------------------------------------------------------------------------------
+  vtm_kb_ent_t s5_d;
+  vtm_kb_ent_t s5_q;
+  logic        s5_last_q;
+
+  always_comb begin
+    s5_d.rank = s4_q.p.rank;
+    s5_d.ped  = kb_ped_add(s4_q.p.ped_par, s4_q.sq1);
+    s5_d.sym  = s4_q.c1;
+    for (int unsigned n = 0; n < LOOKAHEAD; n++) begin
+      s5_d.la[n].st  = s4_q.la_ok[n] ? LA_KNOWN : LA_NONE;
+      s5_d.la[n].ped = kb_ped_add(s4_q.p.ped_par, s4_q.la_sq[n]);
+      s5_d.la[n].sym = s4_q.la_sym[n];
+    end
+    s5_d.nx_valid = s4_q.nx_ok;
+    s5_d.nx_sym   = s4_q.nx_sym;
+    s5_d.u_next   = s4_q.nx_u;
+    s5_d.se       = s4_q.se;
+    s5_d.ped_par  = s4_q.p.ped_par;
+    s5_d.path     = s4_q.p.path;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stg_load[5]) begin
+      s5_q      <= s5_d;
+      s5_last_q <= s4_q.p.last;
+    end
+  end
+
+  assign out_valid_o = stg_valid_q[NSTG];
+  assign out_ent_o   = s5_q;
+  assign out_last_o  = s5_last_q;
+
+endmodule

@@ -1,0 +1,154 @@
+// vtm_kb_sorter: insertion sorter of first children (PE II of the thesis, Appendix B.6).
+// Function: takes one first child per cycle and inserts it into a register list sorted by the
+//   key {PED, parent rank}. The list holds at most two vectors: the older one (A) at the head
+//   and, once A is complete, the next one (B, entries marked young) behind it. When A is
+//   complete it is handed to the NC loop in pairs, the two smallest first (entries 0 and 1 of
+//   the list), one pair per take; after A's last pair the young entries become A. A new entry
+//   is compared only with the entries of its own vector, so the two vectors never mix.
+// Latency: an entry is in the list the cycle after it is accepted.
+// Throughput: one insertion and one pair per cycle.
+// Handshakes: in valid/ready (in_ready_o from flops: room in the list and not both vectors
+//   complete); pair_valid_o says A is complete and has entries left; the loop raises
+//   pair_take_i only while pair_valid_o is high.
+module vtm_kb_sorter
+  import vtm_pkg::*;
+  import vtm_lane_pkg::*;
+#(
+    parameter int unsigned K_MAX = 16
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // First children from the FC block
+    input  logic                   in_valid_i,
+    output logic                   in_ready_o,
+    input  vtm_kb_ent_t            in_ent_i,
+    input  logic                   in_last_i,
+    // Pairwise hand-over to the NC loop
+    output logic                   pair_valid_o,
+    output vtm_kb_ent_t [     1:0] pair_o,
+    output logic                   pair_two_o,    // pair_o[1] belongs to A as well
+    output logic                   pair_last_o,
+    input  logic                   pair_take_i,
+    // Fill level, for the stage's empty condition and the checker
+    output logic        [KCNT_W:0] count_o
+);
+
+  localparam int unsigned CW = KCNT_W + 1;
+  // Two places beyond K_MAX let the next vector's first children enter while a full vector
+  // waits for the cycle its hand-over starts (no bubble at K = K_MAX).
+  localparam int unsigned LEN = K_MAX + 2;
+
+  if ((K_MAX < 2) || (K_MAX > K_LIMIT)) begin : gen_k_check
+    $error("vtm_kb_sorter: K_MAX must be 2 .. K_LIMIT");
+  end
+
+  // Entries 0 .. n_a-1 belong to A, n_a .. n_a+n_b-1 to B (young), the rest are empty.
+  vtm_kb_ent_t [LEN-1:0] list_q;
+  vtm_kb_ent_t [LEN-1:0] list_d;
+  logic        [ CW-1:0] n_a_q;
+  logic        [ CW-1:0] n_a_d;
+  logic        [ CW-1:0] n_b_q;
+  logic        [ CW-1:0] n_b_d;
+  logic                  a_done_q;
+  logic                  a_done_d;
+  logic                  b_done_q;
+  logic                  b_done_d;
+
+  logic                  ins;
+  logic                  ins_young;
+  logic                  take;
+  logic                  a_leaves;
+  logic        [    1:0] drop;  // entries leaving at the head: 0, 1 or 2
+  logic        [LEN-1:0] ahead;  // entry ahead of the new one in the list order
+  logic        [ CW-1:0] n_all;
+
+  assign take       = pair_take_i & pair_valid_o;
+  assign a_leaves   = take & (n_a_q <= CW'(2'd2));
+  assign drop       = take ? ((n_a_q >= CW'(2'd2)) ? 2'd2 : 2'd1) : 2'd0;
+  assign n_all      = n_a_q + n_b_q;
+  assign in_ready_o = (n_all < CW'(LEN)) & ~(a_done_q & b_done_q);
+  assign ins        = in_valid_i & in_ready_o;
+  // A complete vector in the list means the new entry belongs to the next one.
+  assign ins_young  = a_done_q;
+
+  // Entries of A are ahead of every entry of B; within a vector the smaller key is ahead.
+  always_comb begin
+    for (int unsigned i = 0; i < LEN; i++) begin
+      if (CW'(i) >= n_all) begin
+        ahead[i] = 1'b0;
+      end else if (ins_young && (CW'(i) < n_a_q)) begin
+        ahead[i] = 1'b1;
+      end else begin
+        ahead[i] =
+            kb_key_lt(1'b1, {list_q[i].ped, list_q[i].rank}, 1'b1, {in_ent_i.ped, in_ent_i.rank});
+      end
+    end
+  end
+
+  // Position j takes entry j + drop while that one stays ahead of the new entry, the new entry
+  // at the boundary, else the entry one place further up. ahead[] is a thermometer (ones
+  // first), and the entries that leave at the head are all ahead.
+  always_comb begin
+    for (int unsigned j = 0; j < LEN; j++) begin
+      int unsigned q;
+      logic        q_ahead;
+      logic        prev_ahead;
+      vtm_kb_ent_t q_ent;
+      vtm_kb_ent_t prev_ent;
+      q          = j + 32'(drop);
+      q_ahead    = (q < LEN) ? ahead[q] : 1'b0;
+      prev_ahead = (q == 0) ? 1'b1 : ahead[q-1];
+      q_ent      = (q < LEN) ? list_q[q] : '0;
+      prev_ent   = (q == 0) ? '0 : list_q[q-1];
+      if (!ins || q_ahead) begin
+        list_d[j] = q_ent;
+      end else if (prev_ahead) begin
+        list_d[j] = in_ent_i;
+      end else begin
+        list_d[j] = prev_ent;
+      end
+    end
+  end
+
+  // After A's last pair the entries of B are the older vector.
+  always_comb begin
+    if (a_leaves) begin
+      n_a_d    = n_b_q + CW'(ins & ins_young);
+      n_b_d    = '0;
+      a_done_d = b_done_q | (ins & ins_young & in_last_i);
+      b_done_d = 1'b0;
+    end else begin
+      n_a_d    = n_a_q - CW'(drop) + CW'(ins & !ins_young);
+      n_b_d    = n_b_q + CW'(ins & ins_young);
+      a_done_d = a_done_q | (ins & ~ins_young & in_last_i);
+      b_done_d = b_done_q | (ins & ins_young & in_last_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      n_a_q    <= '0;
+      n_b_q    <= '0;
+      a_done_q <= 1'b0;
+      b_done_q <= 1'b0;
+    end else begin
+      n_a_q    <= n_a_d;
+      n_b_q    <= n_b_d;
+      a_done_q <= a_done_d;
+      b_done_q <= b_done_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ins || take) begin
+      list_q <= list_d;
+    end
+  end
+
+  assign pair_o       = {list_q[1], list_q[0]};
+  assign pair_valid_o = a_done_q & (n_a_q != '0);
+  assign pair_two_o   = n_a_q >= CW'(2'd2);
+  assign pair_last_o  = n_a_q <= CW'(2'd2);
+  assign count_o      = n_all;
+
+endmodule

@@ -1,0 +1,182 @@
+// vtm_llr_fill: relaxed fill of the minimum-PED table (the thesis, section 3.3.4 and section
+//   4.4.7, Fill MinPEDTable II; specification, step 3 of section "Last-level and LLR unit").
+// Function: the vector's chosen DPs, completed to the last level, arrive two per cycle in
+//   ascending (PED, DP id) order and fill a DP table of their own with the first-fill rule (of a
+//   pair the first one wins), noting per flag the position of the DP that filled it. When the
+//   vector's bank (steps 1 and 2) is complete, the two are joined: a flag empty in the bank takes
+//   the DP table's entry, which is what applying the DPs one by one to the empty flags gives; the
+//   flags filled so (relaxed_fills) and the DPs that filled at least one (dp_used) are passed as
+//   masks and counted by the LLR block. The DP table fills while the bank's loop still expands,
+//   so the join costs one cycle whatever the number of DPs. A vector with NT = 1 has no DPs.
+// Latency: the result is offered the cycle after the bank is taken (when the vector's DP table
+//   is complete by then).
+// Throughput: one DP transfer per cycle; one vector per cycle at the join.
+// Handshakes: bank_valid_i / bank_take_o (take only while valid); cdp and res valid/ready;
+//   cdp_ready_o is low while the DP table holds a complete vector that was not joined yet.
+module vtm_llr_fill
+  import vtm_pkg::*;
+  import vtm_lane_pkg::*;
+  import vtm_dp_pkg::*;
+  import vtm_llr_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    // The next complete bank, in vector order
+    input  logic          bank_valid_i,
+    output logic          bank_take_o,
+    input  vtm_llr_info_t bank_info_i,
+    input  vtm_llr_tab_t  bank_tab_i,
+    // Constellation of each vector with NT >= 2, in vector order (popped with its last DP)
+    input  logic          dpm_valid_i,
+    output logic          dpm_pop_o,
+    input  vtm_mod_e      dpm_modu_i,
+    // Chosen DPs of the vector, two per transfer, sorted
+    input  logic          cdp_valid_i,
+    output logic          cdp_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  vtm_lane_cdp_t cdp_i,         // id0 is for the bound checker
+    // verilator lint_on UNUSEDSIGNAL
+    // Final table and the masks of the relaxed fill
+    output logic          res_valid_o,
+    input  logic          res_ready_i,
+    output vtm_llr_res_t  res_o
+);
+
+  localparam logic [NT_W-1:0] NT_ONE = 1;
+  localparam logic [DP_ID_W-1:0] POS_ONE = 1;
+
+  typedef logic [OCC_W-1:0][DP_ID_W-1:0] pos_tab_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // DP table: first fill over the sorted DPs of one vector.
+  // ---------------------------------------------------------------------------------------------
+  logic dfirst_q;  // the next DP transfer starts a vector (the table is empty)
+  logic dfull_q;  // the table holds a complete vector, not joined yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic [VID_W-1:0] dvid_q;  // vector of the DP table, for the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  logic [DP_ID_W-1:0] dpos_q;  // position of the next arriving DP in the vector's order
+  vtm_occ_t dfill_q;
+  logic [OCC_W-1:0][PED_W-1:0] dped_q;
+  pos_tab_t dpos_tab_q;
+  logic cdp_fire;
+  logic dp_join;  // the joined vector's DP table is released
+  vtm_occ_t dfill_cur;
+  logic dnew;  // this cycle's DP transfer starts a vector
+  vtm_occ_t new0;
+  vtm_occ_t new1;
+
+  // The table takes the next vector's first transfer in the cycle its vector is joined.
+  assign cdp_ready_o = (~dfull_q | dp_join) & dpm_valid_i;
+  assign cdp_fire    = cdp_valid_i & cdp_ready_o;
+  assign dpm_pop_o   = cdp_fire & cdp_i.last;
+  assign dnew        = dfirst_q | dp_join;
+
+  always_comb begin
+    vtm_occ_t occ0;
+    vtm_occ_t occ1;
+    dfill_cur = dnew ? '0 : dfill_q;
+    occ0      = cdp_i.valid[0] ? path_occ(cdp_i.path[0].sym, dpm_modu_i) : '0;
+    occ1      = cdp_i.valid[1] ? path_occ(cdp_i.path[1].sym, dpm_modu_i) : '0;
+    new0      = occ0 & ~dfill_cur;
+    new1      = occ1 & ~dfill_cur & ~occ0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfirst_q <= 1'b1;
+      dfull_q  <= 1'b0;
+    end else begin
+      if (cdp_fire) begin
+        dfirst_q <= 1'b0;
+        dfull_q  <= cdp_i.last;
+      end else if (dp_join) begin
+        dfirst_q <= 1'b1;
+        dfull_q  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cdp_fire) begin
+      dvid_q  <= cdp_i.vid;
+      dfill_q <= dfill_cur | new0 | new1;
+      dpos_q  <= (dnew ? '0 : dpos_q) + DP_ID_W'(cdp_i.valid[0]) + DP_ID_W'(cdp_i.valid[1]);
+      for (int unsigned f = 0; f < OCC_W; f++) begin
+        if (new0[f]) begin
+          dped_q[f]     <= cdp_i.path[0].ped;
+          dpos_tab_q[f] <= dnew ? '0 : dpos_q;
+        end else if (new1[f]) begin
+          dped_q[f]     <= cdp_i.path[1].ped;
+          dpos_tab_q[f] <= (dnew ? '0 : dpos_q) + POS_ONE;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Bank register and the join.
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic {
+    FILL_IDLE = 1'b0,
+    FILL_HOLD = 1'b1   // a bank is held until its DP table is complete and the LLR block takes it
+  } fill_e;
+
+  // The bank's table and its vector.
+  typedef struct packed {
+    vtm_llr_info_t info;
+    vtm_llr_tab_t  tab;
+  } bank_t;
+
+  fill_e state_q;
+  bank_t res_q;
+  logic  no_dp;
+  logic  handoff;
+
+  assign no_dp       = (res_q.info.params.nt == NT_ONE);
+  assign res_valid_o = (state_q == FILL_HOLD) & (no_dp | dfull_q);
+  assign handoff     = res_valid_o & res_ready_i;
+  assign dp_join     = handoff & ~no_dp;
+  assign bank_take_o = bank_valid_i & ((state_q == FILL_IDLE) | handoff);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= FILL_IDLE;
+    end else if (bank_take_o) begin
+      state_q <= FILL_HOLD;
+    end else if (handoff) begin
+      state_q <= FILL_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bank_take_o) begin
+      res_q.info <= bank_info_i;
+      res_q.tab  <= bank_tab_i;
+    end
+  end
+
+  // Join: flags empty in the bank take the DP table's entry (none for NT = 1).
+  always_comb begin
+    vtm_occ_t new_f;
+    new_f        = no_dp ? '0 : (dfill_q & ~res_q.tab.filled);
+    res_o.info   = res_q.info;
+    res_o.tab    = res_q.tab;
+    res_o.relax  = new_f;
+    res_o.dp_hit = '0;
+    for (int unsigned f = 0; f < OCC_W; f++) begin
+      if (new_f[f]) begin
+        res_o.tab.filled[f] = 1'b1;
+        res_o.tab.ped[f]    = dped_q[f];
+      end
+    end
+    for (int unsigned d = 0; d < DP_LIST_MAX; d++) begin
+      for (int unsigned f = 0; f < OCC_W; f++) begin
+        if (new_f[f] && (dpos_tab_q[f] == DP_ID_W'(d))) begin
+          res_o.dp_hit[d] = 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
