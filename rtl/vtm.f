@@ -10,3 +10,4 @@
 -f rtl/wrdma/wrdma.f
 -f rtl/reorder/reorder.f
 -f rtl/dist/dist.f
+-f rtl/top/top.f

@@ -61,7 +61,10 @@ Descriptor path
    no multiplexer. Each validation rule depends on one word only and is evaluated as that word
    arrives; the flags accumulate. In the cycle after the last beat the buffer computes the derived
    values (NR * NT, NT * m, 3 * Y_STRIDE, 3 * NT * m, the y run flag Y_STRIDE == NR * 4) and reports
-   ST_OK, ST_BAD_DESC or ST_DESC_ERR (a beat with ``err``). Beats are always accepted.
+   ST_OK, ST_BAD_DESC or ST_DESC_ERR (a beat with ``err``). Beats are always accepted, so
+   ``vtm_top`` ties the read DMA's ``rd_jm_desc_ready_i`` high: a ring requests a descriptor only
+   while its buffer is empty and not loading, so each ring has at most one descriptor read in
+   flight and a buffer waiting for all of its beats.
 
 Job start and tile generation
    A validated descriptor starts when the ring is RUNNING without a pending error, the ring's tile
@@ -90,7 +93,9 @@ Dispatch
 
 Fetch port
    Descriptor commands have priority over tile commands (at most one per job, and on the
-   single-vector latency path); a ``vtm_skid`` registers the port in both directions.
+   single-vector latency path), except over a tile command already offered and not yet taken,
+   which keeps the port until it is taken, so an offered command never changes while it waits;
+   a ``vtm_skid`` registers the port in both directions.
 
 Completion
    Retire pulses, read-error pulses and status acknowledges are registered once and seen by every

@@ -91,13 +91,17 @@ Burst table (``vtm_wr_burst_tab``)
    three-entry ``vtm_fifo`` (registered outputs) under a credit of entries plus the read in flight
    below three, which sustains one beat per cycle across the RAM's one-cycle read; WLAST comes
    from the burst's AWLEN. BREADY is high out of reset: B marks its entry done with its error.
-   Entries retire in table order, so all bursts holding bytes of a vector are answered before it
-   retires: an LLR burst gives ``vtm_retire_t``, a status burst ``vtm_status_ack_t``. Killed-vector
-   retires share the retire port with the bursts and alternate with them when both wait.
+   LLR bursts retire in table order, so all bursts holding bytes of a vector are answered before it
+   retires (``vtm_retire_t``). A status burst gives ``vtm_status_ack_t`` in the cycle after its own
+   B, without waiting for older entries (its job's LLR bursts all retired before the status write
+   was requested); the entry still leaves the table in order, so its ID is not reused early.
+   Killed-vector retires share the retire port with the LLR bursts and alternate with them when
+   both wait.
 
 Latency and throughput
    Vector handshake to the close of its burst 2 cycles (job's last vector); close to AWVALID 2,
-   AW handshake to WVALID 3; B to retire 1 cycle when its entry is the oldest. Measured with the
+   AW handshake to WVALID 3; B to retire 1 cycle when its entry is the oldest, B to status
+   acknowledge 1 cycle. Measured with the
    harness below: a 4,096-vector job of 24-byte vectors offered at 0.4 vectors per cycle, with
    AWREADY and WREADY high and 40 cycles of B latency, kept the input at 0.398 vectors per cycle
    with 383 of its 385 bursts 16 beats long and the W channel 59.7% busy.

@@ -88,6 +88,8 @@ module vtm_job_mgr
   logic                                                    desc_cmd_valid;
   logic                                                    desc_cmd_ready;
   vtm_fetch_cmd_t                                          desc_cmd;
+  logic                                                    sel_desc;
+  logic                                                    tile_hold_q;
   logic                                                    beat_valid;
   vtm_desc_beat_t                                          beat;
   logic            [   AXI_DW-1:0]                         beat_data;
@@ -300,12 +302,23 @@ module vtm_job_mgr
 
   // ---------------------------------------------------------------------------------------------
   // Fetch port: descriptor commands first (at most one per job, and on the single-vector
-  // latency path), then tile commands; a skid buffer registers the port in both directions.
+  // latency path), then tile commands; a skid buffer registers the port in both directions. A
+  // tile command offered and not taken keeps the port until it is taken (tile_hold_q), so the
+  // offered command never changes while it waits.
   // ---------------------------------------------------------------------------------------------
+  assign sel_desc         = desc_cmd_valid & ~tile_hold_q;
   assign fetch_valid      = desc_cmd_valid | tile_fetch_valid;
-  assign fetch_cmd        = desc_cmd_valid ? desc_cmd : tile_fetch;
-  assign desc_cmd_ready   = fetch_ready;
-  assign tile_fetch_ready = fetch_ready & ~desc_cmd_valid;
+  assign fetch_cmd        = sel_desc ? desc_cmd : tile_fetch;
+  assign desc_cmd_ready   = fetch_ready & ~tile_hold_q;
+  assign tile_fetch_ready = fetch_ready & ~sel_desc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_hold_q <= 1'b0;
+    end else begin
+      tile_hold_q <= tile_fetch_valid & ~sel_desc & ~fetch_ready;
+    end
+  end
 
   vtm_skid #(
       .WIDTH(FetchW)

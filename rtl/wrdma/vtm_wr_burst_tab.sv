@@ -4,12 +4,15 @@
 //   Pointers walk the table in order: AW issue, AW accepted, W data, retire. W beats of a burst
 //   are read from the W buffer only after the burst's AW handshake, so data never leads its
 //   address and W beats follow AW order. B marks its entry done (BREADY is always high: the
-//   entry exists). Entries retire in issue order, so a vector split across two bursts retires
-//   only when both are answered: an LLR burst gives vtm_retire_t {ctx, nvec, err}, a status
-//   burst gives vtm_status_ack_t. Killed vectors share the retire port with the bursts; the two
-//   alternate when both wait.
+//   entry exists). LLR bursts retire in issue order, so a vector split across two bursts retires
+//   only when both are answered: vtm_retire_t {ctx, nvec, err}. A status burst is acknowledged
+//   (vtm_status_ack_t) in the cycle after its own B, whatever older bursts still wait: its job's
+//   LLR bursts all retired before the status write was requested, so nothing it reports depends
+//   on an older entry; the entry itself stays until it is the oldest, so its ID is not reused
+//   early. Killed vectors share the retire port with the LLR bursts; the two alternate when both
+//   wait.
 // Latency: close to AWVALID 2 cycles; AW handshake to first WVALID 3 cycles (buffer read,
-//   output FIFO); B to retire or ack 1 cycle when the entry is the oldest.
+//   output FIFO); B to retire 1 cycle when the entry is the oldest; B to status ack 1 cycle.
 // Throughput: one W beat per cycle; one retire per cycle.
 // Handshakes: pack_tab_close_i strobe (only while tab_pack_full_o is low); AXI AW (skid), W (FIFO
 //   with registered outputs), B valid/ready; align_tab_kill valid/ready; retire and status ack
@@ -136,6 +139,7 @@ module vtm_wr_burst_tab
   logic            [  WOutCntW-1:0] w_fifo_count;
   // B and retire.
   logic                             b_accept;
+  logic                             b_status;
   logic                             bready_q;
   // The head entry's length was used by W already.
   // verilator lint_off UNUSEDSIGNAL
@@ -233,6 +237,7 @@ module vtm_wr_burst_tab
   // B: mark the entry done; BREADY is high out of reset.
   always_comb begin
     b_accept = m_axi_bvalid_i & bready_q;
+    b_status = b_accept & burst_q[m_axi_bid_i].status;
     done_d   = done_q;
     err_d    = err_q;
     if (head_pop) begin
@@ -305,7 +310,7 @@ module vtm_wr_burst_tab
       bready_q          <= 1'b1;
       prio_kill_q       <= prio_kill_d;
       retire_valid_q    <= grant_kill | grant_head;
-      ack_valid_q       <= head_status;
+      ack_valid_q       <= b_status;
     end
   end
 
@@ -322,8 +327,8 @@ module vtm_wr_burst_tab
       retire_d.addr = head_burst.addr;
       retire_d.err  = err_q[head_q[IdxW-1:0]];
     end
-    ack_d.ring = head_burst.ring;
-    ack_d.err  = err_q[head_q[IdxW-1:0]];
+    ack_d.ring = burst_q[m_axi_bid_i].ring;
+    ack_d.err  = m_axi_bresp_i[1];
   end
 
   always_ff @(posedge clk_i) begin
@@ -333,7 +338,7 @@ module vtm_wr_burst_tab
   end
 
   always_ff @(posedge clk_i) begin
-    if (head_status) begin
+    if (b_status) begin
       ack_q <= ack_d;
     end
   end
