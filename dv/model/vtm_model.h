@@ -1,6 +1,12 @@
 // vtm_model.h: C ABI of the bit-true reference model of the Vantage-MIMO block.
 // The same functions serve the SystemVerilog testbenches (DPI-C imports with fixed-size int
-// arrays) and the NumPy checks (ctypes on the shared library build/model/libvtm_model.so).
+// arrays; each Verilator build compiles the model sources it needs: vtm_model_qr.cpp for the QR
+// tests, vtm_model_det.cpp for the lane tests, both with vtm_model_sys.cpp for the top-level
+// tests) and the NumPy checks (ctypes on build/spec-qr/libvtm_model_qr.so, built by
+// make run-model_qr, and build/spec-det/libvtm_model_det.so, built by make run-model_det).
+// vtm_model_qr and vtm_model_replay are in vtm_model_qr.cpp; vtm_model_detect is in
+// vtm_model_det.cpp, whose header vtm_model_det.h adds vtm_model_detect_raw. The job-level
+// transaction model of the top-level tests is vtm_model_sys.h.
 // Complex numbers are two ints, real then imaginary. Matrices are row-major.
 #ifndef VTM_MODEL_H
 #define VTM_MODEL_H
@@ -24,18 +30,24 @@ enum {
 // (each nr samples). Outputs R (VTM_NT_MAX x VTM_NT_MAX complex, normalised by the
 // constellation constant, zero outside nt x nt), z (VTM_Y_PER_TILE x VTM_NT_MAX complex) and the
 // direction record. h: nr*nt*2 ints; y: ny*nr*2 ints; r: VTM_NT_MAX*VTM_NT_MAX*2;
-// z: VTM_Y_PER_TILE*VTM_NT_MAX*2; dirrec: VTM_DIRREC_WORDS. Returns 0, or -1 on illegal sizes.
+// z: VTM_Y_PER_TILE*VTM_NT_MAX*2; dirrec: VTM_DIRREC_WORDS. A sample's code is the low 16 bits
+// of its int. Returns 0, or -1 when the sizes are illegal (1 <= nt <= nr <= VTM_NR_MAX,
+// 0 <= ny <= VTM_Y_PER_TILE) or modu is not 0 .. 3.
 int vtm_model_qr(int nr, int nt, int modu, const int* h, int ny, const int* y, int* r, int* z,
                  int* dirrec);
 
 // Rotation replay of one y vector (nr samples) with a direction record of vtm_model_qr.
-// z: VTM_NT_MAX*2 ints. Returns 0, or -1 on illegal sizes.
+// z: VTM_NT_MAX*2 ints. Returns 0, or -1 when the sizes are illegal or differ from the nr and nt
+// held in the record.
 int vtm_model_replay(int nr, int nt, const int* dirrec, const int* y, int* z);
 
 // Soft-output K-Best detection of one vector. r and z as produced by vtm_model_qr (one z vector:
 // VTM_NT_MAX*2 ints). llr: VTM_LLR_PER_VEC_MAX ints (first nt*m used, memory order);
 // surv: VTM_SURV_WORDS ints (final survivor list, layout in the specification);
-// counts: [0] discarded paths used, [1] relaxed-rule fills. Returns 0, or -1 on illegal sizes.
+// counts: [0] discarded paths used, [1] relaxed-rule fills. Returns 0; -1 when nt, modu or k is
+// out of range (k 1 .. VTM_K_LIMIT), scale is not 0 .. 65535, clip is not 1 .. 127, r or z is
+// null, or a used R or z entry is outside -32768 .. 32767; -2 when the model finds one of the
+// facts of the specification violated (never expected; it prints the cause to stderr).
 int vtm_model_detect(int nt, int modu, int k, int scale, int clip, int llr_inv, const int* r,
                      const int* z, int* llr, int* surv, int* counts);
 

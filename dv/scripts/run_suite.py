@@ -3,7 +3,9 @@
 
 A test passes only when its make target exits 0 and its log holds the line "TEST PASSED" and
 no line "TEST FAILED". A test listed in the known-failures file that fails is reported as a
-known failure and does not fail the suite; any other failure does.
+known failure and does not fail the suite; any other failure does. A test that runs past its
+time limit (--timeout, default one hour, which includes waiting for a simulator build that
+several tests share) fails.
 """
 import argparse
 import concurrent.futures
@@ -50,7 +52,7 @@ def main():
     ap.add_argument("--jobs", type=int, default=4)
     ap.add_argument("--build", default="build")
     ap.add_argument("--known", default="dv/known_failures.txt")
-    ap.add_argument("--timeout", type=int, default=1500)
+    ap.add_argument("--timeout", type=int, default=3600)
     ap.add_argument("tests", nargs="+")
     args = ap.parse_args()
     known = load_known(args.known)

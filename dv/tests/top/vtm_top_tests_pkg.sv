@@ -1,0 +1,73 @@
+// vtm_top_tests_pkg: the top-level tests (one class per file) and the function that creates a
+// test by name.
+package vtm_top_tests_pkg;
+  import vtm_pkg::*;
+  import vtm_tb_pkg::*;
+
+  `include "top_e2e_4x4_qam64.svh"
+  `include "top_random_jobs.svh"
+  `include "top_unaligned.svh"
+  `include "top_backpressure.svh"
+  `include "top_reset_traffic.svh"
+  `include "top_rand_init.svh"
+  `include "top_latency.svh"
+  `include "top_errors.svh"
+  `include "top_throughput.svh"
+  `include "top_qr_interval.svh"
+  `include "top_abort_lanes.svh"
+  `include "top_desc_err_rob_full.svh"
+
+  function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
+    case (name)
+      "top_e2e_4x4_qam64": begin
+        top_e2e_4x4_qam64 t = new(env);
+        return t;
+      end
+      "top_random_jobs": begin
+        top_random_jobs t = new(env);
+        return t;
+      end
+      "top_unaligned": begin
+        top_unaligned t = new(env);
+        return t;
+      end
+      "top_backpressure": begin
+        top_backpressure t = new(env);
+        return t;
+      end
+      "top_reset_traffic": begin
+        top_reset_traffic t = new(env);
+        return t;
+      end
+      "top_rand_init": begin
+        top_rand_init t = new(env);
+        return t;
+      end
+      "top_latency": begin
+        top_latency t = new(env);
+        return t;
+      end
+      "top_errors": begin
+        top_errors t = new(env);
+        return t;
+      end
+      "top_throughput": begin
+        top_throughput t = new(env);
+        return t;
+      end
+      "top_qr_interval": begin
+        top_qr_interval t = new(env);
+        return t;
+      end
+      "top_abort_lanes": begin
+        top_abort_lanes t = new(env);
+        return t;
+      end
+      "top_desc_err_rob_full": begin
+        top_desc_err_rob_full t = new(env);
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage
