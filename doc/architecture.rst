@@ -23,7 +23,7 @@ Block diagram
 ::
 
    APB4 --> vtm_apb_cdc --> vtm_regs <------------------------ vtm_dbg (counters, trace,
-                              |                                 capture, single-step)
+                              |                            capture; not built)
                               v
                          vtm_job_mgr ---- fetch commands ----> vtm_rd_dma <== AXI AR / R ==>
                           |   |   |                               |  beats by read ID
@@ -32,7 +32,7 @@ Block diagram
                           |   |                            |  H and first y vectors   | further y
                           |   |                            v                          v
                           |   |                     vtm_qr_engine[e] --records--> vtm_rot_replay[e]
-                          |   |                            |  R, z                    | z
+                          |   |                            |  R, z        (not built) | z
                           |   | tile order FIFO            v                          v
                           |   +-----------------------> vtm_rz_dist  (sequence numbers, reorder
                           |   kill mask                    |          slots, lane credits)
@@ -47,7 +47,10 @@ Block diagram
                           +----- status write --------->
 
 ``e`` runs over the QR engines (NUM_QR). The read DMA and the write DMA share the single AXI4
-manager port (read and write channels are independent in AXI4).
+manager port (read and write channels are independent in AXI4). The rotation replay and the
+debug unit are not built (:doc:`known-issues`): the QR engines' record ports are tied ready and
+unread, the tile buffers have no y-only port, and the register windows of the debug unit answer
+PSLVERR.
 
 Units and their contracts
 -------------------------
@@ -56,10 +59,11 @@ Each unit has a page of its own under "Units" with its contract; this section gi
 
 vtm_job_mgr
    NUM_RINGS descriptor rings with doorbells; weighted round-robin between rings at tile
-   granularity; descriptor fetch and validation; two job contexts per ring (context number
-   ``ctx = ring * 2 + slot``); tile generation by accumulating strides; dispatch of tiles to QR
-   engines with two slot credits per engine; drain, abort and error handling per ring; completion
-   in ring order; status write-back; interrupt status.
+   granularity; descriptor prefetch into a one-descriptor buffer per ring and validation; two job
+   contexts per ring (context number ``ctx = ring * 2 + slot``); one tile generator per ring
+   (tile generation by accumulating strides); dispatch of tiles to QR engines with
+   two slot credits per engine; drain, abort and error handling per ring; completion in ring
+   order with one status write-back per ring at a time; interrupt events.
 vtm_rd_dma
    Turns fetch commands into AXI4 read bursts: splits at 16 beats and at 4 KB boundaries, reads
    from the aligned-down address for starts and ends not aligned to the bus width and marks the
@@ -96,16 +100,19 @@ vtm_apb_cdc
    The only clock-domain crossing of the block: APB4 subordinate in the APB domain, register
    request and response carried by toggle handshakes.
 vtm_dbg
-   Performance counters, trace, capture and single-step. Not built in this release step.
+   Performance counters, trace and capture. Not built in this release step. Single-step is built
+   in the job manager's tile generators and the ring CTRL register.
 
 Data flow of one job
 --------------------
 
 1. Software writes the descriptor at ring base + 64 * PROD, then writes PROD + 1 (wrapping at
    SIZE) to the ring's PROD register.
-2. The job manager sees PROD different from its fetch pointer, takes a free context of the ring
-   and issues a 64-byte descriptor fetch.
-3. The descriptor is validated (:doc:`descriptor`). A failing descriptor halts the ring.
+2. The job manager sees PROD different from its fetch pointer and, when the ring's descriptor
+   buffer is empty, issues a 64-byte descriptor fetch into it (prefetch while earlier jobs run).
+3. The descriptor is validated (:doc:`descriptor`) and starts as a job when a job context and the
+   ring's tile generator are free. A failing descriptor is not started; the ring's earlier jobs
+   complete and the ring then halts.
 4. For each group g of G vectors, the job manager emits one ``TILE_H`` tile: H of the group and
    its first min(G_rem, 4) y vectors, where G_rem is the number of vectors of the group not yet
    covered. Until the rotation replay is built, G is limited to 4, so every tile is a ``TILE_H``
@@ -144,8 +151,8 @@ Credits
    one per pop); the distributor sends only with a credit. The job manager holds two slot credits
    per QR engine and issues a tile's fetches only after it has taken a slot credit, so every
    returning read beat has a destination and the read data channel is never blocked by a full
-   tile buffer. Descriptor fetches are issued only when the context that will hold the descriptor
-   is free.
+   tile buffer. A ring issues a descriptor fetch only when its descriptor buffer is empty, so
+   descriptor beats always have a destination.
 Every dispatched vector retires exactly once
    Every vector the job manager dispatches (every y vector of every tile sent to a tile buffer)
    reaches the write DMA and is counted once in a ``vtm_retire_t`` report, whether it was written,

@@ -19,8 +19,8 @@ Word  Name          Bits     Field                                       Legal v
 1     FLAGS         0        interrupt on done                           0, 1
 1                   1        status write-back                           0, 1
 1                   2        capture (capture not built: ignored)        0, 1
-1                   3        single-step (single-step not built:         0, 1
-                             ignored)
+1                   3        single-step: each tile of this job waits    0, 1
+                             for a STEP write to the ring's CTRL
 2     GROUP         12:0     G, subcarriers (vectors) per H              1 .. 4096
 3     COUNT         19:0     V, vectors in the job                       1 .. 2^20-1
 4     LLR           15:0     LLR scale, unsigned Q8.8                    0 .. 65535
@@ -109,11 +109,15 @@ Code  Name         Meaning and effect
 
 Rules common to errors:
 
-- Jobs of the ring before the failing one complete normally, in ring order, first.
+- Jobs of the ring before the failing one complete normally, in ring order, first. After a
+  descriptor error this includes the job still being split into tiles: its remaining tiles are
+  dispatched and it completes normally; the ring halts when nothing of it is in flight.
 - The second job context of the ring may already hold the next job when the failing job fails.
   That job is killed as well, but it is not reported: no status write, CONS stops at it, and it
   runs again from the start when the ring is re-enabled (its LLR area may be partly written until
-  then). Descriptors after the failing one are not fetched.
+  then). This holds when the failing job is the older of the two; when the younger job fails,
+  the older one completes normally. Descriptors after the failing one are not fetched; one that
+  was already fetched is discarded and stays in the ring.
 - Only the first error of a job is reported; later errors of the same job, and errors of a ring
   that is ABORTING, do not change ERR_CODE or ERR_ADDR.
 - Other rings are not affected.
@@ -125,7 +129,9 @@ A ring is SIZE descriptors (2 .. 65535) at a 64-byte aligned base address (:doc:
 Software owns entries CONS .. PROD-1 until the block completes them; the block reads each
 descriptor once per run and writes only its status word. Descriptor fetches of a ring are issued
 in ring order, at most two jobs per ring are active (one per job context), and jobs complete in
-ring order.
+ring order. While its jobs run, a RUNNING ring prefetches the next descriptor into its
+one-descriptor buffer, where it is validated; it starts as a job when a job context and the
+ring's tile generator are free (the generator splits one job at a time).
 
 "Active job" below means a job whose descriptor has been fetched and accepted into a job context
 of the ring and that has not completed.
@@ -146,9 +152,16 @@ IDLE      CTRL write, ENABLE = 1, SIZE below 2        IDLE        write refused 
 IDLE      CTRL write, ENABLE = 1                      RUNNING     fetch pointer = CONS
 IDLE      CTRL write, ENABLE = 0 (DRAIN or ABORT      IDLE        WEIGHT stored; pulses have no
           or neither)                                             effect
-RUNNING   an error of an active job (descriptor       RUNNING     kill the job (and the ring's
-          validation, descriptor read, H or y read,               later active job); fetch no
-          LLR or status write)                                    more descriptors
+RUNNING   a descriptor error (validation or           RUNNING     the descriptor is not started;
+          descriptor read)                                        fetch no more descriptors; the
+                                                                  ring's active jobs continue
+                                                                  and complete normally
+RUNNING   an error of an active job (H or y read,     RUNNING     kill the job (and the ring's
+          LLR write)                                              later active job); fetch no
+                                                                  more descriptors
+RUNNING   a failed status write                       RUNNING     the job is counted; kill the
+                                                                  ring's later active job; fetch
+                                                                  no more descriptors
 RUNNING   error pending and nothing of the ring in    HALTED      ERR_CODE, ERR_ADDR; RING_ERR,
           flight (no active job, no outstanding                   JOB_ERR
           read or write of the ring)
@@ -157,8 +170,8 @@ RUNNING   CTRL write, ABORT = 1, no error pending     ABORTING    set the kill m
                                                                   no more descriptors
 RUNNING   CTRL write, DRAIN = 1 or ENABLE = 0, no     DRAINING    fetch no more descriptors
           error pending
-RUNNING   PROD differs from the fetch pointer and a   RUNNING     fetch the descriptor at the
-          job context is free                                     fetch pointer; advance it
+RUNNING   PROD differs from the fetch pointer and     RUNNING     fetch the descriptor at the
+          the ring's descriptor buffer is empty                   fetch pointer; advance it
 DRAINING  error pending and nothing in flight         HALTED      as from RUNNING
 DRAINING  CTRL write, ABORT = 1, no error pending     ABORTING    as from RUNNING
 DRAINING  no active job and no descriptor fetch       STOPPED     none
@@ -177,10 +190,10 @@ HALTED    CTRL write, ENABLE = 0                      HALTED      WEIGHT stored
 
 Notes on the table:
 
-- In every state a CTRL write stores WEIGHT (and, once built, STEP_MODE) unless the write is
-  refused.
+- In every state a CTRL write stores WEIGHT and STEP_MODE unless the write is refused.
 - A descriptor fetch that is outstanding when the ring enters ABORTING or DRAINING completes; its
-  data is discarded and the descriptor stays in the ring (CONS does not pass it).
+  data is discarded and the descriptor stays in the ring (CONS does not pass it). The same holds
+  for a descriptor already waiting in the ring's descriptor buffer.
 - When the ring enters ABORTING with no active job, it reaches STOPPED as soon as its outstanding
   reads have completed, and JOB_ERR is raised.
 - Reaching STOPPED through DRAINING raises no interrupt; the jobs completed during the drain
@@ -195,5 +208,7 @@ Weighted round-robin
 
 Rings with an active job that has tiles left to dispatch request the dispatcher. The granted ring
 keeps the grant for up to WEIGHT tiles (0 counts as 1) while it keeps requesting; then the
-priority moves to the next ring in index order. A ring in ABORTING or with an error pending no
-longer requests.
+priority moves to the next ring in index order. A ring whose job in the tile generator is killed
+(ABORTING, or an H or y read, LLR write or status write error) stops requesting at once. After a
+descriptor error the ring keeps requesting until the job in its tile generator has dispatched
+its last tile.

@@ -9,7 +9,8 @@ Jobs are described by 64-byte descriptors in descriptor rings; software programs
 an APB4 register interface and the block moves all data through one AXI4 manager port.
 
 The release maxima are four spatial layers (NT), four receive antennas (NR), QPSK to 256-QAM and
-K up to 16.
+K up to 16. Not built in this release step: the rotation replay (so at most four vectors share
+one H) and the debug unit (counters, trace, capture, single-step); see :doc:`known-issues`.
 
 The mathematical reference is the thesis "VLSI Implementation of Digital Signal Processing
 Algorithms for MIMO Detection and Channel Pre-Processing", University of Toronto, 2010, cited in
@@ -32,6 +33,7 @@ the behaviour behind them; where the two disagree, the disagreement is a defect 
    memory_formats
    performance
    integration
+   synthesis
    testplan
    known-issues
 
@@ -53,6 +55,8 @@ the behaviour behind them; where the two disagree, the disagreement is a defect 
    units/vtm_rot_replay
    units/vtm_rz_dist
    units/vtm_lane
+   units/lane
+   units/lane_dp_llr
    units/vtm_out_reorder
    units/vtm_wr_dma
    units/vtm_regs

@@ -10,7 +10,7 @@ as ``vtm_top``.
 ==============  ======================================  ==================  ==================
 Parameter       Meaning                                 vtm_top_macro       vtm_top_testchip
 ==============  ======================================  ==================  ==================
-NUM_QR          QR engines (each with rotation replay)  2                    1
+NUM_QR          QR engines                              2                   1
 NUM_LANES       detection lanes                         4                   1
 K_MAX           largest K                               16                  4
 MOD_MAX         largest constellation (vtm_mod_e)       MOD_QAM256          MOD_QAM64
@@ -18,14 +18,17 @@ NUM_RINGS       descriptor rings                        8                   2
 AXI_DW          AXI data width, bits                    128                 64
 TRACE_DEPTH     trace entries                           2048                64
 REORDER_DEPTH   output reorder entries                  64                  16
+LANE_DEPTH      input FIFO entries per lane             2                   2
 ==============  ======================================  ==================  ==================
 
 NT_MAX and NR_MAX are 4 in both. Legal parameter values: NUM_QR 1 or 2, NUM_LANES 1 to 4,
-K_MAX 1 to 16, NUM_RINGS 1 to 8, AXI_DW 64 or 128, REORDER_DEPTH a power of two from 4 to 64,
-TRACE_DEPTH a power of two; ``vtm_top`` stops elaboration with an error for any other value.
-The CONFIG and CONFIG2 registers report the values (:doc:`registers`). The test-chip
-configuration uses the smallest depth of every FIFO, store and buffer that sustains its one
-lane's full rate.
+K_MAX 2 to 16, MOD_MAX MOD_QAM64 or MOD_QAM256, NUM_RINGS 1 to 8, AXI_DW 64 or 128,
+REORDER_DEPTH a power of two from 2 to 64, TRACE_DEPTH a power of two of at least 2 (the trace
+is not built; the value is only reported), LANE_DEPTH at least 1. Elaboration stops with an
+error for any other value: ``vtm_top`` checks NUM_QR, NUM_LANES, NUM_RINGS, AXI_DW and K_MAX,
+and the units check the rest (``vtm_lane`` K_MAX and its FIFO depth, ``vtm_qr_engine`` MOD_MAX,
+``vtm_rz_dist`` and ``vtm_out_reorder`` REORDER_DEPTH, ``vtm_regs`` TRACE_DEPTH). The CONFIG and
+CONFIG2 registers report the values (:doc:`registers`).
 
 Clocks
 ------
@@ -64,9 +67,9 @@ and passes a toggle request to the core domain through a two-flop synchroniser
 (``vtm_cdc_handshake``). The core-domain register file answers in one cycle; the response (read
 data, PSLVERR) returns by the same mechanism. PREADY is low until the response has arrived, so
 every access has wait states; a register access takes about 10 core cycles plus a few APB
-cycles. One transfer is in flight at a time. The SDC in ``syn/`` constrains the crossing: a
-maximum delay on the held payload and request paths, and no setup or hold check into the first
-flop of each synchroniser.
+cycles. One transfer is in flight at a time. ``syn/vtm.sdc`` declares the two clocks
+asynchronous clock groups, so no path between the domains is timed; this relies on the payload
+being held stable while the toggles pass their two-flop synchronisers (:doc:`synthesis`).
 
 Interrupts
 ----------
@@ -75,14 +78,15 @@ Interrupts
 active high, each the output of a flop in the core domain (IRQ_STATUS and IRQ_ENABLE of
 :doc:`registers`), so they are glitch-free. They stay high until software clears the status bit
 or the enable bit. An interrupt controller in another clock domain synchronises them.
-``irq_cnt_ovf_o`` and ``irq_trace_full_o`` stay low until counters and trace are built.
+``irq_cnt_ovf_o`` and ``irq_trace_full_o`` stay low: counters and trace are not built.
 
 Test mode
 ---------
 
-``test_mode_i`` is held at 1 in scan test and at 0 in operation. When 1, every clock gate
-(``vtm_clk_gate``) is enabled and every reset synchroniser is bypassed, so the reset pins
-drive the flops' resets directly.
+``test_mode_i`` is held at 1 in scan test and at 0 in operation. When 1, both reset
+synchronisers are bypassed, so the reset pins drive the flops' resets directly. (The clock-gate
+wrapper ``vtm_clk_gate`` has a test enable for the same purpose; no unit of the block
+instantiates it today.)
 
 AXI4 manager
 ------------

@@ -51,11 +51,14 @@ vtm_status_ack_t       vtm_wr_dma        vtm_job_mgr          pulse           B 
 vtm_ctx_mask_t         vtm_job_mgr       dist, lanes, wr DMA  level           none
 =====================  ================  ===================  ==============  ======================
 
-The register file, the job manager and the debug unit exchange ring configuration, control
-pulses, state and interrupt events over plain signals inside ``vtm_top``; they are not structs of
-the package and are fixed by the designs of those units. The same holds for the register request
-and response between ``vtm_apb_cdc`` and ``vtm_regs``, and for the direction record between a QR
-engine and its rotation replay (``vtm_qr_pkg::vtm_dirrec_t``, defined with the QR engine).
+The register file and the job manager exchange ring configuration, control pulses, state and
+interrupt events over the structs of ``rtl/regs/vtm_regs_pkg.sv`` (``vtm_ring_cfg_t``,
+``vtm_ring_cmd_t``, ``vtm_ring_stat_t``, ``vtm_ring_evt_t``), fixed by the designs of those units;
+the debug unit, which would add its events there, is not built. The same holds for the register
+request and response between ``vtm_apb_cdc`` and ``vtm_regs``, and for the direction record
+between a QR engine and its rotation replay (``vtm_qr_pkg::vtm_dirrec_t``, defined with the QR
+engine): the replay is not built, and ``vtm_top`` ties the record port's ready to 1 and leaves the
+records unread.
 
 Common sub-structs
 ------------------
@@ -74,7 +77,7 @@ vtm_zvec_t
 vtm_det_params_t
    ``nt`` (1 .. NT_MAX), ``nr`` (nt .. NR_MAX), ``modu`` (``vtm_mod_e``), ``k`` (1 .. K_MAX),
    ``scale`` (16-bit unsigned Q8.8), ``clip`` (7 bits, 1 .. 127), ``llr_inv`` (the CTRL[0]
-   value sampled when the job's first tile was dispatched; constant for the whole job).
+   value sampled when the job started in its ring's tile generator; constant for the whole job).
 vtm_tile_hdr_t
    ``ctx``, ``ring``, ``kind`` (``TILE_H`` or ``TILE_Y``), ``params``, ``nvec`` (y vectors in the
    tile, 1 .. Y_PER_TILE), ``vec_first`` (job index of the tile's first vector), ``llr_addr``
@@ -87,7 +90,8 @@ vtm_vec_tag_t
    the job), ``killed`` (retire without writing), ``capture``.
 vtm_llr_vec_t
    ``[LLR_PER_VEC_MAX]`` bytes; byte b is the LLR at ``llr_addr + b`` (layer-major, then bit
-   b0 .. b(m-1)); bytes at and above ``llr_bytes`` are don't-care.
+   b0 .. b(m-1)). The lane drives the bytes at and above ``llr_bytes`` (NT * m) to 0; the write
+   DMA writes only the first ``llr_bytes``.
 
 Read path
 ---------
@@ -111,7 +115,8 @@ vtm_desc_beat_t and data: vtm_rd_dma to vtm_job_mgr, pulse
    ``ring``, ``beat`` (index of the AXI beat within the 64-byte aligned descriptor: 0 .. 3 for a
    128-bit bus, 0 .. 7 for a 64-bit bus), ``last``, ``err``. The data port is AXI_DW bits wide and
    beat ``b`` holds descriptor bytes ``b * AXI_DW/8`` onwards, little endian. The job manager
-   accepts a beat in every cycle (it fetches a descriptor only into a free context).
+   accepts a beat in every cycle: a ring fetches a descriptor only into its empty one-descriptor
+   buffer, so ``vtm_top`` ties the read DMA's descriptor ready to 1.
 vtm_rd_err_t: vtm_rd_dma to vtm_job_mgr, pulse
    ``ctx`` and ``addr`` (ARADDR of the failing burst). Once per burst of a tile fetch whose RRESP
    was SLVERR or DECERR on any beat. Descriptor read errors are reported through
@@ -151,13 +156,16 @@ Output path
 vtm_lane_out_t: vtm_lane to vtm_out_reorder, valid/ready
    ``tag``, ``llr``, ``dp_used`` (discarded paths that filled a minimum-PED table entry),
    ``relaxed_fills`` (entries filled by the relaxed rule). The lane sets ``tag.killed`` also when
-   the kill mask bit of the vector's context is set while the vector is in the lane. Lanes
-   complete vectors in any order relative to each other.
+   the kill mask bit of the vector's context is set while the vector is in the lane (the LLR
+   unit ORs the bit in when the vector enters its output register). Each lane delivers its
+   vectors in the order it accepted them; lanes complete vectors in any order relative to each
+   other.
 vtm_wr_vec_t: vtm_out_reorder to vtm_wr_dma, valid/ready
    ``tag``, ``llr``. Strictly in sequence order, one vector per transfer.
 vtm_retire_t: vtm_wr_dma to vtm_job_mgr, pulse
    ``ctx``, ``nvec`` (vectors whose LLR writes have all been answered, or that were killed),
-   ``err`` (a BRESP of these vectors was SLVERR or DECERR). A write burst counts the vectors whose
+   ``addr`` (AWADDR of the failing burst, valid with ``err``), ``err`` (a BRESP of these vectors
+   was SLVERR or DECERR). A write burst counts the vectors whose
    last byte it carries and is reported on its B response. Killed vectors are reported without a
    write; their reports need not be ordered relative to the context's write reports. The job
    manager only adds counts.
@@ -171,10 +179,11 @@ Kill mask
 ---------
 
 vtm_ctx_mask_t: vtm_job_mgr to vtm_rz_dist, vtm_lane and vtm_wr_dma, level
-   Bit c is set from the cycle a kill of context c is decided (abort, or an error of the job in
-   context c) until the context's last dispatched vector has retired. A unit that sees the bit
-   set for a vector marks it killed; killed vectors continue to flow and retire. The mask never
-   removes an item from a pipeline.
+   Bit c is set (from flops, a cycle or two after the decision) when a kill of context c is
+   decided (abort, an H/y read or LLR write error of the job in context c, or the failure of the
+   ring's older job) and stays set until the context is freed, after its last dispatched vector
+   has retired. A unit that sees the bit set for a vector marks it killed; killed vectors
+   continue to flow and retire. The mask never removes an item from a pipeline.
 
 AXI4 rules of the DMA units
 ---------------------------

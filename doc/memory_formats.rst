@@ -98,7 +98,7 @@ Sign convention
    With CTRL.LLR_INV = 0, a positive LLR means bit 0 is more likely (the LLR is the minimum PED
    with the bit equal to 1 minus the minimum PED with the bit equal to 0, scaled). With
    CTRL.LLR_INV = 1 every LLR is negated: a positive LLR means bit 1 is more likely. The bit is
-   sampled per job when its first tile is dispatched.
+   sampled per job when the job starts in its ring's tile generator.
 
 Order
    Vector v's LLRs are NT * m consecutive bytes, m the bits per symbol (2, 4, 6, 8 for QPSK,

@@ -5,8 +5,10 @@ Targets
 -------
 
 The customer's targets, as the requirements state them, for the macro-cell configuration. Each
-target has the make target that measures it. No measurement exists yet: no performance test has
-been written and none has been run.
+target has the make target that measures it at the top level (the test's source is
+``dv/tests/top/<test>.svh``; ``dv/mk/dv_top.mk`` and ``dv/mk/dv_top_perf.mk`` give the seeds).
+These tests are written; no result of theirs is recorded here yet, so every target reads "not
+yet measured". Unit-level measurements of the QR engine and of the lane are in the next section.
 
 .. list-table::
    :header-rows: 1
@@ -18,30 +20,46 @@ been written and none has been run.
    * - "With 4x4 64-QAM at K=10, the four lanes together take one vector every 2.5 cycles,
        sustained over a 4,096-vector job with 12 subcarriers per H, with read utilization below
        60% and write utilization below 75% against a 40-cycle memory model."
-     - no make target yet
-     - not yet measured
+     - ``make run-top_throughput``
+     - not yet measured; the specified job (G = 12) is rejected until the rotation replay is
+       built, so the test also runs the same sizes with G = 4
    * - "Each QR engine keeps its 40-cycle interval, with H-in to R-out latency within 200
        cycles."
-     - no make target yet
-     - not yet measured
+     - ``make run-top_qr_interval``
+     - not yet measured at the top; unit level see below
    * - "A single-vector job finishes within 700 cycles from doorbell to interrupt."
-     - no make target yet
+     - ``make run-top_latency``
      - not yet measured
    * - "Enabling trace and all counters costs no more than 1% of throughput."
-     - no make target yet
-     - not yet measured
+     - none (trace and counters not built)
+     - not measurable
 
-The first target needs G = 12, which the block rejects until the rotation replay is built
-(:doc:`known-issues`); the last needs the trace and the counters, which are not built. When a
-measuring test lands it is named in this table and its measured value is entered beside the
-target, in cycles of the core clock; the targets themselves do not change.
+When a result is recorded it is entered beside its target, in cycles of the core clock, with the
+seed of the run; the targets themselves do not change.
+
+Unit-level measurements
+-----------------------
+
+- QR engine, ``make run-tb_qr_perf`` (seed 205, engine alone, MOD_MAX 256-QAM, TEST PASSED):
+  4 x 4 with four y vectors back to back, one tile every 39.00 cycles (target 40), latency from
+  the first input element to the first output vector up to 194 cycles in that stream (target
+  200); isolated tiles 23 cycles (1 x 1, one y) to 173 cycles (4 x 4, four y), 155 cycles for
+  4 x 4 with one y. A sustained stream of 4 x 4 tiles offered every 40 cycles is taken without
+  lag, latency up to 193 cycles.
+- Detection lane, ``make run-tb_lane_interval`` and ``make run-tb_lane_latency`` (and their
+  test-chip versions ``tb_lane_tc_*``): both fail today (:doc:`known-issues`). Latency from the
+  input FIFO pop to the lane output is above the target of ``spec/detect`` at 4 x 4 64-QAM,
+  K = 4; the interval is slightly above I = 4 for some sizes at K = 4.
 
 Throughput and latency budget
 -----------------------------
 
 The design budget for the macro-cell configuration, 4 x 4 64-QAM, K = 10, G = 12. "Need" is the
 rate the throughput target implies (one vector every 2.5 cycles is 0.4 vectors per cycle);
-"capacity designed" is what the units are designed to sustain.
+"capacity designed" is what the units are designed to sustain. The rotation replay row is the
+design figure of a unit that is not built. Without it G is at most 4 and every four vectors need
+a QR engine tile: the two engines (one 4 x 4 tile of four y every 40 cycles each) then limit the
+block to 0.2 vectors per cycle, one vector every 5 cycles, for 4 x 4 sizes.
 
 ============================================  ======================  ========================
 Where                                         Need                    Capacity designed
@@ -68,17 +86,20 @@ detection chapter (``spec/detect``) lists with their interval.
 
 Single-vector job, doorbell to interrupt, budget of 700 core cycles for every size:
 
-======================================  ======================
+======================================  ============================
 Step                                    Budget (core cycles)
-======================================  ======================
+======================================  ============================
 APB crossing of the doorbell            about 10
 descriptor read                         about 45
 H and y read                            about 45
-QR engine                               at most 160 (limit 200)
-detection lane                          about 2 NT (K + 6) + 20
+QR engine                               155 measured (limit 200)
+detection lane                          2 NT (I + 6) + (I - 1) + 20
 LLR write and B response                about 45
 status write-back and B response        about 45
-======================================  ======================
+======================================  ============================
 
-For NT = 4 and K = 16 the lane term is 196 cycles and the sum is about 546 cycles. No step may
-wait for a timer or for a buffer to fill before it issues.
+I = max(K, 4). The QR figure is the 4 x 4 one-y tile of ``make run-tb_qr_perf``; the lane term
+is the latency target of ``spec/detect`` (section "Interval and latency contract"), not a
+measurement. The other rows are design estimates. For NT = 4 and K = 16 the lane term is 211
+cycles and the sum is about 556 cycles. No step may wait for a timer or for a buffer to fill
+before it issues.

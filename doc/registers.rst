@@ -103,8 +103,9 @@ CONFIG2 (0x00C, RO)
 
 CTRL (0x010, RW)
    [0] LLR_INV: 0 = a positive LLR means bit 0 is more likely; 1 = the sign is inverted. The value
-   applies to jobs whose first tile is dispatched after the write; a job in flight keeps the value
-   it started with. [31:1] reserved.
+   is sampled when a job starts (its validated descriptor enters a job context and the ring's
+   tile generator), so it applies to jobs that start after the write; a job in flight keeps the
+   value it started with. [31:1] reserved.
 
 AXI_ATTR (0x014, RW, reset 0x0000_0303)
    [3:0] ARCACHE (reset 0b0011, bufferable and modifiable), [6:4] ARPROT (reset 0),
@@ -185,8 +186,8 @@ CTRL (+0x14, RW and W1P)
    1      DRAIN       W1P    finish the jobs in flight, fetch no new descriptor, then STOPPED
    2      ABORT       W1P    kill the ring's active jobs, then STOPPED; wins over DRAIN and
                              ENABLE = 0 in the same write
-   3      STEP_MODE   RW     single-step mode (not built: reads 0, writes ignored)
-   4      STEP        W1P    dispatch one more tile (not built: writes ignored)
+   3      STEP_MODE   RW     single-step mode: each tile of the ring's jobs waits for STEP
+   4      STEP        W1P    dispatch one more tile in single-step mode (one held credit)
    7:5    (none)             reserved
    11:8   WEIGHT      RW     tiles per round-robin turn; 0 is treated as 1
    31:12  (none)             reserved
@@ -194,6 +195,10 @@ CTRL (+0x14, RW and W1P)
 
    A write with ENABLE = 1 while SIZE is below 2 is refused (PSLVERR) as a whole. The effect of
    each write in each state is the transition table of :doc:`descriptor`.
+
+   Single-step: while STEP_MODE is 1, or for a job whose descriptor sets flag 3, the ring's tile
+   generator offers one tile per STEP write; a STEP written while no tile waits is held as one
+   credit. No top-level test exercises it yet (:doc:`known-issues`).
 
 STATE (+0x18, RO)
    [2:0] ``vtm_ring_state_e``: 0 IDLE, 1 RUNNING, 2 DRAINING, 3 ABORTING, 4 STOPPED, 5 HALTED.

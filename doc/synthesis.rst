@@ -27,8 +27,17 @@ Make targets
    unrouted net, or a violation left by the detailed router. It takes hours and runs outside the
    per-landing CI. Build folder ``build/syn/testchip``.
 
+``make syn-qr``, ``make syn-lane-level``, ``make syn-lane-llr``
+   One unit each with a flow configuration of its own (``syn/qr/``, ``syn/lane/``): the QR
+   engine, one lane level stage (``vtm_kb_level``, ST = 6, K_MAX = 16, 256-QAM) and the lane's
+   last-level/LLR unit. Synthesis, then static timing of the netlist at both corners before
+   placement. Build folders ``build/rtl-qr/syn``, ``build/rtl-lane/syn``,
+   ``build/rtl-lane-dp/syn``. Their results are on the units' pages
+   (:doc:`units/vtm_qr_engine`, :doc:`units/lane`, :doc:`units/lane_dp_llr`).
+
 Every target starts from an empty build folder and fails when a tool is missing, the flow or the
 timing script exits non-zero, or a section of the timing report is missing or does not parse.
+(``make syn-qr`` empties only its timing report, and fails when that report is incomplete.)
 
 Flow settings
 -------------
@@ -88,6 +97,11 @@ vtm_out_reorder     7,925   6      446.8      input lane_rob_valid_i[2] to outpu
 Every one of these units meets setup at 2 ns at both corners before placement. Hold is reported
 but not checked before the clock tree: the one negative figure, -1.9 ps at the fast corner in
 vtm_out_reorder (a register to a RAM macro's write-data pin), is the kind of path that the flow's
-hold repair after the clock tree fixes, and only ``make pnr`` checks hold. ``make synth`` and
-``make pnr`` have not been run: the tops do not elaborate yet, because the detection lane is not
-built.
+hold repair after the clock tree fixes, and only ``make pnr`` checks hold. The figures above
+were measured before the latest changes of the job manager (``vtm_job_mgr``) and of the write
+DMA's burst table (``vtm_wr_burst_tab``); those two units have not been synthesized again since.
+
+``make synth`` and ``make pnr`` have not been run. The detection lane is built now and
+``vtm_top_macro`` passes ``verilator --lint-only -Wall lint/verilator.vlt -f rtl/vtm.f -f
+rtl/top/top.f``, but neither top is yet a lint or elaboration top of ``make lint`` and
+``make elab``.

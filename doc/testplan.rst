@@ -7,189 +7,140 @@ Method
 Expected values come from the bit-true reference model (``dv/model``), written from this
 specification, or from an independent implementation; never from the design. Tests are
 self-checking, run by ``make run-<test>``, print ``TEST PASSED`` or ``TEST FAILED`` and exit
-non-zero on failure. Random tests run on fixed seeds, with back-pressure on every AXI channel,
-with errors injected by the memory model, with reset under traffic, and from random initial state
-(``+verilator+rand+reset+2``). Assertions of the bound checkers are on in every test. Cover points
-are covergroups read from the coverage data file. Both shipped configurations run the top-level
-tests.
+non-zero on failure; the simulator's own exit status counts, so an assertion that stops the run
+fails the test. Random tests run on fixed seeds (given in the make fragment of each test) and
+from a random initial state (``+verilator+rand+reset+2``). The bound checkers of the units under
+test are compiled into every simulation test. The top-level tests collect covergroups, reported
+by ``make dv-top-coverage``.
 
-Status of each line: *exists* means the test is in the suite; *planned* means it has not been
-written. Only ``sw_driver`` exists today; ``make run-sw_driver`` was run and printed
-``TEST PASSED``. It checks ``sw/vtm_regs.h`` value by value against ``rtl/pkg/vtm_pkg.sv``,
-compiles the driver with ``gcc -Wall -Wextra -Werror -Wpedantic`` and runs it against a C model
-of the register block written from :doc:`registers`; it does not involve the RTL.
+``make test`` runs every test in ``TESTS`` (the fragments ``dv/mk/*.mk`` add them), with the
+known-failures list ``dv/known_failures.txt``. Status words below:
 
-Features, tests and cover points
---------------------------------
+in the suite
+   the test is in ``TESTS``; its fragment adds it because it passes against the RTL, and a
+   failure fails ``make test``;
+defined
+   the make target exists but the test is not in ``TESTS`` (reason given; :doc:`known-issues`);
+planned
+   not written.
+
+This page lists what exists; it does not record results. Results of runs are in the unit pages
+and in :doc:`known-issues`.
+
+Tests that exist
+----------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 45 15
+   :widths: 24 46 30
 
-   * - Feature
-     - Test
-     - Cover points
+   * - Tests (``make run-<test>``)
+     - What they check
      - Status
-   * - Register map: offsets, reset values, access types, W1C, PSLVERR for unmapped offsets,
-       read-only writes, refused writes, rings above NUM_RINGS and the windows of features not
-       built
-     - regs_access
-     - every mapped offset read and written; every PSLVERR cause; every W1C bit cleared; CONFIG
-       and CONFIG2 in both configurations
-     - planned
-   * - APB clock-domain crossing
-     - apb_cdc
-     - back-to-back transfers; clock ratios 5:1 and 1:1; PSLVERR returned; reset of both domains
-       during traffic
-     - planned
-   * - Software header and driver against the register map
-     - sw_driver
-     - every register access of initialisation, ring set-up, descriptor write (each word
-       checked against the layout), doorbell with wrap, ring full, completion by polling and by
-       interrupt status, drain, abort, restart after a descriptor error, refused calls; both
-       configurations' CONFIG; the model's own rule checks provoked to fail
-     - exists, passes
-   * - Ring set-up, doorbell, index wrap, ring full
-     - ring_basic
-     - SIZE 2 and 65535; PROD wrap; SIZE-1 descriptors outstanding; several descriptors per
-       doorbell; SIZE write clears PROD and CONS
-     - planned
-   * - Descriptor validation
-     - desc_validate
-     - each of the ten rules of :doc:`descriptor` failing alone; the largest legal value of each
-       field accepted; flags 2 and 3 ignored
-     - planned
-   * - Ring state machine
-     - ring_fsm
-     - every row of the transition table; ABORT with DRAIN in one write; ENABLE = 0 while
-       RUNNING; restart from STOPPED and from HALTED
-     - planned
-   * - Weighted round-robin between rings
-     - ring_wrr
-     - weights 0, 1 and 15; all rings requesting; a ring joining and leaving
-     - planned
-   * - Read DMA: bursts, alignment, 4 KB, IDs, errors
-     - rd_dma_unit
-     - every start offset within a beat; ends not aligned; 4 KB and 16-beat splits; all 16 IDs
-       in use; interleaved R data; SLVERR and DECERR on first, middle and last beat
-     - planned
-   * - Tile buffer input schedule
-     - top_sizes
-     - both slots; beats in any order; every NR x NT
-     - planned
-   * - QR decomposition against the model; the model against NumPy
-     - qr_unit, model_qr_numpy
-     - every NR x NT with NR >= NT; 40-cycle interval; latency below 200 cycles; zero and
-       rank-deficient columns
-     - planned
-   * - Distributor: sequence numbers, reorder slots, lane credits
-     - top_lanes
-     - sequence number wrap; reorder buffer full; each lane chosen; no credit on any lane
-     - planned
-   * - Detection lane against the model
-     - lane_unit
-     - every NT x constellation x K; ties; fewer than K valid paths; bits without
-       counter-hypothesis; size change between consecutive vectors
-     - planned
-   * - Output reorder and write DMA: order, packing, WSTRB, 4 KB, outstanding writes
-     - top_wr
-     - results out of order from every lane; bursts of 1 and 16 beats; partial first and last
-       beats; 4 KB split; 8 writes outstanding; status write
-     - planned
-   * - LLR format and sign
-     - top_llr
-     - CTRL.LLR_INV 0 and 1, changed between jobs; clip 1 and 127; scale 0 and 65535; every
-       constellation's bit order
-     - planned
-   * - Completion, interrupts, counters of completed jobs
-     - top_irq
-     - JOB_DONE with and without the flag; status write-back with and without the flag;
-       RING_DONE and RING_ERR per ring; interrupt outputs with enable 0 and 1; event and clear
-       on the same cycle
-     - planned
-   * - Drain and abort
-     - ring_drain, ring_abort
-     - drain with jobs in both contexts; abort in RUNNING and DRAINING; abort of an empty ring;
-       abort with a descriptor fetch outstanding
-     - planned
-   * - Errors: descriptor, H and y read, LLR write, status write
-     - top_errors
-     - each error code; error in the first, a middle and the last job of a ring; error with the
-       second context active; other rings unaffected
-     - planned
-   * - Reset under traffic and random initial state
-     - top_reset
-     - reset during reads, writes and APB transfers; start from random state
-     - planned
-   * - Performance targets (:doc:`performance`)
-     - perf_throughput, perf_qr, perf_latency
-     - measured cycles printed and compared with the targets
-     - planned
-   * - Counters, trace, capture, single-step
-     - with the features
-     - per the features' chapters
-     - planned (features not built)
+   * - ``common_fifo_d1``, ``_d2``, ``_d5``, ``common_skid``, ``common_pipe_reg``,
+       ``common_rr_arb_n1``, ``_n5``, ``common_wrr_arb_n3``, ``_n4``,
+       ``common_credit_cnt_m4``, ``_m5``, ``common_cdc_slow_dst``, ``common_cdc_fast_dst``,
+       ``common_sync_2ff``, ``common_rst_sync``, ``common_ram_1p``, ``common_ram_1r1w``,
+       ``common_clk_gate`` (``dv/mk/common.mk``, ``dv/tests/common``)
+     - each ``rtl/common`` cell against a behavioural model in its testbench, at the parameter
+       values in the test name, with the cell's bound checker
+     - in the suite
+   * - ``make formal`` (``formal-fifo``, ``formal-rr``, ``formal-credit``; ``dv/formal``)
+     - SymbiYosys proofs (prove mode) of ``vtm_fifo`` (depths 1, 2, 4, 5), ``vtm_rr_arb``
+       (2, 4, 5 requesters) and ``vtm_credit_cnt`` (maxima 4, 5)
+     - separate target, not in ``TESTS``
+   * - ``model_qr`` (``dv/mk/model_qr.mk``)
+     - the QR reference model against an independent NumPy check (``dv/model/tests/check_qr.py``)
+     - in the suite
+   * - ``model_det`` (``dv/mk/model_det.mk``)
+     - the detection reference model: exhaustive sizes against a NumPy max-log search, random
+       vectors against structural facts, and a second, independent Python implementation of
+       ``spec/detect`` (``dv/model/tests/check_det.py``)
+     - in the suite
+   * - ``sw_driver`` (``dv/mk/sw.mk``)
+     - ``sw/vtm_regs.h`` value by value against ``rtl/pkg/vtm_pkg.sv``; the driver compiled with
+       ``-Wall -Wextra -Werror -Wpedantic`` and run against a C model of the register block
+       written from :doc:`registers` (no RTL involved)
+     - in the suite
+   * - ``tb_tilebuf``, ``tb_tilebuf_perf``, ``tb_tilebuf_reset`` and the same three with
+       ``_dw64`` (``dv/mk/tb_qr.mk``, ``dv/tests/tilebuf``)
+     - the tile buffer at AXI_DW 128 and 64: element stream against a model of the input
+       schedule written from the specification, every size, aligned and unaligned beats, beats
+       in any order, error beats, back-pressure; latency and interval; reset under traffic
+     - in the suite
+   * - ``tb_qr_directed``, ``tb_qr_random``, ``tb_qr_stall``, ``tb_qr_corner``, ``tb_qr_perf``,
+       ``tb_qr_reset`` (MOD_MAX 256-QAM) and ``tb_qr_mod64``, ``tb_qr_directed_mod64``,
+       ``tb_qr_stall_mod64``, ``tb_qr_corner_mod64``, ``tb_qr_perf_mod64``,
+       ``tb_qr_reset_mod64`` (64-QAM, as in the test chip) (``dv/tests/qr``)
+     - R, z and the direction record bit for bit against ``vtm_model_qr``: directed and random
+       tiles of every NR x NT and y count, stalls on both outputs, zero and rank-deficient
+       columns reaching vectoring, 40-cycle interval and 200-cycle latency, reset under traffic
+     - in the suite
+   * - ``tb_lane_sizes``, ``tb_lane_streams``, ``tb_lane_corners``, ``tb_lane_ties``,
+       ``tb_lane_pressure`` and ``tb_lane_tc_`` of each (``dv/mk/tb_lane.mk``,
+       ``dv/tests/lane``)
+     - one lane (macro-cell set K_MAX 16, 256-QAM; test-chip set K_MAX 4, 64-QAM) against
+       ``vtm_model_detect``: LLRs, counters, survivor list and tag; every NT x constellation x K,
+       size changes back to back, zero and tiny diagonals, equal-PED constructions (ties
+       counted), output back-pressure, kills; every bound checker of the lane
+     - in the suite
+   * - ``tb_lane_interval``, ``tb_lane_latency``, ``tb_lane_tc_interval``,
+       ``tb_lane_tc_latency``; ``tb_lane`` (all lane tests on one seed)
+     - the lane's interval and latency against the contract of ``spec/detect``
+     - defined; fail today (:doc:`known-issues`)
+   * - ``top_e2e_4x4_qam64``, ``top_random_jobs``, ``top_unaligned``, ``top_backpressure``,
+       ``top_reset_traffic``, ``top_rand_init``, ``top_errors`` (both configurations) and
+       ``top_latency`` (macro-cell) (``dv/mk/dv_top.mk``, ``dv/tests/top``, environment in
+       ``dv/tb``)
+     - the block through its APB and AXI ports against the transaction model
+       ``dv/model/vtm_model_sys.cpp`` (which calls the QR and detection models): end-to-end
+       jobs; random jobs over every size, ring, flag, stride mode and LLR_INV; unaligned and
+       4 KB-crossing buffers; hard back-pressure with out-of-order, interleaved responses; reset
+       under traffic; random initial state; every error code and validation rule with a clean
+       second ring; single-vector latency. Port checkers ``vtm_top_axi_chk`` and
+       ``vtm_top_apb_chk`` and every unit checker bound
+     - defined; join ``TESTS`` once ``rtl/vtm.f`` names ``rtl/top/top.f``
+   * - ``top_throughput``, ``top_qr_interval``, ``top_abort_lanes``, ``top_desc_err_rob_full``
+       (macro-cell, ``dv/mk/dv_top_perf.mk``)
+     - the throughput and QR targets of :doc:`performance`; two corner cases of the
+       requirements (below)
+     - defined, as above
+
+The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
+``rtl/vtm.f`` and ``rtl/top/top.f``).
 
 Corner cases of the requirements
 --------------------------------
 
-Each is a directed test on a fixed seed, checked against the reference model, in the macro-cell
-configuration unless the test says otherwise. All five are planned; none has been written.
-
 Ring abort while tiles of the ring are in all four lanes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Test ``ring_abort_lanes``, planned.
-
-Ring 0 runs a long job (4 x 4 64-QAM, K = 10) and ring 1 another job. When every lane holds a
-vector of ring 0 (seen by the lane occupancy cover point), ring 0 is aborted. Checks: ring 0
-reaches STOPPED; its active jobs report ST_ABORTED in ring order; CONS and DONE_COUNT advance
-past them; no LLR write of ring 0 is issued after the abort for the killed vectors; every
-dispatched vector retires once (retire count equals dispatch count); ring 1's LLRs match the
-model and its job completes ST_OK. Cover: abort with 4 of 4 lanes holding ring 0 vectors.
-
+   ``top_abort_lanes`` (defined). Ring 0 runs a 512-vector 4 x 4 64-QAM K = 10 job, ring 1 a
+   64-vector job; when every lane holds a vector of ring 0, ring 0 is aborted. Checks: ring 0
+   reaches STOPPED with ST_ABORTED, CONS and DONE_COUNT past the job, the LLR bytes written are
+   a prefix of the area and equal the model's, every dispatched vector retires once; ring 1
+   matches the model.
 A zero or rank-deficient H column reaching CORDIC vectoring
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Test ``qr_rank_deficient``, planned.
-
-H with an all-zero column, H with two equal columns, and H with a column that becomes zero
-after the first rotations, for NR x NT of 4 x 4, 4 x 2 and 2 x 2. Checks: R, z and LLRs equal
-the model's bit for bit; no X; the QR engine keeps its interval; the lane completes the vector
-(ties resolved by the fixed tie order). Cover: vectoring with a zero input pair at each stage.
-
+   ``tb_qr_corner`` and ``tb_qr_corner_mod64`` (in the suite): zero columns at every position,
+   zero rows, dependent and identical columns, for every NR x NT, bit for bit against the model.
+   At the top level, planned (no top-level test builds such an H).
 Equal PEDs across the sorter with a fixed tie order
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Test ``lane_ties``, planned.
-
-Vectors built so that several children and several paths have equal PEDs at every level,
-including the last-level 2K-1 expansion and the discarded-path sorter. Checks: survivor order
-and LLRs equal the model, which applies the tie rule of the detection chapter. Cover: ties of
-2 and of K paths at each level.
-
+   ``tb_lane_ties`` and ``tb_lane_tc_ties`` (in the suite): equal-PED constructions, survivor
+   order and LLRs against the model; the ties the sorters saw are counted and must not be 0.
 Back-to-back jobs changing NT, constellation and K in the same pipeline
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Test ``lane_size_change``, planned.
-
-A ring holds consecutive single-tile jobs with (NT, constellation, K) changing every job. In
-the test-chip configuration (one lane, so every vector shares the pipeline) the sequence is,
-for example, (4, 64-QAM, 4), (1, QPSK, 1), (3, 16-QAM, 2), (2, 64-QAM, 3); in the macro-cell
-configuration, (4, 64-QAM, 10), (1, QPSK, 1), (3, 256-QAM, 16), (2, 16-QAM, 4), with the jobs
-spaced so that lane 0, the lowest-numbered lane with a credit, takes consecutive vectors.
-Checks: every LLR equals the model; the stages drain between sizes; no vector of one size is
-processed with another's parameters. Cover: each pair of consecutive (NT, constellation)
-changes within one lane.
-
+   ``tb_lane_streams`` and ``tb_lane_sizes`` (in the suite): size changes from vector to vector
+   without a drain, at lane level. At the top level ``top_random_jobs`` mixes sizes between
+   jobs (defined); a test-chip test that forces consecutive vectors of different sizes into its
+   one lane is planned.
 A read error on a descriptor in the middle of a ring while the reorder buffer is full
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   ``top_desc_err_rob_full`` (defined). Five jobs; job 2's vectors fill the reorder buffer while
+   the write channel is held; the descriptor read of job 3 returns SLVERR. Checks: jobs 1 and 2
+   complete ST_OK, the ring halts with ST_DESC_ERR, ERR_ADDR descriptor 3, CONS 2; descriptors 4
+   and 5 are not read; after re-enabling, jobs 3 to 5 complete ST_OK.
 
-Test ``desc_err_rob_full``, planned.
+Planned
+-------
 
-A ring of five jobs; the memory model returns SLVERR on the descriptor read of job 3 while the
-write channel is back-pressured so that the reorder buffer is full. Checks: jobs 1 and 2
-complete ST_OK with correct LLRs; the ring halts with ERR_CODE ST_DESC_ERR and ERR_ADDR the
-address of descriptor 3; CONS points at descriptor 3; job 3 is not started and descriptors
-4 and 5 are not fetched; after the descriptor is readable again and the ring is re-enabled,
-jobs 3 to 5 complete ST_OK. Cover: descriptor error with the reorder buffer full.
+- Unit tests of the register file (every offset, reset value, access type, PSLVERR cause), the
+  APB crossing (clock ratios, reset of both domains), the job manager (ring state machine,
+  weighted round-robin, drain and abort rows), the read DMA, the write DMA, the output reorder
+  and the distributor. These units are exercised today only through the top-level tests.
+- Tests of counters, trace, capture, single-step and the rotation replay, with the features.

@@ -11,13 +11,33 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`); the
 algorithms are `doc/spec/qr.rst` and `doc/spec/detect.rst`. What is not built yet, the tests that
 fail and the targets not met are listed in `doc/known-issues.rst`.
 
+## Features
+
+- Up to four layers and four receive antennas (NT <= NR <= 4), QPSK to 256-QAM, K = 1 to 16
+  per job (within the configuration's K_MAX and largest constellation).
+- CORDIC QR decomposition (2D, Householder 3D and 4D/2D processors with coarse rotation), one
+  4x4 H with four y vectors per about 40 cycles per engine.
+- Soft-output K-Best detection with discarded-path selection and the relaxed fill rule; 8-bit
+  LLRs with a programmable scale, clip and sign.
+- Descriptor rings (64-byte descriptors) with doorbells, weighted round-robin between rings,
+  two jobs in flight per ring, drain, abort, per-job error reporting, status write-back and
+  level interrupts.
+- One AXI4 manager (bursts up to 16 beats, 16 reads and 8 writes in flight; H and y at any
+  4-byte address, LLRs at any byte) and one APB4 subordinate on its own clock.
+
+## Not built yet
+
+See `doc/known-issues.rst`: the rotation replay (so G, the vectors per H, is at most 4), and the
+debug unit (performance counters, trace, capture; their register windows answer PSLVERR).
+Single-step is built in the job manager but not yet tested.
+
 ## Block diagram
 
 ```
  APB4 --vtm_apb_cdc--> vtm_regs
                           |
                      vtm_job_mgr --fetch--> vtm_rd_dma <==AXI4 AR/R==>
-                      |   |   ^                 | beats by read ID
+                      |   |   | tile order      | beats by read ID
                       |   |   |                 v
                       |   |   |       vtm_tile_buf[e] (ping-pong, per QR engine)
                       |   |   |                 | H row by row, then the y elements
@@ -25,7 +45,7 @@ fail and the targets not met are listed in `doc/known-issues.rst`.
                       |   |   |       vtm_qr_engine[e] (CORDIC 2D / 3D / 4D-2D)
                       |   |   |                 | R, z
                       |   |   |                 v
-                      |   |   +------ vtm_rz_dist (R per group, sequence numbers, lane credits)
+                      |   |   +-----> vtm_rz_dist (sequence numbers, reorder slots, credits)
                       |   |                     | R + z + tags
                       |   |                     v
                       |   |           vtm_lane[l] (K-Best levels, discarded paths, LLR unit)
@@ -45,6 +65,8 @@ fail and the targets not met are listed in `doc/known-issues.rst`.
 | largest constellation | 256-QAM | 64-QAM |
 | descriptor rings | 8 | 2 |
 | AXI data width | 128 | 64 |
+| output reorder entries | 64 | 16 |
+| trace depth (parameter only) | 2048 | 64 |
 
 ## Repository
 
@@ -57,19 +79,24 @@ fail and the targets not met are listed in `doc/known-issues.rst`.
 
 ## Build and test
 
-Needs Verilator 5.052, slang, Yosys with read_slang, Verible, SymbiYosys, g++ and Python 3 with
-NumPy; the layout targets need the OpenROAD flow scripts in `FLOW_HOME`.
+Needs Verilator 5.052, slang, Yosys with read_slang, Verible, SymbiYosys, g++, gcc and Python 3
+with NumPy; the layout targets need the OpenROAD flow scripts in `FLOW_HOME`. NumPy is taken from
+the Debian package `python3-numpy`, which `.ci/run` installs with apt together with make, g++,
+python3 and git; the EDA tools are expected on the machine.
 
 ```
 make lint    # Verilator -Wall and slang on every lint top, Verible format check
 make elab    # Yosys read_slang: no latch, combinational loop, undriven or multiply driven net
 make test    # every self-checking test in TESTS, fixed seeds, one summary line
 make formal  # SymbiYosys proofs of the FIFO, round-robin arbiter and credit counter
+make run-<test>   # one test, e.g. make run-tb_qr_perf; doc/testplan.rst lists them
 ```
 
 The test command is `make test`; `.ci/run` runs `make lint`, `make elab` and `make test` on a
-clean clone. A test on the known-failures list (`dv/known_failures.txt`, also in
-`doc/known-issues.rst`) is reported and does not fail the run; any other failure does.
+clean clone. The lint and elaboration tops are the units (each `dv/mk/*.mk` adds its own); the
+top-level tests (`top_*`) are not in `make test` yet and run with `make run-<test>`. A test on
+the known-failures list (`dv/known_failures.txt`, also in `doc/known-issues.rst`) is reported
+and does not fail the run; any other failure does.
 
 ## Measured results
 
@@ -78,4 +105,11 @@ Figures come from the make target named beside them; `doc/synthesis.rst` and
 
 - Unit synthesis on asap7 at 2 ns before placement (`make syn-unit UNIT=<unit>`): the job
   manager, read DMA, write DMA, R/z distributor and output reorder meet setup at both corners
-  (`doc/synthesis.rst` has the cell counts and slacks).
+  (`doc/synthesis.rst` has the cell counts and slacks; measured before the latest job manager
+  and write DMA changes). The QR engine (`make syn-qr`) and the
+  lane's level stage and LLR unit (`make syn-lane-level`, `make syn-lane-llr`) have their
+  results in their unit pages; the tops (`make synth`, `make pnr`) have not been run.
+- QR engine alone (`make run-tb_qr_perf`, seed 205): 4x4 with four y vectors back to back, one
+  tile every 39.00 cycles (target 40), latency first input to first output up to 194 cycles
+  (target 200).
+- The customer's throughput and latency targets are not measured yet (`doc/performance.rst`).
