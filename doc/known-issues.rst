@@ -52,11 +52,18 @@ Limits of the design as built
   of the throughput target, is not DP-bound.
 - QR engine latency: the specification's schedule estimate was about 181 cycles from the first
   input element to the first output vector (4 x 4, four y). Measured by ``make run-tb_qr_perf``
-  (seed 205, unit level): 173 cycles for an isolated 4 x 4 tile with four y, up to 194 cycles in
-  a back-to-back stream of such tiles at one tile every 39.00 cycles. Both are within the
-  targets (200 cycles, 40 cycles) with a margin of 6 cycles and 1 cycle.
-- The detection lane's latency exceeds the target at 4 x 4 64-QAM, K = 4 (see "Tests defined
-  but not in the suite").
+  (seed 205, unit level): 175 cycles for an isolated 4 x 4 tile with four y, up to 196 cycles in
+  a back-to-back stream of such tiles (mean interval 39.33 cycles). Both are within the targets
+  (200 cycles, 40 cycles), with 4 cycles of latency margin. The engine admits a full-size tile at
+  most every 39 cycles (a fixed spacing in ``vtm_qr_global_ctrl``) so that a stream does not
+  queue inside it.
+- QR engine size: ``make syn-qr`` counts 389,903 cells for one engine, because every word of the
+  stage register banks is a flop; the macro-cell configuration has two engines.
+- Detection lane latency margin: the level pipeline takes exactly K + 6 cycles per level; at
+  4 x 4 64-QAM K = 4 the lane has no margin against its latency target (see the failing tests).
+  The last-level and LLR unit takes about 3K + 15 cycles, above its share 2K + 25 of the
+  specification's lane formula for K above 10, because the 2K - 1 last-level announcements start
+  only when all K parents are sorted; the whole-lane targets of the measured large sizes are met.
 
 Specification and package
 -------------------------
@@ -68,25 +75,53 @@ register map gives.)
 Tests that fail
 ---------------
 
-``dv/known_failures.txt`` lists no test today: every test in ``TESTS`` is expected to pass.
+These tests are in ``make test`` and fail; ``dv/known_failures.txt`` lists the same, so CI
+reports them without failing. Figures from ``make test`` on a clean clone.
 
-Tests defined but not in the suite
+- ``tb_lane_latency`` (seed 107): lane latency, input FIFO pop to output with no back-pressure,
+  at 4 x 4 64-QAM K = 4 (a DP-bound size) 102 to 104 cycles against the target
+  2 NT (I + 6) + (I - 1) + 20 = 103 of ``spec/detect``. Best figure 104 for the worst vector.
+  Every other measured size meets its target (4 x 4 64-QAM K = 10: 143 to 144 of 157;
+  4 x 4 256-QAM K = 16: 199 of 211).
+- ``tb_lane_interval`` (seed 103): NT = 3 16-QAM K = 5 takes 158 cycles for 31 vectors against
+  31 x 5 + 2 = 157.
+- ``tb_lane_tc_interval`` (test-chip set, input FIFO depth 1, seed 203): NT = 3 16-QAM K = 4
+  takes 128 cycles for 31 vectors against 31 x 4 + 2 = 126. The same size meets its interval in
+  the macro-cell set (input FIFO depth 2); the cause is not established.
+- ``top_throughput`` (seed 111): the specified job (4 x 4 64-QAM K = 10, 4,096 vectors, 12
+  subcarriers per H) is refused as bad descriptor, because the rotation replay is not built.
+  The same job with G = 4: 5.808 cycles per vector at the lanes (target 2.5), read utilisation
+  80 % at the target rate (target below 60 %), write 60 % (target below 75 %, met).
+
+``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
+
+Targets not met and checks not run
 ----------------------------------
 
-These tests have make targets but are not in ``TESTS`` (so ``make test`` does not run them):
-
-- ``tb_lane_latency`` and ``tb_lane_tc_latency`` (``dv/mk/tb_lane.mk``): fail. The lane latency,
-  input FIFO pop to ``lane_rob_valid_o`` with no back-pressure, is above the target
-  2 NT (I + 6) + (I - 1) + 20 of ``spec/detect`` for 4 x 4 64-QAM at K = 4 (target 103 cycles,
-  measured 102 to 107 on the last runs); the other measured sizes meet it.
-- ``tb_lane_interval`` and ``tb_lane_tc_interval``: fail. At I = 4 some sizes (NT = 3 16-QAM
-  K = 4, and NT = 4 QPSK K = 4 in the test-chip set) take slightly more than 4 cycles per vector
-  in steady state (127 to 128 cycles for 31 intervals, 124 + 2 allowed).
-- ``tb_lane`` (every lane test on one seed, for interactive use): includes the two failing ones.
-- The top-level tests of ``dv/mk/dv_top.mk`` and ``dv/mk/dv_top_perf.mk`` (``top_*``): not in
-  ``TESTS`` until the design file list ``rtl/vtm.f`` names ``rtl/top/top.f`` (the fragment's own
-  rule); they are run with ``make run-<test>`` or ``make dv-top-tests``. Their results are not
-  recorded in this specification yet.
+- Throughput target: see ``top_throughput`` above.
+- ``make syn-lane-llr`` (the lane's last-level and LLR unit alone, asap7, 2 ns, before
+  placement): run twice; worst slow-corner setup slack -204.4 ps on the first run and -29.5 ps on
+  the second (final RTL), from the input ``lvl_llr_kb_i`` into the first-child block's first
+  register (``u_fc.s1_q`` of ``vtm_kb_fc``), with the 30 % port budget of ``syn/lane``. Not fixed.
+  ``make syn-lane-level`` meets 2 ns (+34.1 ps), on the RTL before its last edit (a logically
+  equal pass condition, not synthesized again).
+- ``make syn-unit`` figures of ``doc/synthesis.rst`` predate the last changes of the job manager
+  and the write DMA; the DP unit and the whole lane were not synthesized.
+- ``make synth`` (macro-cell top) and ``make pnr`` (test-chip top through the layout flow) have
+  not been run; the gate-level simulation of a synthesized netlist has not been run.
+- CI time: ``make test`` took about 18 minutes on a clean clone on an 8-core machine (four large
+  simulator builds: the lane testbench in two parameter sets and the top level in both
+  configurations), and ``make elab`` needs about 9 GB of memory for ``vtm_top_macro``; the
+  requirements aim at ten minutes.
+- Coverage (90 % of lines and branches), the mutation run (30 planted faults drawn with shuf) and
+  formal proofs beyond the FIFO, round-robin arbiter and credit counter are not set up. The
+  covergroups of the top-level environment are reported by ``make dv-top-coverage`` and are
+  partly hit (NT x constellation x K 109 of 256 bins; ring states idle, draining and aborting
+  never seen).
+- Planted-bug runs were made once each on copies of the design (wrong LLR bit, dropped AXI beat,
+  late interrupt at the top; wrong LLR bit, reversed tie order, dropped credit in the lane;
+  wrong CORDIC direction, wrong normalisation constant, dropped record flag, dropped tile-buffer
+  beat in the QR and tile-buffer tests), and each was caught; they are not kept as a make target.
 
 Verification not written
 ------------------------
@@ -94,5 +129,9 @@ Verification not written
 - Unit tests of the register file, the APB crossing, the job manager, the read DMA, the write
   DMA, the output reorder and the distributor: none exists; these units are tested only through
   the top-level tests (:doc:`testplan`).
-- Performance targets: the top-level tests ``top_throughput``, ``top_qr_interval`` and
-  ``top_latency`` exist; no result of theirs is recorded here yet (:doc:`performance`).
+- Single-step: built, not tested (above).
+- The tile buffer's y port toward the rotation replay is not built, so it is not tested.
+- The top-level performance and corner-case tests read internal wires of ``vtm_top`` through
+  hierarchical references from their classes (macro-cell only); renaming those wires breaks
+  them. The abort test checks the aborted ring itself, because the system model has no abort.
+- Only one seed per test runs in ``make test``.

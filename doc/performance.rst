@@ -7,8 +7,9 @@ Targets
 The customer's targets, as the requirements state them, for the macro-cell configuration. Each
 target has the make target that measures it at the top level (the test's source is
 ``dv/tests/top/<test>.svh``; ``dv/mk/dv_top.mk`` and ``dv/mk/dv_top_perf.mk`` give the seeds).
-These tests are written; no result of theirs is recorded here yet, so every target reads "not
-yet measured". Unit-level measurements of the QR engine and of the lane are in the next section.
+The results below are from ``make test`` on a clean clone (each test's fixed seed, 40-cycle
+memory model without back-pressure where the test says so). Unit-level measurements of the QR
+engine and of the lane are in the next section.
 
 .. list-table::
    :header-rows: 1
@@ -21,15 +22,18 @@ yet measured". Unit-level measurements of the QR engine and of the lane are in t
        sustained over a 4,096-vector job with 12 subcarriers per H, with read utilization below
        60% and write utilization below 75% against a 40-cycle memory model."
      - ``make run-top_throughput``
-     - not yet measured; the specified job (G = 12) is rejected until the rotation replay is
-       built, so the test also runs the same sizes with G = 4
+     - **not met**: the specified job (G = 12) is rejected as bad descriptor until the rotation
+       replay is built. The same sizes with G = 4 (seed 111): 5.808 cycles per vector at the
+       lanes, read 2.0 beats per vector (80 % at the target rate; 33.6 % of the cycles measured),
+       write 1.5 beats per vector (60 % at the target rate). The test fails (:doc:`known-issues`).
    * - "Each QR engine keeps its 40-cycle interval, with H-in to R-out latency within 200
        cycles."
      - ``make run-top_qr_interval``
-     - not yet measured at the top; unit level see below
+     - met (seed 112): 160 tiles on the two engines, none kept waiting past 40 cycles; 4 x 4
+       H-in to R-out 175 to 196 cycles
    * - "A single-vector job finishes within 700 cycles from doorbell to interrupt."
      - ``make run-top_latency``
-     - not yet measured
+     - met (seed 107): worst 594 cycles, at 4 x 4 256-QAM K = 16; no size above 700
    * - "Enabling trace and all counters costs no more than 1% of throughput."
      - none (trace and counters not built)
      - not measurable
@@ -41,15 +45,17 @@ Unit-level measurements
 -----------------------
 
 - QR engine, ``make run-tb_qr_perf`` (seed 205, engine alone, MOD_MAX 256-QAM, TEST PASSED):
-  4 x 4 with four y vectors back to back, one tile every 39.00 cycles (target 40), latency from
-  the first input element to the first output vector up to 194 cycles in that stream (target
-  200); isolated tiles 23 cycles (1 x 1, one y) to 173 cycles (4 x 4, four y), 155 cycles for
-  4 x 4 with one y. A sustained stream of 4 x 4 tiles offered every 40 cycles is taken without
-  lag, latency up to 193 cycles.
-- Detection lane, ``make run-tb_lane_interval`` and ``make run-tb_lane_latency`` (and their
-  test-chip versions ``tb_lane_tc_*``): both fail today (:doc:`known-issues`). Latency from the
-  input FIFO pop to the lane output is above the target of ``spec/detect`` at 4 x 4 64-QAM,
-  K = 4; the interval is slightly above I = 4 for some sizes at K = 4.
+  4 x 4 with four y vectors back to back, mean interval 39.33 cycles (target 40), latency from
+  the first input element to the first output vector up to 196 cycles in that stream (target
+  200); an isolated 4 x 4 tile with four y 175 cycles. 300 tiles of 4 x 4 with four y offered
+  every 40 cycles are taken without lag, latency up to 196 cycles.
+- Detection lane, ``make run-tb_lane_latency`` (seed 107): latency from the input FIFO pop to
+  the lane output 143 to 144 cycles at 4 x 4 64-QAM K = 10 (target 157), 199 cycles at 4 x 4
+  256-QAM K = 16 (target 211); 102 to 104 cycles at 4 x 4 64-QAM K = 4 (target 103), so the
+  test fails. ``make run-tb_lane_interval`` (seed 103): fails at NT = 3 16-QAM K = 5 (158 cycles
+  for 31 vectors, limit 157); ``make run-tb_lane_tc_interval`` fails at NT = 3 16-QAM K = 4
+  (128 cycles for 31 vectors, limit 126). Every other size streamed meets one vector every
+  max(K, 4) cycles, 4 x 4 64-QAM K = 10 included (:doc:`known-issues`).
 
 Throughput and latency budget
 -----------------------------

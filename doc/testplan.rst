@@ -87,7 +87,8 @@ Tests that exist
    * - ``tb_lane_interval``, ``tb_lane_latency``, ``tb_lane_tc_interval``,
        ``tb_lane_tc_latency``; ``tb_lane`` (all lane tests on one seed)
      - the lane's interval and latency against the contract of ``spec/detect``
-     - defined; fail today (:doc:`known-issues`)
+     - in the suite; ``tb_lane_interval``, ``tb_lane_latency`` and ``tb_lane_tc_interval`` fail
+       (:doc:`known-issues`); ``tb_lane`` by name only
    * - ``top_e2e_4x4_qam64``, ``top_random_jobs``, ``top_unaligned``, ``top_backpressure``,
        ``top_reset_traffic``, ``top_rand_init``, ``top_errors`` (both configurations) and
        ``top_latency`` (macro-cell) (``dv/mk/dv_top.mk``, ``dv/tests/top``, environment in
@@ -99,12 +100,12 @@ Tests that exist
        under traffic; random initial state; every error code and validation rule with a clean
        second ring; single-vector latency. Port checkers ``vtm_top_axi_chk`` and
        ``vtm_top_apb_chk`` and every unit checker bound
-     - defined; join ``TESTS`` once ``rtl/vtm.f`` names ``rtl/top/top.f``
+     - in the suite
    * - ``top_throughput``, ``top_qr_interval``, ``top_abort_lanes``, ``top_desc_err_rob_full``
        (macro-cell, ``dv/mk/dv_top_perf.mk``)
      - the throughput and QR targets of :doc:`performance`; two corner cases of the
        requirements (below)
-     - defined, as above
+     - in the suite; ``top_throughput`` fails (:doc:`known-issues`)
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
 ``rtl/vtm.f`` and ``rtl/top/top.f``).
@@ -113,7 +114,7 @@ Corner cases of the requirements
 --------------------------------
 
 Ring abort while tiles of the ring are in all four lanes
-   ``top_abort_lanes`` (defined). Ring 0 runs a 512-vector 4 x 4 64-QAM K = 10 job, ring 1 a
+   ``top_abort_lanes`` (in the suite). Ring 0 runs a 512-vector 4 x 4 64-QAM K = 10 job, ring 1 a
    64-vector job; when every lane holds a vector of ring 0, ring 0 is aborted. Checks: ring 0
    reaches STOPPED with ST_ABORTED, CONS and DONE_COUNT past the job, the LLR bytes written are
    a prefix of the area and equal the model's, every dispatched vector retires once; ring 1
@@ -128,10 +129,10 @@ Equal PEDs across the sorter with a fixed tie order
 Back-to-back jobs changing NT, constellation and K in the same pipeline
    ``tb_lane_streams`` and ``tb_lane_sizes`` (in the suite): size changes from vector to vector
    without a drain, at lane level. At the top level ``top_random_jobs`` mixes sizes between
-   jobs (defined); a test-chip test that forces consecutive vectors of different sizes into its
+   jobs (in the suite); a test-chip test that forces consecutive vectors of different sizes into its
    one lane is planned.
 A read error on a descriptor in the middle of a ring while the reorder buffer is full
-   ``top_desc_err_rob_full`` (defined). Five jobs; job 2's vectors fill the reorder buffer while
+   ``top_desc_err_rob_full`` (in the suite). Five jobs; job 2's vectors fill the reorder buffer while
    the write channel is held; the descriptor read of job 3 returns SLVERR. Checks: jobs 1 and 2
    complete ST_OK, the ring halts with ST_DESC_ERR, ERR_ADDR descriptor 3, CONS 2; descriptors 4
    and 5 are not read; after re-enabling, jobs 3 to 5 complete ST_OK.

@@ -195,22 +195,18 @@ Timing (make syn-qr)
    ``make syn-qr`` (synthesis with the layout flow, platform asap7, hierarchical, then timing
    of the synthesized netlist at both corners with ideal clocks, data pins only, 2.000 ns core
    clock, ports budgeted 30% of the period outside the engine, ``syn/qr/constraint.sdc``) was
-   run once, on the RTL before the admission change and before the S2 operand register above;
-   the synthesis took about 90 minutes. Its report
-   (``build/rtl-qr/syn/timing.rpt``):
+   run twice.
 
-   - cells: 388,160 standard cells, no macros (every register bank word is a flop);
-   - slow corner (WC) setup: worst slack -29.4 ps, from S2's sequencer (``pass_q``) through the
-     tag check, the issue arbitration, the operand multiplexers and the coarse rotation's
-     negation to the 4D/2D processor's input register (logic depth 42);
-   - slow corner hold: +70.2 ps; fast corner (BC) setup: +718.9 ps (``tb_qr_data_i`` to
-     ``tb_qr_ready_o``), hold +32.4 ps.
-
-   The failing path is cut by the S2 operand register (one cycle more per S2 operation; the
-   latency figures above were measured with it). ``make syn-qr`` has not been rerun since, so
-   the slack of the design as it stands is not measured: the next worst paths are not known,
-   and S3's and S4's issue paths (two slots each, shorter multiplexers, no register added) are
-   the first to check.
+   - First run, on the RTL before the admission change and the S2 operand register above:
+     388,160 cells; slow corner (WC) setup -29.4 ps, from S2's sequencer (``pass_q``) through
+     the tag check, the issue arbitration, the operand multiplexers and the coarse rotation's
+     negation to the 4D/2D processor's input register (logic depth 42). The S2 operand register
+     cuts that path.
+   - Second run, on the RTL as it stands: 389,903 standard cells, no macros (every register
+     bank word is a flop); WC setup +275.6 ps, worst path from S4's sequencer (``pass_q``) to
+     its 2D processor's input register ``p0_y_q`` (logic depth 36); WC hold +70.2 ps; fast
+     corner (BC) setup +722.0 ps (``tb_qr_data_i`` to ``tb_qr_ready_o``), BC hold +32.4 ps.
+     Every path meets 2 ns at both corners before placement (ideal clocks, no wire parasitics).
 
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or

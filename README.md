@@ -93,23 +93,31 @@ make run-<test>   # one test, e.g. make run-tb_qr_perf; doc/testplan.rst lists t
 ```
 
 The test command is `make test`; `.ci/run` runs `make lint`, `make elab` and `make test` on a
-clean clone. The lint and elaboration tops are the units (each `dv/mk/*.mk` adds its own); the
-top-level tests (`top_*`) are not in `make test` yet and run with `make run-<test>`. A test on
-the known-failures list (`dv/known_failures.txt`, also in `doc/known-issues.rst`) is reported
-and does not fail the run; any other failure does.
+clean clone. The lint and elaboration tops are the units and the two configuration wrappers
+(each `dv/mk/*.mk` adds its own). A test on the known-failures list (`dv/known_failures.txt`,
+also in `doc/known-issues.rst`) is reported and does not fail the run; any other failure does.
+`make test` builds four large simulators (the lane testbench in two parameter sets, the top
+level in both configurations) and took about 18 minutes on an 8-core machine, beyond the
+ten-minute aim.
 
 ## Measured results
 
 Figures come from the make target named beside them; `doc/synthesis.rst` and
 `doc/performance.rst` give the conditions.
 
-- Unit synthesis on asap7 at 2 ns before placement (`make syn-unit UNIT=<unit>`): the job
-  manager, read DMA, write DMA, R/z distributor and output reorder meet setup at both corners
-  (`doc/synthesis.rst` has the cell counts and slacks; measured before the latest job manager
-  and write DMA changes). The QR engine (`make syn-qr`) and the
-  lane's level stage and LLR unit (`make syn-lane-level`, `make syn-lane-llr`) have their
-  results in their unit pages; the tops (`make synth`, `make pnr`) have not been run.
-- QR engine alone (`make run-tb_qr_perf`, seed 205): 4x4 with four y vectors back to back, one
-  tile every 39.00 cycles (target 40), latency first input to first output up to 194 cycles
-  (target 200).
-- The customer's throughput and latency targets are not measured yet (`doc/performance.rst`).
+- Single-vector job, doorbell to interrupt (`make run-top_latency`, macro-cell): worst 594
+  cycles (4x4 256-QAM K=16) against the 700-cycle target; met for every size.
+- QR engines at the top (`make run-top_qr_interval`): 40-cycle interval kept, H-in to R-out
+  latency up to 196 cycles (target 200). Engine alone (`make run-tb_qr_perf`): mean interval
+  39.33 cycles, latency up to 196 cycles.
+- Throughput (`make run-top_throughput`): **not met**. The specified job (G = 12) is refused
+  because the rotation replay is not built; with G = 4 the four lanes take one vector every
+  5.81 cycles (target 2.5).
+- Detection lane (`make run-tb_lane_latency`): 143 to 144 cycles at 4x4 64-QAM K=10, 199 cycles
+  at 4x4 256-QAM K=16; one DP-bound size misses its latency target by one cycle, and two sizes
+  miss one vector every max(K,4) cycles by one or two cycles in 31 (`doc/known-issues.rst`).
+- Synthesis on asap7 at 2 ns before placement: the QR engine (`make syn-qr`, 389,903 cells,
+  +275.6 ps at the slow corner) and one lane level stage (`make syn-lane-level`, +34.1 ps) meet
+  setup; the lane's LLR unit (`make syn-lane-llr`) misses by 29.5 ps; the system units
+  (`make syn-unit UNIT=<unit>`, `doc/synthesis.rst`) met setup before their latest changes.
+  The tops (`make synth`, `make pnr`) have not been run.
