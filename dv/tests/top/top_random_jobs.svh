@@ -9,7 +9,6 @@
 class top_random_jobs extends vtm_test_base;
   function new(vtm_env env_i);
     super.new("top_random_jobs", env_i);
-    min_jobs = 100;
   endfunction
 
   virtual function void configure();
@@ -49,6 +48,8 @@ class top_random_jobs extends vtm_test_base;
           combo_k.push_back(rng.range(1, cfg.k_max));
         end
     foreach (combo_nt[i]) idx.push_back(i);
+    // Every job made here must come back compared (macro-cell 296, test-chip 78).
+    min_jobs = idx.size();
     for (int i = idx.size() - 1; i > 0; i--) begin
       sw = rng.range(0, i);
       tmp = idx[i];
