@@ -248,7 +248,7 @@ module vtm_tile_disp
   always_comb begin
     tb_cmd_o       = '0;
     tb_cmd_o.hdr   = tile_q.hdr;
-    tb_cmd_o.slot  = slot_q;
+    tb_cmd_o.slot  = TB_SLOT_W'(slot_q);
     tb_cmd_o.elems = tile_q.elems;
     for (int unsigned e = 0; e < NUM_QR; e++) begin
       tb_cmd_valid_o[e] = tb_pend_q && (eng_q == EngIdxW'(e));
@@ -263,7 +263,7 @@ module vtm_tile_disp
     fetch_cmd_o.ctx                 = tile_q.hdr.ctx;
     fetch_cmd_o.ring                = tile_q.hdr.ring;
     fetch_cmd_o.engine[EngIdxW-1:0] = eng_q;
-    fetch_cmd_o.slot                = slot_q;
+    fetch_cmd_o.slot                = TB_SLOT_W'(slot_q);
     if (h_pend_q) begin
       fetch_cmd_o.addr   = tile_q.h_addr;
       fetch_cmd_o.nbytes = FETCH_LEN_W'({tile_q.h_elems, 2'b00});

@@ -211,7 +211,25 @@ package vtm_pkg;
   localparam int unsigned TB_Y_OFFSET = NR_MAX * NT_MAX;
   localparam int unsigned TB_SLOT_ELEMS = TB_Y_OFFSET + Y_PER_TILE * NR_MAX;
   localparam int unsigned TB_ELEM_W = $clog2(TB_SLOT_ELEMS);
-  localparam int unsigned TB_SLOTS = 2;  // ping-pong
+  // Slots per tile buffer: a parameter of vtm_tile_buf (SLOTS, 2 .. TB_SLOTS_MAX, chosen per
+  // configuration by vtm_top); the slot index fields below are sized for the largest.
+  localparam int unsigned TB_SLOTS_MAX = 8;
+  localparam int unsigned TB_SLOT_W = $clog2(TB_SLOTS_MAX);
+  localparam int unsigned TB_SLOTS = 2;  // slots of vtm_tile_buf until it takes SLOTS
+
+  // ---------------------------------------------------------------------------------------------
+  // Rotation replay. A group of G subcarriers that share one H is one TILE_H tile (H and its
+  // first min(G, Y_PER_TILE) y vectors) followed by TILE_Y tiles (up to Y_PER_TILE y vectors
+  // each) sent to the same QR engine. A group with more than one tile holds one record entry of
+  // its engine, allocated by the job manager when it dispatches the TILE_H tile and named by
+  // vtm_tile_hdr_t.rec in every tile of the group: the entry is the index of the direction
+  // record in that engine's rotation replay and of the group's R in the distributor. The job
+  // manager frees the entry when the distributor reports the group's last vector
+  // (vtm_rec_free_t), or when the owning job context is freed with the group still open
+  // (abort, error), so neither the replay nor the distributor tracks occupancy.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned REC_DEPTH_MAX = 8;  // record entries per QR engine, largest config
+  localparam int unsigned REC_W = $clog2(REC_DEPTH_MAX);
 
   // ---------------------------------------------------------------------------------------------
   // Job manager -> read DMA: fetch command.
@@ -230,7 +248,7 @@ package vtm_pkg;
     logic [CTX_W-1:0]       ctx;     // owning job context (ring * 2 + slot)
     logic [RING_W-1:0]      ring;
     logic [QR_IDX_W-1:0]    engine;  // tile buffer (FETCH_TILE)
-    logic                   slot;    // tile slot (FETCH_TILE)
+    logic [TB_SLOT_W-1:0]   slot;    // tile slot (FETCH_TILE)
     logic [TB_ELEM_W-1:0]   elem;    // first complex element in the slot (FETCH_TILE)
   } vtm_fetch_cmd_t;
 
@@ -240,7 +258,7 @@ package vtm_pkg;
 
   typedef struct packed {
     logic [QR_IDX_W-1:0]       engine;
-    logic                      slot;
+    logic [TB_SLOT_W-1:0]      slot;
     logic [TB_ELEM_W-1:0]      elem_lane0;  // slot element of beat lane 0, modulo 2^TB_ELEM_W
     logic [BEAT_LANES_MAX-1:0] lane_valid;  // lanes that carry an element of this fetch
     logic                      err;         // RRESP was SLVERR or DECERR
@@ -280,15 +298,17 @@ package vtm_pkg;
     logic [AXI_AW-1:0]      llr_addr;    // LLR byte address of the tile's first vector
     logic [LLR_BYTES_W-1:0] llr_bytes;   // NT * bits per symbol
     logic                   group_last;  // last tile of its H group
+    logic [REC_W-1:0]       rec;         // record entry of the group (engine-local); used when
+                                         // the group has more than one tile, else zero
     logic                   job_last;    // last tile of the job
     logic                   capture;     // the job has capture armed
   } vtm_tile_hdr_t;
 
   // Job manager -> tile buffer: tile command, queued in slot order.
   typedef struct packed {
-    vtm_tile_hdr_t      hdr;
-    logic               slot;
-    logic [TB_ELEM_W:0] elems;  // complex elements the read DMA will write into the slot
+    vtm_tile_hdr_t        hdr;
+    logic [TB_SLOT_W-1:0] slot;
+    logic [TB_ELEM_W:0]   elems;  // complex elements the read DMA will write into the slot
   } vtm_tile_cmd_t;
 
   // Tile buffer -> QR engine: one complex number per cycle in the input schedule.
@@ -309,6 +329,40 @@ package vtm_pkg;
     vtm_rmat_t       r;     // normalised by the constellation constant
     vtm_zvec_t       z;
   } vtm_qr_vec_t;
+
+  // Tile buffer -> rotation replay: one y vector of a TILE_Y tile per transfer.
+  typedef struct packed {
+    vtm_tile_hdr_t            hdr;
+    logic [YT_W-1:0]          vec;   // index in the tile, 0..nvec-1
+    logic                     last;  // last vector of the tile
+    logic                     err;   // the tile's read error flag
+    vtm_sample_t [NR_MAX-1:0] y;     // y[i] for i < nr, zero above
+  } vtm_rep_in_t;
+
+  // Rotation replay -> distributor: one z vector of a TILE_Y tile per transfer. R is the group's,
+  // kept by the distributor at entry hdr.rec of the engine since the group's TILE_H tile.
+  typedef struct packed {
+    vtm_tile_hdr_t   hdr;
+    logic [YT_W-1:0] vec;   // index in the tile, 0..nvec-1
+    logic            last;  // last vector of the tile
+    logic            err;   // the tile's read error flag
+    vtm_zvec_t       z;
+  } vtm_rep_vec_t;
+
+  // Job manager -> distributor: tile order FIFO entry, one per dispatched tile. The distributor
+  // takes the tile's vectors from engine `engine`: its QR engine for TILE_H, its rotation replay
+  // for TILE_Y.
+  typedef struct packed {
+    logic [QR_IDX_W-1:0] engine;
+    vtm_tile_kind_e      kind;
+  } vtm_dist_order_t;
+
+  // Distributor -> job manager: the last vector of a group with a record entry has left the
+  // distributor; entry `rec` of engine `engine` is free. A single-cycle pulse.
+  typedef struct packed {
+    logic [QR_IDX_W-1:0] engine;
+    logic [REC_W-1:0]    rec;
+  } vtm_rec_free_t;
 
   // ---------------------------------------------------------------------------------------------
   // Distributor -> lanes -> output reorder -> write DMA.

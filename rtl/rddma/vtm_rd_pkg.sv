@@ -15,7 +15,7 @@ package vtm_rd_pkg;
     logic [CTX_W-1:0]     ctx;
     logic [RING_W-1:0]    ring;
     logic [QR_IDX_W-1:0]  engine;
-    logic                 slot;
+    logic [TB_SLOT_W-1:0] slot;
     // Tile fetch: slot element of beat lane 0 of the burst's first beat (modulo 2^TB_ELEM_W).
     // Descriptor fetch: word index of beat lane 0 within the descriptor's 64-byte block.
     logic [TB_ELEM_W-1:0] elem;

@@ -81,11 +81,11 @@ module vtm_rd_split
 
   // Command fields that stay with every burst of the command.
   typedef struct packed {
-    vtm_fetch_dest_e     dest;
-    logic [CTX_W-1:0]    ctx;
-    logic [RING_W-1:0]   ring;
-    logic [QR_IDX_W-1:0] engine;
-    logic                slot;
+    vtm_fetch_dest_e      dest;
+    logic [CTX_W-1:0]     ctx;
+    logic [RING_W-1:0]    ring;
+    logic [QR_IDX_W-1:0]  engine;
+    logic [TB_SLOT_W-1:0] slot;
   } vtm_rd_cmd_attr_t;
 
   // Command intake.

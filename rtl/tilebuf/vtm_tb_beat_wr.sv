@@ -63,7 +63,7 @@ module vtm_tb_beat_wr
 
   always_ff @(posedge clk_i) begin
     if (rd_tb_valid_i) begin
-      beat_slot_q       <= rd_tb_beat_i.slot;
+      beat_slot_q       <= rd_tb_beat_i.slot[0];
       beat_elem0_q      <= rd_tb_beat_i.elem_lane0;
       beat_lane_valid_q <= rd_tb_beat_i.lane_valid[Lanes-1:0];
       beat_err_q        <= rd_tb_beat_i.err;

@@ -65,12 +65,12 @@ module vtm_tb_slot_ctrl
 
   // A command is taken when its slot holds no command; the order queue then has room, since it
   // holds only slots with a command (the checker asserts order_in_ready with every command).
-  assign jm_tb_cmd_ready_o = ~cmd_held_q[jm_tb_cmd_i.slot];
+  assign jm_tb_cmd_ready_o = ~cmd_held_q[jm_tb_cmd_i.slot[0]];
   assign cmd_take = jm_tb_cmd_valid_i & jm_tb_cmd_ready_o;
 
   always_comb begin
     for (int unsigned s = 0; s < TB_SLOTS; s++) begin
-      slot_cmd_take[s] = cmd_take && (jm_tb_cmd_i.slot == 1'(s));
+      slot_cmd_take[s] = cmd_take && (jm_tb_cmd_i.slot[0] == 1'(s));
       slot_release[s]  = out_slot_release_i && (out_slot_release_slot_i == 1'(s));
       slot_fill[s]     = wr_fill_valid_i && (wr_fill_slot_i == 1'(s));
     end
@@ -134,7 +134,7 @@ module vtm_tb_slot_ctrl
       .rst_ni     (rst_ni),
       .in_valid_i (cmd_take & order_in_ready),
       .in_ready_o (order_in_ready),
-      .in_data_i  (jm_tb_cmd_i.slot),
+      .in_data_i  (jm_tb_cmd_i.slot[0]),
       .out_valid_o(slot_sched_valid_o),
       .out_ready_i(slot_sched_ready_i),
       .out_data_o (slot_sched_slot_o),
