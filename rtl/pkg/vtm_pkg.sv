@@ -226,7 +226,10 @@ package vtm_pkg;
   // record in that engine's rotation replay and of the group's R in the distributor. The job
   // manager frees the entry when the distributor reports the group's last vector
   // (vtm_rec_free_t), or when the owning job context is freed with the group still open
-  // (abort, error), so neither the replay nor the distributor tracks occupancy.
+  // (abort, error), so neither the replay nor the distributor tracks occupancy. Each allocation
+  // of an entry flips its generation bit (vtm_tile_hdr_t.rec_gen): the replay keeps the bit with
+  // the stored record and applies a record to a TILE_Y vector only when the two agree, so a
+  // vector never uses the record of the entry's previous group, even one left open by an abort.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned REC_DEPTH_MAX = 8;  // record entries per QR engine, largest config
   localparam int unsigned REC_W = $clog2(REC_DEPTH_MAX);
@@ -300,6 +303,7 @@ package vtm_pkg;
     logic                   group_last;  // last tile of its H group
     logic [REC_W-1:0]       rec;         // record entry of the group (engine-local); used when
                                          // the group has more than one tile, else zero
+    logic                   rec_gen;     // generation bit of that entry's allocation
     logic                   job_last;    // last tile of the job
     logic                   capture;     // the job has capture armed
   } vtm_tile_hdr_t;
