@@ -6,6 +6,7 @@
 -f rtl/jobmgr/jobmgr.f
 -f rtl/lane/lane.f
 -f rtl/qr/qr.f
+-f rtl/replay/replay.f
 -f rtl/rddma/rddma.f
 -f rtl/wrdma/wrdma.f
 -f rtl/reorder/reorder.f

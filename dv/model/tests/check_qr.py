@@ -15,6 +15,12 @@ the specification (spec/qr), with numpy.linalg.qr as the floating-point referenc
     pass), and the replay: vtm_model_replay on the tile's own y vectors gives exactly the z of
     vtm_model_qr, and on a further y exactly the z of vtm_model_qr for that y with the same H.
 (e) Illegal sizes return -1.
+(g) Groups above Y_PER_TILE: for each random H, G = 12 and G = 64 y vectors; the first four
+    through vtm_model_qr, the others through vtm_model_replay with that tile's record (as the
+    rotation replay computes them). Each replayed z equals bit for bit the z of vtm_model_qr for
+    the same H and y, and the replayed z meet the forward bound (conditioned H, y anywhere in
+    the Q4.11 range) and the backward bound of z (any H in the range, y within +-8) against
+    numpy.linalg.qr.
 (f) A second, independent implementation of the chapter in plain Python (integers, constants and
     sequences typed from the specification's tables): R, z and the direction record must be
     identical to the model's, for in-range, full-range and tiny H with a zero column.
@@ -292,6 +298,68 @@ def test_backward(ck, model, n_per):
                      backward=True)
 
 
+def group_z(ck, model, tag, nr, nt, modu, h, y):
+    """z of a whole group of G = len(y) y vectors sharing H, as the block computes it: the first
+    min(G, Y_PER_TILE) through vtm_model_qr with H (the TILE_H tile), every further one through
+    vtm_model_replay with that tile's direction record (the TILE_Y tiles). Each replayed z must
+    also equal, bit for bit, the z of vtm_model_qr for the same H with that y as one of its y
+    vectors. Returns R and z (G, NT_MAX, 2), or None when a call fails."""
+    g = len(y)
+    n0 = min(g, Y_PER_TILE)
+    rc, r, z0, rec = model.qr(nr, nt, modu, h, y[:n0])
+    if not check_structure(ck, tag, nr, nt, n0, rc, r, z0, rec):
+        return None
+    z = np.zeros((g, NT_MAX, 2), dtype=np.int64)
+    z[:n0] = z0[:n0]
+    for v in range(n0, g):
+        rc, zr = model.replay(nr, nt, rec, y[v])
+        if not ck.ok(rc == 0, "%s: replay of y %d returned %d" % (tag, v, rc)):
+            return None
+        # The engine's own y path for the same y: y v as the last of up to four vectors.
+        first = max(n0 - 3, 0)
+        ys = np.concatenate([y[first:min(n0, first + 3)], y[v:v + 1]])
+        rc2, r2, z2, rec2 = model.qr(nr, nt, modu, h, ys)
+        ck.ok(rc2 == 0 and np.array_equal(zr, z2[len(ys) - 1]) and rec2 == rec and
+              np.array_equal(r2, r), "%s: replay of y %d differs from vtm_model_qr" % (tag, v))
+        z[v] = zr
+    return r, z
+
+
+def test_groups(ck, model, n_per, group_sizes):
+    """Groups of G > Y_PER_TILE y vectors per H: z of the replayed vectors against NumPy's QR,
+    with the forward bound (conditioned H, y anywhere in the Q4.11 range) and the backward bound
+    (any H in the range, y within +-8)."""
+    for (nr, nt) in sizes():
+        rng = np.random.default_rng(5000 + 10 * nr + nt)
+        for t in range(n_per):
+            for g in group_sizes:
+                modu = (t + g) % 4
+                tag = "group G=%d fwd %dx%d #%d" % (g, nr, nt, t)
+                h = random_h(rng, nr, nt, conditioned=True)
+                y = random_y(rng, g, nr, 16)
+                res = group_z(ck, model, tag, nr, nt, modu, h, y)
+                ref = reference(h, y, modu)
+                if res is not None and ck.ok(ref is not None, "%s: reference singular" % tag):
+                    lim = 32.0 - LSB
+                    zref = ref[1]
+                    zc = np.clip(zref.real, -32, lim) + 1j * np.clip(zref.imag, -32, lim)
+                    dz = cplx(res[1][Y_PER_TILE:, :nt]) * LSB - zc[Y_PER_TILE:]
+                    ez = max(np.abs(dz.real).max(), np.abs(dz.imag).max()) / LSB
+                    ck.note("group fwd z %dx%d" % (nr, nt), ez)
+                    ck.ok(ez <= BOUND_Z_LSB, "%s: |z - z_n| = %.3f LSB > %.1f on a replayed y"
+                          % (tag, ez, BOUND_Z_LSB))
+                tag = "group G=%d bwd %dx%d #%d" % (g, nr, nt, t)
+                h = random_h(rng, nr, nt)
+                y = random_y(rng, g, nr, 8)
+                res = group_z(ck, model, tag, nr, nt, modu, h, y)
+                if res is not None:
+                    _, g_z = gram_errors(h, y[Y_PER_TILE:], res[0], res[1][Y_PER_TILE:], nt,
+                                         modu)
+                    ck.note("group bwd z", g_z)
+                    ck.ok(g_z <= BOUND_GRAM_Z_LSB, "%s: |R^H z - C H^H y| = %.2f LSB on the "
+                          "replayed y" % (tag, g_z))
+
+
 def test_corners(ck, model):
     rng = np.random.default_rng(3000)
     for (nr, nt) in sizes():
@@ -548,6 +616,8 @@ def main():
     ap.add_argument("--lib", required=True)
     ap.add_argument("--n", type=int, default=400, help="random tiles per size and test")
     ap.add_argument("--n2", type=int, default=30, help="tiles per size for the second impl.")
+    ap.add_argument("--ng", type=int, default=20,
+                    help="random H per size and group size G (12, 64) for the group check")
     args = ap.parse_args()
     try:
         model = Model(args.lib)
@@ -559,6 +629,7 @@ def main():
     try:
         test_forward(ck, model, args.n)
         test_backward(ck, model, args.n // 2)
+        test_groups(ck, model, args.ng, (12, 64))
         test_corners(ck, model)
         test_illegal(ck, model)
         test_second_impl(ck, model, args.n2)
