@@ -40,10 +40,17 @@ Limits of the design as built
   that all ask for status write-back therefore completes at most one job per status-write round
   trip through the interconnect. Other rings are not held up (``vtm_status_arb`` takes one
   request per cycle from any ring).
-- ``vtm_fifo`` with DEPTH = 1 moves one entry every two cycles, because its ``in_ready_o`` does
-  not depend on ``out_ready_i`` (stated in its header); only DEPTH >= 2 gives one transfer per
-  cycle. An instance with one entry is therefore only right where one item every two cycles or
-  fewer passes (for example the DP context FIFO of a lane level stage, one entry per vector).
+- ``vtm_fifo`` with DEPTH = 1 takes a push in the cycle its entry leaves (one transfer per cycle,
+  as every other depth), so its ``in_ready_o`` is ``~out_valid_o | out_ready_i``: a
+  combinational path from the output side's ready to the input side's ready, through one gate
+  (stated in its header; DEPTH >= 2 keeps a registered ready). The one-entry instances: the DP
+  context FIFO of each lane level stage (``vtm_kb_level``), whose ready now follows the DP
+  stage's context ready (itself an AND of registered FIFO readies), and the lane's input FIFO
+  in the test-chip parameter set of the lane test (IN_DEPTH = 1; both top-level configurations
+  use 2), whose ready nothing reads (the distributor sends on credits). With IN_DEPTH = 1 the
+  credit loop (pop, credit pulse in the next cycle, send, FIFO output) lets the lane pop at most
+  one vector every three cycles, above the lane's fastest interval of four. Every other
+  ``vtm_fifo`` instance of ``rtl/`` has DEPTH 2 or more.
 - DP-bound sizes: for the combinations of NT, constellation and K that the detection chapter
   lists (section "Interval and latency contract" of ``spec/detect``) a vector with a long
   chosen-DP list holds a lane stage for up to ceil(W / 2) cycles instead of I. Among them is

@@ -1,7 +1,9 @@
 // vtm_fifo_chk: assertions for vtm_fifo, bound by vtm_fifo_bind.sv.
-// Function: no accepted push when full, no pop when empty, count within 0..DEPTH and tracking
-//   pushes and pops, flags consistent with the count, data leaves in push order (against a
-//   shadow queue), and both interfaces follow the valid/ready rules (vtm_hs_chk).
+// Function: no accepted push when full (at DEPTH = 1 unless the entry leaves in the same cycle),
+//   no pop when empty, count within 0..DEPTH and tracking pushes and pops, flags consistent with
+//   the count (ready when full and popped at DEPTH = 1: one transfer per cycle), data leaves in
+//   push order (against a shadow queue), and both interfaces follow the valid/ready rules
+//   (vtm_hs_chk).
 // The properties of one expression are the ones that dv/formal/vtm_fifo_fv.sv proves.
 module vtm_fifo_chk #(
     parameter int unsigned WIDTH = 8,
@@ -51,8 +53,8 @@ module vtm_fifo_chk #(
   else $error("%m: count_o %0d above DEPTH", count_o);
 
   a_no_push_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o == DEPTH |-> !in_ready_o)
-  else $error("%m: ready while full");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o == DEPTH && !pop |-> !in_ready_o)
+  else $error("%m: ready while full and not popped");
 
   a_no_pop_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_o == 0 |-> !out_valid_o)
@@ -62,8 +64,10 @@ module vtm_fifo_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == (count_o != 0))
   else $error("%m: out_valid_o does not match count_o");
 
+  // DEPTH >= 2: ready exactly while not full. DEPTH = 1: also while full and popped.
   a_ready_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_o == (count_o != DEPTH))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_ready_o == ((count_o != DEPTH) || ((DEPTH == 1) && pop)))
   else $error("%m: in_ready_o does not match count_o");
 
   a_count_step :

@@ -81,13 +81,15 @@ module vtm_fifo_fv #(
   p_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= DEPTH);
   p_no_push_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(count_o == DEPTH && in_ready_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(count_o == DEPTH && !pop && in_ready_o));
   p_no_pop_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(count_o == 0 && out_valid_o));
   p_valid_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == (count_o != 0));
+  // DEPTH = 1 also takes a push while full when its entry leaves: one transfer per cycle.
   p_ready_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_o == (count_o != DEPTH));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_ready_o == ((count_o != DEPTH) || ((DEPTH == 1) && pop)));
   p_count_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !past_ok_q || count_o == $past(
       count_o

@@ -3,10 +3,13 @@
 //   a circular buffer behind it. A push into an empty FIFO (or one whose head leaves in the same
 //   cycle with nothing behind it) goes straight to the output register.
 // Latency: one cycle from an accepted push to out_valid_o.
-// Throughput: one push and one pop per cycle for DEPTH >= 2; DEPTH = 1 gives one transfer every
-//   two cycles because in_ready_o does not depend on out_ready_i.
-// Handshakes: valid/ready on both sides. in_ready_o, out_valid_o, out_data_o and count_o come
-//   straight from flops. count_o is the number of stored entries, 0..DEPTH.
+// Throughput: one push and one pop per cycle at every DEPTH.
+// Handshakes: valid/ready on both sides. out_valid_o, out_data_o and count_o come straight from
+//   flops. For DEPTH >= 2 in_ready_o is a flop too. For DEPTH = 1 in_ready_o is
+//   ~out_valid_o | out_ready_i: a full FIFO takes a push in the cycle its entry leaves, so
+//   out_ready_i reaches in_ready_o through one gate (a combinational path from the output side
+//   to the input side; the user's in_valid_i must not depend on in_ready_o, as valid/ready asks).
+//   count_o is the number of stored entries, 0..DEPTH.
 // Reset: pointers, counters and flags reset; the stored data has no reset.
 module vtm_fifo #(
     parameter int unsigned WIDTH = 8,
@@ -31,7 +34,6 @@ module vtm_fifo #(
   localparam int unsigned BufDepth = (DEPTH > 1) ? DEPTH - 1 : 1;
   localparam int PtrW = (BufDepth > 1) ? $clog2(BufDepth) : 1;
   localparam int BufCountW = $clog2(BufDepth + 1);
-  localparam logic [CountW-1:0] CountFull = CountW'(DEPTH);
   localparam logic [PtrW-1:0] PtrLast = PtrW'(BufDepth - 1);
   localparam logic [CountW-1:0] CountOne = 1;
   localparam logic [BufCountW-1:0] BufCountOne = 1;
@@ -57,8 +59,7 @@ module vtm_fifo #(
   logic [    WIDTH-1:0] head_data_d;
   logic [   CountW-1:0] count_q;
   logic [   CountW-1:0] count_d;
-  logic                 in_ready_q;
-  logic                 in_ready_d;
+  logic                 in_ready;
   logic [BufCountW-1:0] buf_count_q;
   logic [BufCountW-1:0] buf_count_d;
   logic [     PtrW-1:0] buf_wr_ptr_q;
@@ -67,7 +68,7 @@ module vtm_fifo #(
   logic [     PtrW-1:0] buf_rd_ptr_d;
   logic [    WIDTH-1:0] buf_mem_q     [BufDepth];
 
-  assign push = in_valid_i & in_ready_q;
+  assign push = in_valid_i & in_ready;
   assign pop = head_valid_q & out_ready_i;
   assign buf_empty = (buf_count_q == '0);
 
@@ -100,7 +101,7 @@ module vtm_fifo #(
     end
   end
 
-  // Fill level and the registered ready flag.
+  // Fill level.
   always_comb begin
     count_d = count_q;
     if (push && !pop) begin
@@ -108,21 +109,41 @@ module vtm_fifo #(
     end else if (!push && pop) begin
       count_d = count_q - CountOne;
     end
-    in_ready_d = (count_d != CountFull);
+  end
+
+  // Input ready. DEPTH >= 2: a flop, set while the next fill level is below DEPTH. DEPTH = 1:
+  // free when empty or when the entry leaves in this cycle (out_ready_i to in_ready_o through
+  // one gate); the single entry is the output register, refilled in the cycle it is popped.
+  if (DEPTH == 1) begin : gen_ready_d1
+    assign in_ready = ~head_valid_q | out_ready_i;
+  end else begin : gen_ready_reg
+    localparam logic [CountW-1:0] CountFull = CountW'(DEPTH);
+    logic in_ready_q;
+    logic in_ready_d;
+
+    assign in_ready_d = (count_d != CountFull);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_ready_q <= 1'b1;
+      end else begin
+        in_ready_q <= in_ready_d;
+      end
+    end
+
+    assign in_ready = in_ready_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
       count_q      <= '0;
-      in_ready_q   <= 1'b1;
       buf_count_q  <= '0;
       buf_wr_ptr_q <= '0;
       buf_rd_ptr_q <= '0;
     end else begin
       head_valid_q <= head_valid_d;
       count_q      <= count_d;
-      in_ready_q   <= in_ready_d;
       buf_count_q  <= buf_count_d;
       buf_wr_ptr_q <= buf_wr_ptr_d;
       buf_rd_ptr_q <= buf_rd_ptr_d;
@@ -142,7 +163,7 @@ module vtm_fifo #(
     end
   end
 
-  assign in_ready_o  = in_ready_q;
+  assign in_ready_o  = in_ready;
   assign out_valid_o = head_valid_q;
   assign out_data_o  = head_data_q;
   assign count_o     = count_q;

@@ -3,7 +3,9 @@
 // asserted asynchronously under traffic, and a phase that measures throughput with both sides
 // always ready. The model is a SV queue: pushes go to the back, pops come from the front, a reset
 // empties it. Checked every cycle: out_valid_o, out_data_o, count_o and in_ready_o against the
-// model (ready exactly while fewer than DEPTH entries are held).
+// model (ready exactly while fewer than DEPTH entries are held, and at DEPTH = 1 also while the
+// entry leaves in the same cycle). The throughput phase asks one transfer per cycle at every
+// DEPTH, DEPTH = 1 included.
 module tb_vtm_fifo #(
     parameter int unsigned DEPTH = 2,
     parameter int unsigned SEED  = 1
@@ -82,7 +84,7 @@ module tb_vtm_fifo #(
         $error("count_o %0d, model %0d", count, model_q.size());
         errors++;
       end
-      if (in_ready !== (model_q.size() < DEPTH)) begin
+      if (in_ready !== ((model_q.size() < DEPTH) || (DEPTH == 1 && out_valid && out_ready))) begin
         $error("in_ready %b with %0d of %0d entries", in_ready, model_q.size(), DEPTH);
         errors++;
       end
@@ -145,11 +147,7 @@ module tb_vtm_fifo #(
     measuring = 1'b1;
     repeat (ThroughputCycles) @(posedge clk);
     measuring = 1'b0;
-    if (DEPTH >= 2 && measured_pops != ThroughputCycles) begin
-      $error("throughput: %0d pops in %0d cycles", measured_pops, ThroughputCycles);
-      errors++;
-    end
-    if (DEPTH == 1 && measured_pops < ThroughputCycles / 2) begin
+    if (measured_pops != ThroughputCycles) begin
       $error("throughput: %0d pops in %0d cycles", measured_pops, ThroughputCycles);
       errors++;
     end
