@@ -5,8 +5,9 @@
 //   order (vtm_dp_tag); (4) the vector's new list, the completed entries then the chosen ones
 //   (DP id order), packed into pairs for the next DP stage (vtm_dp_pack). The row of the level
 //   is derived from the stage's slice of the vector context (vtm_kb_row).
-// Latency: the list leaves about 8 cycles after the later of the list's last pair and the last
-//   discarded path (ZF 6, merge, pack).
+// Latency: the list leaves about 7 cycles after the later of the list's last pair and the last
+//   discarded path (ZF 5, merge, pack); the token for the tagging comes from the ZF's tap
+//   (stage 3), so the chosen paths are ready about when the completed list leaves the ZF.
 // Throughput: per vector max(ceil(A/2), n_l, |DP_l|, ceil(A'/2)) cycles with A entries in and
 //   A' out; the level stage never waits for the list (its paths are queued here).
 // Handshakes: valid/ready everywhere. ctx is taken when the slice and both info FIFOs (and, with
@@ -176,6 +177,9 @@ module vtm_dp_stage
   logic         zf_out_valid;
   logic         zf_out_ready;
   vtm_dp_pair_t zf_out;
+  logic         zf_tap_valid;
+  logic         zf_tap_ready;
+  vtm_dp_pair_t zf_tap;
 
   assign lvl_first = (slc.level == LVL_TWO);
 
@@ -225,16 +229,20 @@ module vtm_dp_stage
       .row_i      (row),
       .out_valid_o(zf_out_valid),
       .out_ready_i(zf_out_ready),
-      .out_pair_o (zf_out)
+      .out_pair_o (zf_out),
+      .tap_valid_o(zf_tap_valid),
+      .tap_ready_i(zf_tap_ready),
+      .tap_pair_o (zf_tap)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // The completed list goes to the table and to the output queue.
+  // The completed list goes to the table from the ZF tap (its bits are final two cycles before
+  // its PEDs, so the token and the tagging start that much earlier) and to the output queue
+  // from the ZF output.
   // ---------------------------------------------------------------------------------------------
-  logic nbo_lst_ready;
   logic cmp_in_ready;
 
-  assign zf_out_ready = nbo_lst_ready & cmp_in_ready;
+  assign zf_out_ready = cmp_in_ready;
 
   logic        tok_valid;
   logic        tok_ready;
@@ -255,9 +263,9 @@ module vtm_dp_stage
       .kb_valid_i      (kb_valid_i),
       .kb_ready_o      (kb_ready_o),
       .kb_i            (kb_i),
-      .lst_valid_i     (zf_out_valid & cmp_in_ready),
-      .lst_ready_o     (nbo_lst_ready),
-      .lst_i           (zf_out),
+      .lst_valid_i     (zf_tap_valid),
+      .lst_ready_o     (zf_tap_ready),
+      .lst_i           (zf_tap),
       .tok_valid_o     (tok_valid),
       .tok_ready_i     (tok_ready),
       .tok_o           (tok)
@@ -273,7 +281,7 @@ module vtm_dp_stage
   ) u_cmp_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (zf_out_valid & nbo_lst_ready),
+      .in_valid_i (zf_out_valid),
       .in_ready_o (cmp_in_ready),
       .in_data_i  (zf_out),
       .out_valid_o(cmp_valid),

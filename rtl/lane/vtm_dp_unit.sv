@@ -8,7 +8,7 @@
 //   vtm_dp_sort, which delivers it two per cycle to the last-level/LLR unit. Stage index 0 is
 //   always level 1 (never a DP level): its inputs are not used. A vector with NT = 1 has no DP
 //   level and produces no output here.
-// Latency: per DP level about 8 cycles after the later of its list and its DP_l; then 7 cycles
+// Latency: per DP level about 7 cycles after the later of its list and its DP_l; then 6 cycles
 //   (last-level completion) and the sorter.
 // Throughput: one vector per max(K, 4) cycles except lists longer than twice that, which hold
 //   a stage for ceil(A/2) cycles.
@@ -134,6 +134,10 @@ module vtm_dp_unit
   logic                                    zf_out_valid;
   logic                                    zf_out_ready;
   vtm_dp_pair_t                            zf_out;
+  // The completion's tap is not needed at the last level (the sorter takes the output): its
+  // ready is tied to 1 and its outputs are left unread.
+  logic                                    fin_tap_valid;
+  vtm_dp_pair_t                            fin_tap;
 
   // Values no logic reads (the FIFO fill levels, for the bound checker); slang exempts the name _
   // from its unused checks.
@@ -141,7 +145,7 @@ module vtm_dp_unit
   logic                                    _;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign _ = ^fin_slc_count;
+  assign _ = ^{fin_slc_count, fin_tap_valid, fin_tap};
 
   vtm_fifo #(
       .WIDTH($bits(vtm_dp_slice_t)),
@@ -193,7 +197,10 @@ module vtm_dp_unit
       .row_i      (fs_row),
       .out_valid_o(zf_out_valid),
       .out_ready_i(zf_out_ready),
-      .out_pair_o (zf_out)
+      .out_pair_o (zf_out),
+      .tap_valid_o(fin_tap_valid),
+      .tap_ready_i(1'b1),
+      .tap_pair_o (fin_tap)
   );
 
   vtm_dp_sort #(

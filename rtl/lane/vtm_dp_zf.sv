@@ -5,11 +5,14 @@
 //   products r * symbol, the slicer c1 = -(M-1) + 2 #{k : L >= 2k d}, e1 = L - d c1,
 //   u = min(|e1|, 2^15 - 1) and PED = sat(PED + (u^2 + 2^9) >> 10, PED_MAX); c1 is written into
 //   the path at layer ROW. Framing (valid, last, vid) passes unchanged; a pair without entries
-//   (a vector with an empty list) passes as it is.
-// Latency: 6 cycles (products, L, slicer, e1 and u, square, PED). Throughput: one pair per cycle.
-// Handshakes: valid/ready in and out; in_ready_o = out_ready_i or a free stage (combinational
-//   through the stages). row_i belongs to the vector of the pair at the input and is read with
-//   the vector's first pair (the user holds it until the vector's last pair is accepted).
+//   (a vector with an empty list) passes as it is. The tap offers each pair from stage 3 with
+//   its symbols complete and its PED not yet updated, for users that need only the bits.
+// Latency: 5 cycles (products, L, slicer beside e1 and u, square, PED); the tap 3 cycles.
+// Throughput: one pair per cycle.
+// Handshakes: valid/ready in, out and tap; a pair leaves stage 3 only after the tap took it
+//   (tie tap_ready_i to 1 when unused). in_ready_o depends on out_ready_i and tap_ready_i
+//   through the stages (combinational). row_i belongs to the vector of the pair at the input
+//   and is read with the vector's first pair (held by the user until its last pair is accepted).
 module vtm_dp_zf
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -29,12 +32,17 @@ module vtm_dp_zf
     // The same pairs completed to this level
     output logic         out_valid_o,
     input  logic         out_ready_i,
-    output vtm_dp_pair_t out_pair_o
+    output vtm_dp_pair_t out_pair_o,
+    // Early copy of each pair from stage 3: symbols complete (c1 written), PEDs not yet updated
+    output logic         tap_valid_o,
+    input  logic         tap_ready_i,
+    output vtm_dp_pair_t tap_pair_o
 );
 
   localparam int unsigned MMAX = 2 << int'(MOD_MAX);  // largest M of the configuration
   localparam int unsigned HALF = MMAX / 2;
-  localparam int unsigned NSTG = 6;
+  localparam int unsigned NSTG = 5;
+  localparam int unsigned TAP_STG = 3;  // the stage whose pairs the tap offers
   localparam int unsigned CNT_W = $clog2(MMAX) + 1;
   localparam int unsigned MW = MAG_W;  // |L| + 15 * 32767 < 2^23: e1 and -e1 never wrap
 
@@ -69,24 +77,49 @@ module vtm_dp_zf
   } pass_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Pipeline control: stage k loads when it is empty or its content moves on.
+  // Pipeline control: stage k loads when it is empty or its content moves on. The pair in stage
+  // TAP_STG moves on only once the tap has taken it (tap_done_q, or in this cycle); a user that
+  // keeps tap_ready_i at 1 never holds the pipeline.
   // ---------------------------------------------------------------------------------------------
   logic [NSTG:0] stg_valid;
   logic [NSTG:0] stg_ready;
   logic [NSTG:1] stg_load;
   logic [NSTG:1] stg_valid_q;
+  logic [NSTG:1] stg_hold;  // the stage's pair may not move on yet
   logic          first_q;  // the next input pair is the first of its vector
+  logic          tap_done_q;  // the tap has taken the pair in stage TAP_STG
+  logic          tap_fire;
 
   assign stg_valid[0] = in_valid_i;
   assign stg_ready[0] = stg_ready[1];
   for (genvar k = 1; k <= NSTG; k++) begin : gen_ctl
-    assign stg_valid[k] = stg_valid_q[k];
+    if (k == TAP_STG) begin : gen_tap
+      assign stg_hold[k] = ~(tap_done_q | tap_fire);
+    end else begin : gen_free
+      assign stg_hold[k] = 1'b0;
+    end
+    assign stg_valid[k] = stg_valid_q[k] & ~stg_hold[k];
     if (k == NSTG) begin : gen_last
       assign stg_ready[k] = ~stg_valid_q[k] | out_ready_i;
     end else begin : gen_mid
-      assign stg_ready[k] = ~stg_valid_q[k] | stg_ready[k+1];
+      assign stg_ready[k] = ~stg_valid_q[k] | (stg_ready[k+1] & ~stg_hold[k]);
     end
     assign stg_load[k] = stg_valid[k-1] & stg_ready[k];
+  end
+
+  assign tap_valid_o = stg_valid_q[TAP_STG] & ~tap_done_q;
+  assign tap_fire    = tap_valid_o & tap_ready_i;
+
+  // Set when the tap takes a pair that stays in the stage; a pair that moves on (or a new one
+  // that enters) clears it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_done_q <= 1'b0;
+    end else if (stg_ready[TAP_STG]) begin
+      tap_done_q <= 1'b0;
+    end else if (tap_fire) begin
+      tap_done_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,123 +245,124 @@ module vtm_dp_zf
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 3: slicer. c1 = -(M-1) + 2 #{k in -(M/2-1) .. M/2-1 : L >= 2k d}.
+  // Stage 3: slicer and e1 in parallel (as in vtm_kb_fc). The threshold flags t(k) = (L >= 2k d)
+  // form a thermometer (d >= 0), so c1 = 2k + 1 is the one place with t(k) = 1 and t(k+1) = 0,
+  // which is c1 = -(M-1) + 2 #{k in -(M/2-1) .. M/2-1 : L >= 2k d}. Beside the compares the
+  // errors L - c d and c d - L of every odd c are formed; the one-hot c1 selects |e1| and its
+  // saturation u = min(|e1|, 2^15 - 1). Thresholds with |k| >= M/2 are forced.
   // ---------------------------------------------------------------------------------------------
-  pass_t               s3_q;
-  lval_t    [     1:0] s3_l_q;
-  vtm_sym_t [     1:0] s3_c1_d;
-  vtm_sym_t [     1:0] s3_c1_q;
-  cd_t      [MMAX-1:0] s3_cd_q;
+  pass_t                   s3_q;
+  vtm_sym_t [1:0]          s3_c1_d;
+  vtm_sym_t [1:0]          s3_c1_q;
+  logic     [1:0][U_W-1:0] s3_u_d;
+  logic     [1:0][U_W-1:0] s3_u_q;
 
   always_comb begin
-    logic  [CNT_W-1:0] cnt;
-    logic  [CNT_W-1:0] mhalf;
-    lval_t             thr;
+    logic        [   MMAX:0] tk;  // t(k) at index k + HALF
+    logic        [ MMAX-1:0] oh;  // one-hot c1, index (c1 + MMAX - 1) / 2
+    logic signed [   MW-1:0] lx;
+    logic signed [   MW-1:0] mx;
+    logic signed [   MW-1:0] pe;  // L - c d
+    logic signed [   MW-1:0] ne;  // c d - L
+    logic        [   MW-1:0] mag;
+    logic        [CNT_W-1:0] mhalf;
+    lval_t                   thr;
     mhalf = CNT_ONE << s2_mlog_q;
     for (int unsigned e = 0; e < 2; e++) begin
-      cnt = (s2_l_q[e] >= 0) ? CNT_ONE : '0;
+      tk       = '0;
+      tk[0]    = 1'b1;
+      tk[HALF] = (s2_l_q[e] >= 0);
       for (int unsigned k = 1; k < HALF; k++) begin
         thr = lval_t'(s2_thr_q[k]);
         if (CNT_W'(k) < mhalf) begin
-          cnt = cnt + CNT_W'(s2_l_q[e] >= thr) + CNT_W'(s2_l_q[e] >= -thr);
+          tk[HALF+k] = (s2_l_q[e] >= thr);
+          tk[HALF-k] = (s2_l_q[e] >= -thr);
+        end else begin
+          tk[HALF+k] = 1'b0;
+          tk[HALF-k] = 1'b1;
         end
       end
-      // 2 cnt - (M - 1) lies in -15 .. 15: the wrap of 2 cnt in SYM_W bits is exact.
-      s3_c1_d[e] = vtm_sym_t'({cnt, 1'b0}) - vtm_sym_t'({mhalf, 1'b0}) + vtm_sym_t'(1);
+      s3_c1_d[e] = '0;
+      mag        = '0;
+      lx         = MW'(s2_l_q[e]);
+      for (int unsigned i = 0; i < MMAX; i++) begin
+        oh[i] = tk[i] & ~tk[i+1];
+        mx    = MW'(s2_cd_q[i]);
+        pe    = lx - mx;
+        ne    = mx - lx;
+        if (oh[i]) begin
+          s3_c1_d[e] = s3_c1_d[e] | vtm_sym_t'(2 * i + 1 - MMAX);
+          mag        = mag | unsigned'(pe[MW-1] ? ne : pe);
+        end
+      end
+      s3_u_d[e] = kb_sat_u(mag);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (stg_load[3]) begin
       s3_q    <= s2_q;
-      s3_l_q  <= s2_l_q;
       s3_c1_q <= s3_c1_d;
-    end
-    if (stg_load[3] && s2_q.first) begin
-      s3_cd_q <= s2_cd_q;
+      s3_u_q  <= s3_u_d;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Stage 4: e1 = L - d c1 and its saturated magnitude; both signs are formed in parallel.
-  // ---------------------------------------------------------------------------------------------
-  pass_t                   s4_q;
-  vtm_sym_t [1:0]          s4_c1_q;
-  logic     [1:0][U_W-1:0] s4_u_d;
-  logic     [1:0][U_W-1:0] s4_u_q;
-
+  // The tap: the pair of stage 3 with c1 at layer ROW (its bits are final; the PED is not).
   always_comb begin
-    logic signed [ MW-1:0] lx;
-    logic signed [ MW-1:0] mx;
-    logic signed [ MW-1:0] e1;
-    logic signed [ MW-1:0] ne1;
-    logic        [ MW-1:0] mag;
-    // verilator lint_off UNUSEDSIGNAL
-    logic        [SYM_W:0] cidx;  // c1 + MMAX - 1 is even: bit 0 is always 0
-    // verilator lint_on UNUSEDSIGNAL
+    tap_pair_o = s3_q.pair;
     for (int unsigned e = 0; e < 2; e++) begin
-      cidx = unsigned'((SYM_W + 1)'(s3_c1_q[e])) + (SYM_W + 1)'(MMAX - 1);
-      lx = MW'(s3_l_q[e]);
-      mx = MW'(s3_cd_q[cidx[SYM_W:1]]);
-      e1 = lx - mx;
-      ne1 = mx - lx;
-      mag = unsigned'(e1[MW-1] ? ne1 : e1);
-      s4_u_d[e] = kb_sat_u(mag);
+      if (IS_IM) begin
+        tap_pair_o.path[e].sym[ROW].im = s3_c1_q[e];
+      end else begin
+        tap_pair_o.path[e].sym[ROW].re = s3_c1_q[e];
+      end
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 4: squares of the saturated magnitudes (15 x 15 bits).
+  // ---------------------------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  pass_t                    s4_q;  // no row constant is sampled after stage 3
+  // verilator lint_on UNUSEDSIGNAL
+  vtm_sym_t [1:0]           s4_c1_q;
+  logic     [1:0][SQ_W-1:0] s4_sq_q;
 
   always_ff @(posedge clk_i) begin
     if (stg_load[4]) begin
       s4_q    <= s3_q;
       s4_c1_q <= s3_c1_q;
-      s4_u_q  <= s4_u_d;
+      for (int unsigned e = 0; e < 2; e++) begin
+        s4_sq_q[e] <= SQ_W'(s3_u_q[e]) * SQ_W'(s3_u_q[e]);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 5: squares of the saturated magnitudes (15 x 15 bits).
+  // Stage 5: PEDs and the new symbol at layer ROW.
   // ---------------------------------------------------------------------------------------------
-  // verilator lint_off UNUSEDSIGNAL
-  pass_t                    s5_q;  // no row constant is sampled after stage 4
-  // verilator lint_on UNUSEDSIGNAL
-  vtm_sym_t [1:0]           s5_c1_q;
-  logic     [1:0][SQ_W-1:0] s5_sq_q;
+  vtm_dp_pair_t s5_d;
+  vtm_dp_pair_t s5_q;
+
+  always_comb begin
+    s5_d = s4_q.pair;
+    for (int unsigned e = 0; e < 2; e++) begin
+      s5_d.path[e].ped = kb_ped_add(s4_q.pair.path[e].ped, s4_sq_q[e]);
+      if (IS_IM) begin
+        s5_d.path[e].sym[ROW].im = s4_c1_q[e];
+      end else begin
+        s5_d.path[e].sym[ROW].re = s4_c1_q[e];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (stg_load[5]) begin
-      s5_q    <= s4_q;
-      s5_c1_q <= s4_c1_q;
-      for (int unsigned e = 0; e < 2; e++) begin
-        s5_sq_q[e] <= SQ_W'(s4_u_q[e]) * SQ_W'(s4_u_q[e]);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Stage 6: PEDs and the new symbol at layer ROW.
-  // ---------------------------------------------------------------------------------------------
-  vtm_dp_pair_t s6_d;
-  vtm_dp_pair_t s6_q;
-
-  always_comb begin
-    s6_d = s5_q.pair;
-    for (int unsigned e = 0; e < 2; e++) begin
-      s6_d.path[e].ped = kb_ped_add(s5_q.pair.path[e].ped, s5_sq_q[e]);
-      if (IS_IM) begin
-        s6_d.path[e].sym[ROW].im = s5_c1_q[e];
-      end else begin
-        s6_d.path[e].sym[ROW].re = s5_c1_q[e];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stg_load[6]) begin
-      s6_q <= s6_d;
+      s5_q <= s5_d;
     end
   end
 
   assign out_valid_o = stg_valid_q[NSTG];
-  assign out_pair_o  = s6_q;
+  assign out_pair_o  = s5_q;
 
 endmodule
