@@ -1,12 +1,12 @@
 // vtm_llr_unit_chk: concurrent assertions on vtm_llr_unit, bound into every instance.
 // Function: handshake rules (vtm_hs_chk) on the context, path and DP inputs and on the output
-//   (data and survivor list); the paths belong to the context at the head of the FC queue; a
-//   loop starts only with a free bank and at most one loop takes a sorter pair per cycle (and
-//   only while one is offered); a bank is taken only when complete; the DP transfers of a vector
-//   carry one vid and are joined with the bank of that vector; every used bit of a final table
-//   has at least one filled value (the specification proves it); the output joins a tag and an
-//   LLR result of the same vector and has its survivor list; dp_used <= relaxed_fills <=
-//   LLR_PER_VEC_MAX.
+//   (data and survivor list); the paths (out of the unit's input register) belong to the context
+//   at the head of the FC queue; a loop starts only with a free bank and at most one loop takes
+//   a sorter pair per cycle (and only while one is offered); a bank is taken only when complete;
+//   the DP transfers of a vector carry one vid and are joined with the bank of that vector;
+//   every used bit of a final table has at least one filled value (the specification proves
+//   it); the output joins a tag and an LLR result of the same vector and has its survivor list;
+//   dp_used <= relaxed_fills <= LLR_PER_VEC_MAX.
 module vtm_llr_unit_chk
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -28,7 +28,11 @@ module vtm_llr_unit_chk
     input logic                      llr_rob_ready_i,
     input vtm_lane_out_t             llr_rob_data_o,
     input vtm_llr_surv_t             llr_cap_surv_o,
-    // Internal: FC queue head, loops and banks, relaxed fill, output join
+    // Internal: the paths out of the input register, FC queue head, loops and banks, relaxed
+    // fill, output join
+    input logic                      kbr_valid,
+    input logic                      kbr_ready,
+    input logic          [VID_W-1:0] kbr_vid,
     input logic                      row_valid,
     input logic          [VID_W-1:0] row_vid,
     input logic                      pair_valid,
@@ -95,7 +99,7 @@ module vtm_llr_unit_chk
 
   a_kb_vid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lvl_llr_kb_valid_i && lvl_llr_kb_ready_o |-> row_valid && (lvl_llr_kb_i.vid == row_vid))
+      kbr_valid && kbr_ready |-> row_valid && (kbr_vid == row_vid))
   else $error("%m: path of another vector than the FC queue head");
 
   a_take_onehot :

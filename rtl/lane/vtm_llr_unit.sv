@@ -10,7 +10,8 @@
 //   complete bank (the bank's empty entries take the DP table's); vtm_llr_calc computes,
 //   scales, rounds and saturates the LLRs and drives the output with the tag (killed ORed with
 //   the kill mask), the two counters and the survivor list (for the capture unit).
-// Latency: about 3K + 15 cycles from the vector's first K-Best path to its output.
+// Latency: about 3K + 16 cycles from the vector's first K-Best path to its output (one in the
+//   input register of the paths).
 // Throughput: one vector per max(K, 4) cycles (each loop has two intervals per vector).
 // Handshakes: valid/ready on every port, vectors in lane order; llr_cap_surv_o is valid with
 //   llr_rob_valid_o. A vector with NT = 1 takes no DP transfer.
@@ -31,9 +32,7 @@ module vtm_llr_unit
     input  vtm_lane_ctx_t lvl_llr_ctx_i,
     input  logic          lvl_llr_kb_valid_i,
     output logic          lvl_llr_kb_ready_o,
-    // verilator lint_off UNUSEDSIGNAL
-    input  vtm_lane_kb_t  lvl_llr_kb_i,         // vid, level and dp_cnt are for the bound checker
-    // verilator lint_on UNUSEDSIGNAL
+    input  vtm_lane_kb_t  lvl_llr_kb_i,
     // From the DP unit: chosen DPs completed to the last level, sorted, two per transfer
     input  logic          dp_llr_cdp_valid_i,
     output logic          dp_llr_cdp_ready_o,
@@ -218,14 +217,41 @@ module vtm_llr_unit
       .row_o (fc_row)
   );
 
-  assign fc_in.first        = fc_first_q;
-  assign fc_in.last         = lvl_llr_kb_i.last;
-  assign fc_in.rank         = lvl_llr_kb_i.rank;
-  assign fc_in.ped          = lvl_llr_kb_i.path.ped;
-  assign fc_in.path         = lvl_llr_kb_i.path.sym;
-  assign fc_in_valid        = row_valid & lvl_llr_kb_valid_i;
-  assign lvl_llr_kb_ready_o = row_valid & fc_in_ready;
-  assign row_pop            = fc_in_valid & fc_in_ready & fc_in.last;
+  // Input register of K_(2NT-1): the paths enter the first-child block from flops, not from the
+  // port (a path from the port into the block's products does not fit 2 ns with the input delay
+  // of a unit port). Two entries keep one path per cycle with a registered ready; one cycle of
+  // latency.
+  logic               kbr_valid;
+  logic               kbr_ready;
+  // vid, level and dp_cnt are for the bound checker.
+  // verilator lint_off UNUSEDSIGNAL
+  vtm_lane_kb_t       kbr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [1:0] kbr_count;
+
+  vtm_fifo #(
+      .WIDTH($bits(vtm_lane_kb_t)),
+      .DEPTH(2)
+  ) u_kb_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (lvl_llr_kb_valid_i),
+      .in_ready_o (lvl_llr_kb_ready_o),
+      .in_data_i  (lvl_llr_kb_i),
+      .out_valid_o(kbr_valid),
+      .out_ready_i(kbr_ready),
+      .out_data_o (kbr),
+      .count_o    (kbr_count)
+  );
+
+  assign fc_in.first = fc_first_q;
+  assign fc_in.last  = kbr.last;
+  assign fc_in.rank  = kbr.rank;
+  assign fc_in.ped   = kbr.path.ped;
+  assign fc_in.path  = kbr.path.sym;
+  assign fc_in_valid = row_valid & kbr_valid;
+  assign kbr_ready   = row_valid & fc_in_ready;
+  assign row_pop     = fc_in_valid & fc_in_ready & fc_in.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -462,7 +488,7 @@ module vtm_llr_unit
   end
 
   assign _ = ^{
-      row_count, vec_count, tag_count, dpm_count, surv_count, sorter_count, surv_valid, row.vid,
+      row_count, vec_count, tag_count, dpm_count, surv_count, sorter_count, kbr_count, surv_valid, row.vid,
       tag.vid, row.level, loop_busy, loop_dp, loop_dp_load, loop_dp_path, loop_dp_cnt
   };
 
