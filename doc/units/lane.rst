@@ -150,9 +150,12 @@ DP store (vtm_kb_dpq) and outputs
    at DP levels, the copy to the DP unit), the DP context through a 1-entry FIFO. An
    announcement bypasses the FIFO to the next stage while that FIFO is empty, so the next
    stage's FC block takes the path in the cycle it is announced (the path comes from the loop's
-   head register through one multiplexer). The loop advances only when the FIFOs have room
+   head register through one multiplexer). The loop advances only when the path FIFOs have room
    (their registered ready), so no ready input reaches the loop's list enables except
-   ``dn_ctx_ready_i``, which starts a vector.
+   ``dn_ctx_ready_i`` and ``lvl_dp_ctx_ready_i``, which start a vector: the one-entry DP context
+   FIFO takes the next context in the cycle the DP unit takes the previous one, so its ready is
+   ``lvl_dp_ctx_ready_i`` through one gate (the DP stage's context ready, an AND of registered
+   FIFO readies).
 
 Throughput and latency
 ----------------------

@@ -13,8 +13,9 @@
 // Throughput: one path per cycle; a vector every max(n_l, 1) cycles when the stage above keeps
 //   up, n_l = min(K, parents * M).
 // Handshakes: all ports valid/ready. up_ctx_ready_o depends on up_ctx_i (its sizes) and on
-//   flops; dn_ctx_valid_o on flops only; dn_kb_valid_o/dn_kb_o on the loop's flops (FIFO
-//   bypass). Every ready input reaches flops only.
+//   flops; dn_ctx_valid_o on flops and lvl_dp_ctx_ready_i (through the one-entry DP context
+//   FIFO's ready); dn_kb_valid_o/dn_kb_o on the loop's flops (FIFO bypass). Every ready input
+//   reaches flops only, and lvl_dp_ctx_ready_i also dn_ctx_valid_o.
 module vtm_kb_level
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -389,6 +390,9 @@ module vtm_kb_level
       .count_o    (dpk_fifo_count)
   );
 
+  // One context per vector (every I >= 4 cycles): one entry suffices, and it takes the next
+  // vector's context in the cycle the DP unit takes the previous one (its ready follows
+  // lvl_dp_ctx_ready_i, an AND of the DP stage's registered FIFO readies).
   vtm_fifo #(
       .WIDTH($bits(vtm_lane_dp_ctx_t)),
       .DEPTH(1)
