@@ -2,7 +2,8 @@
 # detection reference model over DPI (LLRs, counters, survivor list), every bound checker of the
 # lane (dv/common/common_chk.f, dv/tests/lane/tb_lane_chk.f), a cycle watchdog.
 #   make run-tb_lane_<test>     one test on its fixed seed (list below; tb_lane_tc_<test> are the
-#                               same tests on the test-chip set)
+#                               same tests on the test-chip set); run-tb_lane_dp_hold prints, per
+#                               DP-bound size, how often a vector holds a DP place beyond I
 #   make run-tb_lane            every test in turn on one seed (TB_LANE_SEED), macro-cell set
 # One simulator build per parameter set, shared by its tests (built on first use, under a lock,
 # in $(TB_LANE_BUILD)/<set>): mc = macro-cell (K_MAX 16, 256-QAM, IN_DEPTH 2), tc = test-chip
@@ -57,6 +58,7 @@ $(eval $(call tb_lane_test,tb_lane_corners,mc,corners,104,400000))
 $(eval $(call tb_lane_test,tb_lane_ties,mc,ties,105,400000))
 $(eval $(call tb_lane_test,tb_lane_pressure,mc,pressure,106,400000))
 $(eval $(call tb_lane_test,tb_lane_latency,mc,latency,107,100000))
+$(eval $(call tb_lane_test,tb_lane_dp_hold,mc,dp_hold,108,2000000))
 $(eval $(call tb_lane_test,tb_lane_tc_sizes,tc,sizes,201,400000))
 $(eval $(call tb_lane_test,tb_lane_tc_streams,tc,streams,202,400000))
 $(eval $(call tb_lane_test,tb_lane_tc_interval,tc,interval,203,400000))
@@ -64,11 +66,12 @@ $(eval $(call tb_lane_test,tb_lane_tc_corners,tc,corners,204,400000))
 $(eval $(call tb_lane_test,tb_lane_tc_ties,tc,ties,205,400000))
 $(eval $(call tb_lane_test,tb_lane_tc_pressure,tc,pressure,206,400000))
 $(eval $(call tb_lane_test,tb_lane_tc_latency,tc,latency,207,100000))
+$(eval $(call tb_lane_test,tb_lane_tc_dp_hold,tc,dp_hold,208,1000000))
 $(eval $(call tb_lane_test,tb_lane,mc,all,$(TB_LANE_SEED),3000000))
 
 # In the suite: every test but tb_lane, which runs all phases in one (by name only). A test that
 # fails today is on dv/known_failures.txt with its reason.
 TESTS += tb_lane_sizes tb_lane_streams tb_lane_interval tb_lane_corners tb_lane_ties \
-  tb_lane_pressure tb_lane_latency
+  tb_lane_pressure tb_lane_latency tb_lane_dp_hold
 TESTS += tb_lane_tc_sizes tb_lane_tc_streams tb_lane_tc_interval tb_lane_tc_corners \
-  tb_lane_tc_ties tb_lane_tc_pressure tb_lane_tc_latency
+  tb_lane_tc_ties tb_lane_tc_pressure tb_lane_tc_latency tb_lane_tc_dp_hold

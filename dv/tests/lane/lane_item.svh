@@ -23,6 +23,7 @@ class lane_item;
   longint unsigned pop_cycle;
   longint unsigned out_cycle;
   int unsigned n_cdp;  // chosen DPs seen at the DP unit's output
+  int unsigned n_cdp_xfers;  // transfers (cycles) they took there
 
   function int unsigned mbits();
     return 2 * (modu + 1);

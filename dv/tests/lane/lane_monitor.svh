@@ -3,8 +3,8 @@
 // beside it, to the scoreboard as a lane_obs. Checks that a valid output is held (with stable
 // data) until it is accepted. Records the cycle and lane-local number of every input FIFO pop
 // (the lane keeps input order, so the n-th output belongs to the n-th pop) and counts, per
-// lane-local number, the chosen DPs the DP unit hands to the LLR unit and the adjacent pairs of
-// them with equal PEDs.
+// lane-local number, the chosen DPs the DP unit hands to the LLR unit, the transfers (cycles)
+// that took, and the adjacent pairs of them with equal PEDs.
 class lane_monitor;
   virtual tb_lane_if vif;
   mailbox #(lane_obs) got;
@@ -15,6 +15,7 @@ class lane_monitor;
   longint unsigned pops[$];
   int unsigned pop_vids[$];
   int unsigned cdp_n[1<<VID_W];
+  int unsigned cdp_x[1<<VID_W];
   int unsigned cdp_eq[1<<VID_W];
   int unsigned cdp_last_ped[1<<VID_W];
   bit cdp_have[1<<VID_W];
@@ -28,6 +29,7 @@ class lane_monitor;
     cycle = 0;
     foreach (cdp_n[v]) begin
       cdp_n[v] = 0;
+      cdp_x[v] = 0;
       cdp_eq[v] = 0;
       cdp_last_ped[v] = 0;
       cdp_have[v] = 0;
@@ -37,6 +39,7 @@ class lane_monitor;
   function void note_cdp(vtm_lane_cdp_t c);
     int unsigned v;
     v = int'(c.vid);
+    cdp_x[v]++;
     for (int p = 0; p < 2; p++) begin
       if (c.valid[p]) begin
         if (cdp_have[v] && int'(c.path[p].ped) == cdp_last_ped[v]) cdp_eq[v]++;
@@ -75,14 +78,17 @@ class lane_monitor;
         ob.pop_known = pops.size() > 0;
         ob.pop_cycle = 0;
         ob.n_cdp = 0;
+        ob.n_cdp_xfers = 0;
         ob.cdp_ties = 0;
         if (ob.pop_known) begin
           int unsigned v;
           ob.pop_cycle = pops.pop_front();
           v = pop_vids.pop_front();
           ob.n_cdp = cdp_n[v];
+          ob.n_cdp_xfers = cdp_x[v];
           ob.cdp_ties = cdp_eq[v];
           cdp_n[v] = 0;
+          cdp_x[v] = 0;
           cdp_eq[v] = 0;
           cdp_have[v] = 0;
         end

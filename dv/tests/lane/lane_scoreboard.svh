@@ -159,6 +159,7 @@ class lane_scoreboard;
     surv_ties += it.surv_ties();
     cdp_ties += ob.cdp_ties;
     it.n_cdp = ob.n_cdp;
+    it.n_cdp_xfers = ob.n_cdp_xfers;
     if (ob.n_cdp > max_cdp) max_cdp = ob.n_cdp;
     it.out_cycle = ob.out_cycle;
     it.pop_cycle = ob.pop_cycle;

@@ -14,7 +14,12 @@
 //   latency   single vectors of several sizes, each alone in the lane, latency FIFO pop to
 //             output valid against the specification's target (printed for 4 x 4 64-QAM K = 10
 //             and 4 x 4 256-QAM K = 16);
-//   all       every one of the above in turn.
+//   dp_hold   every DP-bound NT x constellation x K of the specification's table that the
+//             configuration has, 200 random-SNR vectors each streamed alone: per size, how many
+//             vectors hold a DP place (transfers of their chosen-DP list at the DP unit's output,
+//             one per cycle) beyond I = max(K, 4) cycles, printed; checked: the transfers are
+//             max(1, ceil(A/2)) for A chosen DPs and never above the worst-case interval;
+//   all       every one of the above in turn (dp_hold not included).
 // Every test compares every output with the model (LLRs, counters, survivor list, tag) and
 // passes when every vector came back and matched, no credit or hold error occurred and its own
 // checks held.
@@ -300,6 +305,71 @@ class lane_test;
     $display("latency: largest %0d cycles", env.sb.worst_lat);
   endtask
 
+  // How often a vector of each DP-bound size holds a DP place beyond its interval under random
+  // data (SNR 0 .. 30 dB in steps of 5). The place a vector holds longest is the one of its
+  // complete list (the lists only grow from stage to stage): the DP unit's output, counted by the
+  // monitor in transfers, one per cycle.
+  task test_dp_hold(int unsigned n);
+    quiet();
+    for (int unsigned nt = 2; nt <= NT_MAX; nt++) begin
+      for (int unsigned modu = 0; modu <= mod_max; modu++) begin
+        for (int unsigned k = 1; k <= k_max; k++) begin
+          lane_item its[$];
+          int unsigned ii;
+          int unsigned wc;
+          int unsigned held;
+          int unsigned longest;
+          int unsigned most_x;
+          wc = dp_bound_interval(nt, modu, k);
+          if (wc == 0) continue;
+          ii = (k < 4) ? 4 : k;
+          for (int i = 0; i < int'(n); i++) begin
+            its.push_back(env.stim.make(nt, modu, k, real'(5 * ($urandom % 7)), "snr"));
+          end
+          foreach (its[i]) env.drv.to_send.put(its[i]);
+          drain("dp_hold");
+          held = 0;
+          longest = 0;
+          most_x = 0;
+          foreach (its[i]) begin
+            int unsigned want;
+            want = (its[i].n_cdp == 0) ? 1 : (its[i].n_cdp + 1) / 2;
+            if (its[i].n_cdp_xfers != want) begin
+              error($sformatf(
+                    "dp_hold NT=%0d mod=%0d K=%0d: %0d chosen DPs in %0d transfers, %s",
+                    nt,
+                    modu,
+                    k,
+                    its[i].n_cdp,
+                    its[i].n_cdp_xfers,
+                    $sformatf(
+                        "expected %0d", want
+                    )
+                    ));
+            end
+            if (its[i].n_cdp_xfers > wc) begin
+              error($sformatf(
+                    "dp_hold NT=%0d mod=%0d K=%0d: %0d transfers, worst case %0d",
+                    nt,
+                    modu,
+                    k,
+                    its[i].n_cdp_xfers,
+                    wc
+                    ));
+            end
+            if (its[i].n_cdp_xfers > ii) held++;
+            if (its[i].n_cdp > longest) longest = its[i].n_cdp;
+            if (its[i].n_cdp_xfers > most_x) most_x = its[i].n_cdp_xfers;
+          end
+          $display("dp_hold NT=%0d mod=%0d K=%0d: %0d of %0d vectors (%0.1f %%) %s %0d; %s", nt,
+                   modu, k, held, n, 100.0 * real'(held) / real'(n), "hold a DP place beyond I =",
+                   ii, $sformatf("longest list %0d entries, %0d cycles (worst case %0d)", longest,
+                                 most_x, wc));
+        end
+      end
+    end
+  endtask
+
   task run(string name);
     env.run();
     @(posedge vif.clk);
@@ -313,6 +383,7 @@ class lane_test;
       "ties": test_ties(200);
       "pressure": test_pressure(150);
       "latency": test_latency();
+      "dp_hold": test_dp_hold(200);
       "all": begin
         test_sizes(300);
         test_streams();
