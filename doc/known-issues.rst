@@ -54,9 +54,26 @@ Limits of the design as built
 - DP-bound sizes: for the combinations of NT, constellation and K that the detection chapter
   lists (section "Interval and latency contract" of ``spec/detect``) a vector with a long
   chosen-DP list holds a lane stage for up to ceil(W / 2) cycles instead of I. Among them is
-  4 x 4 16-QAM at K = 3 and 4 (W = 12: up to 6 cycles instead of 4). How often a vector of such
-  a size exceeds 2 I has not been measured by any make target. 4 x 4 64-QAM at K = 10, the size
-  of the throughput target, is not DP-bound.
+  4 x 4 16-QAM at K = 3 and 4 (W = 12: up to 6 cycles instead of 4). 4 x 4 64-QAM at K = 10,
+  the size of the throughput target, is not DP-bound. How often it happens is measured by
+  ``make run-tb_lane_dp_hold`` (macro-cell set, seed 108) and ``make run-tb_lane_tc_dp_hold``
+  (test-chip set, seed 208): per size 200 vectors at a random SNR of 0 to 30 dB in steps of
+  5 dB, streamed alone; a vector holds a DP place beyond I when its chosen-DP list takes more
+  than I transfers (one per cycle) at the DP unit's output, the longest list of the vector.
+  Macro-cell set, vectors of 200 that hold a place beyond I (longest list, in entries):
+
+  - 4 x 4 256-QAM K = 4: 10 (5 %; 11 entries, 6 cycles);
+  - 4 x 4 16-QAM K = 4, 64-QAM K = 4: 3 each (1.5 %; 9 and 10 entries, 5 cycles);
+  - 4 x 4 64-QAM K = 3, 256-QAM K = 3: 2 each (1 %; 9 entries, 5 cycles);
+  - 4 x 4 16-QAM K = 3: 1 (0.5 %; 9 entries, 5 cycles);
+  - none (0 %) for every other DP-bound size: NT = 3 64-QAM K = 4, 5; NT = 3 256-QAM K = 4 .. 8;
+    4 x 4 16-QAM K = 5; 4 x 4 64-QAM K = 5 .. 8; 4 x 4 256-QAM K = 5 .. 11 (longest lists 7 to
+    11 entries, at most I cycles).
+
+  Test-chip set: 4 x 4 64-QAM K = 4: 4 (2 %; 11 entries, 6 cycles); 4 x 4 16-QAM K = 3 and 4:
+  1 each (0.5 %); 4 x 4 64-QAM K = 3 and NT = 3 64-QAM K = 4: none. No vector of either run
+  came near the worst case ceil(W / 2) of its size (largest 6 cycles where the bound allows
+  6 to 13).
 - QR engine latency: the specification's schedule estimate was about 181 cycles from the first
   input element to the first output vector (4 x 4, four y). Measured by ``make run-tb_qr_perf``
   (seed 205, unit level): 175 cycles for an isolated 4 x 4 tile with four y, up to 196 cycles in
@@ -66,11 +83,12 @@ Limits of the design as built
   queue inside it.
 - QR engine size: ``make syn-qr`` counts 389,903 cells for one engine, because every word of the
   stage register banks is a flop; the macro-cell configuration has two engines.
-- Detection lane latency margin: the level pipeline takes exactly K + 6 cycles per level; at
-  4 x 4 64-QAM K = 4 the lane has no margin against its latency target (see the failing tests).
-  The last-level and LLR unit takes about 3K + 15 cycles, above its share 2K + 25 of the
-  specification's lane formula for K above 10, because the 2K - 1 last-level announcements start
-  only when all K parents are sorted; the whole-lane targets of the measured large sizes are met.
+- Detection lane latency margin: the level pipeline takes exactly K + 6 cycles per level. The
+  last-level and LLR unit takes about 3K + 16 cycles, above its share 2K + 25 of the
+  specification's lane formula for K above 9, because the 2K - 1 last-level announcements start
+  only when all K parents are sorted; the whole-lane targets of the measured sizes are met
+  (``make run-tb_lane_latency``, seed 107: 4 x 4 256-QAM K = 16: 200 cycles of 211; 4 x 4
+  64-QAM K = 10: 144 of 157; 4 x 4 64-QAM K = 4: 92 to 96 of 103; smallest margin 7 cycles).
 
 Specification and package
 -------------------------
@@ -85,16 +103,6 @@ Tests that fail
 These tests are in ``make test`` and fail; ``dv/known_failures.txt`` lists the same, so CI
 reports them without failing. Figures from ``make test`` on a clean clone.
 
-- ``tb_lane_latency`` (seed 107): lane latency, input FIFO pop to output with no back-pressure,
-  at 4 x 4 64-QAM K = 4 (a DP-bound size) 102 to 104 cycles against the target
-  2 NT (I + 6) + (I - 1) + 20 = 103 of ``spec/detect``. Best figure 104 for the worst vector.
-  Every other measured size meets its target (4 x 4 64-QAM K = 10: 143 to 144 of 157;
-  4 x 4 256-QAM K = 16: 199 of 211).
-- ``tb_lane_interval`` (seed 103): NT = 3 16-QAM K = 5 takes 158 cycles for 31 vectors against
-  31 x 5 + 2 = 157.
-- ``tb_lane_tc_interval`` (test-chip set, input FIFO depth 1, seed 203): NT = 3 16-QAM K = 4
-  takes 128 cycles for 31 vectors against 31 x 4 + 2 = 126. The same size meets its interval in
-  the macro-cell set (input FIFO depth 2); the cause is not established.
 - ``top_throughput`` (seed 111): the specified job (4 x 4 64-QAM K = 10, 4,096 vectors, 12
   subcarriers per H) is refused as bad descriptor, because the rotation replay is not built.
   The same job with G = 4: 5.808 cycles per vector at the lanes (target 2.5), read utilisation

@@ -88,18 +88,26 @@ Slices (``vtm_dp_stage``)
 ZF completion (``vtm_dp_zf``)
    The list of a vector at level 2 is empty (one empty transfer made locally); otherwise it is the
    previous DP stage's output list, completed to level l-1. Two first-child computations per
-   cycle in a six-stage pipeline: shift-add products, L, slicer (M-1 comparisons with 2k d),
-   e1 = L - c1 d with both signs formed in parallel and u = min(\|e1\|, 2^15-1), the 15 x 15
-   square, the rounded saturating PED add; c1 is written at layer ROW. The row constants are
-   sampled per pipeline stage with a vector's first pair. The framing (vid, valid, last) rides
-   through, so an empty or half pair costs one slot and nothing else.
+   cycle in a five-stage pipeline: shift-add products; L; the slicer beside the errors (the
+   M-1 comparisons with 2k d form a thermometer whose one-hot edge is c1 and selects
+   \|e1\| = \|L - c1 d\| among the errors of every odd c, formed in parallel, then
+   u = min(\|e1\|, 2^15-1), as in the level stage's first-child block); the 15 x 15 square; the
+   rounded saturating PED add. c1 is written at layer ROW. The row constants are sampled per
+   pipeline stage with a vector's first pair. The framing (vid, valid, last) rides through, so
+   an empty or half pair costs one slot and nothing else. A tap offers every pair again from
+   stage 3, with c1 written and the PED not yet updated: the bits of the completed paths are
+   final two cycles before their PEDs, and the bit-occurrence table needs only the bits. A pair
+   leaves stage 3 only once the tap has taken it (the last-level completion ties the tap's
+   ready to 1).
 
 Note bit occurrences (``vtm_dp_nbo``)
    The K-Best side ORs the flags of K_l (one path per cycle; the first path of a vector loads the
    accumulator, the thesis's reset-free mechanism) and queues the result with \|DP_l\| at the
    vector's last path (six vectors), so the level stage does not wait for the list. The list side
-   ORs the flags of the completed list (two per cycle) and, with its last pair, merges them with
-   the queued K-Best flags into the vector's token (two-entry FIFO).
+   ORs the flags of the completed list (two per cycle, from the ZF tap) and, with its last pair,
+   merges them with the queued K-Best flags into the vector's token (two-entry FIFO). Taking the
+   list from the tap rather than the ZF output lets the tagging start two cycles earlier; the
+   completed pairs themselves go to the output queue from the ZF output.
 
 Tag discarded paths (``vtm_dp_tag``)
    DP_l (queued, K_LIMIT-1 = 15 entries: one vector at K = 16, several at small K) is examined one
@@ -136,10 +144,11 @@ Last-level and LLR unit
 First children and loops (``vtm_llr_unit``)
    The context is split into three queues: row 0 for the FC block (two vectors), the sizes for the
    loops (six) and the tag for the output (twelve: about 3K + 20 cycles of vectors at an interval
-   of 4). K_(2NT-1) enters ``vtm_kb_fc`` (row 0, real
-   part) and ``vtm_kb_sorter``; two ``vtm_kb_nc`` loops take the vectors in turn, each started with
-   k = 2K-1, so a loop announces E = min(2K-1, n M) paths in key order and has two intervals per
-   vector. The unit tracks which loop receives the sorter's pairwise hand-over.
+   of 4). K_(2NT-1) enters a two-entry input register (``vtm_fifo``, registered ready, one
+   cycle), then ``vtm_kb_fc`` (row 0, real part) and ``vtm_kb_sorter``: the block's products
+   start from flops, not from the port. Two ``vtm_kb_nc`` loops take the vectors in turn, each
+   started with k = 2K-1, so a loop announces E = min(2K-1, n M) paths in key order and has two
+   intervals per vector. The unit tracks which loop receives the sorter's pairwise hand-over.
 
 Bank (``vtm_llr_bank``, one per loop)
    Cleared when its loop starts a vector. Step 1: the hand-over pairs are the ZF paths (first
@@ -182,14 +191,23 @@ Throughput, latency and buffering
 - LLR unit: a loop needs 1 + E <= 2K cycles per vector and there are two; the relaxed fill's
   DP table max(1, ceil(A/2)) cycles (it takes the next vector's first DPs in the join cycle);
   the LLR block ceil(NT/2).
-- Latency: DP stage about 8 cycles after the later of its list and its DP_l; the completion 7 and
-  the sorter 1 more. LLR unit, from the first path of K_(2NT-1) to ``llr_rob_valid_o``, isolated
+- Latency (design figures): DP stage about 7 cycles after the later of its list and its DP_l
+  (ZF 5, the CMP queue, the merge and the output packer; the table's token comes from the ZF tap
+  3 cycles after the list's last pair, so the chosen paths are tagged while the completed list
+  is still in the ZF); the last-level completion 6 and the sorter 1 more. Before the tap and
+  the five-stage ZF a DP stage took about 9 + \|DP_l\| cycles from its list's last pair, more
+  than the level pipeline's K + 6 per level when \|DP_l\| = K - 1, and the chosen-DP list of a
+  vector with many DPs reached the relaxed fill after the bank was complete (seen with a cycle
+  probe bound into a copy of the lane test build, not a make target: 13 cycles late at 4 x 4
+  64-QAM K = 4, 5 to 7 at NT = 3 16-QAM K = 5); the lane's output then followed the DP side.
+  LLR unit, from the first path of K_(2NT-1) to ``llr_rob_valid_o``, isolated
   vectors without back-pressure (the latency phase of the lane test, seed 1, with a cycle probe
   bound into a copy of the test build; not a make target): 29 cycles at NT = 4, K = 4; 45 at
   K = 10; 50 at NT = 3, K = 12; 63 at NT = 4, K = 16, i.e. about 3K + 15 for large K: K - 1
   cycles for the parents to arrive, 8 for the first-child block, the sorter and the hand-over,
   2K - 1 announcements, one for the join and NT + 4 for the LLR block (one layer per cycle in
-  that measurement; two since) and the output register.
+  that measurement; two since) and the output register; one more cycle since for the input
+  register of K_(2NT-1) (not measured again by the probe).
   The specification's latency formula gives the last level and the LLR unit (I + 6) + (I - 1) +
   20 = 2K + 25 cycles, which the unit exceeds for K > 10 (by 6 cycles at K = 16): the last
   level's expansion cannot start before its last parent is in the sorter, so its 2K - 1
@@ -259,21 +277,20 @@ Checks run
   Verible format check of every file of the two units and their checkers; the Yosys
   ``read_slang`` elaboration of target ``elab`` (no latch, ``check -assert``) for both tops. All
   clean on the final RTL.
-- ``make run-tb_lane`` (every test of ``dv/tests/lane`` in turn, macro-cell set K_MAX = 16,
-  256-QAM, IN_DEPTH = 2, seed 1, every bound checker of the lane bound, this unit's included),
-  on the final RTL of this page: TEST PASSED, 12,199 vectors over every size, with
-  back-pressure, kills, tie and corner constructions, all bit-exact against the reference model
-  (tag, LLR bytes, dp_used, relaxed_fills, survivor list), no checker fired, every measured
-  interval within its target (4 x 4 QPSK K = 4: 4.03 cycles for a target of 4 with the test's
-  allowance of 2 cycles per 31 vectors), every isolated-vector latency within its target
-  (largest 199 cycles at 4 x 4 256-QAM K = 16, target 211; 4 x 4 64-QAM K = 4: 101 to 103 for a
-  target of 103, no margin).
-- The same tests on the test-chip set (``make run-tb_lane_tc_<test>``, K_MAX = 4, 64-QAM,
-  IN_DEPTH = 1), final RTL: sizes, latency, corners, ties, pressure and streams passed (0
-  scoreboard errors); ``run-tb_lane_tc_interval`` FAILED: NT = 3, 16-QAM, K = 4 took 128 cycles
-  for 31 vectors (limit 126), although no DP place of that size needs more than 4 cycles (W = 8) and
-  the macro-cell set runs it at 3.97 cycles per vector; not analysed (the 1-deep input FIFO is
-  the suspected difference).
+- On the RTL of this page (five-stage ZF with its tap, LLR input register), each lane test by
+  its own make target on its fixed seed, both parameter sets (macro-cell K_MAX = 16, 256-QAM,
+  IN_DEPTH = 2; test-chip K_MAX = 4, 64-QAM, IN_DEPTH = 1), every bound checker of the lane
+  bound: ``make run-tb_lane_<test>`` and ``make run-tb_lane_tc_<test>`` for sizes, streams,
+  interval, corners, ties, pressure, latency and dp_hold, all 16 TEST PASSED with 0 scoreboard
+  errors (bit-exact against the reference model: tag, LLR bytes, dp_used, relaxed_fills,
+  survivor list); every measured interval within its target (largest 4.06 cycles for 4, NT = 3
+  16-QAM K = 4, test-chip set); every isolated-vector latency within its target (largest 200
+  cycles at 4 x 4 256-QAM K = 16, target 211; 4 x 4 64-QAM K = 4: 92 to 96 of 103). The
+  combined ``make run-tb_lane`` (all tests on seed 1) was not run on this RTL.
+- A bit-exactness check of the five-stage ZF against the six-stage one it replaces (both in one
+  throw-away Verilator bench with random rows, symbols and back-pressure on the output and the
+  tap, about 100,000 pairs per row position, real and imaginary rows; not kept as a make
+  target): equal outputs, and the tap equal to the output but for the PEDs.
 - The latency split above was measured earlier (before the level stage's shorter first-child
   block and before the two-layer LLR block) with a cycle probe bound into a copy of the lane
   test build (``build/rtl-lane-dp/probe2``, not a make target).
