@@ -117,7 +117,10 @@ Targets not met and checks not run
 - ``make syn-lane-llr`` (the lane's last-level and LLR unit alone, asap7, 2 ns, before
   placement): run twice; worst slow-corner setup slack -204.4 ps on the first run and -29.5 ps on
   the second (final RTL), from the input ``lvl_llr_kb_i`` into the first-child block's first
-  register (``u_fc.s1_q`` of ``vtm_kb_fc``), with the 30 % port budget of ``syn/lane``. Not fixed.
+  register (``u_fc.s1_q`` of ``vtm_kb_fc``), with the 30 % port budget of ``syn/lane``. The
+  unit now registers that input (a two-entry ``vtm_fifo`` in front of the first-child block, one
+  cycle of latency), so the path starts at a flop; ``make syn-lane-llr`` has not been run on
+  that RTL, so whether the unit meets 2 ns is not known.
   ``make syn-lane-level`` meets 2 ns (+34.1 ps), on the RTL before its last edit (a logically
   equal pass condition, not synthesized again).
 - ``make syn-unit`` figures of ``doc/synthesis.rst`` predate the last changes of the job manager

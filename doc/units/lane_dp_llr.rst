@@ -266,8 +266,11 @@ checked by ``syn/check_timing.sh``; work folder ``build/rtl-lane-dp/syn``.
   (``vtm_kb_fc``, logic depth 31, an input path with 70 % of the period); +639.5 ps at BC (from
   ``llr_rob_ready_i`` to ``dp_llr_cdp_ready_o``); worst register-to-register setup slack
   +330.8 ps (WC, in the LLR block's multiply stage); hold +86.8 ps (WC), +40.3 ps (BC). The
-  relaxed fill's path of the first run is gone. The target still FAILS, on the input path of
-  ``vtm_kb_fc``, which is not a block of this unit; no third run was made.
+  relaxed fill's path of the first run is gone. The target still FAILED, on the input path of
+  ``vtm_kb_fc``.
+- Since then the unit registers ``lvl_llr_kb_i`` (two-entry input register, section "First
+  children and loops"), so the first-child block's products start from a flop. No third run of
+  ``make syn-lane-llr`` has been made on this RTL: its timing at 2 ns is not measured.
 
 Checks run
 ----------
