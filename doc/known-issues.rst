@@ -139,7 +139,9 @@ Targets not met and checks not run
 - Planted-bug runs were made once each on copies of the design (wrong LLR bit, dropped AXI beat,
   late interrupt at the top; wrong LLR bit, reversed tie order, dropped credit in the lane;
   wrong CORDIC direction, wrong normalisation constant, dropped record flag, dropped tile-buffer
-  beat in the QR and tile-buffer tests), and each was caught; they are not kept as a make target.
+  beat in the QR and tile-buffer tests; in ``vtm_fifo`` a one-entry ready that ignores
+  ``out_ready_i``, caught by ``make run-common_fifo_d1`` (bound checker) and by the proof of
+  ``make formal-fifo``), and each was caught; they are not kept as a make target.
 
 Verification not written
 ------------------------
