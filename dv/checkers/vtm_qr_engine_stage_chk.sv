@@ -2,9 +2,9 @@
 //   bound into each instance (bind at the end).
 // Function: the issue select is one-hot or zero and picks an active slot whose operation is
 //   ready; a slot is loaded only when it was offered free, and the arrival-order queue never
-//   refuses it; a write-back or forwarded write targets a slot holding a tile; the processor's
-//   own and the forwarded write never hit the same word in one cycle; no slot's in-flight count
-//   underflows; a hand-over happens only when the next stage offers a slot.
+//   refuses it; a write-back targets a stage slot holding a tile and that tile's bank slot; no
+//   slot's in-flight count underflows; a hand-over happens only when the next stage offers a
+//   slot.
 module vtm_qr_engine_stage_chk
   import vtm_pkg::*;
   import vtm_qr_pkg::*;
@@ -23,8 +23,7 @@ module vtm_qr_engine_stage_chk
     input logic                        order_in_ready,
     input logic                        next_load_valid_o,
     input logic                        next_load_ready_i,
-    input vtm_qr_wr_t                  wr_own,
-    input vtm_qr_wr_t                  fwd_in
+    input vtm_qr_wr_t                  bank_wr_o
 );
 
   localparam int unsigned SlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -46,21 +45,10 @@ module vtm_qr_engine_stage_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_load_valid_o |-> next_load_ready_i)
   else $error("%m: hand-over without a slot offered by the next stage");
 
-  a_own_target :
+  a_wb_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_own.valid |-> busy_o[SlotW'(wr_own.slot)])
-  else $error("%m: write-back into a free slot");
-
-  a_fwd_target :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fwd_in.valid && !prev_load_valid_i |-> busy_o[SlotW'(fwd_in.slot)])
-  else $error("%m: forwarded write into a free slot");
-
-  a_no_double_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_own.valid && fwd_in.valid && (wr_own.slot == fwd_in.slot) && (wr_own.col == fwd_in.col)
-      |-> (wr_own.we & fwd_in.we) == '0)
-  else $error("%m: own and forwarded write hit the same word");
+    bank_wr_o.valid |-> (slot_wb != '0) && ((slot_wb & busy_o) == slot_wb))
+  else $error("%m: write-back of a free stage slot");
 
   for (genvar s = 0; s < SLOTS; s++) begin : gen_slot
     a_inflight :
@@ -83,9 +71,8 @@ bind vtm_qr_stage vtm_qr_engine_stage_chk #(
     .busy_o           (busy_o),
     .prev_load_valid_i(prev_load_valid_i),
     .prev_load_ready_o(prev_load_ready_o),
-    .order_in_ready   (unused_order_ready),
+    .order_in_ready   (order_in_ready),
     .next_load_valid_o(next_load_valid_o),
     .next_load_ready_i(next_load_ready_i),
-    .wr_own           (wr_own),
-    .fwd_in           (fwd_in)
+    .bank_wr_o        (bank_wr_o)
 );

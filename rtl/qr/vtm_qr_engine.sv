@@ -5,12 +5,14 @@
 //   the specification chapter "QR decomposition by CORDIC". Input controller and S1 (2D
 //   processor, IM 0 as the elements stream in), S2 (4D/2D configurable processor: RE 0 of
 //   NR = 4, IM 1), S3 (Householder 3D: the RE pass with three rows), S4 (2D: the rest), output
-//   controller (normalisation, vectors, direction record), global controller (admission). Each
-//   compute stage has its register bank, operand multiplexers and stage controller; a tile moves
-//   on when its stage has issued its operations, its last results following it.
+//   controller (normalisation, vectors, direction record), global controller (admission). The
+//   register bank is shared: a tile keeps one bank slot from its first element to its last
+//   vector, and the stages hand each other its index; each compute stage has its operand
+//   multiplexers and stage controller; a tile moves on when its stage has issued its operations,
+//   its last results following it into the same slot.
 // Latency: 175 cycles for 4 x 4 with four y from the first element taken to the first vector
 //   valid, in an idle engine (make run-tb_qr_perf); fewer passes and less latency for smaller
-//   NT. Interval: one 4 x 4 tile with four y every 39 cycles at most (admission spacing).
+//   NT. Interval: at most 40 cycles for a 4 x 4 tile with four y (make run-tb_qr_perf).
 // Handshakes: tb_qr, qr_dist and qr_rep valid/ready; outputs held while not accepted.
 module vtm_qr_engine
   import vtm_pkg::*;
@@ -34,16 +36,19 @@ module vtm_qr_engine
     output vtm_dirrec_t qr_rep_rec_o
 );
 
+  localparam int unsigned BankSlots = QR_BANK_SLOTS;
   localparam int unsigned S2Slots = 4;
   localparam int unsigned S3Slots = 2;
   localparam int unsigned S4Slots = 2;
   localparam int unsigned BusyW = S2Slots + S3Slots + S4Slots + 1;
   // Tiles admitted at once, counted from the first element taken to the first vector taken: the
-  // 40-cycle interval at the 4 x 4 latency (200 / 40); the spacing of full-size tiles (39
-  // cycles, about the engine's own period for them) keeps a back-to-back stream of them from
-  // queueing inside.
+  // 40-cycle interval at the 4 x 4 latency (200 / 40). A tile holds a bank slot from its first
+  // element to its last vector: at most TilesMax tiles before their first vector and one in the
+  // output controller, so BankSlots = TilesMax + 1 never runs out.
   localparam int unsigned TilesMax = 5;
-  localparam int unsigned FullGap = 39;
+  // Admission backlog: the operations a compute stage may still owe admitted tiles when a new
+  // one is admitted, one interval's worth of issue cycles.
+  localparam int unsigned BacklogMax = 100;
 
   if ((MOD_MAX != MOD_QAM256) && (MOD_MAX != MOD_QAM64)) begin : gen_mod_check
     $error("vtm_qr_engine: MOD_MAX must be MOD_QAM256 or MOD_QAM64");
@@ -51,27 +56,41 @@ module vtm_qr_engine
   if ((NT_MAX != 4) || (NR_MAX != 4) || (Y_PER_TILE != 4)) begin : gen_size_check
     $error("vtm_qr_engine: the pass table and stage mapping are written for 4 x 4, four y");
   end
+  if (BankSlots < TilesMax + 1) begin : gen_slots_check
+    $error("vtm_qr_engine: the register bank needs TilesMax + 1 slots");
+  end
 
   // Links between neighbouring stages: k = 0 is S1 -> S2, 1 S2 -> S3, 2 S3 -> S4, 3 S4 -> out.
-  logic         [      3:0]                load_ready;
-  logic         [      3:0][QR_SLOT_W-1:0] load_slot;
-  logic         [      3:0]                load_valid;
-  vtm_qr_mat_t  [      3:0]                load_mat;
-  vtm_qr_tags_t [      3:0]                load_tags;
-  vtm_qr_meta_t [      3:0]                load_meta;
-  logic         [      3:0]                load_busy;
-  vtm_qr_wr_t   [      3:0]                fwd;
-  logic         [      3:0]                done_valid;
-  logic         [      3:0][QR_SLOT_W-1:0] done_slot;
-  logic         [BusyW-1:0]                stage_busy;
-  logic                                    admit;
-  logic                                    unused_busy;
-  logic                                    tile_out;
+  logic          [           3:0]                load_ready;
+  logic          [           3:0]                load_valid;
+  logic          [           3:0][QR_SLOT_W-1:0] load_slot;
+  vtm_tile_hdr_t [           3:0]                load_hdr;
+  logic          [           3:0]                load_busy;
+  logic          [           3:0]                done_valid;
+  logic          [           3:0][QR_SLOT_W-1:0] done_slot;
+  // Register bank
+  logic                                          bank_free_any;
+  logic          [ QR_SLOT_W-1:0]                bank_free_slot;
+  logic                                          bank_claim_valid;
+  vtm_qr_meta_t                                  bank_claim_meta;
+  logic                                          bank_release_valid;
+  logic          [ QR_SLOT_W-1:0]                bank_release_slot;
+  vtm_qr_wr_t    [QR_WRITERS-1:0]                bank_wr;
+  vtm_qr_mat_t   [ BankSlots-1:0]                bank_mat;
+  vtm_qr_tags_t  [ BankSlots-1:0]                bank_tags;
+  vtm_qr_meta_t  [ BankSlots-1:0]                bank_meta;
+  logic          [ BankSlots-1:0]                bank_busy;
+  // Global control
+  logic          [     BusyW-1:0]                stage_busy;
+  logic          [           2:0]                stage_issue;
+  logic                                          admit;
+  logic                                          unused_busy;
+  logic                                          tile_out;
 
   vtm_qr_global_ctrl #(
       .STAGE_SLOTS(BusyW),
       .TILES_MAX  (TilesMax),
-      .FULL_GAP   (FullGap)
+      .BACKLOG_MAX(BacklogMax)
   ) u_global_ctrl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -84,145 +103,169 @@ module vtm_qr_engine
       .rep_ready_i    (qr_rep_ready_i),
       .tile_in_i      (tb_qr_valid_i & tb_qr_ready_o & tb_qr_data_i.first),
       .tile_out_i     (tile_out),
+      .stage_issue_i  (stage_issue),
       .stage_busy_i   (stage_busy),
       .admit_o        (admit),
       .busy_o         (unused_busy)
   );
 
-  vtm_qr_in_stage #(
-      .S2_SLOTS(S2Slots)
-  ) u_s1 (
+  vtm_qr_bank #(
+      .SLOTS(BankSlots)
+  ) u_bank (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .tb_qr_valid_i  (tb_qr_valid_i),
-      .tb_qr_ready_o  (tb_qr_ready_o),
-      .tb_qr_data_i   (tb_qr_data_i),
-      .admit_i        (admit),
-      .s2_load_ready_i(load_ready[0]),
-      .s2_load_slot_i (load_slot[0]),
-      .s2_load_valid_o(load_valid[0]),
-      .s2_load_mat_o  (load_mat[0]),
-      .s2_load_tags_o (load_tags[0]),
-      .s2_load_meta_o (load_meta[0]),
-      .s2_load_busy_o (load_busy[0]),
-      .s2_fwd_o       (fwd[0]),
-      .s2_done_valid_o(done_valid[0]),
-      .s2_done_slot_o (done_slot[0])
+      .free_any_o     (bank_free_any),
+      .free_slot_o    (bank_free_slot),
+      .claim_valid_i  (bank_claim_valid),
+      .claim_meta_i   (bank_claim_meta),
+      .release_valid_i(bank_release_valid),
+      .release_slot_i (bank_release_slot),
+      .wr_i           (bank_wr),
+      .mat_o          (bank_mat),
+      .tags_o         (bank_tags),
+      .meta_o         (bank_meta),
+      .busy_o         (bank_busy)
+  );
+
+  vtm_qr_in_stage #(
+      .BANK_SLOTS(BankSlots)
+  ) u_s1 (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tb_qr_valid_i     (tb_qr_valid_i),
+      .tb_qr_ready_o     (tb_qr_ready_o),
+      .tb_qr_data_i      (tb_qr_data_i),
+      .admit_i           (admit),
+      .bank_free_any_i   (bank_free_any),
+      .bank_free_slot_i  (bank_free_slot),
+      .bank_claim_valid_o(bank_claim_valid),
+      .bank_claim_meta_o (bank_claim_meta),
+      .bank_wr_o         (bank_wr[0]),
+      .s2_load_ready_i   (load_ready[0]),
+      .s2_load_valid_o   (load_valid[0]),
+      .s2_load_slot_o    (load_slot[0]),
+      .s2_load_hdr_o     (load_hdr[0]),
+      .s2_load_busy_o    (load_busy[0]),
+      .s2_done_valid_o   (done_valid[0]),
+      .s2_done_slot_o    (done_slot[0])
   );
 
   vtm_qr_stage #(
       .STAGE     (QR_S2),
       .SLOTS     (S2Slots),
-      .NEXT_SLOTS(S3Slots)
+      .BANK_SLOTS(BankSlots)
   ) u_s2 (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .prev_load_ready_o(load_ready[0]),
-      .prev_load_slot_o (load_slot[0]),
       .prev_load_valid_i(load_valid[0]),
-      .prev_load_mat_i  (load_mat[0]),
-      .prev_load_tags_i (load_tags[0]),
-      .prev_load_meta_i (load_meta[0]),
+      .prev_load_slot_i (load_slot[0]),
+      .prev_load_hdr_i  (load_hdr[0]),
       .prev_load_busy_i (load_busy[0]),
-      .prev_fwd_i       (fwd[0]),
       .prev_done_valid_i(done_valid[0]),
       .prev_done_slot_i (done_slot[0]),
       .next_load_ready_i(load_ready[1]),
-      .next_load_slot_i (load_slot[1]),
       .next_load_valid_o(load_valid[1]),
-      .next_load_mat_o  (load_mat[1]),
-      .next_load_tags_o (load_tags[1]),
-      .next_load_meta_o (load_meta[1]),
+      .next_load_slot_o (load_slot[1]),
+      .next_load_hdr_o  (load_hdr[1]),
       .next_load_busy_o (load_busy[1]),
-      .next_fwd_o       (fwd[1]),
       .next_done_valid_o(done_valid[1]),
       .next_done_slot_o (done_slot[1]),
-      .busy_o           (stage_busy[S2Slots-1:0])
+      .bank_mat_i       (bank_mat),
+      .bank_tags_i      (bank_tags),
+      .bank_meta_i      (bank_meta),
+      .bank_wr_o        (bank_wr[1]),
+      .busy_o           (stage_busy[S2Slots-1:0]),
+      .issue_o          (stage_issue[0])
   );
 
   vtm_qr_stage #(
       .STAGE     (QR_S3),
       .SLOTS     (S3Slots),
-      .NEXT_SLOTS(S4Slots)
+      .BANK_SLOTS(BankSlots)
   ) u_s3 (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .prev_load_ready_o(load_ready[1]),
-      .prev_load_slot_o (load_slot[1]),
       .prev_load_valid_i(load_valid[1]),
-      .prev_load_mat_i  (load_mat[1]),
-      .prev_load_tags_i (load_tags[1]),
-      .prev_load_meta_i (load_meta[1]),
+      .prev_load_slot_i (load_slot[1]),
+      .prev_load_hdr_i  (load_hdr[1]),
       .prev_load_busy_i (load_busy[1]),
-      .prev_fwd_i       (fwd[1]),
       .prev_done_valid_i(done_valid[1]),
       .prev_done_slot_i (done_slot[1]),
       .next_load_ready_i(load_ready[2]),
-      .next_load_slot_i (load_slot[2]),
       .next_load_valid_o(load_valid[2]),
-      .next_load_mat_o  (load_mat[2]),
-      .next_load_tags_o (load_tags[2]),
-      .next_load_meta_o (load_meta[2]),
+      .next_load_slot_o (load_slot[2]),
+      .next_load_hdr_o  (load_hdr[2]),
       .next_load_busy_o (load_busy[2]),
-      .next_fwd_o       (fwd[2]),
       .next_done_valid_o(done_valid[2]),
       .next_done_slot_o (done_slot[2]),
-      .busy_o           (stage_busy[S2Slots+S3Slots-1:S2Slots])
+      .bank_mat_i       (bank_mat),
+      .bank_tags_i      (bank_tags),
+      .bank_meta_i      (bank_meta),
+      .bank_wr_o        (bank_wr[2]),
+      .busy_o           (stage_busy[S2Slots+S3Slots-1:S2Slots]),
+      .issue_o          (stage_issue[1])
   );
 
   vtm_qr_stage #(
       .STAGE     (QR_S4),
       .SLOTS     (S4Slots),
-      .NEXT_SLOTS(1)
+      .BANK_SLOTS(BankSlots)
   ) u_s4 (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .prev_load_ready_o(load_ready[2]),
-      .prev_load_slot_o (load_slot[2]),
       .prev_load_valid_i(load_valid[2]),
-      .prev_load_mat_i  (load_mat[2]),
-      .prev_load_tags_i (load_tags[2]),
-      .prev_load_meta_i (load_meta[2]),
+      .prev_load_slot_i (load_slot[2]),
+      .prev_load_hdr_i  (load_hdr[2]),
       .prev_load_busy_i (load_busy[2]),
-      .prev_fwd_i       (fwd[2]),
       .prev_done_valid_i(done_valid[2]),
       .prev_done_slot_i (done_slot[2]),
       .next_load_ready_i(load_ready[3]),
-      .next_load_slot_i (load_slot[3]),
       .next_load_valid_o(load_valid[3]),
-      .next_load_mat_o  (load_mat[3]),
-      .next_load_tags_o (load_tags[3]),
-      .next_load_meta_o (load_meta[3]),
+      .next_load_slot_o (load_slot[3]),
+      .next_load_hdr_o  (load_hdr[3]),
       .next_load_busy_o (load_busy[3]),
-      .next_fwd_o       (fwd[3]),
       .next_done_valid_o(done_valid[3]),
       .next_done_slot_o (done_slot[3]),
-      .busy_o           (stage_busy[BusyW-2:S2Slots+S3Slots])
+      .bank_mat_i       (bank_mat),
+      .bank_tags_i      (bank_tags),
+      .bank_meta_i      (bank_meta),
+      .bank_wr_o        (bank_wr[3]),
+      .busy_o           (stage_busy[BusyW-2:S2Slots+S3Slots]),
+      .issue_o          (stage_issue[2])
   );
 
   vtm_qr_out_stage #(
-      .MOD_MAX(MOD_MAX)
+      .MOD_MAX   (MOD_MAX),
+      .BANK_SLOTS(BankSlots)
   ) u_out (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .prev_load_ready_o(load_ready[3]),
-      .prev_load_slot_o (load_slot[3]),
-      .prev_load_valid_i(load_valid[3]),
-      .prev_load_mat_i  (load_mat[3]),
-      .prev_load_tags_i (load_tags[3]),
-      .prev_load_meta_i (load_meta[3]),
-      .prev_load_busy_i (load_busy[3]),
-      .prev_fwd_i       (fwd[3]),
-      .prev_done_valid_i(done_valid[3]),
-      .prev_done_slot_i (done_slot[3]),
-      .qr_dist_valid_o  (qr_dist_valid_o),
-      .qr_dist_ready_i  (qr_dist_ready_i),
-      .qr_dist_data_o   (qr_dist_data_o),
-      .qr_rep_valid_o   (qr_rep_valid_o),
-      .qr_rep_ready_i   (qr_rep_ready_i),
-      .qr_rep_rec_o     (qr_rep_rec_o),
-      .tile_out_o       (tile_out),
-      .busy_o           (stage_busy[BusyW-1])
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .prev_load_ready_o   (load_ready[3]),
+      .prev_load_valid_i   (load_valid[3]),
+      .prev_load_slot_i    (load_slot[3]),
+      .prev_load_hdr_i     (load_hdr[3]),
+      .prev_load_busy_i    (load_busy[3]),
+      .prev_done_valid_i   (done_valid[3]),
+      .prev_done_slot_i    (done_slot[3]),
+      .bank_mat_i          (bank_mat),
+      .bank_tags_i         (bank_tags),
+      .bank_meta_i         (bank_meta),
+      .bank_release_valid_o(bank_release_valid),
+      .bank_release_slot_o (bank_release_slot),
+      .qr_dist_valid_o     (qr_dist_valid_o),
+      .qr_dist_ready_i     (qr_dist_ready_i),
+      .qr_dist_data_o      (qr_dist_data_o),
+      .qr_rep_valid_o      (qr_rep_valid_o),
+      .qr_rep_ready_i      (qr_rep_ready_i),
+      .qr_rep_rec_o        (qr_rep_rec_o),
+      .tile_out_o          (tile_out),
+      .busy_o              (stage_busy[BusyW-1])
   );
+
+  logic unused_bank_busy;
+  assign unused_bank_busy = ^bank_busy;
 
 endmodule

@@ -1,68 +1,73 @@
 // vtm_qr_in_stage: input controller and stage S1 of the QR engine (IM 0 as the elements arrive).
 // Function: takes the tile elements in the input schedule (H[i][0..NT-1], then y_v[i], row by
-//   row). The first element of a tile claims a slot in the S2 register bank (cleared, with the
-//   tile's header, error flag and sizes); every element becomes one 2D operation of pass IM 0
-//   on the 2D processor: H[i][0] the vectoring of row i, the rest of the row its rotations
-//   (direction set i). The results are written straight into the claimed S2 slot, tagged 1;
-//   when the tile's last result is written, S2 is told its slot is complete.
-// Latency: element to S2 bank write 12 cycles (the processor). One element per cycle.
+//   row). The first element of a tile claims the lowest free slot of the register bank (tags
+//   cleared, the tile's header, error flag and sizes) and a stage slot of S2, which is loaded
+//   with the bank slot at once; every element becomes one 2D operation of pass IM 0 on the 2D
+//   processor: H[i][0] the vectoring of row i, the rest of the row its rotations (direction set
+//   i). The results are written into the tile's bank slot, tagged 1; when the tile's last result
+//   is written, S2 is told.
+// Latency: element to bank write 12 cycles (the processor). One element per cycle.
 // Handshakes: tb_qr valid/ready; ready is high inside a tile, and at a tile's first element only
-//   when S2 offers a slot and the global controller admits the tile.
+//   when the bank has a free slot, S2 offers a stage slot and the global controller admits the
+//   tile.
 module vtm_qr_in_stage
   import vtm_pkg::*;
   import vtm_qr_pkg::*;
 #(
-    parameter int unsigned S2_SLOTS = 3
+    parameter int unsigned BANK_SLOTS = QR_BANK_SLOTS
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Elements from the tile buffer
-    input  logic                         tb_qr_valid_i,
-    output logic                         tb_qr_ready_o,
-    input  vtm_qr_in_t                   tb_qr_data_i,
+    input  logic                          tb_qr_valid_i,
+    output logic                          tb_qr_ready_o,
+    input  vtm_qr_in_t                    tb_qr_data_i,
     // Admission of a new tile (global controller)
-    input  logic                         admit_i,
-    // To S2: slot claim, results, done pulse
-    input  logic                         s2_load_ready_i,
-    input  logic         [QR_SLOT_W-1:0] s2_load_slot_i,
-    output logic                         s2_load_valid_o,
-    output vtm_qr_mat_t                  s2_load_mat_o,
-    output vtm_qr_tags_t                 s2_load_tags_o,
-    output vtm_qr_meta_t                 s2_load_meta_o,
-    output logic                         s2_load_busy_o,
-    output vtm_qr_wr_t                   s2_fwd_o,
-    output logic                         s2_done_valid_o,
-    output logic         [QR_SLOT_W-1:0] s2_done_slot_o
+    input  logic                          admit_i,
+    // Register bank: slot claim and result writes
+    input  logic                          bank_free_any_i,
+    input  logic          [QR_SLOT_W-1:0] bank_free_slot_i,
+    output logic                          bank_claim_valid_o,
+    output vtm_qr_meta_t                  bank_claim_meta_o,
+    output vtm_qr_wr_t                    bank_wr_o,
+    // To S2: load, done pulse
+    input  logic                          s2_load_ready_i,
+    output logic                          s2_load_valid_o,
+    output logic          [QR_SLOT_W-1:0] s2_load_slot_o,
+    output vtm_tile_hdr_t                 s2_load_hdr_o,
+    output logic                          s2_load_busy_o,
+    output logic                          s2_done_valid_o,
+    output logic          [QR_SLOT_W-1:0] s2_done_slot_o
 );
 
   localparam int unsigned InflW = 6;
 
-  logic                                      in_tile_q;
-  logic           [QR_SLOT_W-1:0]            slot_q;
-  logic           [ QR_ROW_W-1:0]            row_q;
-  logic           [ QR_COL_W-1:0]            col_q;
-  logic           [ QR_COL_W-1:0]            hcol_last_q;
-  logic           [ QR_COL_W-1:0]            ycol_last_q;
-  logic           [ QR_COL_W-1:0]            hcol_last;
-  logic           [ QR_COL_W-1:0]            ycol_last;
-  logic                                      take;
-  logic                                      take_first;
-  logic           [QR_SLOT_W-1:0]            cur_slot;
-  logic           [ QR_ROW_W-1:0]            cur_row;
-  logic           [ QR_COL_W-1:0]            cur_col;
-  vtm_qr_op_t                                op;
-  logic           [ S2_SLOTS-1:0]            tile_issued_q;
-  logic           [ S2_SLOTS-1:0][InflW-1:0] inflight_q;
-  logic                                      proc_valid;
-  vtm_qr_op_t                                proc_op;
-  vtm_qr_w_t                                 proc_x;
-  vtm_qr_w_t                                 proc_y;
-  vtm_qr_re_dir_t                            proc_dir;
+  logic                                       in_tile_q;
+  logic           [ QR_SLOT_W-1:0]            slot_q;
+  logic           [  QR_ROW_W-1:0]            row_q;
+  logic           [  QR_COL_W-1:0]            col_q;
+  logic           [  QR_COL_W-1:0]            hcol_last_q;
+  logic           [  QR_COL_W-1:0]            ycol_last_q;
+  logic           [  QR_COL_W-1:0]            hcol_last;
+  logic           [  QR_COL_W-1:0]            ycol_last;
+  logic                                       take;
+  logic                                       take_first;
+  logic           [ QR_SLOT_W-1:0]            cur_slot;
+  logic           [  QR_ROW_W-1:0]            cur_row;
+  logic           [  QR_COL_W-1:0]            cur_col;
+  vtm_qr_op_t                                 op;
+  logic           [BANK_SLOTS-1:0]            tile_issued_q;
+  logic           [BANK_SLOTS-1:0][InflW-1:0] inflight_q;
+  logic                                       proc_valid;
+  vtm_qr_op_t                                 proc_op;
+  vtm_qr_w_t                                  proc_x;
+  vtm_qr_w_t                                  proc_y;
+  vtm_qr_re_dir_t                             proc_dir;
 
-  assign tb_qr_ready_o = in_tile_q | (s2_load_ready_i & admit_i);
+  assign tb_qr_ready_o = in_tile_q | (bank_free_any_i & s2_load_ready_i & admit_i);
   assign take = tb_qr_valid_i & tb_qr_ready_o;
   assign take_first = take & ~in_tile_q;
-  assign cur_slot = in_tile_q ? slot_q : s2_load_slot_i;
+  assign cur_slot = in_tile_q ? slot_q : bank_free_slot_i;
   assign cur_row = in_tile_q ? row_q : '0;
   assign cur_col = in_tile_q ? col_q : '0;
   // The sizes come with the first element (hdr is valid with first) and are held for the tile.
@@ -81,7 +86,7 @@ module vtm_qr_in_stage
     end else if (take) begin
       in_tile_q <= ~tb_qr_data_i.last;
       if (take_first) begin
-        slot_q      <= s2_load_slot_i;
+        slot_q      <= bank_free_slot_i;
         hcol_last_q <= hcol_last;
         ycol_last_q <= ycol_last;
       end
@@ -110,7 +115,7 @@ module vtm_qr_in_stage
   end
 
   vtm_qr_proc2d #(
-      .SLOTS(S2_SLOTS)
+      .SLOTS(BANK_SLOTS)
   ) u_proc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -125,41 +130,43 @@ module vtm_qr_in_stage
       .out_dir_o  (proc_dir)
   );
 
-  // Claim of the S2 slot with the first element: cleared matrix and tags, the tile's header.
+  // Claim of a bank slot with the first element: the tile's header, error flag and sizes; S2
+  // is loaded with it in the same cycle.
   always_comb begin
-    s2_load_valid_o       = take_first;
-    s2_load_mat_o         = '0;
-    s2_load_tags_o        = '0;
-    s2_load_meta_o        = '0;
-    s2_load_meta_o.hdr    = tb_qr_data_i.hdr;
-    s2_load_meta_o.err    = tb_qr_data_i.err;
-    s2_load_meta_o.rec.nr = tb_qr_data_i.hdr.params.nr;
-    s2_load_meta_o.rec.nt = tb_qr_data_i.hdr.params.nt;
-    s2_load_busy_o        = 1'b1;
+    bank_claim_valid_o       = take_first;
+    bank_claim_meta_o        = '0;
+    bank_claim_meta_o.hdr    = tb_qr_data_i.hdr;
+    bank_claim_meta_o.err    = tb_qr_data_i.err;
+    bank_claim_meta_o.rec.nr = tb_qr_data_i.hdr.params.nr;
+    bank_claim_meta_o.rec.nt = tb_qr_data_i.hdr.params.nt;
+    s2_load_valid_o          = take_first;
+    s2_load_slot_o           = bank_free_slot_i;
+    s2_load_hdr_o            = tb_qr_data_i.hdr;
+    s2_load_busy_o           = 1'b1;
   end
 
-  // Results into the S2 slot.
+  // Results into the tile's bank slot.
   always_comb begin
-    s2_fwd_o                   = '0;
-    s2_fwd_o.valid             = proc_valid;
-    s2_fwd_o.slot              = proc_op.slot;
-    s2_fwd_o.col               = proc_op.col;
-    s2_fwd_o.we[proc_op.row]   = 2'b11;
-    s2_fwd_o.data[proc_op.row] = '{re: proc_x, im: proc_y};
-    s2_fwd_o.tag               = QR_TAG_W'(1);
-    s2_fwd_o.rec_we            = proc_op.vec;
-    s2_fwd_o.rec_pass          = '0;
-    s2_fwd_o.rec_row           = proc_op.row;
-    s2_fwd_o.rec_dir           = proc_dir;
+    bank_wr_o                   = '0;
+    bank_wr_o.valid             = proc_valid;
+    bank_wr_o.slot              = proc_op.slot;
+    bank_wr_o.col               = proc_op.col;
+    bank_wr_o.we[proc_op.row]   = 2'b11;
+    bank_wr_o.data[proc_op.row] = '{re: proc_x, im: proc_y};
+    bank_wr_o.tag               = QR_TAG_W'(1);
+    bank_wr_o.rec_we            = proc_op.vec;
+    bank_wr_o.rec_pass          = '0;
+    bank_wr_o.rec_row           = proc_op.row;
+    bank_wr_o.rec_dir           = proc_dir;
   end
 
-  // Per S2 slot: results in flight and whether the tile's last element has been taken; the
+  // Per bank slot: results in flight and whether the tile's last element has been taken; the
   // done pulse follows the write of the last result.
-  logic [S2_SLOTS-1:0] iss;
-  logic [S2_SLOTS-1:0] wr;
+  logic [BANK_SLOTS-1:0] iss;
+  logic [BANK_SLOTS-1:0] wr;
 
   always_comb begin
-    for (int unsigned s = 0; s < S2_SLOTS; s++) begin
+    for (int unsigned s = 0; s < BANK_SLOTS; s++) begin
       iss[s] = take && (cur_slot == QR_SLOT_W'(s));
       wr[s]  = proc_valid && (proc_op.slot == QR_SLOT_W'(s));
     end
@@ -173,7 +180,7 @@ module vtm_qr_in_stage
       s2_done_slot_o  <= '0;
     end else begin
       s2_done_valid_o <= 1'b0;
-      for (int unsigned s = 0; s < S2_SLOTS; s++) begin
+      for (int unsigned s = 0; s < BANK_SLOTS; s++) begin
         inflight_q[s] <= inflight_q[s] + InflW'(iss[s]) - InflW'(wr[s]);
         if (take_first && (cur_slot == QR_SLOT_W'(s))) begin
           tile_issued_q[s] <= 1'b0;

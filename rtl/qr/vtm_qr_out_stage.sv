@@ -1,47 +1,51 @@
 // vtm_qr_out_stage: output controller of the QR engine.
-// Function: takes each tile from S4 into a one-slot register bank (results still in S4's
-//   processor are forwarded into it) and converts it as its words become final, which the word
-//   tags tell (row i is final at tag min(2i + 2, passes)): first R row by row, R[i][k] for
-//   i <= k < NT multiplied by the constellation's normalisation constant (canonical-signed-digit
-//   shift-add, vtm_qr_csd, round half up, saturation to Q5.10), then z vector by vector,
-//   z_v[i] for i < NT rounded to Q5.10 (rs(w, 5), saturation); every other entry, and the
-//   imaginary part of the diagonal, is 0. Once R and every z are converted the vectors leave
-//   (vtm_qr_vec_t, R repeated) on consecutive cycles; the direction record of a TILE_H tile with
-//   group_last = 0 is offered once R is converted (its last vectoring has then been written).
-//   The slot is free when every vector and the record have been taken and S4 has sent its last
-//   result.
+// Function: takes each tile from S4 as the index of its register bank slot (results still in
+//   S4's processor are written to that slot) and converts it as its words become final, which
+//   the word tags tell (row i is final at tag min(2i + 2, passes)): first R row by row, R[i][k]
+//   for i <= k < NT multiplied by the constellation's normalisation constant
+//   (canonical-signed-digit shift-add, vtm_qr_csd, round half up, saturation to Q5.10), then z
+//   vector by vector, z_v[i] for i < NT rounded to Q5.10 (rs(w, 5), saturation); every other
+//   entry, and the imaginary part of the diagonal, is 0. Once R and every z are converted the
+//   vectors leave (vtm_qr_vec_t, R repeated) on consecutive cycles; the direction record of a
+//   TILE_H tile with group_last = 0 is offered once R is converted (its last vectoring has then
+//   been written). The tile is done, and its bank slot released, when every vector and the
+//   record have been taken and S4 has written its last result.
 // Latency: 1 cycle from the last z word to the first vector; 3 from the last R word.
 // Handshakes: qr_dist and qr_rep valid/ready, each payload held while not accepted.
 module vtm_qr_out_stage
   import vtm_pkg::*;
   import vtm_qr_pkg::*;
 #(
-    parameter vtm_mod_e MOD_MAX = MOD_QAM256
+    parameter vtm_mod_e    MOD_MAX    = MOD_QAM256,
+    parameter int unsigned BANK_SLOTS = QR_BANK_SLOTS
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // From S4
-    output logic                         prev_load_ready_o,
-    output logic         [QR_SLOT_W-1:0] prev_load_slot_o,
-    input  logic                         prev_load_valid_i,
-    input  vtm_qr_mat_t                  prev_load_mat_i,
-    input  vtm_qr_tags_t                 prev_load_tags_i,
-    input  vtm_qr_meta_t                 prev_load_meta_i,
-    input  logic                         prev_load_busy_i,
-    input  vtm_qr_wr_t                   prev_fwd_i,
-    input  logic                         prev_done_valid_i,
-    input  logic         [QR_SLOT_W-1:0] prev_done_slot_i,
+    output logic                           prev_load_ready_o,
+    input  logic                           prev_load_valid_i,
+    input  logic          [ QR_SLOT_W-1:0] prev_load_slot_i,
+    input  vtm_tile_hdr_t                  prev_load_hdr_i,
+    input  logic                           prev_load_busy_i,
+    input  logic                           prev_done_valid_i,
+    input  logic          [ QR_SLOT_W-1:0] prev_done_slot_i,
+    // Shared register bank: contents, release of the tile's slot
+    input  vtm_qr_mat_t   [BANK_SLOTS-1:0] bank_mat_i,
+    input  vtm_qr_tags_t  [BANK_SLOTS-1:0] bank_tags_i,
+    input  vtm_qr_meta_t  [BANK_SLOTS-1:0] bank_meta_i,
+    output logic                           bank_release_valid_o,
+    output logic          [ QR_SLOT_W-1:0] bank_release_slot_o,
     // Vectors to the distributor
-    output logic                         qr_dist_valid_o,
-    input  logic                         qr_dist_ready_i,
-    output vtm_qr_vec_t                  qr_dist_data_o,
+    output logic                           qr_dist_valid_o,
+    input  logic                           qr_dist_ready_i,
+    output vtm_qr_vec_t                    qr_dist_data_o,
     // Direction record to the rotation replay
-    output logic                         qr_rep_valid_o,
-    input  logic                         qr_rep_ready_i,
-    output vtm_dirrec_t                  qr_rep_rec_o,
+    output logic                           qr_rep_valid_o,
+    input  logic                           qr_rep_ready_i,
+    output vtm_dirrec_t                    qr_rep_rec_o,
     // A tile's first vector taken (it no longer counts for admission), and a tile is held
-    output logic                         tile_out_o,
-    output logic                         busy_o
+    output logic                           tile_out_o,
+    output logic                           busy_o
 );
 
   localparam int unsigned NSel = int'(MOD_MAX) + 1;
@@ -81,13 +85,12 @@ module vtm_qr_out_stage
   logic                                                       vecs_sent_q;
   logic                                                       rec_needed;
   logic                                                       rec_taken_q;
-  vtm_qr_mat_t   [           0:0]                             bank_mat;
-  vtm_qr_tags_t  [           0:0]                             bank_tags;
-  vtm_qr_meta_t  [           0:0]                             bank_meta;
-  vtm_qr_cw_t    [    NR_MAX-1:0]                             unused_rd_data;
-  logic          [    NR_MAX-1:0][         1:0][QR_TAG_W-1:0] unused_rd_tags;
-  vtm_qr_wr_t                                                 no_wr;
-  vtm_qr_wr_t                                                 fwd_in;
+  logic          [ QR_SLOT_W-1:0]                             bslot_q;
+  vtm_qr_cw_t    [    NT_MAX-1:0]                             row_words;
+  logic          [    NT_MAX-1:0][         1:0][QR_TAG_W-1:0] row_tags;
+  vtm_qr_cw_t    [    NR_MAX-1:0]                             col_words;
+  logic          [    NR_MAX-1:0][         1:0][QR_TAG_W-1:0] col_tags;
+  vtm_qr_meta_t                                               meta;
   vtm_tile_hdr_t                                              hdr;
   logic          [   QR_PASS_W:0]                             npass;
   logic          [    NR_MAX-1:0][QR_TAG_W-1:0]               row_final;
@@ -115,36 +118,20 @@ module vtm_qr_out_stage
   vtm_rmat_t                                                  r_q;
   vtm_rz_cplx_t  [Y_PER_TILE-1:0][  NT_MAX-1:0]               z_q;
 
-  assign no_wr = '0;
+  // The tile's words: R row item_row across the H columns, and the y column of item_zcol.
+  assign meta = bank_meta_i[bslot_q];
 
   always_comb begin
-    fwd_in      = prev_fwd_i;
-    fwd_in.slot = '0;
+    for (int unsigned k = 0; k < NT_MAX; k++) begin
+      row_words[k] = bank_mat_i[bslot_q][k][item_row];
+      row_tags[k]  = bank_tags_i[bslot_q][k][item_row];
+    end
+    col_words = bank_mat_i[bslot_q][item_zcol];
+    col_tags  = bank_tags_i[bslot_q][item_zcol];
   end
 
-  vtm_qr_bank #(
-      .SLOTS(1)
-  ) u_bank (
-      .clk_i       (clk_i),
-      .load_valid_i(prev_load_valid_i),
-      .load_slot_i (1'b0),
-      .load_mat_i  (prev_load_mat_i),
-      .load_tags_i (prev_load_tags_i),
-      .load_meta_i (prev_load_meta_i),
-      .wr_own_i    (no_wr),
-      .wr_fwd_i    (fwd_in),
-      .rd_slot_i   (1'b0),
-      .rd_col_i    ('0),
-      .rd_data_o   (unused_rd_data),
-      .rd_tags_o   (unused_rd_tags),
-      .mat_o       (bank_mat),
-      .tags_o      (bank_tags),
-      .meta_o      (bank_meta)
-  );
-
-  assign hdr               = bank_meta[0].hdr;
+  assign hdr               = meta.hdr;
   assign prev_load_ready_o = !full_q;
-  assign prev_load_slot_o  = '0;
   assign npass             = qr_num_passes(hdr.params.nr, hdr.params.nt);
 
   // Final tag of row i: the last pass touching row i is RE i, or the tile's last pass.
@@ -168,11 +155,10 @@ module vtm_qr_out_stage
       for (int unsigned k = 0; k < NT_MAX; k++) begin
         if ((QR_ROW_W'(k) >= item_row) && (k < hdr.params.nt)
             && (NT_W'(item_row) < hdr.params.nt)) begin
-          if (bank_tags[0][k][item_row][0] != row_final[item_row]) begin
+          if (row_tags[k][0] != row_final[item_row]) begin
             item_ready = 1'b0;
           end
-          if ((QR_ROW_W'(k) != item_row) && (bank_tags[0][k][item_row][1] != row_final[item_row]))
-          begin
+          if ((QR_ROW_W'(k) != item_row) && (row_tags[k][1] != row_final[item_row])) begin
             item_ready = 1'b0;
           end
         end
@@ -180,8 +166,7 @@ module vtm_qr_out_stage
     end else begin
       for (int unsigned i = 0; i < NR_MAX; i++) begin
         if (i < hdr.params.nt) begin
-          if ((bank_tags[0][item_zcol][i][0] != row_final[i])
-              || (bank_tags[0][item_zcol][i][1] != row_final[i])) begin
+          if ((col_tags[i][0] != row_final[i]) || (col_tags[i][1] != row_final[i])) begin
             item_ready = 1'b0;
           end
         end
@@ -206,6 +191,7 @@ module vtm_qr_out_stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_q       <= 1'b0;
+      bslot_q      <= '0;
       prev_busy_q  <= 1'b0;
       item_q       <= '0;
       r_row_done_q <= '0;
@@ -220,6 +206,7 @@ module vtm_qr_out_stage
       if (!full_q) begin
         if (prev_load_valid_i) begin
           full_q       <= 1'b1;
+          bslot_q      <= prev_load_slot_i;
           prev_busy_q  <= prev_load_busy_i;
           item_q       <= '0;
           r_row_done_q <= '0;
@@ -258,7 +245,7 @@ module vtm_qr_out_stage
   for (genvar k = 0; k < NR_MAX; k++) begin : gen_norm_col
     for (genvar p = 0; p < 2; p++) begin : gen_norm_part
       vtm_qr_w_t w;
-      assign w = (p == 0) ? bank_mat[0][k][item_row].re : bank_mat[0][k][item_row].im;
+      assign w = (p == 0) ? row_words[k].re : row_words[k].im;
       vtm_qr_csd #(
           .IN_W  (QR_W),
           .NSEL  (NSel),
@@ -336,8 +323,8 @@ module vtm_qr_out_stage
       for (int unsigned i = 0; i < NT_MAX; i++) begin
         logic in_range;
         in_range = (i < hdr.params.nt);
-        z_q[item_yv][i].re <= in_range ? conv_z(bank_mat[0][item_zcol][i].re) : RzZero;
-        z_q[item_yv][i].im <= in_range ? conv_z(bank_mat[0][item_zcol][i].im) : RzZero;
+        z_q[item_yv][i].re <= in_range ? conv_z(col_words[i].re) : RzZero;
+        z_q[item_yv][i].im <= in_range ? conv_z(col_words[i].im) : RzZero;
       end
     end
   end
@@ -357,16 +344,18 @@ module vtm_qr_out_stage
   assign qr_dist_data_o.hdr = hdr;
   assign qr_dist_data_o.vec = vec_q;
   assign qr_dist_data_o.last = vec_last;
-  assign qr_dist_data_o.err = bank_meta[0].err;
+  assign qr_dist_data_o.err = meta.err;
   assign qr_dist_data_o.r = r_q;
   assign qr_dist_data_o.z = z_q[vec_q[YIdxW-1:0]];
   // The record is offered with R complete, so never after the tile's first vector.
   assign qr_rep_valid_o = full_q && r_done && rec_needed && !rec_taken_q;
-  assign qr_rep_rec_o = bank_meta[0].rec;
+  assign qr_rep_rec_o = meta.rec;
   assign busy_o = full_q;
   assign tile_out_o = vec_take && (vec_q == '0);
+  assign bank_release_valid_o = done;
+  assign bank_release_slot_o = bslot_q;
 
   logic unused_signals;
-  assign unused_signals = ^{unused_rd_data, unused_rd_tags, prev_done_slot_i, csd_valid};
+  assign unused_signals = ^{prev_done_slot_i, prev_load_hdr_i, csd_valid};
 
 endmodule

@@ -265,14 +265,52 @@ package vtm_qr_pkg;
     return (nr == nt) ? {nt, 1'b0} - 1'b1 : {nt, 1'b0};
   endfunction
 
+  // Whether stage s runs pass p for some size (elaboration only: which processors may write the
+  // record field of pass p).
+  function automatic logic qr_pass_in_stage(input int unsigned p, input vtm_qr_stage_e s);
+    for (int unsigned nr = 1; nr <= NR_MAX; nr++) begin
+      for (int unsigned nt = 1; nt <= nr; nt++) begin
+        if ((p < ((nr == nt) ? 2 * nt - 1 : 2 * nt)) && (QR_PASS_STAGE[nr-1][nt-1][p] == s)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Operations stage s issues for a tile of NR x NT with nvec y vectors: IM j issues
+  // (nr - j) (nt - j + nvec), RE j 1 + 2 (nt - j - 1 + nvec) (specification, "Passes per
+  // size"). Elaboration only: it fills the admission table of the global controller.
+  function automatic int unsigned qr_stage_ops(input vtm_qr_stage_e s, input int unsigned nr,
+                                               input int unsigned nt, input int unsigned nvec);
+    int unsigned ops;
+    int unsigned j;
+    ops = 0;
+    for (int unsigned p = 0; p < ((nr == nt) ? 2 * nt - 1 : 2 * nt); p++) begin
+      j = p >> 1;
+      if (QR_PASS_STAGE[nr-1][nt-1][p] == s) begin
+        if ((p & 1) == 0) begin
+          ops += (nr - j) * (nt - j + nvec);
+        end else begin
+          ops += 1 + 2 * (nt - j - 1 + nvec);
+        end
+      end
+    end
+    return ops;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Register bank geometry: column c < NT_MAX is H column c, column NT_MAX + v is y vector v.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned QR_COLS = NT_MAX + Y_PER_TILE;
   localparam int unsigned QR_COL_W = $clog2(QR_COLS);
   localparam int unsigned QR_ROW_W = $clog2(NR_MAX);
-  localparam int unsigned QR_SLOT_MAX = 4;  // tile slots of the largest stage bank
+  // Tile slots: the engine's shared register bank holds QR_BANK_SLOTS tiles; a stage keeps up
+  // to QR_SLOT_MAX of them; a slot index (bank or stage slot) has QR_SLOT_W bits.
+  localparam int unsigned QR_BANK_SLOTS = 6;
+  localparam int unsigned QR_SLOT_MAX = 8;
   localparam int unsigned QR_SLOT_W = $clog2(QR_SLOT_MAX);
+  localparam int unsigned QR_WRITERS = 4;  // result writers of the bank: the processors of S1 .. S4
   localparam int unsigned QR_SETS = NR_MAX + 1;  // direction sets: one per IM row, one for RE
   localparam int unsigned QR_SET_W = $clog2(QR_SETS);
   localparam int unsigned QR_SET_RE = NR_MAX;
@@ -294,7 +332,7 @@ package vtm_qr_pkg;
 
   // One operation as it travels down a processor pipeline.
   typedef struct packed {
-    logic [QR_SLOT_W-1:0] slot;    // register bank slot of the tile
+    logic [QR_SLOT_W-1:0] slot;    // stage slot of the tile (selects the direction registers)
     logic [QR_PASS_W-1:0] pass;    // pass index; the result is tagged pass + 1
     vtm_qr_op_kind_e      kind;
     logic                 vec;     // vectoring (else rotation)
@@ -308,7 +346,7 @@ package vtm_qr_pkg;
   // One write into a register bank slot: one column, any rows and parts.
   typedef struct packed {
     logic                    valid;
-    logic [QR_SLOT_W-1:0]    slot;
+    logic [QR_SLOT_W-1:0]    slot;      // bank slot of the tile
     logic [QR_COL_W-1:0]     col;
     logic [NR_MAX-1:0][1:0]  we;        // [row][part]: part 0 re, 1 im
     vtm_qr_cw_t [NR_MAX-1:0] data;
