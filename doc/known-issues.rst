@@ -52,13 +52,21 @@ Limits of the design as built
   of the throughput target, is not DP-bound.
 - QR engine latency: the specification's schedule estimate was about 181 cycles from the first
   input element to the first output vector (4 x 4, four y). Measured by ``make run-tb_qr_perf``
-  (seed 205, unit level): 175 cycles for an isolated 4 x 4 tile with four y, up to 196 cycles in
-  a back-to-back stream of such tiles (mean interval 39.33 cycles). Both are within the targets
-  (200 cycles, 40 cycles), with 4 cycles of latency margin. The engine admits a full-size tile at
-  most every 39 cycles (a fixed spacing in ``vtm_qr_global_ctrl``) so that a stream does not
-  queue inside it.
-- QR engine size: ``make syn-qr`` counts 389,903 cells for one engine, because every word of the
-  stage register banks is a flop; the macro-cell configuration has two engines.
+  (seed 205, unit level): 175 cycles for an isolated 4 x 4 tile with four y, up to 196 cycles on
+  a 40-cycle grid of such tiles, up to 192 in a back-to-back stream (mean interval 38.03
+  cycles). Both are within the targets (200 cycles, 40 cycles), with 4 cycles of latency margin.
+  The engine admits tiles by two rules from its stage schedule (spacing by the previous tile's
+  largest stage operation count, and a backlog of at most 100 operations per stage) so that a
+  stream does not queue inside it.
+- QR engine size (target not met): the target is at most 130,000 cells for one engine in
+  ``make syn-qr``; the macro-cell configuration has two engines. ``make syn-qr`` counted 389,903
+  cells for the RTL with a register bank per stage. The RTL now has one bank shared by the stages
+  (no whole-slot copies, six tile slots instead of nine): ``make syn-qr`` counts 382,900 cells for
+  it (best figure, one run; WC setup +292.0 ps), because the reads of every stage from six slots
+  cost about what the smaller bank saves. A second run with a further change did not fit in the
+  time. The processors alone are 165,000 cells of the 382,900 (:doc:`units/vtm_qr_engine`, "Area"), and three of them
+  are busy 70 to 90% of each 40-cycle interval, so the target needs more than a bank change:
+  see that section for what would have to change.
 - Detection lane latency margin: the level pipeline takes exactly K + 6 cycles per level; at
   4 x 4 64-QAM K = 4 the lane has no margin against its latency target (see the failing tests).
   The last-level and LLR unit takes about 3K + 15 cycles, above its share 2K + 25 of the
