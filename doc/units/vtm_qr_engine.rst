@@ -229,9 +229,11 @@ Area (make syn-qr, and a generic synthesis per module)
    What was run:
 
    - ``make syn-qr`` (the flow's synthesis, hierarchical, asap7 cells): 389,903 cells for the
-     RTL before the shared bank (earlier run), 382,900 for the RTL as it stands (one run,
-     on a copy of the committed RTL: ``make syn-qr SYN_QR_CONFIG=<copy>/syn/qr/config.mk``, so
-     that edits made while it waited for the machine's build lock could not enter it).
+     RTL before the shared bank (earlier run), 382,900 for the RTL of the shared bank (one run,
+     on a copy of that commit: ``make syn-qr SYN_QR_CONFIG=<copy>/syn/qr/config.mk``, so that
+     edits made while it waited for the machine's build lock could not enter it; the RTL as it
+     stands differs from that copy only in a literal's signedness in the global controller,
+     which slang reported, the same comparison).
    - A quick generic synthesis of each submodule as its own top, on the RTL before (a copy made
      with ``git archive`` of the previous commit) and after the change: Yosys ``read_slang`` of
      the engine's file list with ``--top <module>`` and its parameters, ``synth -top <module>
@@ -379,9 +381,10 @@ Choices where ``spec/qr`` leaves room
 What was run
    - Lint, with ``vtm_qr_engine`` and ``vtm_tile_buf`` as tops: ``verilator --lint-only -Wall
      lint/verilator.vlt -f rtl/vtm.f --top-module <top>`` and slang with the Makefile's
-     ``SLANG_FLAGS`` (nothing reported in ``rtl/qr``; slang run the same way with every other
-     lint top also reports nothing there); Verible format check of every file of ``rtl/qr``
-     and the checkers; Yosys elaboration as ``make elab`` does it, for both tops: clean.
+     ``SLANG_FLAGS``; slang also with ``vtm_top_testchip`` and ``vtm_top_macro`` as tops (the
+     tops that hold the engine): nothing reported. Verible format check of every file of
+     ``rtl/qr`` and the checkers; Yosys elaboration of ``vtm_qr_engine`` as ``make elab`` does
+     it: clean. ``make lint`` as a whole (every lint top) was not run.
    - Unit tests (``dv/tests/qr``, ``make run-<test>``), on the RTL as it stands: tb_qr_directed,
      tb_qr_random, tb_qr_stall, tb_qr_corner, tb_qr_perf, tb_qr_reset, and at MOD_MAX =
      64-QAM tb_qr_mod64, tb_qr_directed_mod64, tb_qr_stall_mod64, tb_qr_corner_mod64,

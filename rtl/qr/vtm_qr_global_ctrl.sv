@@ -119,7 +119,7 @@ module vtm_qr_global_ctrl
     if (!rst_ni) begin
       gap_q <= '0;
     end else if (tile_in_i) begin
-      gap_q <= (GapTable[in_idx] > OpsW'(1)) ? GapTable[in_idx] - OpsW'(1) : '0;
+      gap_q <= (GapTable[in_idx] > OpsW'(1'b1)) ? GapTable[in_idx] - OpsW'(1'b1) : '0;
     end else if (gap_q != '0) begin
       gap_q <= gap_q - 1'b1;
     end
