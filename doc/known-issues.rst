@@ -88,8 +88,9 @@ Limits of the design as built
   (no whole-slot copies, six tile slots instead of nine): ``make syn-qr`` counts 382,900 cells for
   it (best figure, one run; WC setup +292.0 ps), because the reads of every stage from six slots
   cost about what the smaller bank saves. A second run with a further change did not fit in the
-  time. The processors alone are 165,000 cells of the 382,900 (:doc:`units/vtm_qr_engine`, "Area"), and three of them
-  are busy 70 to 90% of each 40-cycle interval, so the target needs more than a bank change:
+  time. The processors alone are 165,000 cells of the 382,900 (:doc:`units/vtm_qr_engine`,
+  "Area"), and three of them are busy 70 to 90% of each 40-cycle interval, so the target needs
+  more than a bank change:
   see that section for what would have to change.
 - Detection lane latency margin: the level pipeline takes exactly K + 6 cycles per level. The
   last-level and LLR unit takes about 3K + 16 cycles, above its share 2K + 25 of the
