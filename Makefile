@@ -22,6 +22,13 @@ PKG_F := rtl/pkg/pkg.f
 
 # Filled by the fragments.
 TESTS :=
+# make test first builds the simulators that several tests share (TEST_BUILDS: the top level in
+# both configurations, the lane testbench in both parameter sets; each fragment adds its own),
+# TEST_BUILD_PAR of them at a time, each with its own compile jobs, then runs the suite. Each
+# simulator is built once: the tests' own build steps find it up to date. Without this stage the
+# suite's workers would all wait on the lock of the first build while the others had not started.
+TEST_BUILDS :=
+TEST_BUILD_PAR ?= 4
 LINT_TOPS :=
 ELAB_TOPS :=
 RTL_F := rtl/vtm.f
@@ -31,12 +38,18 @@ include $(sort $(wildcard dv/mk/*.mk))
 .PHONY: lint lint-verilator lint-slang lint-format elab test clean
 lint: lint-verilator lint-slang lint-format
 
+# Each lint top is a target of its own (lint-verilator-<top>, lint-slang-<top>), so that make
+# lint runs them in parallel (LINT_JOBS at a time, default JOBS); the result is the same as one
+# after the other.
+LINT_JOBS ?= $(JOBS)
 lint-verilator:
 	@test -n "$(LINT_TOPS)" || { echo "lint: no lint tops defined"; exit 1; }
-	@set -e; for t in $(LINT_TOPS); do \
-	  echo "verilator lint: $$t"; \
-	  $(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module $$t; \
-	done
+	@$(MAKE) --no-print-directory -j $(LINT_JOBS) $(addprefix lint-verilator-,$(LINT_TOPS))
+
+lint-verilator-%:
+	@echo "verilator lint: $*"
+	@$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module $* \
+	  || { echo "verilator lint: $* failed"; exit 1; }
 
 # slang: every warning is an error, with these waivers:
 #   unused-def: the file list holds every module of the block, a lint top uses only some;
@@ -49,10 +62,11 @@ SLANG_FLAGS := --quiet -Weverything -Werror -Wno-unused-def -Wno-unused-package-
   -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-but-set-variable
 lint-slang:
 	@test -n "$(LINT_TOPS)" || { echo "lint: no lint tops defined"; exit 1; }
-	@set -e; for t in $(LINT_TOPS); do \
-	  echo "slang lint: $$t"; \
-	  $(SLANG) $(SLANG_FLAGS) -f $(RTL_F) --top $$t; \
-	done
+	@$(MAKE) --no-print-directory -j $(LINT_JOBS) $(addprefix lint-slang-,$(LINT_TOPS))
+
+lint-slang-%:
+	@echo "slang lint: $*"
+	@$(SLANG) $(SLANG_FLAGS) -f $(RTL_F) --top $* || { echo "slang lint: $* failed"; exit 1; }
 
 FORMAT_FILES = $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 lint-format:
@@ -62,19 +76,55 @@ lint-format:
 	    { echo "verible format: $$f differs"; bad=1; }; \
 	done; test $$bad -eq 0 && echo "verible format: ok"
 
+# Elaboration check (Yosys, read_slang): no latch cell, and `check -assert` (no combinational
+# loop, no wire with two or more drivers, no used wire without a driver) over the whole design.
+#   - A unit top (every ELAB_TOPS entry but the configuration tops) is elaborated flat
+#     (read_slang flattens), proc, opt_clean, then the latch select and check on the flat netlist.
+#   - The macro-cell top (ELAB_HIER_TOPS, vtm_top_macro; flat it needs about 9 GB) is checked
+#     without flattening it whole (dv/scripts/vtm_elab.py): step 1 elaborates every module once
+#     per parameter set (the four lanes are one module) and runs the latch select and check in
+#     each, which finds latches, conflicting drivers (also two submodule outputs on one wire of
+#     the parent), undriven wires and loops inside a module; step 2 reduces each module, from the
+#     leaves up, to its combinational port-to-port skeleton and checks each parent with its
+#     children's skeletons flattened in, which finds every combinational loop through module
+#     boundaries, up to the top. An unconnected input port of an instance is no Yosys finding in
+#     step 1; Verilator -Wall (PINMISSING) and slang -Weverything report it in make lint.
+#   - The test-chip top (vtm_top_testchip) stays flat: the same modules, one lane and one engine,
+#     about 1.7 GB.
+#   - make elab-selftest runs the same script on two small designs that it writes (a loop through
+#     two levels of hierarchy, and the same design with the path broken by a flip-flop): the
+#     first must fail with a loop found, the second pass. make elab includes it.
+# Each top is a target of its own (elab-<top>), run ELAB_JOBS at a time (default JOBS).
+ELAB_JOBS ?= $(JOBS)
+ELAB_HIER_TOPS ?= vtm_top_macro
 elab:
 	@test -n "$(ELAB_TOPS)" || { echo "elab: no elaboration tops defined"; exit 1; }
 	@mkdir -p $(BUILD)/elab
-	@set -e; for t in $(ELAB_TOPS); do \
-	  echo "yosys elab: $$t"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$t.log -p "read_slang -f $(RTL_F) --top $$t; \
-	    hierarchy -check -top $$t; proc; flatten; opt_clean; \
+	@$(MAKE) --no-print-directory -j $(ELAB_JOBS) elab-selftest $(addprefix elab-,$(ELAB_TOPS))
+	@echo "yosys elab: ok"
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "yosys elab: $*"
+	@t0=$$(date +%s); if [ -n "$(filter $*,$(ELAB_HIER_TOPS))" ]; then \
+	  $(PYTHON) dv/scripts/vtm_elab.py --top $* --filelist $(RTL_F) --out $(BUILD)/elab/$* \
+	    || { echo "elab: $* failed, see $(BUILD)/elab/$*/"; exit 1; }; \
+	else \
+	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -f $(RTL_F) --top $*; \
+	    hierarchy -check -top $*; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert -noinit" || { echo "elab: $$t failed, see $(BUILD)/elab/$$t.log"; exit 1; }; \
-	done; echo "yosys elab: ok"
+	    check -assert -noinit" || { echo "elab: $* failed, see $(BUILD)/elab/$*.log"; exit 1; }; \
+	fi; echo "yosys elab: $* ok ($$(( $$(date +%s) - t0 )) s)"
+
+.PHONY: elab-selftest
+elab-selftest:
+	@$(PYTHON) dv/scripts/vtm_elab.py --selftest $(BUILD)/elab/selftest
 
 test:
 	@test -n "$(TESTS)" || { echo "test: no tests defined"; exit 1; }
+	@t0=$$(date +%s); $(MAKE) --no-print-directory -j $(TEST_BUILD_PAR) $(TEST_BUILDS) \
+	  || { echo "test: a shared simulator build failed"; echo "0 passed, 1 failed"; exit 1; }; \
+	  echo "test: shared simulators built in $$(( $$(date +%s) - t0 )) s"
 	@$(PYTHON) dv/scripts/run_suite.py --jobs $(JOBS) --build $(BUILD) \
 	  --known dv/known_failures.txt $(TESTS)
 

@@ -1,0 +1,230 @@
+#!/usr/bin/env python3
+"""Hierarchical elaboration check of one top (Yosys with read_slang), without flattening it.
+
+Step 1, every module once: read_slang --keep-hierarchy elaborates each module (one per
+parameter set, so the four lanes of the macro-cell top are one module), then hierarchy -check,
+proc and opt_clean, and in every module: no latch cell ($dlatch, $adlatch, $dlatchsr, $sr) and
+`check -assert -noinit` (combinational loop inside the module, a wire with two or more drivers,
+a used wire with no driver; a wire of a module that two submodule outputs, or a submodule output
+and the module's own logic, drive is a conflict there). The design is written as RTLIL.
+
+Step 2, combinational loops through module boundaries: from the leaves to the top, each module
+is reduced to its port-to-port combinational skeleton, and each parent is checked with its
+children's skeletons flattened into it. For a module: its submodule instances (already reduced)
+are flattened into it, `check -assert -noinit` runs on the result (a loop that closes inside
+this module through any depth of submodules is found here), then every flip-flop and clocked
+memory read port is removed and every cell that is not both in the combinational output cone
+of an input port and in the combinational input cone of an output port is removed; the wires
+those cells drove are tied to 0 (they do not depend on an input of the module in the same
+cycle). What is left is exactly the logic on combinational paths from the module's inputs to
+its outputs, so a loop through the boundary of any instance is a loop in some parent's check.
+The top is checked last, with the whole design's skeleton flattened into it.
+
+A failed step, a missing tool, an unreadable report or a Yosys error fails (exit 1).
+"""
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+
+# Flip-flop cell types after proc (and those read_slang emits directly).
+FF_TYPES = ["$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce", "$dffsr",
+            "$dffsre", "$aldff", "$aldffe", "$ff"]
+LATCH_TYPES = ["$dlatch", "$adlatch", "$dlatchsr", "$sr"]
+
+
+def yosys(script_path, log_path):
+    start = time.time()
+    rc = subprocess.run(["yosys", "-q", "-l", log_path, "-s", script_path],
+                        stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT).returncode
+    return rc, time.time() - start
+
+
+def sel_name(mod):
+    # Module names of derived modules hold '$' and '.'; select takes them escaped with a
+    # backslash prefix when they do not start with '$'.
+    return mod if mod.startswith("$") else "\\" + mod
+
+
+def parse_stat(path):
+    """Module -> list of submodule types, from Yosys `stat` output."""
+    subs = {}
+    cur = None
+    with open(path, encoding="utf-8", errors="replace") as f:
+        for line in f:
+            if line.startswith("==="):
+                # "=== <module> ===", or "=== design hierarchy ===" (not a module)
+                m = re.match(r"^=== (\S+) ===\s*$", line)
+                cur = m.group(1) if m else None
+                if cur is not None:
+                    subs[cur] = []
+                continue
+            if cur is None:
+                continue
+            m = re.match(r"^\s+(\d+)\s+(\S+)\s*$", line)
+            if m and not m.group(2).startswith("$"):
+                subs[cur].append(m.group(2))
+    return subs
+
+
+def bottom_up(subs, top):
+    order = []
+    seen = set()
+
+    def visit(mod):
+        if mod in seen:
+            return
+        seen.add(mod)
+        for child in subs.get(mod, []):
+            if child in subs:
+                visit(child)
+        order.append(mod)
+
+    visit(top)
+    return order
+
+
+# Self-test designs: a leaf inverts its input i to o (combinational) and registers j to q; the
+# parent passes its input a to both; the top closes a loop from the mid output y (through two
+# levels of hierarchy) or, without a loop, from the registered output z.
+SELFTEST = """module vtm_elab_leaf (input logic clk, input logic i, input logic j, output logic o,
+  output logic q);
+  logic r;
+  always_ff @(posedge clk) r <= j;
+  assign q = r;
+  assign o = ~i;
+endmodule
+module vtm_elab_mid (input logic clk, input logic a, output logic y, output logic z);
+  vtm_elab_leaf u_leaf (.clk(clk), .i(a), .j(a), .o(y), .q(z));
+endmodule
+module vtm_elab_top (input logic clk, output logic out);
+  logic y;
+  logic z;
+  vtm_elab_mid u_mid (.clk(clk), .a(%s), .y(y), .z(z));
+  assign out = y ^ z;
+endmodule
+"""
+
+
+def selftest(out):
+    """The loop design must fail in step 2 with a loop found; the other must pass."""
+    os.makedirs(out, exist_ok=True)
+    ok = True
+    for name, src, want_fail in (("loop", "y", True), ("noloop", "z", False)):
+        sv = os.path.join(out, name + ".sv")
+        fl = os.path.join(out, name + ".f")
+        with open(sv, "w", encoding="utf-8") as f:
+            f.write(SELFTEST % src)
+        with open(fl, "w", encoding="utf-8") as f:
+            f.write(os.path.abspath(sv) + "\n")
+        rc = subprocess.run([sys.executable, os.path.abspath(__file__), "--top", "vtm_elab_top",
+                             "--filelist", fl, "--out", os.path.join(out, name)],
+                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT).returncode
+        log2 = os.path.join(out, name, "vtm_elab_top.step2.log")
+        found = False
+        if os.path.exists(log2):
+            with open(log2, encoding="utf-8", errors="replace") as f:
+                found = "found logic loop" in f.read()
+        if want_fail and not (rc != 0 and found):
+            print("elab-selftest: the loop through two levels of hierarchy was not found")
+            ok = False
+        if not want_fail and rc != 0:
+            print("elab-selftest: the design without a loop failed, see %s" % out)
+            ok = False
+    if ok:
+        print("elab-selftest: ok (loop through two levels found, no loop reported without one)")
+    return 0 if ok else 1
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--top")
+    ap.add_argument("--filelist")
+    ap.add_argument("--out", help="folder for scripts, logs and the RTLIL")
+    ap.add_argument("--selftest", metavar="DIR", help="run the self-test in DIR")
+    args = ap.parse_args()
+    if args.selftest:
+        return selftest(args.selftest)
+    if not (args.top and args.filelist and args.out):
+        ap.error("--top, --filelist and --out are required")
+    os.makedirs(args.out, exist_ok=True)
+    top = args.top
+    il = os.path.join(args.out, top + ".il")
+    stat = os.path.join(args.out, top + ".stat")
+    for f in (il, stat):
+        if os.path.exists(f):
+            os.remove(f)
+
+    # Step 1
+    s1 = os.path.join(args.out, top + ".step1.ys")
+    with open(s1, "w", encoding="utf-8") as f:
+        f.write("read_slang --keep-hierarchy -f %s --top %s\n" % (args.filelist, top))
+        f.write("hierarchy -check -top %s\n" % top)
+        f.write("proc\nopt_clean\n")
+        f.write("select -assert-none %s\n" % " ".join("t:" + t for t in LATCH_TYPES))
+        f.write("check -assert -noinit\n")
+        f.write("tee -q -o %s stat\n" % stat)
+        f.write("write_rtlil %s\n" % il)
+    log1 = os.path.join(args.out, top + ".step1.log")
+    rc, secs = yosys(s1, log1)
+    if rc != 0 or not os.path.exists(il) or not os.path.exists(stat):
+        print("elab %s: step 1 (per-module check) failed, see %s" % (top, log1))
+        return 1
+    subs = parse_stat(stat)
+    if top not in subs:
+        print("elab %s: top not found in %s" % (top, stat))
+        return 1
+    order = bottom_up(subs, top)
+    print("elab %s: step 1 ok, %d modules, %.0f s" % (top, len(order), secs))
+
+    # Step 2, by level (a module's level is one more than its children's highest; leaves are
+    # level 0): all modules of one level are flattened, checked and reduced together, so that
+    # each module is handled once and the number of Yosys commands grows with the depth only.
+    level = {}
+    for mod in order:
+        kids = [c for c in subs.get(mod, []) if c in subs]
+        level[mod] = 1 + max(level[c] for c in kids) if kids else 0
+    top_level = level[top]
+    s2 = os.path.join(args.out, top + ".step2.ys")
+    ff_sel = " ".join("t:" + t for t in FF_TYPES)
+    with open(s2, "w", encoding="utf-8") as f:
+        f.write("read_rtlil %s\n" % il)
+        for lv in range(top_level + 1):
+            mods = [m for m in order if level[m] == lv]
+            if lv == top_level and mods != [top]:
+                print("elab %s: modules at the level of the top (test error)" % top)
+                return 1
+            f.write("setattr -mod -set vtm_elab_lv%d 1 %s\n"
+                    % (lv, " ".join(sel_name(m) for m in mods)))
+        for lv in range(top_level + 1):
+            grp = "A:vtm_elab_lv%d" % lv
+            if lv > 0:
+                f.write("flatten %s\n" % grp)
+            f.write("check -assert -noinit %s\n" % grp)
+            if lv == top_level:
+                continue
+            # Reduce every module of the level to its port-to-port combinational skeleton.
+            f.write("delete %s\n" % " ".join(grp + "/" + t for t in ff_sel.split()))
+            f.write("delete %s/t:$memrd_v2 %s/r:CLK_ENABLE=1 %%i\n" % (grp, grp))
+            f.write("delete %s/t:$memrd %s/r:CLK_ENABLE=1 %%i\n" % (grp, grp))
+            f.write("delete %s/t:$memwr_v2 %s/t:$memwr %s/t:$meminit_v2 %s/t:$meminit\n"
+                    % (grp, grp, grp, grp))
+            f.write("select -set fw %s/i:* %%co*\n" % grp)
+            f.write("select -set bw %s/o:* %%ci*\n" % grp)
+            f.write("select -set keep @fw @bw %i\n")
+            f.write("delete %s/t:* @keep %%d\n" % grp)
+            f.write("opt_clean %s\n" % grp)
+            f.write("setundef -undriven -zero %s\n" % grp)
+    log2 = os.path.join(args.out, top + ".step2.log")
+    rc, secs = yosys(s2, log2)
+    if rc != 0:
+        print("elab %s: step 2 (loops through module boundaries) failed, see %s" % (top, log2))
+        return 1
+    print("elab %s: step 2 ok, loops through module boundaries checked, %.0f s" % (top, secs))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
