@@ -122,7 +122,8 @@ elab-selftest:
 
 test:
 	@test -n "$(TESTS)" || { echo "test: no tests defined"; exit 1; }
-	@t0=$$(date +%s); $(MAKE) --no-print-directory -j $(TEST_BUILD_PAR) $(TEST_BUILDS) \
+	@t0=$$(date +%s); $(if $(strip $(TEST_BUILDS)),$(MAKE) --no-print-directory \
+	  -j $(TEST_BUILD_PAR) $(TEST_BUILDS),true) \
 	  || { echo "test: a shared simulator build failed"; echo "0 passed, 1 failed"; exit 1; }; \
 	  echo "test: shared simulators built in $$(( $$(date +%s) - t0 )) s"
 	@$(PYTHON) dv/scripts/run_suite.py --jobs $(JOBS) --build $(BUILD) \

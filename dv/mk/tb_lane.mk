@@ -35,6 +35,7 @@ endef
 
 $(eval $(call tb_lane_build,mc,-GK_MAX=16 -GMOD_MAX=3 -GIN_DEPTH=2))
 $(eval $(call tb_lane_build,tc,-GK_MAX=4 -GMOD_MAX=2 -GIN_DEPTH=1))
+TEST_BUILDS += $(TB_LANE_BUILD)/mc/Vtb_lane $(TB_LANE_BUILD)/tc/Vtb_lane
 
 # tb_lane_test: $(1) test name, $(2) parameter set, $(3) +TEST name, $(4) seed, $(5) cycle
 # watchdog. The build runs under a lock so that parallel tests of one set build it once. The
