@@ -42,9 +42,12 @@ lint: lint-verilator lint-slang lint-format
 # lint runs them in parallel (LINT_JOBS at a time, default JOBS); the result is the same as one
 # after the other.
 LINT_JOBS ?= $(JOBS)
+# The longest first: the two configuration tops, then the units.
+LINT_FIRST := vtm_top_macro vtm_top_testchip
+LINT_ORDER = $(filter $(LINT_FIRST),$(LINT_TOPS)) $(filter-out $(LINT_FIRST),$(LINT_TOPS))
 lint-verilator:
 	@test -n "$(LINT_TOPS)" || { echo "lint: no lint tops defined"; exit 1; }
-	@$(MAKE) --no-print-directory -j $(LINT_JOBS) $(addprefix lint-verilator-,$(LINT_TOPS))
+	@$(MAKE) --no-print-directory -j $(LINT_JOBS) $(addprefix lint-verilator-,$(LINT_ORDER))
 
 lint-verilator-%:
 	@echo "verilator lint: $*"
@@ -62,7 +65,7 @@ SLANG_FLAGS := --quiet -Weverything -Werror -Wno-unused-def -Wno-unused-package-
   -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-but-set-variable
 lint-slang:
 	@test -n "$(LINT_TOPS)" || { echo "lint: no lint tops defined"; exit 1; }
-	@$(MAKE) --no-print-directory -j $(LINT_JOBS) $(addprefix lint-slang-,$(LINT_TOPS))
+	@$(MAKE) --no-print-directory -j $(LINT_JOBS) $(addprefix lint-slang-,$(LINT_ORDER))
 
 lint-slang-%:
 	@echo "slang lint: $*"
@@ -97,10 +100,14 @@ lint-format:
 # Each top is a target of its own (elab-<top>), run ELAB_JOBS at a time (default JOBS).
 ELAB_JOBS ?= $(JOBS)
 ELAB_HIER_TOPS ?= vtm_top_macro
+# The longest first (make -j starts the targets in this order): the macro-cell top, the
+# test-chip top, the lane, then the others.
+ELAB_FIRST := vtm_top_macro vtm_top_testchip vtm_lane
+ELAB_ORDER = $(filter $(ELAB_FIRST),$(ELAB_TOPS)) $(filter-out $(ELAB_FIRST),$(ELAB_TOPS))
 elab:
 	@test -n "$(ELAB_TOPS)" || { echo "elab: no elaboration tops defined"; exit 1; }
 	@mkdir -p $(BUILD)/elab
-	@$(MAKE) --no-print-directory -j $(ELAB_JOBS) elab-selftest $(addprefix elab-,$(ELAB_TOPS))
+	@$(MAKE) --no-print-directory -j $(ELAB_JOBS) $(addprefix elab-,$(ELAB_ORDER)) elab-selftest
 	@echo "yosys elab: ok"
 
 elab-%:
