@@ -9,6 +9,12 @@ COMMON_TB_DIR := dv/tests/common
 COMMON_CELLS := vtm_sync_2ff vtm_rst_sync vtm_clk_gate vtm_ram_1p vtm_ram_1r1w vtm_pipe_reg \
   vtm_skid vtm_fifo vtm_credit_cnt vtm_rr_arb vtm_wrr_arb vtm_cdc_handshake
 
+# The cell testbenches are compiled with -Os instead of the suite's -O1: measured on three of them
+# (common_fifo_d5, common_cdc_slow_dst, common_wrr_arb_n4, machine shared, load about 5) build
+# and run took 16 to 18 s instead of 21 s, the runs 0.03 to 0.05 s either way; -O0 built in 15 to
+# 16 s but ran 5 to 9 times slower.
+COMMON_VL_FLAGS := $(VL_SIM_FLAGS) -CFLAGS -Os
+
 LINT_TOPS += $(COMMON_CELLS)
 ELAB_TOPS += $(COMMON_CELLS)
 
@@ -22,7 +28,7 @@ TESTS += $(1)
 run-$(1):
 	@mkdir -p $(COMMON_BUILD)/$(1)
 	@echo "build $(1): $(COMMON_RTL_F), $(COMMON_TB_DIR)/$(2).sv $(3) seed $(4)"
-	@$(VERILATOR) $(VL_SIM_FLAGS) -f $(COMMON_RTL_F) -f $(COMMON_CHK_F) \
+	@$(VERILATOR) $(COMMON_VL_FLAGS) -f $(COMMON_RTL_F) -f $(COMMON_CHK_F) \
 	  $(COMMON_TB_DIR)/$(2).sv --top-module $(2) $(3) -GSEED=$(4) \
 	  -Mdir $(COMMON_BUILD)/$(1) -o V$(1) >$(COMMON_BUILD)/$(1)/build.log 2>&1 \
 	  || { cat $(COMMON_BUILD)/$(1)/build.log; echo "TEST FAILED (build)"; exit 1; }
