@@ -27,8 +27,11 @@ TESTS :=
 # TEST_BUILD_PAR of them at a time, each with its own compile jobs, then runs the suite. Each
 # simulator is built once: the tests' own build steps find it up to date. Without this stage the
 # suite's workers would all wait on the lock of the first build while the others had not started.
+# TEST_BUILD_JOBS: compile jobs of each top-level build in that stage (half of JOBS: the two
+# configurations build side by side; the lane builds use two each).
 TEST_BUILDS :=
 TEST_BUILD_PAR ?= 4
+TEST_BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 LINT_TOPS :=
 ELAB_TOPS :=
 RTL_F := rtl/vtm.f
@@ -130,7 +133,7 @@ elab-selftest:
 test:
 	@test -n "$(TESTS)" || { echo "test: no tests defined"; exit 1; }
 	@t0=$$(date +%s); $(if $(strip $(TEST_BUILDS)),$(MAKE) --no-print-directory \
-	  -j $(TEST_BUILD_PAR) $(TEST_BUILDS),true) \
+	  -j $(TEST_BUILD_PAR) DV_TOP_JOBS=$(TEST_BUILD_JOBS) $(TEST_BUILDS),true) \
 	  || { echo "test: a shared simulator build failed"; echo "0 passed, 1 failed"; exit 1; }; \
 	  echo "test: shared simulators built in $$(( $$(date +%s) - t0 )) s"
 	@$(PYTHON) dv/scripts/run_suite.py --jobs $(JOBS) --build $(BUILD) \

@@ -25,7 +25,10 @@ DV_TOP_UNIT_CHK := $(foreach u,$(DV_TOP_CHK_UNITS),$(if $(filter %/$(u).sv,$(DV_
   $(sort $(wildcard dv/checkers/$(u)_*.sv))))
 DV_TOP_DEPS := $(filter-out %.py,$(wildcard dv/tb/* dv/tests/top/* dv/checkers/*.sv dv/common/*.sv \
   dv/common/*.f dv/model/*.cpp dv/model/*.h rtl/*.f rtl/*/*.f rtl/*/*.sv)) $(DV_TOP_RTL_F)
-DV_TOP_VFLAGS := $(VL_SIM_FLAGS) --timescale 1ns/1ps --coverage-user -Wno-TIMESCALEMOD -j $(JOBS) \
+# Compile jobs of one top-level build (make test's shared-build stage halves it, two such
+# builds running side by side).
+DV_TOP_JOBS ?= $(JOBS)
+DV_TOP_VFLAGS = $(VL_SIM_FLAGS) --timescale 1ns/1ps --coverage-user -Wno-TIMESCALEMOD -j $(DV_TOP_JOBS) \
   -CFLAGS -I$(abspath dv/model) --top-module vtm_top_tb
 DV_TOP_CFG_macro :=
 DV_TOP_CFG_testchip := +define+VTM_TB_TESTCHIP
@@ -40,7 +43,7 @@ $(DV_TOP_BUILD)/$(1)/Vvtm_top_tb: $(DV_TOP_DEPS)
 	  $(abspath $(DV_TOP_MODEL)) -Mdir $(DV_TOP_BUILD)/$(1) -o Vvtm_top_tb \
 	  >$(DV_TOP_BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(DV_TOP_BUILD)/$(1)/build.log; rm -f $$@; exit 1; }; \
-	  echo "dv-top: $(1) configuration built in $$$$(( $$$$(date +%s) - t0 )) s (-j $(JOBS))" \
+	  echo "dv-top: $(1) configuration built in $$$$(( $$$$(date +%s) - t0 )) s (-j $(DV_TOP_JOBS))" \
 	  | tee -a $(DV_TOP_BUILD)/$(1)/build.log
 endef
 
@@ -77,17 +80,22 @@ $(eval $(call dv_top_test,top_reset_traffic,macro testchip,105))
 $(eval $(call dv_top_test,top_rand_init,macro testchip,106))
 $(eval $(call dv_top_test,top_latency,macro,107))
 $(eval $(call dv_top_test,top_errors,macro testchip,108))
+# Ring arbitration and drain (both configurations: eight rings on the macro cell, two on the
+# test chip).
+$(eval $(call dv_top_test,top_ring_wrr,macro testchip,115))
+$(eval $(call dv_top_test,top_ring_drain,macro testchip,116))
 
 # Every top-level test is in the suite (the performance and corner-case tests of
 # dv/mk/dv_top_perf.mk add themselves). A test that fails today is on dv/known_failures.txt with
 # its reason.
 TESTS += top_e2e_4x4_qam64 top_random_jobs top_unaligned top_backpressure top_reset_traffic \
-  top_rand_init top_latency top_errors
+  top_rand_init top_latency top_errors top_ring_wrr top_ring_drain
 
 # Both simulator builds (the macro-cell one took 18 to 22 minutes at -j 2 here): run before a
 # suite whose per-test time limit would otherwise include them.
 .PHONY: dv-top-build
 dv-top-build: $(DV_TOP_BUILD)/macro/Vvtm_top_tb $(DV_TOP_BUILD)/testchip/Vvtm_top_tb
+TEST_BUILDS += $(DV_TOP_BUILD)/macro/Vvtm_top_tb $(DV_TOP_BUILD)/testchip/Vvtm_top_tb
 
 .PHONY: dv-top-tests
 dv-top-tests:
