@@ -6,9 +6,13 @@ dv/tb/vtm_ctl_if.sv
 dv/tb/vtm_axi_if.sv
 dv/tb/vtm_apb_if.sv
 dv/tb/vtm_irq_if.sv
+dv/tb/vtm_top_probe_if.sv
+dv/tb/vtm_top_probe_pkg.sv
 dv/tb/vtm_tb_pkg.sv
 dv/tests/top/vtm_top_tests_pkg.sv
 dv/checkers/vtm_top_axi_chk.sv
 dv/checkers/vtm_top_apb_chk.sv
 dv/tb/vtm_top_bind.sv
+dv/tb/vtm_top_probe.sv
+dv/tb/vtm_top_probe_bind.sv
 dv/tb/vtm_top_tb.sv

@@ -54,24 +54,23 @@ class top_abort_lanes extends vtm_test_base;
     forever begin
       @(negedge env.ctl.clk_i);
 `ifndef VTM_TB_TESTCHIP
-      in_v = $root.vtm_top_tb.u_dut.u_top.dist_lane_valid;
-      in_ring = $root.vtm_top_tb.u_dut.u_top.dist_lane_data.tag.ring;
-      out_hs = $root.vtm_top_tb.u_dut.u_top.lane_rob_valid &
-          $root.vtm_top_tb.u_dut.u_top.lane_rob_ready;
-      out_ring[0] = $root.vtm_top_tb.u_dut.u_top.lane_rob_data[0].tag.ring;
-      out_ring[1] = $root.vtm_top_tb.u_dut.u_top.lane_rob_data[1].tag.ring;
-      out_ring[2] = $root.vtm_top_tb.u_dut.u_top.lane_rob_data[2].tag.ring;
-      out_ring[3] = $root.vtm_top_tb.u_dut.u_top.lane_rob_data[3].tag.ring;
-      cmd_hs = QR_LIMIT'($root.vtm_top_tb.u_dut.u_top.jm_tb_cmd_valid &
-                         $root.vtm_top_tb.u_dut.u_top.jm_tb_cmd_ready);
-      cmd_ring = $root.vtm_top_tb.u_dut.u_top.jm_tb_cmd.hdr.ring;
-      cmd_nvec = int'($root.vtm_top_tb.u_dut.u_top.jm_tb_cmd.hdr.nvec);
-      ret_v = $root.vtm_top_tb.u_dut.u_top.wr_jm_retire_valid;
-      ret_ctx = $root.vtm_top_tb.u_dut.u_top.wr_jm_retire.ctx;
-      ret_n = int'($root.vtm_top_tb.u_dut.u_top.wr_jm_retire.nvec);
-      rob_hs = $root.vtm_top_tb.u_dut.u_top.rob_wr_valid & $root.vtm_top_tb.u_dut.u_top.rob_wr_ready;
-      rob_ring = $root.vtm_top_tb.u_dut.u_top.rob_wr_vec.tag.ring;
-      kill = $root.vtm_top_tb.u_dut.u_top.jm_kill_mask[1:0];
+      in_v = vtm_top_probe_pkg::vif.dist_lane_valid;
+      in_ring = vtm_top_probe_pkg::vif.dist_lane_data.tag.ring;
+      out_hs = vtm_top_probe_pkg::vif.lane_rob_valid & vtm_top_probe_pkg::vif.lane_rob_ready;
+      out_ring[0] = vtm_top_probe_pkg::vif.lane_rob_data[0].tag.ring;
+      out_ring[1] = vtm_top_probe_pkg::vif.lane_rob_data[1].tag.ring;
+      out_ring[2] = vtm_top_probe_pkg::vif.lane_rob_data[2].tag.ring;
+      out_ring[3] = vtm_top_probe_pkg::vif.lane_rob_data[3].tag.ring;
+      cmd_hs = QR_LIMIT'(vtm_top_probe_pkg::vif.jm_tb_cmd_valid &
+                         vtm_top_probe_pkg::vif.jm_tb_cmd_ready);
+      cmd_ring = vtm_top_probe_pkg::vif.jm_tb_cmd.hdr.ring;
+      cmd_nvec = int'(vtm_top_probe_pkg::vif.jm_tb_cmd.hdr.nvec);
+      ret_v = vtm_top_probe_pkg::vif.wr_jm_retire_valid;
+      ret_ctx = vtm_top_probe_pkg::vif.wr_jm_retire.ctx;
+      ret_n = int'(vtm_top_probe_pkg::vif.wr_jm_retire.nvec);
+      rob_hs = vtm_top_probe_pkg::vif.rob_wr_valid & vtm_top_probe_pkg::vif.rob_wr_ready;
+      rob_ring = vtm_top_probe_pkg::vif.rob_wr_vec.tag.ring;
+      kill = vtm_top_probe_pkg::vif.jm_kill_mask[1:0];
 `else
       in_v = '0;
       in_ring = '0;

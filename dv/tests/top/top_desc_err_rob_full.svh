@@ -49,8 +49,8 @@ class top_desc_err_rob_full extends vtm_test_base;
     forever begin
       @(negedge env.ctl.clk_i);
 `ifndef VTM_TB_TESTCHIP
-      n_in  = $countones($root.vtm_top_tb.u_dut.u_top.dist_lane_valid);
-      freed = $root.vtm_top_tb.u_dut.u_top.rob_dist_free;
+      n_in  = $countones(vtm_top_probe_pkg::vif.dist_lane_valid);
+      freed = vtm_top_probe_pkg::vif.rob_dist_free;
 `else
       n_in  = 0;
       freed = 1'b0;

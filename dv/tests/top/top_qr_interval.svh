@@ -120,22 +120,22 @@ class top_qr_interval extends vtm_test_base;
       @(negedge env.ctl.clk_i);
       now = env.ctl.cycle;
 `ifndef VTM_TB_TESTCHIP
-      in_v[0] = $root.vtm_top_tb.u_dut.u_top.tb_qr_valid[0];
-      in_r[0] = $root.vtm_top_tb.u_dut.u_top.tb_qr_ready[0];
-      in_first[0] = $root.vtm_top_tb.u_dut.u_top.tb_qr_data[0].first;
-      in_sz[0] = 8 * int'($root.vtm_top_tb.u_dut.u_top.tb_qr_data[0].hdr.params.nr) +
-          int'($root.vtm_top_tb.u_dut.u_top.tb_qr_data[0].hdr.params.nt);
-      out_v[0] = $root.vtm_top_tb.u_dut.u_top.qr_dist_valid[0];
-      out_r[0] = $root.vtm_top_tb.u_dut.u_top.qr_dist_ready[0];
-      out_last[0] = $root.vtm_top_tb.u_dut.u_top.qr_dist_data[0].last;
-      in_v[1] = $root.vtm_top_tb.u_dut.u_top.tb_qr_valid[1];
-      in_r[1] = $root.vtm_top_tb.u_dut.u_top.tb_qr_ready[1];
-      in_first[1] = $root.vtm_top_tb.u_dut.u_top.tb_qr_data[1].first;
-      in_sz[1] = 8 * int'($root.vtm_top_tb.u_dut.u_top.tb_qr_data[1].hdr.params.nr) +
-          int'($root.vtm_top_tb.u_dut.u_top.tb_qr_data[1].hdr.params.nt);
-      out_v[1] = $root.vtm_top_tb.u_dut.u_top.qr_dist_valid[1];
-      out_r[1] = $root.vtm_top_tb.u_dut.u_top.qr_dist_ready[1];
-      out_last[1] = $root.vtm_top_tb.u_dut.u_top.qr_dist_data[1].last;
+      in_v[0] = vtm_top_probe_pkg::vif.tb_qr_valid[0];
+      in_r[0] = vtm_top_probe_pkg::vif.tb_qr_ready[0];
+      in_first[0] = vtm_top_probe_pkg::vif.tb_qr_data[0].first;
+      in_sz[0] = 8 * int'(vtm_top_probe_pkg::vif.tb_qr_data[0].hdr.params.nr) +
+          int'(vtm_top_probe_pkg::vif.tb_qr_data[0].hdr.params.nt);
+      out_v[0] = vtm_top_probe_pkg::vif.qr_dist_valid[0];
+      out_r[0] = vtm_top_probe_pkg::vif.qr_dist_ready[0];
+      out_last[0] = vtm_top_probe_pkg::vif.qr_dist_data[0].last;
+      in_v[1] = vtm_top_probe_pkg::vif.tb_qr_valid[1];
+      in_r[1] = vtm_top_probe_pkg::vif.tb_qr_ready[1];
+      in_first[1] = vtm_top_probe_pkg::vif.tb_qr_data[1].first;
+      in_sz[1] = 8 * int'(vtm_top_probe_pkg::vif.tb_qr_data[1].hdr.params.nr) +
+          int'(vtm_top_probe_pkg::vif.tb_qr_data[1].hdr.params.nt);
+      out_v[1] = vtm_top_probe_pkg::vif.qr_dist_valid[1];
+      out_r[1] = vtm_top_probe_pkg::vif.qr_dist_ready[1];
+      out_last[1] = vtm_top_probe_pkg::vif.qr_dist_data[1].last;
 `else
       foreach (in_v[e]) begin
         in_v[e] = 1'b0;

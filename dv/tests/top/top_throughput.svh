@@ -44,7 +44,7 @@ class top_throughput extends vtm_test_base;
       @(negedge env.ctl.clk_i);
       if (!mon_on) continue;
 `ifndef VTM_TB_TESTCHIP
-      n = $countones($root.vtm_top_tb.u_dut.u_top.dist_lane_valid);
+      n = $countones(vtm_top_probe_pkg::vif.dist_lane_valid);
 `else
       n = 0;
 `endif
