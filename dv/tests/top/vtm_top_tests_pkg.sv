@@ -16,6 +16,8 @@ package vtm_top_tests_pkg;
   `include "top_qr_interval.svh"
   `include "top_abort_lanes.svh"
   `include "top_desc_err_rob_full.svh"
+  `include "top_ring_wrr.svh"
+  `include "top_ring_drain.svh"
 
   function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
     case (name)
@@ -65,6 +67,14 @@ package vtm_top_tests_pkg;
       end
       "top_desc_err_rob_full": begin
         top_desc_err_rob_full t = new(env);
+        return t;
+      end
+      "top_ring_wrr": begin
+        top_ring_wrr t = new(env);
+        return t;
+      end
+      "top_ring_drain": begin
+        top_ring_drain t = new(env);
         return t;
       end
       default: return null;
