@@ -109,10 +109,18 @@ Targets not met and checks not run
   and the write DMA; the DP unit and the whole lane were not synthesized.
 - ``make synth`` (macro-cell top) and ``make pnr`` (test-chip top through the layout flow) have
   not been run; the gate-level simulation of a synthesized netlist has not been run.
-- CI time: ``make test`` took about 18 minutes on a clean clone on an 8-core machine (four large
-  simulator builds: the lane testbench in two parameter sets and the top level in both
-  configurations), and ``make elab`` needs about 9 GB of memory for ``vtm_top_macro``; the
-  requirements aim at ten minutes.
+- CI time: the figures measured for ``make lint``, ``make elab`` and ``make test`` are in the
+  README's build section, with their conditions.
+- The detection lane is not verilated as a hierarchical block (Verilator ``hier_block`` on
+  ``vtm_lane``) in the top-level testbench: Verilator 5.052 verilates a hierarchical block
+  with ``--lib-create`` and every source file of the build, keeps the testbench packages in that
+  build although the block does not use them, and refuses ``--lib-create`` with ``--timing`` when
+  any of them has a delay or a ``fork ... join_none`` ("Unsupported: --lib-create with --timing
+  and delays"); the lane itself has none. Passing the packages as a library file (``-v``), or
+  letting Verilator find them by name (``-y``), still loads them into the block's build as soon
+  as the testbench top is named. The hierarchical references of the tests into ``vtm_top``,
+  which hierarchical verilation does not allow either, are replaced by the bound probe
+  ``vtm_top_probe``.
 - Coverage (90 % of lines and branches), the mutation run (30 planted faults drawn with shuf) and
   formal proofs beyond the FIFO, round-robin arbiter and credit counter are not set up. The
   covergroups of the top-level environment are reported by ``make dv-top-coverage`` and are

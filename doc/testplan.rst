@@ -101,6 +101,23 @@ Tests that exist
        second ring; single-vector latency. Port checkers ``vtm_top_axi_chk`` and
        ``vtm_top_apb_chk`` and every unit checker bound
      - in the suite
+   * - ``top_ring_wrr`` (both configurations, ``dv/mk/dv_top.mk``)
+     - weighted round-robin between rings (:doc:`registers`, "Weighted round-robin"): every ring
+       backlogged with one-vector tiles and a distinct WEIGHT, tile commands counted per ring at
+       the job manager's tile-command port through the bound probe ``vtm_top_probe``; in a window
+       of six rounds with the set-up weights and one after new weights are written at run time:
+       each ring's count within one tile per round of rounds x WEIGHT, no run longer than WEIGHT,
+       no wait longer than the other rings' weights (the smallest weight never starved); every
+       job compared with the model
+     - in the suite
+   * - ``top_ring_drain`` (both configurations, ``dv/mk/dv_top.mk``)
+     - DRAIN of ring 1 while its jobs are active (:doc:`descriptor`, ring state machine): IDLE
+       after reset, DRAINING then STOPPED; the active jobs finish (CONS = DONE_COUNT, status
+       words), the later ones write nothing and nothing of them, nor a descriptor, is read after
+       DRAINING; nothing of the ring is read while STOPPED; the other rings dispatch tiles and read
+       RUNNING meanwhile; after ENABLE every job of every ring is compared with the model. Hits the
+       ring-state cover points idle and draining
+     - in the suite
    * - ``top_throughput``, ``top_qr_interval``, ``top_abort_lanes``, ``top_desc_err_rob_full``
        (macro-cell, ``dv/mk/dv_top_perf.mk``)
      - the throughput and QR targets of :doc:`performance`; two corner cases of the
@@ -109,6 +126,38 @@ Tests that exist
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
 ``rtl/vtm.f`` and ``rtl/top/top.f``).
+
+Tests observe internal handshakes of ``vtm_top`` (tile commands, QR engine input and output,
+distributor to lanes, lanes to the reorder buffer, retire pulses, kill mask) only through the
+probe ``dv/tb/vtm_top_probe.sv``, bound into ``vtm_top`` by ``dv/tb/vtm_top_probe_bind.sv``,
+which copies them into the interface ``vtm_top_probe_if`` whose handle is
+``vtm_top_probe_pkg::vif``; no test refers into the design by a hierarchical name.
+
+Static checks
+-------------
+
+``make lint`` runs Verilator ``-Wall`` and slang ``-Weverything`` on every lint top (each
+``dv/mk/*.mk`` names its units; the two configuration wrappers are lint tops) and the Verible
+format check on every ``.sv`` and ``.svh`` file; the tops run in parallel (``LINT_JOBS``).
+
+``make elab`` runs Yosys (``read_slang``) on every elaboration top, in parallel (``ELAB_JOBS``):
+
+- unit tops and ``vtm_top_testchip``: elaborated flat; no latch cell, and ``check -assert``
+  (combinational loop, wire with two or more drivers, used wire without a driver) on the flat
+  netlist;
+- ``vtm_top_macro`` (``dv/scripts/vtm_elab.py``; flat it needed about 9 GB): step 1 elaborates
+  every module once per parameter set and runs the latch select and ``check -assert`` in each
+  module, which covers latches, conflicting drivers (also two instance outputs, or an instance
+  output and the module's own logic, on one wire of the parent), undriven wires and loops within
+  a module; step 2 goes from the leaves to the top, reduces each module to the logic on
+  combinational paths from its inputs to its outputs (flip-flops and clocked memory ports
+  removed, every cell outside both cones removed, the wires they drove tied to 0) and checks each
+  parent with its children's reductions flattened in, so a loop through any number of module
+  boundaries is found in the module where it closes. Not a Yosys finding in step 1: an input port
+  of an instance left unconnected; Verilator ``-Wall`` (PINMISSING) and slang report it in
+  ``make lint``;
+- ``make elab-selftest`` (part of ``make elab``): the script must find a loop through two levels
+  of hierarchy in a small design it writes, and report none when a flip-flop breaks the path.
 
 Corner cases of the requirements
 --------------------------------

@@ -92,13 +92,34 @@ make formal  # SymbiYosys proofs of the FIFO, round-robin arbiter and credit cou
 make run-<test>   # one test, e.g. make run-tb_qr_perf; doc/testplan.rst lists them
 ```
 
-The test command is `make test`; `.ci/run` runs `make lint`, `make elab` and `make test` on a
-clean clone. The lint and elaboration tops are the units and the two configuration wrappers
-(each `dv/mk/*.mk` adds its own). A test on the known-failures list (`dv/known_failures.txt`,
-also in `doc/known-issues.rst`) is reported and does not fail the run; any other failure does.
-`make test` builds four large simulators (the lane testbench in two parameter sets, the top
-level in both configurations) and took about 18 minutes on an 8-core machine, beyond the
-ten-minute aim.
+The test command is `make test`; `.ci/run` runs `make lint`, then `make elab` beside
+`make test`, on a clean clone. The lint and elaboration tops are the units and the two
+configuration wrappers (each `dv/mk/*.mk` adds its own); `make lint` and `make elab` run their
+tops in parallel (`LINT_JOBS`, `ELAB_JOBS`, default `JOBS` = the number of cores).
+`make elab` checks `vtm_top_macro` without flattening it (every module once, then combinational
+loops through module boundaries on port-to-port skeletons, `dv/scripts/vtm_elab.py`;
+`doc/testplan.rst`, "Static checks"), the other tops flat. `make test` first builds the four
+simulators that several tests share (the top level in both configurations, the lane testbench in
+two parameter sets) side by side, then runs the suite. A test on the known-failures list
+(`dv/known_failures.txt`, also in `doc/known-issues.rst`) is reported and does not fail the run;
+any other failure does.
+
+Measured on this project's machine (8 cores, 24 GB), shared with other builds and tests running
+at the same time (load average given):
+
+- `make lint`: 92 s with the default 8 jobs (load 4 to 5); 173 s on two cores
+  (`taskset -c 0,1`, load 12 to 14).
+- `make elab` without `vtm_top_macro`: 102 s with 8 jobs (load 5 to 6; the longest tops
+  `vtm_lane` 102 s and `vtm_top_testchip` 87 s); 139 s on two cores (load about 5).
+  `vtm_top_testchip` alone on the idle machine: 60 s and 1.6 GB flat, 152 s and 0.36 GB with
+  `dv/scripts/vtm_elab.py`; `vtm_lane` (the macro cell's lane) with the script: 213 s,
+  0.40 GB.
+- C++ optimisation of the simulators (`tb_qr_random`, its build at two compile jobs, load 12 to
+  20): `-O0` built in about 66 s and ran 111 s, `-O1` about 140 s and 3.3 s, `-O2` about 139 s
+  and 3.0 s, `-Os` about 98 s and 4.8 s; so the suite keeps `-O1`. The cell testbenches build
+  faster with `-Os` at no cost in run time (`dv/mk/common.mk`) and use it. Hot code at `-O1`
+  with the once-run code at Verilator's default `-O0` (`-MAKEFLAGS OPT_FAST=-O1`) built in 50
+  to 63 s against 54 to 59 s for `-CFLAGS -O1` (load 4 to 6): no difference beyond the noise.
 
 ## Measured results
 
