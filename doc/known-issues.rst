@@ -131,6 +131,18 @@ Targets not met and checks not run
   wrong CORDIC direction, wrong normalisation constant, dropped record flag, dropped tile-buffer
   beat in the QR and tile-buffer tests), and each was caught; they are not kept as a make target.
 
+- ``top_ring_wrr`` and ``top_ring_drain`` (weighted round-robin, drain with active jobs, abort
+  with a descriptor read outstanding; both configurations) are written and pass Verilator's
+  parser and elaboration (lint of the testbench in both configurations), but no top-level
+  simulator could be built for them yet, so they have not run; they are run by name only and
+  enter ``make test`` once they pass. The planted bug meant for ``top_ring_wrr`` (``vtm_wrr_arb``
+  keeping a turn for WEIGHT + 1 tiles) has not been run either. Not run for the same reason:
+  the four performance and corner-case tests after their change from hierarchical references to
+  the bound probe ``vtm_top_probe``, ``make elab`` of ``vtm_top_macro`` with
+  ``dv/scripts/vtm_elab.py`` (run on ``vtm_top_testchip``, ``vtm_lane`` and ``vtm_qr_engine``),
+  and ``make test`` as a whole after the changes to the build (shared-build stage, ``-Os`` for
+  the cell testbenches); ``make test`` is not measured on 8 or on 2 cores.
+
 Verification not written
 ------------------------
 

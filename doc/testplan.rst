@@ -109,15 +109,16 @@ Tests that exist
        each ring's count within one tile per round of rounds x WEIGHT, no run longer than WEIGHT,
        no wait longer than the other rings' weights (the smallest weight never starved); every
        job compared with the model
-     - in the suite
+     - defined (``make run-top_ring_wrr``); not in the suite: not run yet (:doc:`known-issues`)
    * - ``top_ring_drain`` (both configurations, ``dv/mk/dv_top.mk``)
      - DRAIN of ring 1 while its jobs are active (:doc:`descriptor`, ring state machine): IDLE
        after reset, DRAINING then STOPPED; the active jobs finish (CONS = DONE_COUNT, status
        words), the later ones write nothing and nothing of them, nor a descriptor, is read after
        DRAINING; nothing of the ring is read while STOPPED; the other rings dispatch tiles and read
        RUNNING meanwhile; after ENABLE every job of every ring is compared with the model. Hits the
-       ring-state cover points idle and draining
-     - in the suite
+       ring-state cover points idle, draining and aborting (an abort with a descriptor read
+       outstanding and no active job ends the test)
+     - defined (``make run-top_ring_drain``); not in the suite: not run yet (:doc:`known-issues`)
    * - ``top_throughput``, ``top_qr_interval``, ``top_abort_lanes``, ``top_desc_err_rob_full``
        (macro-cell, ``dv/mk/dv_top_perf.mk``)
      - the throughput and QR targets of :doc:`performance`; two corner cases of the

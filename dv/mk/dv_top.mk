@@ -81,7 +81,8 @@ $(eval $(call dv_top_test,top_rand_init,macro testchip,106))
 $(eval $(call dv_top_test,top_latency,macro,107))
 $(eval $(call dv_top_test,top_errors,macro testchip,108))
 # Ring arbitration and drain (both configurations: eight rings on the macro cell, two on the
-# test chip).
+# test chip). Run by name only until they have passed against the RTL: no top-level simulator
+# could be built for them yet (doc/known-issues.rst).
 $(eval $(call dv_top_test,top_ring_wrr,macro testchip,115))
 $(eval $(call dv_top_test,top_ring_drain,macro testchip,116))
 
@@ -89,7 +90,7 @@ $(eval $(call dv_top_test,top_ring_drain,macro testchip,116))
 # dv/mk/dv_top_perf.mk add themselves). A test that fails today is on dv/known_failures.txt with
 # its reason.
 TESTS += top_e2e_4x4_qam64 top_random_jobs top_unaligned top_backpressure top_reset_traffic \
-  top_rand_init top_latency top_errors top_ring_wrr top_ring_drain
+  top_rand_init top_latency top_errors
 
 # Both simulator builds (the macro-cell one took 18 to 22 minutes at -j 2 here): run before a
 # suite whose per-test time limit would otherwise include them.
