@@ -109,17 +109,23 @@ at the same time (load average given):
 
 - `make lint`: 92 s with the default 8 jobs (load 4 to 5); 173 s on two cores
   (`taskset -c 0,1`, load 12 to 14).
-- `make elab` without `vtm_top_macro`: 102 s with 8 jobs (load 5 to 6; the longest tops
-  `vtm_lane` 102 s and `vtm_top_testchip` 87 s); 139 s on two cores (load about 5).
-  `vtm_top_testchip` alone on the idle machine: 60 s and 1.6 GB flat, 152 s and 0.36 GB with
-  `dv/scripts/vtm_elab.py`; `vtm_lane` (the macro cell's lane) with the script: 213 s,
-  0.40 GB.
-- C++ optimisation of the simulators (`tb_qr_random`, its build at two compile jobs, load 12 to
-  20): `-O0` built in about 66 s and ran 111 s, `-O1` about 140 s and 3.3 s, `-O2` about 139 s
-  and 3.0 s, `-Os` about 98 s and 4.8 s; so the suite keeps `-O1`. The cell testbenches build
-  faster with `-Os` at no cost in run time (`dv/mk/common.mk`) and use it. Hot code at `-O1`
-  with the once-run code at Verilator's default `-O0` (`-MAKEFLAGS OPT_FAST=-O1`) built in 50
-  to 63 s against 54 to 59 s for `-CFLAGS -O1` (load 4 to 6): no difference beyond the noise.
+- `make elab` without `vtm_top_macro` (`make -j 8 elab-<top> ...`): 102 s with 8 jobs (load 5
+  to 6; the longest tops `vtm_lane` 102 s and `vtm_top_testchip` 87 s); 139 s on two cores
+  (load about 5). `vtm_top_testchip` alone on the idle machine: 60 s and 1.6 GB flat
+  (`make elab-vtm_top_testchip`), 152 s and 0.36 GB with `dv/scripts/vtm_elab.py`; with the
+  script, `vtm_lane` at the macro cell's parameters 213 s and 0.40 GB, `vtm_qr_engine` 25 s and
+  0.15 GB (load about 5).
+- C++ optimisation of the simulators (`make run-tb_qr_random` with `TB_QR_VL_EXTRA`, its build
+  at two compile jobs, load 12 to 20): `-O0` built in about 66 s and ran 111 s, `-O1` about
+  140 s and 3.3 s, `-O2` about 139 s and 3.0 s, `-Os` about 98 s and 4.8 s; so the suite keeps
+  `-O1`. The cell testbenches build faster with `-Os` at no cost in run time
+  (`dv/mk/common.mk`) and use it. Hot code at `-O1` with the once-run code at Verilator's
+  default `-O0` (`-MAKEFLAGS OPT_FAST=-O1`) built in 50 to 63 s against 54 to 59 s for
+  `-CFLAGS -O1` (load 4 to 6): no difference beyond the noise.
+- The 18 cell tests with `-Os`: 18 passed, two at a time, 3 min 24 s (load about 5).
+
+Not run after these changes, so no figure is given: `make elab` of `vtm_top_macro`, `make test`
+as a whole (on 8 or on 2 cores), and `.ci/run`; `doc/known-issues.rst` lists what has not run.
 
 ## Measured results
 
