@@ -109,8 +109,10 @@ Targets not met and checks not run
   and the write DMA; the DP unit and the whole lane were not synthesized.
 - ``make synth`` (macro-cell top) and ``make pnr`` (test-chip top through the layout flow) have
   not been run; the gate-level simulation of a synthesized netlist has not been run.
-- CI time: the figures measured for ``make lint``, ``make elab`` and ``make test`` are in the
-  README's build section, with their conditions.
+- CI time: the figures measured for ``make lint`` and for ``make elab`` without
+  ``vtm_top_macro`` are in the README's build section, with their conditions; ``make test`` and
+  ``.ci/run`` were not measured after the changes to the build, so the ten-minute aim is not
+  shown to be met.
 - The detection lane is not verilated as a hierarchical block (Verilator ``hier_block`` on
   ``vtm_lane``) in the top-level testbench: Verilator 5.052 verilates a hierarchical block
   with ``--lib-create`` and every source file of the build, keeps the testbench packages in that
