@@ -28,7 +28,8 @@ DV_TOP_DEPS := $(filter-out %.py,$(wildcard dv/tb/* dv/tests/top/* dv/checkers/*
 # Compile jobs of one top-level build (make test's shared-build stage halves it, two such
 # builds running side by side).
 DV_TOP_JOBS ?= $(JOBS)
-DV_TOP_VFLAGS = $(VL_SIM_FLAGS) --timescale 1ns/1ps --coverage-user -Wno-TIMESCALEMOD -j $(DV_TOP_JOBS) \
+DV_TOP_VFLAGS = $(VL_SIM_FLAGS) --timescale 1ns/1ps --coverage-user -Wno-TIMESCALEMOD \
+  -j $(DV_TOP_JOBS) \
   -CFLAGS -I$(abspath dv/model) --top-module vtm_top_tb
 DV_TOP_CFG_macro :=
 DV_TOP_CFG_testchip := +define+VTM_TB_TESTCHIP
