@@ -136,10 +136,20 @@ Targets not met and checks not run
   and the write DMA; the DP unit and the whole lane were not synthesized.
 - ``make synth`` (macro-cell top) and ``make pnr`` (test-chip top through the layout flow) have
   not been run; the gate-level simulation of a synthesized netlist has not been run.
-- CI time: ``make test`` took about 18 minutes on a clean clone on an 8-core machine (four large
-  simulator builds: the lane testbench in two parameter sets and the top level in both
-  configurations), and ``make elab`` needs about 9 GB of memory for ``vtm_top_macro``; the
-  requirements aim at ten minutes.
+- CI time: the figures measured for ``make lint`` and for ``make elab`` without
+  ``vtm_top_macro`` are in the README's build section, with their conditions; ``make test`` and
+  ``.ci/run`` were not measured after the changes to the build, so the ten-minute aim is not
+  shown to be met.
+- The detection lane is not verilated as a hierarchical block (Verilator ``hier_block`` on
+  ``vtm_lane``) in the top-level testbench: Verilator 5.052 verilates a hierarchical block
+  with ``--lib-create`` and every source file of the build, keeps the testbench packages in that
+  build although the block does not use them, and refuses ``--lib-create`` with ``--timing`` when
+  any of them has a delay or a ``fork ... join_none`` ("Unsupported: --lib-create with --timing
+  and delays"); the lane itself has none. Passing the packages as a library file (``-v``), or
+  letting Verilator find them by name (``-y``), still loads them into the block's build as soon
+  as the testbench top is named. The hierarchical references of the tests into ``vtm_top``,
+  which hierarchical verilation does not allow either, are replaced by the bound probe
+  ``vtm_top_probe``.
 - Coverage (90 % of lines and branches), the mutation run (30 planted faults drawn with shuf) and
   formal proofs beyond the FIFO, round-robin arbiter and credit counter are not set up. The
   covergroups of the top-level environment are reported by ``make dv-top-coverage`` and are
@@ -151,6 +161,18 @@ Targets not met and checks not run
   beat in the QR and tile-buffer tests; in ``vtm_fifo`` a one-entry ready that ignores
   ``out_ready_i``, caught by ``make run-common_fifo_d1`` (bound checker) and by the proof of
   ``make formal-fifo``), and each was caught; they are not kept as a make target.
+
+- ``top_ring_wrr`` and ``top_ring_drain`` (weighted round-robin, drain with active jobs, abort
+  with a descriptor read outstanding; both configurations) are written and pass Verilator's
+  parser and elaboration (lint of the testbench in both configurations), but no top-level
+  simulator could be built for them yet, so they have not run; they are run by name only and
+  enter ``make test`` once they pass. The planted bug meant for ``top_ring_wrr`` (``vtm_wrr_arb``
+  keeping a turn for WEIGHT + 1 tiles) has not been run either. Not run for the same reason:
+  the four performance and corner-case tests after their change from hierarchical references to
+  the bound probe ``vtm_top_probe``, ``make elab`` of ``vtm_top_macro`` with
+  ``dv/scripts/vtm_elab.py`` (run on ``vtm_top_testchip``, ``vtm_lane`` and ``vtm_qr_engine``),
+  and ``make test`` as a whole after the changes to the build (shared-build stage, ``-Os`` for
+  the cell testbenches); ``make test`` is not measured on 8 or on 2 cores.
 
 Verification not written
 ------------------------
