@@ -28,7 +28,7 @@ Block diagram
                          vtm_job_mgr ---- fetch commands ----> vtm_rd_dma <== AXI AR / R ==>
                           |   |   |                               |  beats by read ID
                           |   |   | tile commands                 v
-                          |   |   +-------------------> vtm_tile_buf[e]  (two slots per engine)
+                          |   |   +-------------------> vtm_tile_buf[e]  (SLOTS slots per engine)
                           |   |                            |  H and first y vectors   | further y
                           |   |                            v                          v
                           |   |                     vtm_qr_engine[e] --records--> vtm_rot_replay[e]
@@ -70,9 +70,10 @@ vtm_rd_dma
    unused lanes invalid, keeps up to 16 bursts in flight with one read ID each, and steers every
    returning beat to its destination by a per-ID table. Reports RRESP errors to the owning job.
 vtm_tile_buf
-   Per QR engine, two tile slots (ping-pong) in single-port RAM banks, one bank per complex
-   element of a beat. Accepts beats in any order; presents one complex sample per cycle to the QR
-   engine in the input schedule of the thesis, Appendix C, Table C.1.
+   Per QR engine, SLOTS tile slots in single-port RAM banks, one bank per complex element of a
+   beat, per slot. Accepts beats in any order; presents a TILE_H tile one complex sample per
+   cycle to the QR engine in the input schedule of the thesis, Appendix C, Table C.1, and a
+   TILE_Y tile one y vector per transfer to the rotation replay, on separate read paths.
 vtm_qr_engine
    QR decomposition by CORDIC Givens rotations (the thesis, sections 5.4 to 5.6) of one H with up
    to four y vectors every 40 cycles; R scaled by the constellation normalisation constant.
@@ -81,9 +82,10 @@ vtm_rot_replay
    Stores the direction bits of each H and applies the same rotations to further y vectors of the
    group. Not built in this release step (see :doc:`known-issues`).
 vtm_rz_dist
-   Takes QR engine outputs in tile order, allocates the global sequence number and the output
-   reorder slot of each vector, reads the kill mask, and sends R, z and the tag to the
-   lowest-numbered lane that has a credit.
+   Takes QR engine and rotation replay outputs in tile order (engine and kind from the tile
+   order FIFO), keeps each group's R for its TILE_Y vectors, allocates the global sequence
+   number and the output reorder slot of each vector, reads the kill mask, and sends R, z and
+   the tag to the lowest-numbered lane that has a credit.
 vtm_lane
    One soft-output K-Best detection lane: level pipeline, discarded-path unit, last-level and LLR
    unit. Algorithm: ``spec/detect``.
@@ -115,11 +117,12 @@ Data flow of one job
    complete and the ring then halts.
 4. For each group g of G vectors, the job manager emits one ``TILE_H`` tile: H of the group and
    its first min(G_rem, 4) y vectors, where G_rem is the number of vectors of the group not yet
-   covered. Until the rotation replay is built, G is limited to 4, so every tile is a ``TILE_H``
-   tile and every group is one tile.
-5. For each tile the job manager takes a slot credit of the chosen engine, sends the tile command
-   to that engine's tile buffer, issues the H fetch and the y fetches, and pushes the engine index
-   into the tile order FIFO.
+   covered, then ``TILE_Y`` tiles of up to 4 y vectors for the rest of the group, all on the same
+   engine; a group of more than one tile holds a record entry of that engine from its TILE_H
+   tile to its last vector.
+5. For each tile the job manager takes a free slot of the chosen engine, sends the tile command
+   to that engine's tile buffer, issues the H fetch (TILE_H) and the y fetches, and pushes engine
+   and kind into the tile order FIFO.
 6. The QR engine produces one ``vtm_qr_vec_t`` per y vector. The distributor assigns sequence
    number and reorder slot and sends the vector to a lane.
 7. The lane writes its result into the reorder buffer at the vector's slot; the reorder buffer

@@ -67,9 +67,11 @@ ST_BAD_DESC and the ring halts when any of the following holds:
 6. the vector count V is 0;
 7. the LLR clip is 0;
 8. H_BASE, Y_BASE, H_STRIDE or Y_STRIDE is not a multiple of 4;
-9. word 12, 13 or 15 is not zero;
-10. G is above Y_PER_TILE (4). This rule holds until the rotation replay is built; it is listed in
-    :doc:`known-issues`.
+9. word 12, 13 or 15 is not zero.
+
+Every G from 1 to 4096 is legal. A group of more than Y_PER_TILE (4) subcarriers is one TILE_H
+tile (H and its first four y vectors, through the QR engine) and TILE_Y tiles of up to four y
+vectors (through the rotation replay of the same engine); see :doc:`units/vtm_job_mgr`.
 
 A descriptor read that returns SLVERR or DECERR on any beat gives ST_DESC_ERR; the descriptor's
 content is then not used at all.

@@ -37,10 +37,14 @@ vtm_tb_beat_t, data    vtm_rd_dma        vtm_tile_buf[e]      pulse           in
 vtm_desc_beat_t, data  vtm_rd_dma        vtm_job_mgr          pulse           in order per ring
 vtm_rd_err_t           vtm_rd_dma        vtm_job_mgr          pulse           once per failing burst
 vtm_tile_cmd_t         vtm_job_mgr       vtm_tile_buf[e]      valid/ready     slot order
-slot free              vtm_tile_buf[e]   vtm_job_mgr          pulse (credit)  slot order
-tile order (engine)    vtm_job_mgr       vtm_rz_dist          valid/ready     tile dispatch order
+slot free (slot)       vtm_tile_buf[e]   vtm_job_mgr          pulse           release order
+vtm_dist_order_t       vtm_job_mgr       vtm_rz_dist          valid/ready     tile dispatch order
+vtm_rec_free_t         vtm_rz_dist       vtm_job_mgr          pulse           group end order
 vtm_qr_in_t            vtm_tile_buf[e]   vtm_qr_engine[e]     valid/ready     input schedule
+vtm_rep_in_t           vtm_tile_buf[e]   vtm_rot_replay[e]    valid/ready     TILE_Y tile order
 vtm_qr_vec_t           vtm_qr_engine[e]  vtm_rz_dist          valid/ready     tile order
+record, vtm_tile_hdr_t vtm_qr_engine[e]  vtm_rot_replay[e]    valid/ready     TILE_H tile order
+vtm_rep_vec_t          vtm_rot_replay[e] vtm_rz_dist          valid/ready     y arrival order
 vtm_lane_in_t          vtm_rz_dist       vtm_lane[l]          credit          sequence order
 lane credit            vtm_lane[l]       vtm_rz_dist          pulse (credit)  pop order
 vtm_lane_out_t         vtm_lane[l]       vtm_out_reorder      valid/ready     any
@@ -57,8 +61,7 @@ interrupt events over the structs of ``rtl/regs/vtm_regs_pkg.sv`` (``vtm_ring_cf
 the debug unit, which would add its events there, is not built. The same holds for the register
 request and response between ``vtm_apb_cdc`` and ``vtm_regs``, and for the direction record
 between a QR engine and its rotation replay (``vtm_qr_pkg::vtm_dirrec_t``, defined with the QR
-engine): the replay is not built, and ``vtm_top`` ties the record port's ready to 1 and leaves the
-records unread.
+engine, with the header of its TILE_H tile beside it on ``qr_rep_hdr_o``).
 
 Common sub-structs
 ------------------
@@ -122,15 +125,21 @@ vtm_rd_err_t: vtm_rd_dma to vtm_job_mgr, pulse
    was SLVERR or DECERR on any beat. Descriptor read errors are reported through
    ``vtm_desc_beat_t.err`` instead.
 vtm_tile_cmd_t: vtm_job_mgr to vtm_tile_buf[engine], valid/ready
-   ``hdr`` (``vtm_tile_hdr_t``), ``slot``, ``elems`` (complex elements the read DMA will write into
-   the slot: NR * NT + n * NR). Sent in slot order, before or together with the tile's fetches.
-   The slot is complete when ``elems`` elements have been written.
+   ``hdr`` (``vtm_tile_hdr_t``), ``slot`` (a free slot, the lowest one), ``elems`` (complex
+   elements the read DMA will write into the slot: NR * NT + n * NR for TILE_H, n * NR for
+   TILE_Y). Sent before the tile's fetches. The slot is complete when ``elems`` elements have
+   been written.
 slot free: vtm_tile_buf[engine] to vtm_job_mgr, pulse
-   ``tb_jm_slot_free_o``: one slot has been read out completely into the QR engine. It returns one
-   of the two slot credits the job manager holds per engine.
+   ``tb_jm_slot_free_o`` with ``tb_jm_slot_free_slot_o``: the named slot has been read out
+   completely (into the QR engine or the replay). At most one per cycle; two slots released in
+   one cycle are reported in two cycles. The job manager sets the slot's free bit.
 tile order: vtm_job_mgr to vtm_rz_dist, valid/ready (FIFO)
-   The engine index of each dispatched tile, in dispatch order. The distributor pops one entry
-   after the last vector of a tile. A full FIFO stalls dispatch; it never drops.
+   ``vtm_dist_order_t``: engine and kind of each dispatched tile, in dispatch order. The
+   distributor takes the tile's vectors from the engine's QR output (TILE_H) or replay (TILE_Y)
+   and pops the entry after the tile's last vector. A full FIFO stalls dispatch; it never drops.
+record free: vtm_rz_dist to vtm_job_mgr, pulse
+   ``vtm_rec_free_t``: the last vector of a group with a record entry (a group's last TILE_Y
+   tile) has left the distributor; the job manager frees entry ``rec`` of engine ``engine``.
 
 QR engine and distribution
 --------------------------

@@ -13,9 +13,11 @@ Function
 Interfaces
    - ``vtm_fetch_cmd_t`` to the read DMA (valid/ready); ``vtm_desc_beat_t`` and descriptor data,
      ``vtm_rd_err_t`` from it (pulses).
-   - ``vtm_tile_cmd_t`` to each tile buffer (valid/ready); slot-free pulses back (two credits per
-     engine).
-   - Tile order FIFO (engine index per tile) to the distributor (valid/ready).
+   - ``vtm_tile_cmd_t`` to each tile buffer (valid/ready); slot-free pulses with the slot index
+     back (``tb_jm_slot_free_i``, ``tb_jm_slot_free_slot_i``).
+   - Tile order FIFO (``vtm_dist_order_t``: engine and kind per tile) to the distributor
+     (valid/ready); record-entry free reports from it (``dist_jm_rec_free_valid_i``,
+     ``dist_jm_rec_free_i``, pulses).
    - ``vtm_ctx_mask_t`` kill mask to the distributor, lanes and write DMA (level).
    - ``vtm_retire_t`` and ``vtm_status_ack_t`` from the write DMA (pulses); ``vtm_status_wr_t`` to
      it (valid/ready).
@@ -24,12 +26,19 @@ Interfaces
 Contract
    - Descriptor fetch only into a free context of the ring; beats always accepted.
    - Tile generation by accumulating H_STRIDE, Y_STRIDE and NT * m; no multiply by a variable, no
-     divide. Tiles of up to Y_PER_TILE y vectors; G above Y_PER_TILE rejected until the rotation
-     replay is built.
-   - Per tile: take a slot credit of the engine (round-robin among engines with a free slot), send
-     the tile command, issue the H fetch then the y fetch(es), push the engine index into the tile
-     order FIFO, in that order of commitment.
-   - Weighted round-robin between rings at tile granularity, WEIGHT tiles per turn (0 as 1).
+     divide. G from 1 to 4096: per group one TILE_H tile (H and the first min(G, 4) y vectors)
+     then TILE_Y tiles of up to Y_PER_TILE y vectors, all on the engine of the TILE_H tile.
+   - A group of more than one tile holds a record entry of its engine (REC_DEPTH per engine):
+     allocated with the TILE_H tile (lowest free index, generation bit flipped), named by
+     ``hdr.rec`` and ``hdr.rec_gen`` in every tile of the group, freed by the distributor's report
+     of the group's last vector or when the job context is freed with the group still open.
+   - Per tile: take a free slot of the engine (round-robin among the eligible engines for a
+     TILE_H tile, the group's engine for a TILE_Y tile), send the tile command, issue the H fetch
+     then the y fetch(es), push engine and kind into the tile order FIFO, in that order of
+     commitment. A TILE_H tile that needs a record entry waits while no engine with a free slot
+     has a free entry; a TILE_Y tile waits for a slot of its engine.
+   - Weighted round-robin between rings at tile granularity, WEIGHT tiles per turn (0 as 1); a
+     ring whose offered tile cannot go does not hold the turn.
    - A job is complete when no more of its vectors will be dispatched and its retired count equals
      its dispatched count. Completion, status write-back, CONS, DONE_COUNT and interrupt status
      in ring order.
@@ -42,12 +51,16 @@ Microarchitecture
 Files: ``vtm_job_mgr.sv`` (top, fetch port, input registers, kill mask), ``vtm_jm_pkg.sv``
 (descriptor and tile structs, a shift-add 3 x 3 bit product), ``vtm_ring_ctrl.sv`` (one per
 ring), ``vtm_desc_fetch.sv``, ``vtm_desc_check.sv`` (one per ring), ``vtm_tile_gen.sv`` (one per
-ring), ``vtm_tile_disp.sv``, ``vtm_status_arb.sv``. Ring configuration, control pulses, state and
+ring), ``vtm_tile_disp.sv``, ``vtm_jm_rec_alloc.sv`` (record entries and open groups),
+``vtm_status_arb.sv``. Ring configuration, control pulses, state and
 events use the structs of ``rtl/regs/vtm_regs_pkg.sv``.
 
 Parameters
-   NUM_RINGS (1 .. 8), NUM_QR (1 .. 2), K_MAX, MOD_MAX, AXI_DW (64 or 128) and ORDER_DEPTH
-   (tile-order FIFO entries, default 8 * NUM_QR), checked at elaboration.
+   NUM_RINGS (1 .. 8), NUM_QR (1 .. 2), K_MAX, MOD_MAX, AXI_DW (64 or 128), SLOTS (tile slots
+   per engine, 2 .. TB_SLOTS_MAX), REC_DEPTH (record entries per engine, a power of two,
+   2 .. REC_DEPTH_MAX) and ORDER_DEPTH (tile-order FIFO entries; ``vtm_top`` sets
+   NUM_QR * (SLOTS + 8): every slot plus the tiles past their slot in an engine and its replay),
+   checked at elaboration.
 
 Descriptor path
    A ring requests its next descriptor when it is RUNNING without a pending error, PROD differs
@@ -74,22 +87,50 @@ Job start and tile generation
    left in the group) in one cycle, offers the tile, and on the take advances the running
    addresses by accumulation: y by n * Y_STRIDE and LLR by n * NT * m, selecting the per-job
    multiples x1, x2 (shift), x3 (precomputed) and x4 (shift); H by H_STRIDE after the group's last
-   tile. No multiplier by a variable and no divide. A ring offers at most one tile per two cycles.
+   tile. No multiplier by a variable and no divide. The first tile of a group is TILE_H (its element
+count includes NR * NT for H), the others TILE_Y. A ring offers at most one tile per two cycles.
    In single-step mode (ring CTRL.STEP_MODE or the descriptor's step flag) each tile waits for a
    STEP pulse; the credit of one pulse is held until the next tile is taken.
 
 Dispatch
    ``vtm_tile_disp`` arbitrates between the rings with ``vtm_wrr_arb`` (WEIGHT tiles per turn). A
    ring requests from job start to its last tile, also in the cycle in which its generator
-   computes the next tile, so it keeps its turn; the granted ring's tile is taken when the issue
-   register is free, an engine holds a slot credit (``vtm_credit_cnt``, 2 per engine, returned by
-   ``tb_jm_slot_free_i``) and the tile-order FIFO (``vtm_fifo``) has room. The engine is chosen
-   round-robin among engines with a credit (``vtm_rr_arb``); its slot alternates. At the take the
-   credit is consumed and the engine index is pushed into the tile-order FIFO. The issue register
-   then sends the tile command (``jm_tb_cmd_valid_o[e]``, shared ``jm_tb_cmd_o``) and, once it was
-   taken, the fetch commands one per cycle: H (TILE_H only), then one y run fetch or one fetch per
-   y vector (address stepped by Y_STRIDE, element by NR). A tile occupies the issue register for
-   2 to 6 cycles plus one idle cycle; two QR engines need one tile per 20 cycles.
+   computes the next tile, so it keeps its turn; once its tile is offered it requests only if the
+   tile can go now: a TILE_H tile that closes its group (G <= 4, or the job's last vectors) needs
+   an engine with a free slot, one that opens a group an engine with a free slot and a free
+   record entry, a TILE_Y tile a free slot of its group's engine. A ring that cannot go drops its
+   request, the arbiter serves the others (the TILE_Y tiles that free entries among them), and
+   the ring is served with its full weight at its next turn. The granted ring's tile is taken
+   when the issue register is free and the tile-order FIFO (``vtm_fifo``) has room. The engine of
+   a TILE_H tile is chosen round-robin among the eligible engines (``vtm_rr_arb``, advanced per
+   TILE_H tile); a TILE_Y tile goes to its group's engine. Slots: a free bit per slot and engine,
+   the lowest free one is taken, the tile buffer's report sets it again; tiles of the two kinds
+   leave a tile buffer out of command order, so the report names the slot. At the take the slot
+   is consumed, the record entry allocated or looked up (below) and written into the tile's
+   header, and engine and kind are pushed into the tile-order FIFO. The issue register then sends
+   the tile command (``jm_tb_cmd_valid_o[e]``, shared ``jm_tb_cmd_o``) and, once it was taken,
+   the fetch commands one per cycle: H (TILE_H only), then one y run fetch or one fetch per y
+   vector (address stepped by Y_STRIDE, element by NR). A tile occupies the issue register for 2
+   (TILE_Y, y run) to 6 cycles plus one idle cycle, and a ring offers a tile every two cycles at
+   most: one tile every 3 to 7 cycles, against one tile per 10 cycles at the macro-cell's
+   throughput target (three tiles per twelve vectors at 2.5 cycles per vector).
+
+Record entries (``vtm_jm_rec_alloc``)
+   Per engine a free bit vector and a generation bit per entry (reset: all free, generation 0).
+   The lowest free entry (``x & -x``) of each engine and its next generation are offered to the
+   dispatcher; a TILE_H tile that opens a group takes the one of its engine, clearing the free
+   bit and flipping the generation, and the entry, engine and generation are kept for the tile's
+   job context (an open flag per context). The TILE_Y tiles of the context take them from there.
+   The group's last tile (``group_last``) clears the open flag; its entry is freed by the
+   distributor's report. A context freed by its ring (completed, or killed and discarded: every
+   tile it dispatched has retired) with its open flag set frees the entry itself: a job aborted
+   or failed in the middle of a group, whose last tile was never dispatched, leaks no entry. The
+   three events never name the same entry in one cycle. Deadlock freedom: every dispatched tile
+   depends only on older tiles (its record comes from its group's older TILE_H tile, the
+   distributor takes tiles in dispatch order), so dispatched tiles always drain and free their
+   slots; an entry is held only by a group whose TILE_H tile was dispatched, whose remaining
+   tiles need no entry, only slots of its engine; so the group completes and its entry returns,
+   and a ring waiting for an entry does not hold the turn meanwhile.
 
 Fetch port
    Descriptor commands have priority over tile commands (at most one per job, and on the
@@ -126,3 +167,17 @@ Kill mask
 Latency (cycle count of the design, with a read DMA that takes every command at once)
    Register request of the PROD write to the descriptor fetch command valid at the port:
    4 cycles. Last descriptor beat to the first H fetch command valid at the port: 8 cycles.
+
+What was run (record entries and TILE_Y dispatch)
+   Verilator -Wall, slang and the Yosys elaboration with ``vtm_job_mgr`` as the top: clean. The
+   bound checker (``dv/checkers/vtm_job_mgr_chk.sv``) keeps a shadow of the allocated entries
+   and open groups: no entry allocated twice, every TILE_Y tile on its group's engine, entry and
+   generation, single-tile groups without an entry, every free report for an allocated entry of
+   a closed group.
+   Top-level tests with this RTL, fixed seeds of ``dv/mk/dv_top.mk``: ``make
+   run-top_e2e_4x4_qam64``, ``run-top_replay_random``, ``run-top_replay_abort``,
+   ``run-top_replay_rd_err``, ``run-top_replay_store_full``, ``run-top_random_jobs``,
+   ``run-top_errors``, ``run-top_backpressure``, ``run-top_unaligned``, ``run-top_reset_traffic``
+   and ``run-top_rand_init`` pass on both configurations; ``run-top_latency`` passes. ``run-top_throughput`` compares all
+   4,096 vectors and fails on its rate (3.257 cycles per vector, :doc:`../performance`);
+   ``run-top_qr_interval`` fails on four tiles taken 42 to 47 cycles after the previous one.

@@ -13,7 +13,10 @@ Interfaces (names fixed)
    - ``qr_dist_valid_o``, ``qr_dist_ready_i``, ``qr_dist_data_o`` (``vtm_qr_vec_t``): one z vector
      per transfer, R repeated.
    - ``qr_rep_valid_o``, ``qr_rep_ready_i``, ``qr_rep_rec_o`` (``vtm_qr_pkg::vtm_dirrec_t``): one
-     direction record per H, to the rotation replay.
+     direction record per H, to the rotation replay; ``qr_rep_hdr_o`` (``vtm_tile_hdr_t``), valid
+     with it: the header of the TILE_H tile the record belongs to (the output stage's held
+     header, so the replay stores the record at entry ``hdr.rec`` with generation
+     ``hdr.rec_gen``).
    - Parameter MOD_MAX.
 
 Contract

@@ -4,52 +4,80 @@ vtm_rz_dist (R/z distributor)
 RTL folder: ``rtl/dist``. This page gives the unit's contract.
 
 Function
-   Merges the QR engines' outputs (and, when built, the rotation replays') in tile dispatch order,
-   gives each vector its global sequence number and reorder slot, and sends R, z and the tag to
-   a lane.
+   Merges the QR engines' and the rotation replays' outputs in tile dispatch order, gives each
+   vector its global sequence number and reorder slot, and sends R, z and the tag to a lane. It
+   keeps the R of every group of more than one tile for the group's TILE_Y vectors and reports
+   the group's end to the job manager.
 
 Interfaces
-   - ``vtm_qr_vec_t`` from each QR engine (valid/ready).
-   - Tile order FIFO (engine index per tile) from the job manager (valid/ready).
+   - ``vtm_qr_vec_t`` from each QR engine, ``vtm_rep_vec_t`` from each rotation replay
+     (valid/ready).
+   - Tile order FIFO (``vtm_dist_order_t``: engine and kind per tile) from the job manager
+     (valid/ready).
+   - ``vtm_rec_free_t`` record-entry free report to the job manager (pulse).
    - ``vtm_lane_in_t`` to each lane (credit); credit pulses from each lane.
    - Free-slot indication of the output reorder buffer.
    - ``vtm_ctx_mask_t`` kill mask (level).
 
 Contract
-   - Takes vectors from the engine named by the head of the tile order FIFO; pops the FIFO after
-     the tile's last vector.
+   - Sends the vectors of the tile named by the head of the tile order FIFO, from the engine's QR
+     output for TILE_H and from its replay for TILE_Y; pops the FIFO after the tile's last vector.
+     Up to one vector per cycle, also from one tile to the next and from a TILE_H tile to a
+     TILE_Y tile.
+   - R of a TILE_H tile that opens a group (``group_last`` = 0) is stored at (engine,
+     ``hdr.rec``) with its vector 0 and sent with every TILE_Y vector of the group; R travels
+     with every vector.
+   - The last vector of a group's last TILE_Y tile raises ``dist_jm_rec_free_valid_o`` for one
+     cycle with the engine and entry.
    - Sequence number from one 16-bit counter, incremented per vector; reorder slot = low
      log2(REORDER_DEPTH) bits; a vector is sent only when a reorder slot is free.
    - Sends to the lowest-numbered lane that holds a credit; credits initialised to the lanes'
      input FIFO depth.
    - ``tag.killed`` set when the context's kill mask bit is set or the tile carries a read error.
-   - Up to one vector per cycle.
 
 Microarchitecture
 -----------------
 
 File: ``rtl/dist/vtm_rz_dist.sv``; file list ``rtl/dist/dist.f``. Parameters NUM_QR
-(1 .. QR_LIMIT), NUM_LANES (1 .. LANES_LIMIT), LANE_DEPTH (the lanes' input FIFO depth, at least
-1) and REORDER_DEPTH (a power of two, 2 .. REORDER_LIMIT), checked at elaboration. Assertions:
+(1 .. QR_LIMIT), REC_DEPTH (record entries per engine, a power of two, 2 .. REC_DEPTH_MAX),
+NUM_LANES (1 .. LANES_LIMIT), LANE_DEPTH (the lanes' input FIFO depth, at least 1) and
+REORDER_DEPTH (a power of two, 2 .. REORDER_LIMIT), checked at elaboration. Assertions:
 ``dv/checkers/vtm_rz_dist_chk.sv``, bound by ``vtm_rz_dist_bind.sv``.
 
 Ports
    - ``clk_i``, ``rst_ni`` (in): core clock, asynchronous active-low reset
    - ``jm_dist_order_valid_i`` (in): tile-order FIFO head valid
    - ``jm_dist_order_ready_o`` (out): pop: with the tile's last vector
-   - ``jm_dist_order_engine_i`` (in): engine of the next tile [QR_IDX_W]
-   - ``qr_dist_valid_i[NUM_QR]`` (in): vector valid per engine
-   - ``qr_dist_ready_o[NUM_QR]`` (out): vector ready per engine (only the engine at the FIFO head)
-   - ``qr_dist_data_i[NUM_QR]`` (in): ``vtm_qr_vec_t`` per engine (packed array)
+   - ``jm_dist_order_i`` (in): ``vtm_dist_order_t``, engine and kind of the next tile
+   - ``qr_dist_valid_i[NUM_QR]``, ``qr_dist_ready_o[NUM_QR]``, ``qr_dist_data_i[NUM_QR]``:
+     ``vtm_qr_vec_t`` per engine; ready while the engine's input queue has room
+   - ``rep_dist_valid_i[NUM_QR]``, ``rep_dist_ready_o[NUM_QR]``, ``rep_dist_data_i[NUM_QR]``:
+     ``vtm_rep_vec_t`` per replay; ready while the replay's input queue has room
+   - ``dist_jm_rec_free_valid_o`` (out), ``dist_jm_rec_free_o`` (out, ``vtm_rec_free_t``): pulse
    - ``kill_mask_i`` (in): ``vtm_ctx_mask_t`` (level)
    - ``rob_dist_free_i`` (in): pulse: one reorder slot freed
    - ``dist_lane_valid_o[NUM_LANES]`` (out): vector strobe per lane (one-hot or zero, credit-based)
    - ``dist_lane_data_o`` (out): ``vtm_lane_in_t``, shared by all lanes
    - ``lane_dist_credit_i[NUM_LANES]`` (in): pulse per lane: one input FIFO entry freed
 
+Input queues
+   Each engine's QR vectors go into a queue (``vtm_fifo``) of four tiles (16 entries of header,
+   index, flags and z) and, with vector 0 of each tile, its R into a queue of four entries
+   (popped with the tile's last vector); each replay's vectors into a queue of two tiles (8
+   entries). The queues take vectors whatever the head of the tile order is. Reason: a group's
+   TILE_Y vectors come out of its replay about the replay's latency (129 cycles) after the
+   group's record, and the record leaves the QR engine only once the engine's output stage is
+   free. Without the QR queue the engine would hold the group's TILE_H tile (and the next
+   record) until the distributor sends it, and each engine would pass one group per record-to-
+   replay-output time (about 130 cycles per 12 vectors at G = 12). With it, records leave at the
+   engine's pace and the replay works ahead; the replay queue lets a replay finish its vectors
+   while the distributor still sends the other engine's group, so a TILE_Y tile then leaves at
+   one vector per cycle instead of the replay's one per four.
+
 Operation
-   The head of the tile-order FIFO selects the engine; that engine's vectors are taken in order
-   until the one with ``last``, which pops the FIFO entry, so tiles leave in dispatch order. A
+   The head of the tile-order FIFO selects the engine and the queue (QR or replay); that
+   queue's vectors are taken in order until the one with ``last``, which pops the FIFO entry, so
+   tiles leave in dispatch order and the next tile's first vector follows in the next cycle. A
    vector is sent when a reorder slot is free (a ``vtm_credit_cnt`` of REORDER_DEPTH, taken per
    vector, returned by ``rob_dist_free_i``) and some lane holds a credit (one ``vtm_credit_cnt``
    of LANE_DEPTH per lane, returned by its credit pulse); it goes to the lowest-index lane with a
@@ -57,13 +85,45 @@ Operation
    16-bit counter (the reorder slot is its low bits), ``llr_addr`` = the header's ``llr_addr``
    for vector 0 and the previous vector's address + ``llr_bytes`` after it (an accumulator, no
    multiply), ``vec_index`` = ``vec_first + vec``, ``job_last`` = header ``job_last`` and
-   ``last``, ``killed`` = kill-mask bit of the context or the tile's read error; ``params``, R and
-   z pass through (R travels with every vector, nothing is cached). The lane valid bits and the
-   lane data are registered.
+   ``last``, ``killed`` = kill-mask bit of the context or the tile's read error.
+
+R store
+   One ``vtm_ram_1r1w`` of NUM_QR * REC_DEPTH entries of ``vtm_rmat_t`` (16 x 512 bits in the
+   macro-cell), address {engine, rec}. Written when vector 0 of a TILE_H tile with
+   ``group_last`` = 0 is sent; read when a TILE_Y vector is sent. A group's TILE_Y vectors are
+   sent after its TILE_H tile (tile order), at least one cycle after the write, so a read never
+   meets the write of its own group's R (the RAM returns old data for a read of the address
+   written in the same cycle). The send cycle registers the lane strobe and payload (read stage)
+   while the RAM reads; the next cycle takes R from the RAM for a TILE_Y vector, from the
+   registered payload otherwise, into the output register.
+
+Record-entry free report
+   Registered: the cycle after the last vector of a TILE_Y tile with ``group_last`` is sent,
+   with the engine and ``hdr.rec``. The job manager frees the entry; a later group may then
+   overwrite the stored R (it writes only with its own vector 0, after this group's last read).
 
 Latency and throughput
-   One cycle from the engine handshake to the lane strobe; one vector per cycle.
+   Three cycles from a source handshake to the lane strobe (queue, read stage, output register);
+   one vector per cycle, also across tile boundaries and from TILE_H to TILE_Y.
+
+Lane credit loop
+   A vector sent in cycle t reaches the lane's input FIFO at t + 3; the lane's credit pulse for
+   a pop returns and is usable two cycles after the pop, and a replacement sent then arrives
+   three cycles later: five cycles from a pop to the next vector in that FIFO. With LANE_DEPTH 2
+   a lane that takes one vector per 10 cycles (K = 10) still holds one vector when it pops, and
+   its replacement arrives 5 cycles later, before the next pop: the credit loop never starves a
+   lane, so LANE_DEPTH stays 2 in the macro-cell (the estimate of this page, not a measurement).
 
 Checked
-   As for ``vtm_out_reorder`` (the two units were run together); the checker keeps its own model
-   of every lane's credits and of the reorder slots in use.
+   The checker keeps its own model of every lane's credits and of the reorder slots in use,
+   checks the handshakes of the order input, every QR and replay output, the order pops, the
+   record-free report (one cycle after a group's last vector, with its entry), one-hot lane
+   strobes and consecutive sequence numbers. Verilator -Wall, slang and the Yosys elaboration
+   with ``vtm_rz_dist`` as the top: clean.
+   Top-level tests with this RTL, fixed seeds of ``dv/mk/dv_top.mk``: ``make
+   run-top_e2e_4x4_qam64``, ``run-top_replay_random``, ``run-top_replay_abort``,
+   ``run-top_replay_rd_err``, ``run-top_replay_store_full``, ``run-top_random_jobs``,
+   ``run-top_errors``, ``run-top_backpressure``, ``run-top_unaligned``, ``run-top_reset_traffic``
+   and ``run-top_rand_init`` pass on both configurations; ``run-top_latency`` passes. ``run-top_throughput`` compares all
+   4,096 vectors and fails on its rate (3.257 cycles per vector, :doc:`../performance`);
+   ``run-top_qr_interval`` fails on four tiles taken 42 to 47 cycles after the previous one.

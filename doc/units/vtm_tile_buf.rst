@@ -4,41 +4,53 @@ vtm_tile_buf (Tile buffer)
 RTL folder: ``rtl/tilebuf``. This page gives the unit's contract.
 
 Function
-   Per QR engine, two tile slots (ping-pong) that collect the beats of a tile in any order and
-   then feed the QR engine one complex sample per cycle in the input schedule of the thesis,
-   Appendix C, Table C.1.
+   Per QR engine, SLOTS tile slots that collect the beats of a tile in any order, then feed a
+   TILE_H tile to the QR engine one complex sample per cycle in the input schedule of the thesis,
+   Appendix C, Table C.1, and a TILE_Y tile to the engine's rotation replay one whole y vector
+   per transfer.
 
 Interfaces (names fixed)
    - ``jm_tb_cmd_valid_i``, ``jm_tb_cmd_ready_o``, ``jm_tb_cmd_i`` (``vtm_tile_cmd_t``): tile
-     commands in slot order.
+     commands; ``slot`` names any free slot (the job manager picks the lowest free one).
    - ``rd_tb_valid_i``, ``rd_tb_beat_i`` (``vtm_tb_beat_t``), ``rd_tb_data_i`` [AXI_DW-1:0]: beats,
      accepted in every cycle.
-   - ``tb_jm_slot_free_o``: pulse, a slot has drained into the QR engine.
+   - ``tb_jm_slot_free_o`` and ``tb_jm_slot_free_slot_o`` [TB_SLOT_W]: pulse with the index of a
+     released slot, at most one per cycle.
    - ``tb_qr_valid_o``, ``tb_qr_ready_i``, ``tb_qr_data_o`` (``vtm_qr_in_t``): one complex sample
-     per transfer.
-   - The y port to the rotation replay is added with the replay.
+     per transfer (TILE_H tiles).
+   - ``tb_rep_valid_o``, ``tb_rep_ready_i``, ``tb_rep_data_o`` (``vtm_rep_in_t``): one y vector
+     per transfer (TILE_Y tiles), y[i] = 0 for i >= NR.
 
 Contract
-   - Slot layout in complex elements: H row-major at 0, y vector j at TB_Y_OFFSET + j * NR.
-   - Single-port RAM banks (``vtm_ram_1p``), one bank per complex element of a beat, so a beat,
-     aligned or not, writes each bank at most once; no write mask.
-   - A slot is complete when the command's ``elems`` elements are written; it is then read out as
-     H row i followed by element i of each y vector, for i = 0 .. NR-1, carrying the tile's read
-     error flag.
-   - Filling one slot never blocks draining the other.
+   - Slot layout in complex elements: H row-major at 0, y vector j at TB_Y_OFFSET + j * NR; a
+     TILE_Y tile has only y (``elems`` = nvec * NR), nothing at 0 .. TB_Y_OFFSET-1.
+   - Single-port RAM banks (``vtm_ram_1p``), one bank per complex element of a beat, per slot,
+     so a beat, aligned or not, writes each bank at most once; no write mask.
+   - A slot is complete when the command's ``elems`` elements are written. A TILE_H tile is read
+     out as H row i followed by element i of each y vector, for i = 0 .. NR-1; a TILE_Y tile as
+     its y vectors 0 .. nvec-1; both carry the tile's read error flag.
+   - Tiles of one kind leave in command order. A TILE_Y tile starts only after every older
+     TILE_H tile has started (it may start while such a tile still streams); a TILE_H tile may
+     start while older TILE_Y tiles wait at the replay for their group's record. Without the
+     second freedom the next group's H would wait behind the previous group's TILE_Y tiles, and
+     those wait about 175 cycles for their record (the QR engine's latency), one group per
+     engine every 175 cycles.
+   - Filling one slot never blocks draining another; the two read paths never read the same
+     slot.
 
 Microarchitecture
 -----------------
 
-Files: ``rtl/tilebuf/vtm_tile_buf.sv`` (top, RAM banks, read stage, output queue),
-``vtm_tb_beat_wr.sv`` (write side), ``vtm_tb_slot_ctrl.sv`` (commands and slot state),
-``vtm_tb_rd_sched.sv`` (read schedule); file list ``rtl/tilebuf/tilebuf.f``. Parameter AXI_DW
-(64 or 128, checked at elaboration). Assertions: ``dv/checkers/vtm_tile_buf_chk.sv`` (bound into
+Files: ``rtl/tilebuf/vtm_tile_buf.sv`` (top, RAM banks, QR read stage, output queue),
+``vtm_tb_beat_wr.sv`` (write side), ``vtm_tb_slot_ctrl.sv`` (commands, slot state, order queues,
+free reports), ``vtm_tb_rd_sched.sv`` (QR read schedule), ``vtm_tb_rep_rd.sv`` (replay read
+path); file list ``rtl/tilebuf/tilebuf.f``. Parameters AXI_DW (64 or 128) and SLOTS
+(2 .. TB_SLOTS_MAX), checked at elaboration. Assertions: ``dv/checkers/vtm_tile_buf_chk.sv`` (bound into
 every instance).
 
 Banking
    L = AXI_DW / 32 complex lanes per beat. Each slot has L banks (``vtm_ram_1p``, 32 bits wide,
-   TB_SLOT_ELEMS / L deep: 8 words at 128 bits, 16 at 64 bits), so the block has 2 L
+   TB_SLOT_ELEMS / L deep: 8 words at 128 bits, 16 at 64 bits), so the block has SLOTS * L
    single-port RAMs. Element e of a slot lives in bank e mod L at address e / L (the low and high
    bits of the element index). The L lanes of a beat carry L consecutive elements
    ``elem_lane0 + j`` (modulo 2^TB_ELEM_W), which fall into L different banks whatever the
@@ -57,19 +69,35 @@ Slot state (``vtm_tb_slot_ctrl``)
    (``jm_tb_cmd_ready_o`` = not held[cmd.slot]); beats of a slot may arrive before, with or after
    its command, because the fill count does not depend on it. The slot is complete when the
    command is held and the fill count equals ``elems``; the count and the RAM write happen at the
-   same clock edge, so a complete slot never has a write pending. A two-entry queue
-   (``vtm_fifo``) keeps the slots in command order; its head is the next slot to drain.
+   same clock edge, so a complete slot never has a write pending. Two queues (``vtm_fifo``,
+   SLOTS entries each) keep the TILE_H and the TILE_Y slots in command order; each head is the
+   next slot its read path starts, popped when the path starts it. The order between the kinds:
+   a register of the TILE_H slots queued and not yet started; a TILE_Y command copies it into its
+   slot's dependency set, and each TILE_H start clears its bit in every set; the TILE_Y head is
+   complete for the replay path only when its set is empty.
 
 Read schedule (``vtm_tb_rd_sched``)
-   When the queue head is complete the schedule loads its sizes (NT, NR, nvec) and walks the tile
-   with counters (row i, column j or y vector k) and accumulated element pointers, no multiply:
-   the H pointer steps by one through the row-major H (element i*NT + j), the y pointer starts
-   at TB_Y_OFFSET + i for row i and steps by NR per vector (element TB_Y_OFFSET + k*NR + i).
-   The order is H[i][0..NT-1], y_0[i] .. y_{nvec-1}[i] for i = 0 .. NR-1, the input schedule of
-   the thesis, Appendix C, Table C.1, for every NR x NT and 1 to 4 y vectors. ``first`` marks
-   H[0][0], ``last`` marks y_{nvec-1}[NR-1]. The queue head is popped with the last read, so the
-   next complete slot starts at once: a tile of E = NR*NT + nvec*NR elements occupies E + 1
-   cycles of the read port (E + 1 = 33 for 4x4 with four y, inside the 40-cycle interval).
+   When the TILE_H queue head is complete and the QR path is idle the schedule loads its sizes
+   (NT, NR, nvec), pops the head and walks the tile with counters (row i, column j or y vector k)
+   and accumulated element pointers, no multiply: the H pointer steps by one through the
+   row-major H (element i*NT + j), the y pointer starts at TB_Y_OFFSET + i for row i and steps
+   by NR per vector (element TB_Y_OFFSET + k*NR + i). The order is H[i][0..NT-1],
+   y_0[i] .. y_{nvec-1}[i] for i = 0 .. NR-1, the input schedule of the thesis, Appendix C,
+   Table C.1, for every NR x NT and 1 to 4 y vectors. ``first`` marks H[0][0], ``last`` marks
+   y_{nvec-1}[NR-1]. A tile of E = NR*NT + nvec*NR elements occupies E + 1 cycles of the read
+   port (33 for 4x4 with four y, inside the engine's 39-cycle admission interval).
+
+Replay read path (``vtm_tb_rep_rd``)
+   When the TILE_Y queue head is complete (and every older TILE_H tile has started) and the path
+   is idle, it loads NR and nvec and reads the y vectors in order. Vector k holds the NR
+   consecutive elements from b = TB_Y_OFFSET + k*NR, which lie in NR different banks when
+   NR <= L: all L banks of the slot are read in one cycle, bank j at the row of the element of
+   its bank among b .. b+L-1 (``b[hi] + (j < b[lo])``, as on the write side), and element i comes
+   from bank (b + i) mod L. With L = 2 (64-bit bus) and NR > 2 a vector takes two read cycles
+   (L elements each, the first cycle's held in an assembly register). Elements at and above NR
+   are zero. Vectors go into a two-entry output queue (a read issues only when the queue count
+   plus the vector in the read stage is below two), so vectors flow at one per cycle (L = 4) when
+   the replay takes them. ``tb_rep_data_o.hdr`` and ``err`` come from the slot registers.
 
 Read stage and output
    One bank is read per cycle (the element's low bits select the bank, the slot bit the RAM).
@@ -80,36 +108,51 @@ Read stage and output
    the head element's slot, which hold until the slot is released, so the whole payload is stable
    while ``tb_qr_valid_o`` waits for ``tb_qr_ready_i``.
 
-Release and credit
-   The transfer of a tile's last element releases its slot (held flag, fill count and error flag
-   cleared) and raises ``tb_jm_slot_free_o`` for one cycle in the next cycle. A slot never takes
-   a beat between its completion and its release: the job manager fetches into a slot only after
-   its credit returned (asserted by the checker).
+Release and free report
+   The transfer of a TILE_H tile's last element or of a TILE_Y tile's last vector releases its
+   slot (held flag, fill count and error flag cleared). The two paths may release a slot each in
+   one cycle; a released slot waits in a pending set until reported, lowest index first, one
+   report (``tb_jm_slot_free_o`` with ``tb_jm_slot_free_slot_o``) per cycle, registered: one cycle
+   after the release when nothing else waits, two for the second of two releases in one cycle.
+   The job manager keeps a free bit per slot and sets it from the report, so slots released out of
+   command order (a TILE_H slot before an older TILE_Y slot) are reused by index. A slot never
+   takes a beat between its completion and its release (asserted by the checker).
 
 Latency
    From the cycle a slot's last beat is presented to the cycle ``tb_qr_valid_o`` rises with the
-   tile's first element: 5 cycles when the slot is at the queue head and the read port is idle
+   tile's first element: 5 cycles when the slot is at its queue head and the QR path is idle
    (beat register; bank write and fill count; schedule start; read issue; RAM read into the
-   output queue). Last element taken to credit pulse: 1 cycle.
+   output queue); the same 5 cycles to ``tb_rep_valid_o`` of a TILE_Y tile's first vector when
+   the replay path is idle. Last element or vector taken to free report: 1 cycle.
 
-Not supported
-   ``TILE_Y`` tiles (rotation replay) and the replay's y port are added with the rotation replay;
-   the checker asserts that every command is a ``TILE_H`` tile whose ``elems`` equals
-   NR*NT + nvec*NR.
+Slots per configuration
+   vtm_top sets SLOTS (:doc:`../performance`, section on the replay path): 8 in both
+   configurations, the largest TB_SLOTS_MAX allows. A TILE_Y tile holds its slot from its
+   command until its last vector has gone to the replay, and its first vector waits for its
+   group's record (about 175 cycles after the TILE_H tile entered the QR engine); the estimate
+   there gives about 10 slots per engine for the macro-cell's throughput target (one tile every
+   20 cycles per engine), so 8 is below it.
 
 Checker (``dv/checkers/vtm_tile_buf_chk.sv``)
-   ``vtm_hs_chk`` on the command and QR interfaces; legal command sizes and element count; beats
-   with at least one lane and none above the bus width; a shadow of the slot state built from the
-   ports (no beat into a complete or draining slot, no slot over-filled, credit pulse one cycle
-   after each tile's last element); bank write selects one-hot or zero across slots, bank read
-   select one-hot or zero, no bank written and read in one cycle; the output and order queues
-   never refuse an entry; output framing (``first`` after ``last``) and known flags.
+   ``vtm_hs_chk`` on the command, QR and replay interfaces; commands for a built slot that is
+   neither held nor waiting for its free report, with legal sizes and the element count of
+   their kind; beats with at least one lane and none above the bus width; a shadow of the slot
+   state built from the ports (no beat into a complete or draining slot, no slot over-filled;
+   a QR tile's last element releases the oldest TILE_H slot, a replay tile's last vector the
+   oldest TILE_Y slot; every free report names a released, unreported slot); only TILE_H
+   elements on the QR port; replay vectors in order 0 .. nvec-1, ``last`` on the final one,
+   TILE_Y header, zero above NR; bank write selects one-hot or zero across slots, QR bank read
+   select one-hot or zero, no bank written and read in one cycle, the replay path's banks never
+   those of a QR read or a write; the output and order queues never refuse an entry; output
+   framing (``first`` after ``last``) and known flags.
 
 What was run
-   ``make lint-verilator`` and ``make elab`` with ``vtm_tile_buf`` as a top (clean), slang as in
-   the Makefile, Verible format check on every file of the unit. A throwaway harness (not in the
-   project) drove 400 random tiles (every NR x NT, 1 to 4 y vectors, H and y fetches at random lane
-   alignments, beats shuffled across both slots, commands late, random error beats, random
-   back-pressure) at AXI_DW 128 and 64 with the checker bound and compared every element, flag
-   and header: no mismatch, no assertion. The unit test of the project is written from this page
-   and the contract by another author.
+   Verilator -Wall and slang (the Makefile's flags) with ``vtm_tile_buf`` as the top, and the
+   Yosys elaboration of the Makefile (no latch, loop, undriven or multiply driven net): clean.
+   Verible format check on every file of the unit. Unit tests at SLOTS = 8 (the wrappers'
+   value): ``make run-tb_tilebuf``, ``run-tb_tilebuf_perf``, ``run-tb_tilebuf_reset`` and their
+   ``_dw64`` forms pass, and so do ``run-tb_tilebuf_y``, ``run-tb_tilebuf_y_reset`` and their
+   ``_dw64`` forms, whose scoreboard checks the order of the Contract above (each kind in
+   command order, no TILE_Y tile before an older TILE_H tile has started). With a planted bug
+   (a TILE_H slot started before it is complete, in a copy of ``vtm_tb_slot_ctrl``)
+   ``run-tb_tilebuf`` fails at cycle 21 on the checker's bank-conflict assertion.

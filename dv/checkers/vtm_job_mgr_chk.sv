@@ -11,42 +11,47 @@ module vtm_job_mgr_chk
   import vtm_jm_pkg::*;
 #(
     parameter int unsigned NUM_RINGS = 8,
-    parameter int unsigned NUM_QR    = 2
+    parameter int unsigned NUM_QR    = 2,
+    parameter int unsigned SLOTS     = 2,
+    parameter int unsigned REC_DEPTH = 8
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
+    input logic                            clk_i,
+    input logic                            rst_ni,
     // Ports of the unit
-    input logic                           jm_rd_fetch_valid_o,
-    input logic                           jm_rd_fetch_ready_i,
-    input vtm_fetch_cmd_t                 jm_rd_fetch_o,
-    input logic           [   NUM_QR-1:0] jm_tb_cmd_valid_o,
-    input logic           [   NUM_QR-1:0] jm_tb_cmd_ready_i,
-    input vtm_tile_cmd_t                  jm_tb_cmd_o,
-    input logic                           jm_dist_order_valid_o,
-    input logic                           jm_dist_order_ready_i,
-    input logic           [ QR_IDX_W-1:0] jm_dist_order_engine_o,
-    input logic                           jm_wr_status_valid_o,
-    input logic                           jm_wr_status_ready_i,
-    input vtm_status_wr_t                 jm_wr_status_o,
-    input vtm_ctx_mask_t                  jm_kill_mask_o,
+    input logic                            jm_rd_fetch_valid_o,
+    input logic                            jm_rd_fetch_ready_i,
+    input vtm_fetch_cmd_t                  jm_rd_fetch_o,
+    input logic            [   NUM_QR-1:0] jm_tb_cmd_valid_o,
+    input logic            [   NUM_QR-1:0] jm_tb_cmd_ready_i,
+    input vtm_tile_cmd_t                   jm_tb_cmd_o,
+    input logic                            jm_dist_order_valid_o,
+    input logic                            jm_dist_order_ready_i,
+    input vtm_dist_order_t                 jm_dist_order_o,
+    input logic                            dist_jm_rec_free_valid_i,
+    input vtm_rec_free_t                   dist_jm_rec_free_i,
+    input logic            [CTX_LIMIT-1:0] ctx_free,
+    input logic                            jm_wr_status_valid_o,
+    input logic                            jm_wr_status_ready_i,
+    input vtm_status_wr_t                  jm_wr_status_o,
+    input vtm_ctx_mask_t                   jm_kill_mask_o,
     // Internal interfaces
-    input logic                           desc_cmd_valid,
-    input logic                           desc_cmd_ready,
-    input vtm_fetch_cmd_t                 desc_cmd,
-    input logic                           tile_fetch_valid,
-    input logic                           tile_fetch_ready,
-    input vtm_fetch_cmd_t                 tile_fetch,
-    input logic           [NUM_RINGS-1:0] desc_req,
-    input logic           [NUM_RINGS-1:0] desc_req_take,
-    input logic           [NUM_RINGS-1:0] dc_busy,
-    input logic                           beat_valid,
-    input vtm_desc_beat_t                 beat,
-    input logic           [NUM_RINGS-1:0] tile_valid,
-    input logic           [NUM_RINGS-1:0] tile_take,
-    input vtm_jm_tile_t   [NUM_RINGS-1:0] tile,
-    input logic           [NUM_RINGS-1:0] sw_req,
-    input logic           [NUM_RINGS-1:0] sw_take,
-    input vtm_status_wr_t [NUM_RINGS-1:0] sw
+    input logic                            desc_cmd_valid,
+    input logic                            desc_cmd_ready,
+    input vtm_fetch_cmd_t                  desc_cmd,
+    input logic                            tile_fetch_valid,
+    input logic                            tile_fetch_ready,
+    input vtm_fetch_cmd_t                  tile_fetch,
+    input logic            [NUM_RINGS-1:0] desc_req,
+    input logic            [NUM_RINGS-1:0] desc_req_take,
+    input logic            [NUM_RINGS-1:0] dc_busy,
+    input logic                            beat_valid,
+    input vtm_desc_beat_t                  beat,
+    input logic            [NUM_RINGS-1:0] tile_valid,
+    input logic            [NUM_RINGS-1:0] tile_take,
+    input vtm_jm_tile_t    [NUM_RINGS-1:0] tile,
+    input logic            [NUM_RINGS-1:0] sw_req,
+    input logic            [NUM_RINGS-1:0] sw_take,
+    input vtm_status_wr_t  [NUM_RINGS-1:0] sw
 );
 
   localparam int unsigned CtxBuilt = NUM_RINGS * CTX_PER_RING;
@@ -77,14 +82,106 @@ module vtm_job_mgr_chk
   end
 
   vtm_hs_chk #(
-      .WIDTH(QR_IDX_W)
+      .WIDTH($bits(vtm_dist_order_t))
   ) u_order_hs (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(jm_dist_order_valid_o),
       .ready_i(jm_dist_order_ready_i),
-      .data_i (jm_dist_order_engine_o)
+      .data_i (jm_dist_order_o)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Record entries: a shadow of the allocated entries per engine, built from the tile commands
+  // (a TILE_H command that opens a group allocates its entry), the distributor's reports and the
+  // freed contexts. An entry is never allocated twice, every TILE_Y command names the entry and
+  // generation of its context's open group and goes to that group's engine, and a report names
+  // an allocated entry whose group was closed.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic                open;
+    logic [QR_IDX_W-1:0] eng;
+    logic [REC_W-1:0]    rec;
+    logic                gen;
+  } vtm_chk_grp_t;
+
+  logic          [   NUM_QR-1:0][REC_DEPTH_MAX-1:0] sh_alloc_q;
+  logic          [   NUM_QR-1:0][REC_DEPTH_MAX-1:0] sh_closed_q;
+  vtm_chk_grp_t  [CTX_LIMIT-1:0]                    sh_grp_q;
+  logic                                             cmd_take;
+  logic          [ QR_IDX_W-1:0]                    cmd_eng;
+  vtm_tile_hdr_t                                    cmd_hdr;
+
+  assign cmd_take = (jm_tb_cmd_valid_o & jm_tb_cmd_ready_i) != '0;
+  assign cmd_hdr  = jm_tb_cmd_o.hdr;
+  always_comb begin
+    cmd_eng = '0;
+    for (int unsigned e = 0; e < NUM_QR; e++) begin
+      if (jm_tb_cmd_valid_o[e]) begin
+        cmd_eng = QR_IDX_W'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sh_alloc_q  <= '0;
+      sh_closed_q <= '0;
+      sh_grp_q    <= '0;
+    end else begin
+      if (dist_jm_rec_free_valid_i) begin
+        sh_alloc_q[dist_jm_rec_free_i.engine][dist_jm_rec_free_i.rec]  <= 1'b0;
+        sh_closed_q[dist_jm_rec_free_i.engine][dist_jm_rec_free_i.rec] <= 1'b0;
+      end
+      for (int unsigned c = 0; c < CTX_LIMIT; c++) begin
+        if (ctx_free[c]) begin
+          if (sh_grp_q[c].open) begin
+            sh_alloc_q[sh_grp_q[c].eng][sh_grp_q[c].rec] <= 1'b0;
+          end
+          sh_grp_q[c].open <= 1'b0;
+        end
+      end
+      if (cmd_take && (cmd_hdr.kind == TILE_H) && !cmd_hdr.group_last) begin
+        sh_alloc_q[cmd_eng][cmd_hdr.rec] <= 1'b1;
+        sh_grp_q[cmd_hdr.ctx] <= '{
+            open: 1'b1,
+            eng: cmd_eng,
+            rec: cmd_hdr.rec,
+            gen: cmd_hdr.rec_gen
+        };
+      end
+      if (cmd_take && (cmd_hdr.kind == TILE_Y) && cmd_hdr.group_last) begin
+        sh_grp_q[cmd_hdr.ctx].open <= 1'b0;
+        sh_closed_q[cmd_eng][cmd_hdr.rec] <= 1'b1;
+      end
+    end
+  end
+
+  a_rec_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_take && (cmd_hdr.kind == TILE_H) && !cmd_hdr.group_last |->
+      (32'(cmd_hdr.rec) < REC_DEPTH) && !sh_alloc_q[cmd_eng][cmd_hdr.rec]
+      && !sh_grp_q[cmd_hdr.ctx].open)
+  else $error("%m: record entry %0d of engine %0d allocated twice", cmd_hdr.rec, cmd_eng);
+
+  a_rec_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_take && (cmd_hdr.kind == TILE_Y) |-> sh_grp_q[cmd_hdr.ctx].open
+      && (sh_grp_q[cmd_hdr.ctx].eng == cmd_eng) && (sh_grp_q[cmd_hdr.ctx].rec == cmd_hdr.rec)
+      && (sh_grp_q[cmd_hdr.ctx].gen == cmd_hdr.rec_gen))
+  else $error("%m: TILE_Y tile not on its group's engine and record entry");
+
+  a_rec_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_take && (cmd_hdr.kind == TILE_H) && cmd_hdr.group_last |->
+      (cmd_hdr.rec == '0) && !cmd_hdr.rec_gen && !sh_grp_q[cmd_hdr.ctx].open)
+  else $error("%m: single-tile group with a record entry, or inside an open group");
+
+  a_rec_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dist_jm_rec_free_valid_i |-> sh_alloc_q[dist_jm_rec_free_i.engine][dist_jm_rec_free_i.rec]
+      && sh_closed_q[dist_jm_rec_free_i.engine][dist_jm_rec_free_i.rec])
+  else $error("%m: record-free report for an entry that is not allocated or whose group is open");
 
   vtm_hs_chk #(
       .WIDTH($bits(vtm_status_wr_t))
@@ -184,7 +281,8 @@ module vtm_job_mgr_chk
   a_tile_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (jm_tb_cmd_valid_o != '0) |-> (jm_tb_cmd_o.hdr.nvec != '0) &&
-      (32'(jm_tb_cmd_o.hdr.nvec) <= Y_PER_TILE) && (32'(jm_tb_cmd_o.elems) <= TB_SLOT_ELEMS))
+      (32'(jm_tb_cmd_o.hdr.nvec) <= Y_PER_TILE) && (32'(jm_tb_cmd_o.elems) <= TB_SLOT_ELEMS)
+      && (32'(jm_tb_cmd_o.slot) < SLOTS))
   else $error("%m: tile command with illegal vector or element count");
 
   a_status_word :
@@ -204,38 +302,43 @@ endmodule
 
 bind vtm_job_mgr vtm_job_mgr_chk #(
     .NUM_RINGS(NUM_RINGS),
-    .NUM_QR   (NUM_QR)
+    .NUM_QR   (NUM_QR),
+    .SLOTS    (SLOTS),
+    .REC_DEPTH(REC_DEPTH)
 ) u_vtm_job_mgr_chk (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .jm_rd_fetch_valid_o   (jm_rd_fetch_valid_o),
-    .jm_rd_fetch_ready_i   (jm_rd_fetch_ready_i),
-    .jm_rd_fetch_o         (jm_rd_fetch_o),
-    .jm_tb_cmd_valid_o     (jm_tb_cmd_valid_o),
-    .jm_tb_cmd_ready_i     (jm_tb_cmd_ready_i),
-    .jm_tb_cmd_o           (jm_tb_cmd_o),
-    .jm_dist_order_valid_o (jm_dist_order_valid_o),
-    .jm_dist_order_ready_i (jm_dist_order_ready_i),
-    .jm_dist_order_engine_o(jm_dist_order_engine_o),
-    .jm_wr_status_valid_o  (jm_wr_status_valid_o),
-    .jm_wr_status_ready_i  (jm_wr_status_ready_i),
-    .jm_wr_status_o        (jm_wr_status_o),
-    .jm_kill_mask_o        (jm_kill_mask_o),
-    .desc_cmd_valid        (desc_cmd_valid),
-    .desc_cmd_ready        (desc_cmd_ready),
-    .desc_cmd              (desc_cmd),
-    .tile_fetch_valid      (tile_fetch_valid),
-    .tile_fetch_ready      (tile_fetch_ready),
-    .tile_fetch            (tile_fetch),
-    .desc_req              (desc_req),
-    .desc_req_take         (desc_req_take),
-    .dc_busy               (dc_busy),
-    .beat_valid            (beat_valid),
-    .beat                  (beat),
-    .tile_valid            (tile_valid),
-    .tile_take             (tile_take),
-    .tile                  (tile),
-    .sw_req                (sw_req),
-    .sw_take               (sw_take),
-    .sw                    (sw)
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .jm_rd_fetch_valid_o     (jm_rd_fetch_valid_o),
+    .jm_rd_fetch_ready_i     (jm_rd_fetch_ready_i),
+    .jm_rd_fetch_o           (jm_rd_fetch_o),
+    .jm_tb_cmd_valid_o       (jm_tb_cmd_valid_o),
+    .jm_tb_cmd_ready_i       (jm_tb_cmd_ready_i),
+    .jm_tb_cmd_o             (jm_tb_cmd_o),
+    .jm_dist_order_valid_o   (jm_dist_order_valid_o),
+    .jm_dist_order_ready_i   (jm_dist_order_ready_i),
+    .jm_dist_order_o         (jm_dist_order_o),
+    .dist_jm_rec_free_valid_i(dist_jm_rec_free_valid_i),
+    .dist_jm_rec_free_i      (dist_jm_rec_free_i),
+    .ctx_free                (ctx_free),
+    .jm_wr_status_valid_o    (jm_wr_status_valid_o),
+    .jm_wr_status_ready_i    (jm_wr_status_ready_i),
+    .jm_wr_status_o          (jm_wr_status_o),
+    .jm_kill_mask_o          (jm_kill_mask_o),
+    .desc_cmd_valid          (desc_cmd_valid),
+    .desc_cmd_ready          (desc_cmd_ready),
+    .desc_cmd                (desc_cmd),
+    .tile_fetch_valid        (tile_fetch_valid),
+    .tile_fetch_ready        (tile_fetch_ready),
+    .tile_fetch              (tile_fetch),
+    .desc_req                (desc_req),
+    .desc_req_take           (desc_req_take),
+    .dc_busy                 (dc_busy),
+    .beat_valid              (beat_valid),
+    .beat                    (beat),
+    .tile_valid              (tile_valid),
+    .tile_take               (tile_take),
+    .tile                    (tile),
+    .sw_req                  (sw_req),
+    .sw_take                 (sw_take),
+    .sw                      (sw)
 );

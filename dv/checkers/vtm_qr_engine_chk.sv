@@ -5,22 +5,23 @@
 //   the final one, in the order the tiles entered, with their header and error flag; R is upper
 //   triangular inside NT x NT with a real non-negative diagonal and z is zero at and above NT;
 //   a direction record leaves only for a tile with group_last = 0, in tile order, with the
-//   tile's sizes; no first element of a tile that needs a record is taken while a record waits.
+//   tile's sizes and header; no first element of a tile that needs a record is taken while a record waits.
 module vtm_qr_engine_chk
   import vtm_pkg::*;
   import vtm_qr_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        tb_qr_valid_i,
-    input logic        tb_qr_ready_o,
-    input vtm_qr_in_t  tb_qr_data_i,
-    input logic        qr_dist_valid_o,
-    input logic        qr_dist_ready_i,
-    input vtm_qr_vec_t qr_dist_data_o,
-    input logic        qr_rep_valid_o,
-    input logic        qr_rep_ready_i,
-    input vtm_dirrec_t qr_rep_rec_o
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          tb_qr_valid_i,
+    input logic          tb_qr_ready_o,
+    input vtm_qr_in_t    tb_qr_data_i,
+    input logic          qr_dist_valid_o,
+    input logic          qr_dist_ready_i,
+    input vtm_qr_vec_t   qr_dist_data_o,
+    input logic          qr_rep_valid_o,
+    input logic          qr_rep_ready_i,
+    input vtm_dirrec_t   qr_rep_rec_o,
+    input vtm_tile_hdr_t qr_rep_hdr_o
 );
 
   vtm_hs_chk #(
@@ -44,13 +45,13 @@ module vtm_qr_engine_chk
   );
 
   vtm_hs_chk #(
-      .WIDTH($bits(vtm_dirrec_t))
+      .WIDTH($bits(vtm_dirrec_t) + $bits(vtm_tile_hdr_t))
   ) u_rep_hs (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(qr_rep_valid_o),
       .ready_i(qr_rep_ready_i),
-      .data_i (qr_rep_rec_o)
+      .data_i ({qr_rep_rec_o, qr_rep_hdr_o})
   );
 
   logic          in_take;
@@ -196,6 +197,13 @@ module vtm_qr_engine_chk
   ))
   else $error("%m: direction record without a tile that needs one, or of other sizes");
 
+  // The record's header is the header of the tile it came from (the oldest tile that needs one).
+  a_rep_hdr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    qr_rep_valid_o |-> (recs_q.size() != 0) && qr_rep_hdr_o == recs_q[0]
+      && qr_rep_hdr_o.kind == TILE_H && !qr_rep_hdr_o.group_last)
+  else $error("%m: direction record header is not that of its tile");
+
 endmodule
 
 bind vtm_qr_engine vtm_qr_engine_chk u_vtm_qr_engine_chk (
@@ -209,5 +217,6 @@ bind vtm_qr_engine vtm_qr_engine_chk u_vtm_qr_engine_chk (
     .qr_dist_data_o (qr_dist_data_o),
     .qr_rep_valid_o (qr_rep_valid_o),
     .qr_rep_ready_i (qr_rep_ready_i),
-    .qr_rep_rec_o   (qr_rep_rec_o)
+    .qr_rep_rec_o   (qr_rep_rec_o),
+    .qr_rep_hdr_o   (qr_rep_hdr_o)
 );

@@ -1,29 +1,46 @@
 // vtm_rz_dist_chk: concurrent assertions on vtm_rz_dist, bound into every instance.
-// Function: handshake rules on the tile-order input and each QR engine output; only the engine
-//   at the head of the tile order is taken; the lane valid is one-hot or zero; an independent
-//   model of every lane's credits (LANE_DEPTH after reset, one per send, one back per credit
-//   pulse) never goes below zero or above LANE_DEPTH; at most REORDER_DEPTH vectors are sent and
-//   not yet freed by the reorder; sequence numbers count up by one from 0.
+// Function: handshake rules on the tile-order input and each QR engine and replay output (both
+//   are queued per engine, so they are taken whatever the head of the tile order is); an order
+//   entry is popped only while valid and with a vector sent; each sent vector comes from the
+//   source (kind, engine) of the order head; the record-free report follows the sending of the
+//   last vector of a group's last TILE_Y tile by one cycle, naming its entry; the lane valid is
+//   one-hot or zero; an independent model of every lane's credits (LANE_DEPTH after reset, one
+//   per send, one back per credit pulse) never goes below zero or above LANE_DEPTH; at most
+//   REORDER_DEPTH vectors are sent and not yet freed by the reorder; sequence numbers count up
+//   by one from 0.
 module vtm_rz_dist_chk
   import vtm_pkg::*;
 #(
     parameter int unsigned NUM_QR = 2,
+    parameter int unsigned REC_DEPTH = 8,
     parameter int unsigned NUM_LANES = 4,
     parameter int unsigned LANE_DEPTH = 2,
     parameter int unsigned REORDER_DEPTH = 64
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         jm_dist_order_valid_i,
-    input logic                         jm_dist_order_ready_o,
-    input logic         [ QR_IDX_W-1:0] jm_dist_order_engine_i,
-    input logic         [   NUM_QR-1:0] qr_dist_valid_i,
-    input logic         [   NUM_QR-1:0] qr_dist_ready_o,
-    input vtm_qr_vec_t  [   NUM_QR-1:0] qr_dist_data_i,
-    input logic                         rob_dist_free_i,
-    input logic         [NUM_LANES-1:0] dist_lane_valid_o,
-    input vtm_lane_in_t                 dist_lane_data_o,
-    input logic         [NUM_LANES-1:0] lane_dist_credit_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            jm_dist_order_valid_i,
+    input logic                            jm_dist_order_ready_o,
+    input vtm_dist_order_t                 jm_dist_order_i,
+    input logic            [   NUM_QR-1:0] qr_dist_valid_i,
+    input logic            [   NUM_QR-1:0] qr_dist_ready_o,
+    input vtm_qr_vec_t     [   NUM_QR-1:0] qr_dist_data_i,
+    input logic            [   NUM_QR-1:0] rep_dist_valid_i,
+    input logic            [   NUM_QR-1:0] rep_dist_ready_o,
+    input vtm_rep_vec_t    [   NUM_QR-1:0] rep_dist_data_i,
+    input logic                            dist_jm_rec_free_valid_o,
+    input vtm_rec_free_t                   dist_jm_rec_free_o,
+    input logic                            rob_dist_free_i,
+    input logic            [NUM_LANES-1:0] dist_lane_valid_o,
+    input vtm_lane_in_t                    dist_lane_data_o,
+    input logic            [NUM_LANES-1:0] lane_dist_credit_i,
+    // Internal: a vector is sent in this cycle (it reaches the lanes two cycles later), with its
+    // source kind, engine and header
+    input logic                            sent_now,
+    input logic                            sent_is_y,
+    input logic            [ QR_IDX_W-1:0] sent_engine,
+    input logic                            sent_last,
+    input vtm_tile_hdr_t                   sent_hdr
 );
 
   localparam int unsigned LaneCntW = unsigned'($clog2(LANE_DEPTH + 2));
@@ -35,6 +52,7 @@ module vtm_rz_dist_chk
   logic                               sent;
 
   assign sent = (dist_lane_valid_o != '0);
+
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,14 +74,57 @@ module vtm_rz_dist_chk
   end
 
   vtm_hs_chk #(
-      .WIDTH(QR_IDX_W)
+      .WIDTH($bits(vtm_dist_order_t))
   ) u_order_hs (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(jm_dist_order_valid_i),
       .ready_i(jm_dist_order_ready_o),
-      .data_i (jm_dist_order_engine_i)
+      .data_i (jm_dist_order_i)
   );
+
+  // Record-free report: one cycle after the last vector of a group's last TILE_Y tile is sent.
+  logic          rf_exp_q;
+  vtm_rec_free_t rf_exp_d;
+  vtm_rec_free_t rf_exp_data_q;
+  logic          rf_exp_now;
+
+  always_comb begin
+    rf_exp_now      = sent_now && sent_is_y && sent_last && sent_hdr.group_last;
+    rf_exp_d.engine = sent_engine;
+    rf_exp_d.rec    = sent_hdr.rec;
+  end
+
+  // A sent vector's kind is that of the order entry it belongs to.
+  a_sent_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_now |->
+      jm_dist_order_valid_i && (sent_is_y == (jm_dist_order_i.kind == TILE_Y))
+      && (sent_hdr.kind == jm_dist_order_i.kind)
+      && ((NUM_QR == 1) || (sent_engine == jm_dist_order_i.engine)))
+  else $error("%m: vector sent from a source other than the head of the tile order");
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rf_exp_q <= 1'b0;
+    end else begin
+      rf_exp_q <= rf_exp_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rf_exp_data_q <= rf_exp_d;
+  end
+
+  a_rec_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dist_jm_rec_free_valid_o == rf_exp_q)
+      && (!rf_exp_q || (dist_jm_rec_free_o == rf_exp_data_q)))
+  else $error("%m: record-free report not one cycle after a group's last vector, or wrong entry");
+
+  a_rec_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dist_jm_rec_free_valid_o |->
+      32'(dist_jm_rec_free_o.rec) < REC_DEPTH)
+  else $error("%m: record entry outside REC_DEPTH");
 
   for (genvar e = 0; e < NUM_QR; e++) begin : gen_qr_hs
     vtm_hs_chk #(
@@ -76,10 +137,16 @@ module vtm_rz_dist_chk
         .data_i (qr_dist_data_i[e])
     );
 
-    a_qr_head :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) qr_dist_ready_o[e] |->
-        jm_dist_order_valid_i && ((NUM_QR == 1) || (jm_dist_order_engine_i == QR_IDX_W'(e))))
-    else $error("%m: vector taken from an engine that is not at the head of the tile order");
+    vtm_hs_chk #(
+        .WIDTH($bits(vtm_rep_vec_t))
+    ) u_rep_hs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(rep_dist_valid_i[e]),
+        .ready_i(rep_dist_ready_o[e]),
+        .data_i (rep_dist_data_i[e])
+    );
+
   end
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_credit
@@ -94,9 +161,10 @@ module vtm_rz_dist_chk
     else $error("%m: lane returned more credits than it was given");
   end
 
-  a_qr_ready_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(qr_dist_ready_o))
-  else $error("%m: more than one engine taken");
+  a_order_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jm_dist_order_ready_o |->
+      jm_dist_order_valid_i && sent_now)
+  else $error("%m: order entry popped without a vector sent");
 
   a_lane_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dist_lane_valid_o))

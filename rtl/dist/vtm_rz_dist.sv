@@ -1,55 +1,86 @@
-// vtm_rz_dist: R/z distributor from the QR engines to the detection lanes.
-// Function: the head of the tile-order FIFO (engine index per tile, in dispatch order, from the
-//   job manager) says which engine's output is next; that engine's vectors are taken in order
-//   until the tile's last one, which pops the FIFO entry. Each vector gets the next global
-//   sequence number (its reorder slot is the number's low bits) and needs a free reorder slot
-//   (a credit counter of REORDER_DEPTH, returned by the reorder's free pulses) and a lane
-//   credit. The tag is built here: LLR address of the tile's first vector, then accumulated by
-//   llr_bytes per vector; vec_index = vec_first + vec; job_last on the last vector of the job's
-//   last tile; killed from the kill mask or the tile's read error. The vector goes to the
-//   lowest-index lane holding a credit (credits = lane input FIFO depth, one returned per lane
-//   pop). R travels with every vector, so nothing is cached here.
-// Latency: one cycle (output register).
-// Throughput: one vector per cycle.
-// Handshakes: jm_dist_order valid/ready (popped with the tile's last vector); qr_dist valid/ready
-//   per engine (ready only for the engine at the FIFO head); dist_lane: credit-based, a
-//   one-hot valid per lane with one shared data bus; lane_dist_credit_i and rob_dist_free_i
-//   single-cycle pulses.
+// vtm_rz_dist: R/z distributor from the QR engines and rotation replays to the detection lanes.
+// Function: the head of the tile-order FIFO (engine and kind per tile, dispatch order) names the
+//   source of the next tile: the engine's QR output (TILE_H, through a queue of four tiles) or its
+//   replay (TILE_Y, a queue of two tiles), queues filled at the sources' pace; vectors in order,
+//   the last pops the entry, so tiles follow each other with no gap. R is kept per (engine,
+//   record entry) in a vtm_ram_1r1w, written by vector 0 of a TILE_H tile that opens a group and
+//   read for each TILE_Y vector; a group's last vector pulses the entry's free report. Each
+//   vector takes the next sequence number, a reorder credit (REORDER_DEPTH) and a lane credit
+//   (lowest-index lane with one; credits = lane FIFO depth); its tag: LLR address from the tile
+//   header then accumulated, vec_index = vec_first + vec, job_last on the job's last vector,
+//   killed from the kill mask or the tile's read error.
+// Latency: three cycles (input queue, R store read stage, output register).
+// Throughput: one vector per cycle, also across tiles and from TILE_H to TILE_Y tiles.
+// Handshakes: jm_dist_order valid/ready (popped with the tile's last vector); qr_dist and
+//   rep_dist valid/ready into the queues (ready while there is room); dist_lane
+//   credit-based, one-hot valid per lane, shared data; lane_dist_credit_i, rob_dist_free_i and
+//   dist_jm_rec_free_valid_o single-cycle pulses.
 module vtm_rz_dist
   import vtm_pkg::*;
 #(
     parameter int unsigned NUM_QR = 2,
+    parameter int unsigned REC_DEPTH = 8,
     parameter int unsigned NUM_LANES = 4,
     parameter int unsigned LANE_DEPTH = 2,
     parameter int unsigned REORDER_DEPTH = 64
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    // Tile order from the job manager: engine of the next tile
-    input  logic                          jm_dist_order_valid_i,
-    output logic                          jm_dist_order_ready_o,
-    input  logic          [ QR_IDX_W-1:0] jm_dist_order_engine_i,
-    // Vectors from the QR engines, tile order per engine
-    input  logic          [   NUM_QR-1:0] qr_dist_valid_i,
-    output logic          [   NUM_QR-1:0] qr_dist_ready_o,
-    input  vtm_qr_vec_t   [   NUM_QR-1:0] qr_dist_data_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Tile order from the job manager: engine and kind of the next tile
+    input  logic                            jm_dist_order_valid_i,
+    output logic                            jm_dist_order_ready_o,
+    input  vtm_dist_order_t                 jm_dist_order_i,
+    // Vectors from the QR engines (TILE_H tiles), tile order per engine
+    input  logic            [   NUM_QR-1:0] qr_dist_valid_i,
+    output logic            [   NUM_QR-1:0] qr_dist_ready_o,
+    input  vtm_qr_vec_t     [   NUM_QR-1:0] qr_dist_data_i,
+    // Vectors from the rotation replays (TILE_Y tiles), tile order per engine
+    input  logic            [   NUM_QR-1:0] rep_dist_valid_i,
+    output logic            [   NUM_QR-1:0] rep_dist_ready_o,
+    input  vtm_rep_vec_t    [   NUM_QR-1:0] rep_dist_data_i,
+    // Record entry free report to the job manager
+    output logic                            dist_jm_rec_free_valid_o,
+    output vtm_rec_free_t                   dist_jm_rec_free_o,
     // Kill mask from the job manager
-    input  vtm_ctx_mask_t                 kill_mask_i,
+    input  vtm_ctx_mask_t                   kill_mask_i,
     // Reorder slot freed (pulse per released vector)
-    input  logic                          rob_dist_free_i,
+    input  logic                            rob_dist_free_i,
     // Vectors to the lanes: credit-based, one valid per lane, shared data
-    output logic          [NUM_LANES-1:0] dist_lane_valid_o,
-    output vtm_lane_in_t                  dist_lane_data_o,
-    input  logic          [NUM_LANES-1:0] lane_dist_credit_i
+    output logic            [NUM_LANES-1:0] dist_lane_valid_o,
+    output vtm_lane_in_t                    dist_lane_data_o,
+    input  logic            [NUM_LANES-1:0] lane_dist_credit_i
 );
 
   localparam logic [SEQ_W-1:0] SeqOne = 1;
   localparam logic [NUM_LANES-1:0] LaneOne = 1;
   localparam int unsigned LaneCntW = unsigned'($clog2(LANE_DEPTH + 1));
   localparam int unsigned RobCntW = unsigned'($clog2(REORDER_DEPTH + 1));
+  localparam int unsigned EngIdxW = (NUM_QR > 1) ? $clog2(NUM_QR) : 1;
+  localparam int unsigned RecIdxW = $clog2(REC_DEPTH);
+  localparam int unsigned RStoreDepth = NUM_QR * REC_DEPTH;
+  localparam int unsigned RStoreAw = $clog2(RStoreDepth);
+  localparam int unsigned RepQueueDepth = 2 * Y_PER_TILE;
+  localparam int unsigned QrQueueTiles = 4;
+  localparam int unsigned QrQueueDepth = QrQueueTiles * Y_PER_TILE;
+
+  // The vector taken from either source, in one format.
+  typedef struct packed {
+    vtm_tile_hdr_t   hdr;
+    logic [YT_W-1:0] vec;
+    logic            last;
+    logic            err;
+    vtm_zvec_t       z;
+  } vtm_dist_src_t;
+
+  // R as the store's word (a struct, so that it converts to and from the RAM's vector).
+  typedef struct packed {vtm_rmat_t r;} vtm_dist_rword_t;
 
   if ((NUM_QR < 1) || (NUM_QR > QR_LIMIT)) begin : gen_qr_check
     $error("vtm_rz_dist: NUM_QR must be 1..QR_LIMIT");
+  end
+  if ((REC_DEPTH < 2) || (REC_DEPTH > REC_DEPTH_MAX) || ((REC_DEPTH & (REC_DEPTH - 1)) != 0))
+  begin : gen_rec_check
+    $error("vtm_rz_dist: REC_DEPTH must be a power of two, 2..REC_DEPTH_MAX");
   end
   if ((NUM_LANES < 1) || (NUM_LANES > LANES_LIMIT)) begin : gen_lanes_check
     $error("vtm_rz_dist: NUM_LANES must be 1..LANES_LIMIT");
@@ -62,33 +93,159 @@ module vtm_rz_dist
     $error("vtm_rz_dist: REORDER_DEPTH must be a power of two, 2..REORDER_LIMIT");
   end
 
-  // Selected engine output.
-  logic         [ QR_IDX_W-1:0]               sel_engine;
-  logic                                       sel_valid;
-  vtm_qr_vec_t                                sel;
+  // QR vectors queued per engine: z and tags per vector, R per tile (see below).
+  logic            [   NUM_QR-1:0]               hq_valid;
+  logic            [   NUM_QR-1:0]               hq_ready;
+  vtm_rep_vec_t    [   NUM_QR-1:0]               hq_data;
+  logic            [   NUM_QR-1:0]               hr_valid;
+  logic            [   NUM_QR-1:0]               hr_ready;
+  vtm_dist_rword_t [   NUM_QR-1:0]               hr_data;
+  // Replay vectors queued per engine (see below).
+  logic            [   NUM_QR-1:0]               yq_valid;
+  logic            [   NUM_QR-1:0]               yq_ready;
+  vtm_rep_vec_t    [   NUM_QR-1:0]               yq_data;
+  // Selected source.
+  logic            [ QR_IDX_W-1:0]               sel_engine;
+  logic                                          sel_is_y;
+  logic                                          sel_valid;
+  vtm_dist_src_t                                 sel;
+  vtm_rmat_t                                     sel_r;
   // Credits.
-  logic         [NUM_LANES-1:0]               lane_avail;
-  logic         [NUM_LANES-1:0]               lane_pick;
+  logic            [NUM_LANES-1:0]               lane_avail;
+  logic            [NUM_LANES-1:0]               lane_pick;
   // Credit levels are observed by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic         [NUM_LANES-1:0][LaneCntW-1:0] lane_count;
-  logic         [  RobCntW-1:0]               rob_count;
+  logic            [NUM_LANES-1:0][LaneCntW-1:0] lane_count;
+  logic            [  RobCntW-1:0]               rob_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                       rob_avail;
-  logic                                       send;
+  logic                                          rob_avail;
+  logic                                          send;
+  // R store.
+  logic                                          rs_we;
+  logic                                          rs_re;
+  logic            [ RStoreAw-1:0]               rs_addr;
+  vtm_dist_rword_t                               rs_wdata;
+  vtm_dist_rword_t                               rs_rdata;
   // Tag state.
-  logic         [    SEQ_W-1:0]               seq_q;
-  logic         [   AXI_AW-1:0]               llr_acc_q;
-  logic         [   AXI_AW-1:0]               llr_addr;
-  vtm_lane_in_t                               lane_in;
-  logic         [NUM_LANES-1:0]               valid_q;
-  vtm_lane_in_t                               data_q;
+  logic            [    SEQ_W-1:0]               seq_q;
+  logic            [   AXI_AW-1:0]               llr_acc_q;
+  logic            [   AXI_AW-1:0]               llr_addr;
+  vtm_lane_in_t                                  lane_in;
+  // Read stage of the R store, then the output register.
+  logic            [NUM_LANES-1:0]               valid_s1_q;
+  vtm_lane_in_t                                  data_s1_q;
+  logic                                          use_rs_s1_q;
+  logic            [NUM_LANES-1:0]               valid_q;
+  vtm_lane_in_t                                  data_q;
+  logic                                          rec_free_valid_q;
+  vtm_rec_free_t                                 rec_free_q;
 
-  // The FIFO head selects the engine (a single engine ignores the index).
+  // Each QR engine's vectors are taken into a queue of QrQueueTiles tiles as they come, its R
+  // once per tile (with vector 0) into a queue of as many R entries. The engine's output stage
+  // is then free for its next tile, so the next record reaches the replay at the engine's pace:
+  // a group's TILE_Y vectors come out of the replay about its latency (129 cycles) after the
+  // record, and without the queue the engine would hold its next tile (and record) until the
+  // distributor has sent the group, one group per engine every record-to-replay-output time.
+  for (genvar e = 0; e < NUM_QR; e++) begin : gen_qr_queue
+    vtm_rep_vec_t                                 hq_in;
+    vtm_dist_rword_t                              hr_in;
+    logic                                         hq_in_ready;
+    logic                                         hr_in_ready;
+    logic                                         vec0;
+    // The fill levels are not needed.
+    // verilator lint_off UNUSEDSIGNAL
+    logic            [$clog2(QrQueueDepth+1)-1:0] hq_count;
+    logic            [$clog2(QrQueueTiles+1)-1:0] hr_count;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign vec0               = (qr_dist_data_i[e].vec == '0);
+    assign hq_in.hdr          = qr_dist_data_i[e].hdr;
+    assign hq_in.vec          = qr_dist_data_i[e].vec;
+    assign hq_in.last         = qr_dist_data_i[e].last;
+    assign hq_in.err          = qr_dist_data_i[e].err;
+    assign hq_in.z            = qr_dist_data_i[e].z;
+    assign hr_in.r            = qr_dist_data_i[e].r;
+    // A tile's vector 0 needs room for its R as well.
+    assign qr_dist_ready_o[e] = hq_in_ready & (~vec0 | hr_in_ready);
+
+    vtm_fifo #(
+        .WIDTH($bits(vtm_rep_vec_t)),
+        .DEPTH(QrQueueDepth)
+    ) u_h_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (qr_dist_valid_i[e] & (~vec0 | hr_in_ready)),
+        .in_ready_o (hq_in_ready),
+        .in_data_i  (hq_in),
+        .out_valid_o(hq_valid[e]),
+        .out_ready_i(hq_ready[e]),
+        .out_data_o (hq_data[e]),
+        .count_o    (hq_count)
+    );
+
+    vtm_fifo #(
+        .WIDTH($bits(vtm_dist_rword_t)),
+        .DEPTH(QrQueueTiles)
+    ) u_r_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (qr_dist_valid_i[e] & vec0 & hq_in_ready),
+        .in_ready_o (hr_in_ready),
+        .in_data_i  (hr_in),
+        .out_valid_o(hr_valid[e]),
+        .out_ready_i(hr_ready[e]),
+        .out_data_o (hr_data[e]),
+        .count_o    (hr_count)
+    );
+  end
+
+  // Each replay's vectors are taken into a queue of two tiles as they come, whatever tile the
+  // order FIFO is at: a replay produces a vector per 4 cycles, and a group's TILE_Y vectors
+  // would otherwise leave at that rate while the other engine's tiles wait behind them in tile
+  // order. With the queue, a replay works on its next group while the distributor still sends
+  // the other engine's group, and a TILE_Y tile then leaves at one vector per cycle.
+  for (genvar e = 0; e < NUM_QR; e++) begin : gen_rep_queue
+    // The fill level is not needed.
+    // verilator lint_off UNUSEDSIGNAL
+    logic [$clog2(RepQueueDepth+1)-1:0] yq_count;
+    // verilator lint_on UNUSEDSIGNAL
+    vtm_fifo #(
+        .WIDTH($bits(vtm_rep_vec_t)),
+        .DEPTH(RepQueueDepth)
+    ) u_y_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (rep_dist_valid_i[e]),
+        .in_ready_o (rep_dist_ready_o[e]),
+        .in_data_i  (rep_dist_data_i[e]),
+        .out_valid_o(yq_valid[e]),
+        .out_ready_i(yq_ready[e]),
+        .out_data_o (yq_data[e]),
+        .count_o    (yq_count)
+    );
+  end
+
+  // The FIFO head selects the engine (a single engine ignores the index) and the source.
   always_comb begin
-    sel_engine = (NUM_QR > 1) ? jm_dist_order_engine_i : '0;
-    sel_valid  = jm_dist_order_valid_i & qr_dist_valid_i[sel_engine];
-    sel        = qr_dist_data_i[sel_engine];
+    sel_engine = (NUM_QR > 1) ? jm_dist_order_i.engine : '0;
+    sel_is_y   = (jm_dist_order_i.kind == TILE_Y);
+    if (sel_is_y) begin
+      sel_valid = jm_dist_order_valid_i & yq_valid[sel_engine];
+      sel.hdr   = yq_data[sel_engine].hdr;
+      sel.vec   = yq_data[sel_engine].vec;
+      sel.last  = yq_data[sel_engine].last;
+      sel.err   = yq_data[sel_engine].err;
+      sel.z     = yq_data[sel_engine].z;
+    end else begin
+      // A queued vector's R entry was pushed with the tile's vector 0, so it is there.
+      sel_valid = jm_dist_order_valid_i & hq_valid[sel_engine] & hr_valid[sel_engine];
+      sel.hdr   = hq_data[sel_engine].hdr;
+      sel.vec   = hq_data[sel_engine].vec;
+      sel.last  = hq_data[sel_engine].last;
+      sel.err   = hq_data[sel_engine].err;
+      sel.z     = hq_data[sel_engine].z;
+    end
+    sel_r = hr_data[sel_engine].r;
   end
 
   // Lowest-index lane with a credit: x & -x.
@@ -99,10 +256,38 @@ module vtm_rz_dist
 
   always_comb begin
     for (int unsigned e = 0; e < NUM_QR; e++) begin
-      qr_dist_ready_o[e] = send && (sel_engine == QR_IDX_W'(e));
+      hq_ready[e] = send && !sel_is_y && (sel_engine == QR_IDX_W'(e));
+      hr_ready[e] = send && !sel_is_y && sel.last && (sel_engine == QR_IDX_W'(e));
+      yq_ready[e] = send && sel_is_y && (sel_engine == QR_IDX_W'(e));
     end
     jm_dist_order_ready_o = send & sel.last;
   end
+
+  // R store: entry (engine, rec). A group's R is written with vector 0 of its TILE_H tile and
+  // read for each of its TILE_Y vectors, which come in later cycles (tile order), so a read
+  // never meets the write of its own group's R.
+  assign rs_we = send && !sel_is_y && (sel.vec == '0) && !sel.hdr.group_last;
+  assign rs_re = send && sel_is_y;
+  assign rs_wdata.r = sel_r;
+
+  if (NUM_QR > 1) begin : gen_rs_addr_eng
+    assign rs_addr = {sel_engine[EngIdxW-1:0], sel.hdr.rec[RecIdxW-1:0]};
+  end else begin : gen_rs_addr
+    assign rs_addr = sel.hdr.rec[RecIdxW-1:0];
+  end
+
+  vtm_ram_1r1w #(
+      .WIDTH($bits(vtm_rmat_t)),
+      .DEPTH(RStoreDepth)
+  ) u_r_store (
+      .clk_i  (clk_i),
+      .we_i   (rs_we),
+      .waddr_i(rs_addr),
+      .wdata_i(rs_wdata),
+      .re_i   (rs_re),
+      .raddr_i(rs_addr),
+      .rdata_o(rs_rdata)
+  );
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_credit
     vtm_credit_cnt #(
@@ -141,16 +326,20 @@ module vtm_rz_dist
     lane_in.tag.killed    = kill_mask_i[sel.hdr.ctx] | sel.err;
     lane_in.tag.capture   = sel.hdr.capture;
     lane_in.params        = sel.hdr.params;
-    lane_in.r             = sel.r;
+    lane_in.r             = sel_r;
     lane_in.z             = sel.z;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_q   <= '0;
-      valid_q <= '0;
+      seq_q            <= '0;
+      valid_s1_q       <= '0;
+      valid_q          <= '0;
+      rec_free_valid_q <= 1'b0;
     end else begin
-      valid_q <= send ? lane_pick : '0;
+      valid_s1_q       <= send ? lane_pick : '0;
+      valid_q          <= valid_s1_q;
+      rec_free_valid_q <= send && sel_is_y && sel.last && sel.hdr.group_last;
       if (send) begin
         seq_q <= seq_q + SeqOne;
       end
@@ -159,12 +348,27 @@ module vtm_rz_dist
 
   always_ff @(posedge clk_i) begin
     if (send) begin
-      llr_acc_q <= llr_addr + AXI_AW'(sel.hdr.llr_bytes);
-      data_q    <= lane_in;
+      llr_acc_q   <= llr_addr + AXI_AW'(sel.hdr.llr_bytes);
+      data_s1_q   <= lane_in;
+      use_rs_s1_q <= sel_is_y;
+    end
+    if (send && sel_is_y && sel.last && sel.hdr.group_last) begin
+      rec_free_q.engine <= sel_engine;
+      rec_free_q.rec    <= sel.hdr.rec;
     end
   end
 
-  assign dist_lane_valid_o = valid_q;
-  assign dist_lane_data_o  = data_q;
+  // Output register: R from the store for a TILE_Y vector, else the one that came with it.
+  always_ff @(posedge clk_i) begin
+    if (valid_s1_q != '0) begin
+      data_q   <= data_s1_q;
+      data_q.r <= use_rs_s1_q ? rs_rdata.r : data_s1_q.r;
+    end
+  end
+
+  assign dist_lane_valid_o        = valid_q;
+  assign dist_lane_data_o         = data_q;
+  assign dist_jm_rec_free_valid_o = rec_free_valid_q;
+  assign dist_jm_rec_free_o       = rec_free_q;
 
 endmodule

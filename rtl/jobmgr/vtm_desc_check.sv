@@ -92,8 +92,7 @@ module vtm_desc_check
     g = word_data[DW_GROUP][12:0];
     word_bad[DW_SIZES] = (nt == '0) || (nt > NT_W'(NT_MAX)) || (nr < nt) ||
         (nr > NR_W'(NR_MAX)) || !ModLegal[modu] || (k == '0) || (k > 5'(K_MAX));
-    // G > Y_PER_TILE needs the rotation replay, which is not built.
-    word_bad[DW_GROUP] = (g == '0) || (g > G_W'(G_MAX)) || (g > G_W'(Y_PER_TILE));
+    word_bad[DW_GROUP] = (g == '0) || (g > G_W'(G_MAX));
     word_bad[DW_COUNT] = (word_data[DW_COUNT][VCOUNT_W-1:0] == '0);
     word_bad[DW_LLR] = (word_data[DW_LLR][22:16] == '0);
     word_bad[DW_H_BASE] = (word_data[DW_H_BASE][1:0] != 2'b00);

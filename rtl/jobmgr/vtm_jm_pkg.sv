@@ -27,7 +27,7 @@ package vtm_jm_pkg;
   typedef struct packed {
     vtm_det_params_t         params;        // llr_inv is filled in when the job starts
     vtm_desc_flags_t         flags;
-    logic [G_W-1:0]          g;             // subcarriers per H, 1..Y_PER_TILE in this release
+    logic [G_W-1:0]          g;             // subcarriers per H, 1..G_MAX
     logic [VCOUNT_W-1:0]     count;         // vectors of the job
     logic [AXI_AW-1:0]       h_base;
     logic [AXI_AW-1:0]       y_base;

@@ -2,15 +2,16 @@
 // Function: NUM_RINGS rings (vtm_ring_ctrl) with doorbells, descriptor prefetch into a
 //   per-ring buffer (vtm_desc_fetch, vtm_desc_check) and validation, two job contexts per ring,
 //   a tile generator per ring (vtm_tile_gen), weighted round-robin dispatch at tile granularity
-//   to NUM_QR engines with slot credits and the tile-order FIFO (vtm_tile_disp), fetch commands
-//   for descriptors, H and y, completion in ring order with status write-back
-//   (vtm_status_arb), kill mask, drain, abort and error halts, ring state and interrupt events
-//   for vtm_regs.
+//   to NUM_QR engines with free slots, record entries for groups of more than one tile and the
+//   tile-order FIFO (vtm_tile_disp, vtm_jm_rec_alloc), fetch commands for descriptors, H and y,
+//   completion in ring order with status write-back (vtm_status_arb), kill mask, drain, abort
+//   and error halts, ring state and interrupt events for vtm_regs.
 // Latency: doorbell to descriptor fetch command about 4 cycles; last descriptor beat to the
 //   tile command about 6 cycles and to the H fetch one cycle later.
 // Handshakes: fetch commands, tile commands, tile order and status writes are valid/ready;
-//   descriptor beats, read errors, slot-free, retire and status acknowledges are pulses with no
-//   back-pressure; register levels and pulses toward vtm_regs; kill mask is a level.
+//   descriptor beats, read errors, slot-free, record-free, retire and status acknowledges are
+//   pulses with no back-pressure; register levels and pulses toward vtm_regs; kill mask is a
+//   level.
 // Reset: control state resets; datapath registers have enables.
 module vtm_job_mgr
   import vtm_pkg::*;
@@ -22,48 +23,54 @@ module vtm_job_mgr
     parameter int unsigned K_MAX       = 16,
     parameter vtm_mod_e    MOD_MAX     = MOD_QAM256,
     parameter int unsigned AXI_DW      = 128,
+    parameter int unsigned SLOTS       = 2,
+    parameter int unsigned REC_DEPTH   = 8,
     parameter int unsigned ORDER_DEPTH = 8 * NUM_QR
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Register file: ring configuration and control pulses, global LLR sign bit
-    input  vtm_ring_cfg_t   [NUM_RINGS-1:0] regs_jm_ring_cfg_i,
-    input  vtm_ring_cmd_t   [NUM_RINGS-1:0] regs_jm_ring_cmd_i,
-    input  logic                            regs_jm_llr_inv_i,
+    input  vtm_ring_cfg_t   [NUM_RINGS-1:0]                regs_jm_ring_cfg_i,
+    input  vtm_ring_cmd_t   [NUM_RINGS-1:0]                regs_jm_ring_cmd_i,
+    input  logic                                           regs_jm_llr_inv_i,
     // Register file: ring state and interrupt events
-    output vtm_ring_stat_t  [NUM_RINGS-1:0] jm_regs_ring_stat_o,
-    output vtm_ring_evt_t   [NUM_RINGS-1:0] jm_regs_ring_evt_o,
+    output vtm_ring_stat_t  [NUM_RINGS-1:0]                jm_regs_ring_stat_o,
+    output vtm_ring_evt_t   [NUM_RINGS-1:0]                jm_regs_ring_evt_o,
     // Read DMA: fetch commands (descriptors, H, y)
-    output logic                            jm_rd_fetch_valid_o,
-    input  logic                            jm_rd_fetch_ready_i,
-    output vtm_fetch_cmd_t                  jm_rd_fetch_o,
+    output logic                                           jm_rd_fetch_valid_o,
+    input  logic                                           jm_rd_fetch_ready_i,
+    output vtm_fetch_cmd_t                                 jm_rd_fetch_o,
     // Read DMA: descriptor beats (always accepted)
-    input  logic                            rd_jm_desc_valid_i,
-    input  vtm_desc_beat_t                  rd_jm_desc_beat_i,
-    input  logic            [   AXI_DW-1:0] rd_jm_desc_data_i,
+    input  logic                                           rd_jm_desc_valid_i,
+    input  vtm_desc_beat_t                                 rd_jm_desc_beat_i,
+    input  logic            [   AXI_DW-1:0]                rd_jm_desc_data_i,
     // Read DMA: H/y read error, one pulse per failing burst
-    input  logic                            rd_jm_err_valid_i,
-    input  vtm_rd_err_t                     rd_jm_err_i,
+    input  logic                                           rd_jm_err_valid_i,
+    input  vtm_rd_err_t                                    rd_jm_err_i,
     // Tile buffers: tile commands (valid per engine, shared command) and slot-free pulses
-    output logic            [   NUM_QR-1:0] jm_tb_cmd_valid_o,
-    input  logic            [   NUM_QR-1:0] jm_tb_cmd_ready_i,
-    output vtm_tile_cmd_t                   jm_tb_cmd_o,
-    input  logic            [   NUM_QR-1:0] tb_jm_slot_free_i,
-    // Distributor: tile-order FIFO (engine index per dispatched tile)
-    output logic                            jm_dist_order_valid_o,
-    input  logic                            jm_dist_order_ready_i,
-    output logic            [ QR_IDX_W-1:0] jm_dist_order_engine_o,
+    output logic            [   NUM_QR-1:0]                jm_tb_cmd_valid_o,
+    input  logic            [   NUM_QR-1:0]                jm_tb_cmd_ready_i,
+    output vtm_tile_cmd_t                                  jm_tb_cmd_o,
+    input  logic            [   NUM_QR-1:0]                tb_jm_slot_free_i,
+    input  logic            [   NUM_QR-1:0][TB_SLOT_W-1:0] tb_jm_slot_free_slot_i,
+    // Distributor: tile-order FIFO (engine and kind per dispatched tile)
+    output logic                                           jm_dist_order_valid_o,
+    input  logic                                           jm_dist_order_ready_i,
+    output vtm_dist_order_t                                jm_dist_order_o,
+    // Distributor: the last vector of a group with a record entry has left (pulse)
+    input  logic                                           dist_jm_rec_free_valid_i,
+    input  vtm_rec_free_t                                  dist_jm_rec_free_i,
     // Write DMA: retired vectors
-    input  logic                            wr_jm_retire_valid_i,
-    input  vtm_retire_t                     wr_jm_retire_i,
+    input  logic                                           wr_jm_retire_valid_i,
+    input  vtm_retire_t                                    wr_jm_retire_i,
     // Write DMA: status write-back and its acknowledge
-    output logic                            jm_wr_status_valid_o,
-    input  logic                            jm_wr_status_ready_i,
-    output vtm_status_wr_t                  jm_wr_status_o,
-    input  logic                            wr_jm_status_ack_valid_i,
-    input  vtm_status_ack_t                 wr_jm_status_ack_i,
+    output logic                                           jm_wr_status_valid_o,
+    input  logic                                           jm_wr_status_ready_i,
+    output vtm_status_wr_t                                 jm_wr_status_o,
+    input  logic                                           wr_jm_status_ack_valid_i,
+    input  vtm_status_ack_t                                wr_jm_status_ack_i,
     // Kill mask to the distributor, lanes and write DMA
-    output vtm_ctx_mask_t                   jm_kill_mask_o
+    output vtm_ctx_mask_t                                  jm_kill_mask_o
 );
 
   localparam int unsigned FetchW = $bits(vtm_fetch_cmd_t);
@@ -126,6 +133,8 @@ module vtm_job_mgr
   vtm_status_wr_t  [NUM_RINGS-1:0]                         sw;
   logic            [NUM_RINGS-1:0]                         sw_take;
   logic            [NUM_RINGS-1:0][      CTX_PER_RING-1:0] ring_kill;
+  logic            [NUM_RINGS-1:0][      CTX_PER_RING-1:0] ring_ctx_free;
+  logic            [CTX_LIMIT-1:0]                         ctx_free;
   // Registered input pulses.
   logic                                                    ret_valid_q;
   vtm_retire_t                                             ret_q;
@@ -269,35 +278,45 @@ module vtm_job_mgr
         .sw_take_i   (sw_take[r]),
         .ack_valid_i (ack_valid_q),
         .ack_i       (ack_q),
-        .kill_o      (ring_kill[r])
+        .kill_o      (ring_kill[r]),
+        .ctx_free_o  (ring_ctx_free[r])
     );
   end
 
   // ---------------------------------------------------------------------------------------------
   // Tile dispatch.
   // ---------------------------------------------------------------------------------------------
+  // Contexts freed, bit ring * 2 + slot (contexts of rings not built never free).
+  assign ctx_free = vtm_ctx_mask_t'(ring_ctx_free);
+
   vtm_tile_disp #(
       .NUM_RINGS  (NUM_RINGS),
       .NUM_QR     (NUM_QR),
+      .SLOTS      (SLOTS),
+      .REC_DEPTH  (REC_DEPTH),
       .ORDER_DEPTH(ORDER_DEPTH)
   ) u_tile_disp (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_req_i    (tile_req),
-      .tile_valid_i  (tile_valid),
-      .tile_i        (tile),
-      .weight_i      (ring_weight),
-      .tile_take_o   (tile_take),
-      .tb_cmd_valid_o(jm_tb_cmd_valid_o),
-      .tb_cmd_ready_i(jm_tb_cmd_ready_i),
-      .tb_cmd_o      (jm_tb_cmd_o),
-      .tb_slot_free_i(tb_jm_slot_free_i),
-      .fetch_valid_o (tile_fetch_valid),
-      .fetch_ready_i (tile_fetch_ready),
-      .fetch_cmd_o   (tile_fetch),
-      .order_valid_o (jm_dist_order_valid_o),
-      .order_ready_i (jm_dist_order_ready_i),
-      .order_engine_o(jm_dist_order_engine_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .tile_req_i         (tile_req),
+      .tile_valid_i       (tile_valid),
+      .tile_i             (tile),
+      .weight_i           (ring_weight),
+      .tile_take_o        (tile_take),
+      .tb_cmd_valid_o     (jm_tb_cmd_valid_o),
+      .tb_cmd_ready_i     (jm_tb_cmd_ready_i),
+      .tb_cmd_o           (jm_tb_cmd_o),
+      .tb_slot_free_i     (tb_jm_slot_free_i),
+      .tb_slot_free_slot_i(tb_jm_slot_free_slot_i),
+      .rec_free_valid_i   (dist_jm_rec_free_valid_i),
+      .rec_free_i         (dist_jm_rec_free_i),
+      .ctx_free_i         (ctx_free),
+      .fetch_valid_o      (tile_fetch_valid),
+      .fetch_ready_i      (tile_fetch_ready),
+      .fetch_cmd_o        (tile_fetch),
+      .order_valid_o      (jm_dist_order_valid_o),
+      .order_ready_i      (jm_dist_order_ready_i),
+      .order_o            (jm_dist_order_o)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -67,7 +67,9 @@ module vtm_ring_ctrl
     input  logic                                     ack_valid_i,
     input  vtm_status_ack_t                          ack_i,
     // Kill mask bits of the ring's contexts
-    output logic            [      CTX_PER_RING-1:0] kill_o
+    output logic            [      CTX_PER_RING-1:0] kill_o,
+    // A context is freed (its job completed or was discarded; every tile of it has retired)
+    output logic            [      CTX_PER_RING-1:0] ctx_free_o
 );
 
   localparam int unsigned NumSlots = CTX_PER_RING;
@@ -438,6 +440,12 @@ module vtm_ring_ctrl
       (ctx_out_q[head_q] == OutZero);
   assign finish = (cmp_q == CMP_FIN);
   assign head_free = finish || ((cmp_q == CMP_IDLE) && head_done && ctx_discard_q[head_q]);
+
+  always_comb begin
+    for (int unsigned s = 0; s < CTX_PER_RING; s++) begin
+      ctx_free_o[s] = head_free && (head_q == s[0]);
+    end
+  end
 
   always_comb begin
     cmp_d = cmp_q;

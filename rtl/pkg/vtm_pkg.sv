@@ -215,7 +215,6 @@ package vtm_pkg;
   // configuration by vtm_top); the slot index fields below are sized for the largest.
   localparam int unsigned TB_SLOTS_MAX = 8;
   localparam int unsigned TB_SLOT_W = $clog2(TB_SLOTS_MAX);
-  localparam int unsigned TB_SLOTS = 2;  // slots of vtm_tile_buf until it takes SLOTS
 
   // ---------------------------------------------------------------------------------------------
   // Rotation replay. A group of G subcarriers that share one H is one TILE_H tile (H and its

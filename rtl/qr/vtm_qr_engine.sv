@@ -18,20 +18,22 @@ module vtm_qr_engine
 #(
     parameter vtm_mod_e MOD_MAX = MOD_QAM256
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
+    input  logic          clk_i,
+    input  logic          rst_ni,
     // Elements from the tile buffer, in the input schedule
-    input  logic        tb_qr_valid_i,
-    output logic        tb_qr_ready_o,
-    input  vtm_qr_in_t  tb_qr_data_i,
+    input  logic          tb_qr_valid_i,
+    output logic          tb_qr_ready_o,
+    input  vtm_qr_in_t    tb_qr_data_i,
     // R and z to the distributor, one vector per transfer
-    output logic        qr_dist_valid_o,
-    input  logic        qr_dist_ready_i,
-    output vtm_qr_vec_t qr_dist_data_o,
+    output logic          qr_dist_valid_o,
+    input  logic          qr_dist_ready_i,
+    output vtm_qr_vec_t   qr_dist_data_o,
     // Direction record per H to the rotation replay
-    output logic        qr_rep_valid_o,
-    input  logic        qr_rep_ready_i,
-    output vtm_dirrec_t qr_rep_rec_o
+    output logic          qr_rep_valid_o,
+    input  logic          qr_rep_ready_i,
+    output vtm_dirrec_t   qr_rep_rec_o,
+    // Header of the tile whose record is on qr_rep_rec_o (record entry), valid with it
+    output vtm_tile_hdr_t qr_rep_hdr_o
 );
 
   localparam int unsigned S2Slots = 4;
@@ -221,6 +223,7 @@ module vtm_qr_engine
       .qr_rep_valid_o   (qr_rep_valid_o),
       .qr_rep_ready_i   (qr_rep_ready_i),
       .qr_rep_rec_o     (qr_rep_rec_o),
+      .qr_rep_hdr_o     (qr_rep_hdr_o),
       .tile_out_o       (tile_out),
       .busy_o           (stage_busy[BusyW-1])
   );

@@ -7,7 +7,8 @@
 //   z_v[i] for i < NT rounded to Q5.10 (rs(w, 5), saturation); every other entry, and the
 //   imaginary part of the diagonal, is 0. Once R and every z are converted the vectors leave
 //   (vtm_qr_vec_t, R repeated) on consecutive cycles; the direction record of a TILE_H tile with
-//   group_last = 0 is offered once R is converted (its last vectoring has then been written).
+//   group_last = 0 is offered once R is converted (its last vectoring has then been written),
+//   with the tile's header beside it (qr_rep_hdr_o: record entry and generation).
 //   The slot is free when every vector and the record have been taken and S4 has sent its last
 //   result.
 // Latency: 1 cycle from the last z word to the first vector; 3 from the last R word.
@@ -18,30 +19,31 @@ module vtm_qr_out_stage
 #(
     parameter vtm_mod_e MOD_MAX = MOD_QAM256
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // From S4
-    output logic                         prev_load_ready_o,
-    output logic         [QR_SLOT_W-1:0] prev_load_slot_o,
-    input  logic                         prev_load_valid_i,
-    input  vtm_qr_mat_t                  prev_load_mat_i,
-    input  vtm_qr_tags_t                 prev_load_tags_i,
-    input  vtm_qr_meta_t                 prev_load_meta_i,
-    input  logic                         prev_load_busy_i,
-    input  vtm_qr_wr_t                   prev_fwd_i,
-    input  logic                         prev_done_valid_i,
-    input  logic         [QR_SLOT_W-1:0] prev_done_slot_i,
+    output logic                          prev_load_ready_o,
+    output logic          [QR_SLOT_W-1:0] prev_load_slot_o,
+    input  logic                          prev_load_valid_i,
+    input  vtm_qr_mat_t                   prev_load_mat_i,
+    input  vtm_qr_tags_t                  prev_load_tags_i,
+    input  vtm_qr_meta_t                  prev_load_meta_i,
+    input  logic                          prev_load_busy_i,
+    input  vtm_qr_wr_t                    prev_fwd_i,
+    input  logic                          prev_done_valid_i,
+    input  logic          [QR_SLOT_W-1:0] prev_done_slot_i,
     // Vectors to the distributor
-    output logic                         qr_dist_valid_o,
-    input  logic                         qr_dist_ready_i,
-    output vtm_qr_vec_t                  qr_dist_data_o,
+    output logic                          qr_dist_valid_o,
+    input  logic                          qr_dist_ready_i,
+    output vtm_qr_vec_t                   qr_dist_data_o,
     // Direction record to the rotation replay
-    output logic                         qr_rep_valid_o,
-    input  logic                         qr_rep_ready_i,
-    output vtm_dirrec_t                  qr_rep_rec_o,
+    output logic                          qr_rep_valid_o,
+    input  logic                          qr_rep_ready_i,
+    output vtm_dirrec_t                   qr_rep_rec_o,
+    output vtm_tile_hdr_t                 qr_rep_hdr_o,
     // A tile's first vector taken (it no longer counts for admission), and a tile is held
-    output logic                         tile_out_o,
-    output logic                         busy_o
+    output logic                          tile_out_o,
+    output logic                          busy_o
 );
 
   localparam int unsigned NSel = int'(MOD_MAX) + 1;
@@ -363,6 +365,7 @@ module vtm_qr_out_stage
   // The record is offered with R complete, so never after the tile's first vector.
   assign qr_rep_valid_o = full_q && r_done && rec_needed && !rec_taken_q;
   assign qr_rep_rec_o = bank_meta[0].rec;
+  assign qr_rep_hdr_o = hdr;
   assign busy_o = full_q;
   assign tile_out_o = vec_take && (vec_q == '0);
 

@@ -11,26 +11,27 @@ module vtm_tb_beat_wr
   import vtm_pkg::*;
 #(
     parameter  int unsigned AXI_DW = 128,
+    parameter  int unsigned SLOTS  = 2,
     localparam int unsigned Lanes  = AXI_DW / 32,
     localparam int unsigned LaneW  = (Lanes > 1) ? $clog2(Lanes) : 1,
     localparam int unsigned BankAw = $clog2(TB_SLOT_ELEMS / Lanes),
     localparam int unsigned CountW = $clog2(Lanes + 1)
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
     // Read DMA beats
-    input  logic                                    rd_tb_valid_i,
-    input  vtm_tb_beat_t                            rd_tb_beat_i,
-    input  logic         [  AXI_DW-1:0]             rd_tb_data_i,
+    input  logic                                     rd_tb_valid_i,
+    input  vtm_tb_beat_t                             rd_tb_beat_i,
+    input  logic         [   AXI_DW-1:0]             rd_tb_data_i,
     // Bank write ports: one enable per slot and bank, address and data per bank
-    output logic         [TB_SLOTS-1:0][ Lanes-1:0] wr_bank_we_o,
-    output logic         [   Lanes-1:0][BankAw-1:0] wr_bank_addr_o,
-    output vtm_sample_t  [   Lanes-1:0]             wr_bank_data_o,
+    output logic         [    SLOTS-1:0][ Lanes-1:0] wr_bank_we_o,
+    output logic         [    Lanes-1:0][BankAw-1:0] wr_bank_addr_o,
+    output vtm_sample_t  [    Lanes-1:0]             wr_bank_data_o,
     // Fill report of the beat being written
-    output logic                                    wr_fill_valid_o,
-    output logic                                    wr_fill_slot_o,
-    output logic         [  CountW-1:0]             wr_fill_count_o,
-    output logic                                    wr_fill_err_o
+    output logic                                     wr_fill_valid_o,
+    output logic         [TB_SLOT_W-1:0]             wr_fill_slot_o,
+    output logic         [   CountW-1:0]             wr_fill_count_o,
+    output logic                                     wr_fill_err_o
 );
 
   localparam int unsigned ElemHiW = TB_ELEM_W - LaneW;
@@ -47,7 +48,7 @@ module vtm_tb_beat_wr
 
   // Registered beat: the valid flag is control (reset), the payload is datapath (enable only).
   logic                        beat_valid_q;
-  logic                        beat_slot_q;
+  logic        [TB_SLOT_W-1:0] beat_slot_q;
   logic        [TB_ELEM_W-1:0] beat_elem0_q;
   logic        [    Lanes-1:0] beat_lane_valid_q;
   logic                        beat_err_q;
@@ -63,7 +64,7 @@ module vtm_tb_beat_wr
 
   always_ff @(posedge clk_i) begin
     if (rd_tb_valid_i) begin
-      beat_slot_q       <= rd_tb_beat_i.slot[0];
+      beat_slot_q       <= rd_tb_beat_i.slot;
       beat_elem0_q      <= rd_tb_beat_i.elem_lane0;
       beat_lane_valid_q <= rd_tb_beat_i.lane_valid[Lanes-1:0];
       beat_err_q        <= rd_tb_beat_i.err;
@@ -88,8 +89,9 @@ module vtm_tb_beat_wr
       row = elem0_hi + ElemHiW'(LaneW'(b) < elem0_lo);
       wr_bank_addr_o[b] = row[BankAw-1:0];
       wr_bank_data_o[b] = beat_data_q[lane];
-      for (int unsigned s = 0; s < TB_SLOTS; s++) begin
-        wr_bank_we_o[s][b] = beat_valid_q && beat_lane_valid_q[lane] && (beat_slot_q == 1'(s));
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        wr_bank_we_o[s][b] = beat_valid_q && beat_lane_valid_q[lane]
+                             && (beat_slot_q == TB_SLOT_W'(s));
       end
     end
   end

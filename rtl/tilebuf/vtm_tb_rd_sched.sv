@@ -5,9 +5,10 @@
 //   nvec y vectors: for row i = 0..NR-1, H[i][0..NT-1] (slot elements i*NT + j, consecutive),
 //   then element i of y vector k = 0..nvec-1 (slot element TB_Y_OFFSET + k*NR + i). Element
 //   addresses are accumulated (no multiply). One read per cycle while rd_issue_ok_i is high.
-// Latency: the first read of a tile issues two cycles after its slot is seen complete at the
+// Latency: the first read of a tile issues one cycle after its slot is seen complete at the
 //   queue head (one cycle to load the counters); reads of a tile are back to back.
-// Handshakes: the order queue head is popped (slot_sched_ready_o) with the tile's last read.
+// Handshakes: the order queue head (a TILE_H slot) is popped (slot_sched_ready_o) when the tile
+//   starts, so a younger TILE_Y tile can start on the replay path while this one streams.
 module vtm_tb_rd_sched
   import vtm_pkg::*;
 (
@@ -16,7 +17,7 @@ module vtm_tb_rd_sched
     // Head of the slot order queue and the sizes of its tile
     input  logic                 slot_sched_valid_i,
     output logic                 slot_sched_ready_o,
-    input  logic                 slot_sched_slot_i,
+    input  logic [TB_SLOT_W-1:0] slot_sched_slot_i,
     input  logic                 slot_sched_complete_i,
     input  logic [     NT_W-1:0] slot_sched_nt_i,
     input  logic [     NR_W-1:0] slot_sched_nr_i,
@@ -25,7 +26,7 @@ module vtm_tb_rd_sched
     input  logic                 rd_issue_ok_i,
     // Read request to the banks
     output logic                 rd_req_valid_o,
-    output logic                 rd_req_slot_o,
+    output logic [TB_SLOT_W-1:0] rd_req_slot_o,
     output logic [TB_ELEM_W-1:0] rd_req_elem_o,
     output logic                 rd_req_first_o,
     output logic                 rd_req_last_o
@@ -40,7 +41,7 @@ module vtm_tb_rd_sched
   logic                          active_d;
   logic                          start;
   logic                          issue;
-  logic                          slot_q;
+  logic          [TB_SLOT_W-1:0] slot_q;
   vtm_tb_phase_e                 phase_q;
   vtm_tb_phase_e                 phase_d;
   logic          [     NR_W-1:0] row_q;
@@ -123,7 +124,7 @@ module vtm_tb_rd_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q    <= 1'b0;
-      slot_q      <= 1'b0;
+      slot_q      <= '0;
       phase_q     <= PHASE_H;
       row_q       <= '0;
       col_q       <= '0;
@@ -154,7 +155,7 @@ module vtm_tb_rd_sched
     end
   end
 
-  assign slot_sched_ready_o = issue & tile_last;
+  assign slot_sched_ready_o = start;
   assign rd_req_valid_o     = issue;
   assign rd_req_slot_o      = slot_q;
   assign rd_req_elem_o      = (phase_q == PHASE_H) ? h_ptr_q : y_ptr_q;

@@ -1,36 +1,46 @@
-// vtm_tile_buf: double-buffered tile store in front of one QR engine.
-// Function: two tile slots (ping-pong), each in AXI_DW/32 single-port RAM banks of one complex
-//   element. Read-data beats (any order, interleaved across slots, any lane alignment) are
-//   written into their slot; each slot counts its elements against its tile command and ORs the
-//   beats' error flags. Complete slots drain in command order into the QR engine, one complex
-//   element per cycle in the QR input schedule (H row i, then element i of each y vector). A
-//   slot credit pulse returns to the job manager when the tile's last element has been taken.
+// vtm_tile_buf: tile store in front of one QR engine and its rotation replay.
+// Function: SLOTS tile slots, each in AXI_DW/32 single-port RAM banks of one complex element.
+//   Read-data beats (any order, interleaved across slots, any lane alignment) are written into
+//   their slot; each slot counts its elements against its tile command and ORs the beats' error
+//   flags. Complete slots start in command order per kind: TILE_H tiles into the QR engine, one
+//   complex element per cycle in the QR input schedule (H row i, then element i of each y
+//   vector); TILE_Y tiles to the rotation replay, one whole y vector per transfer, each after
+//   every older TILE_H tile has started. The paths read different slots (banks per slot), so a
+//   TILE_Y tile drains while an older TILE_H tile streams, and a TILE_H tile starts while older
+//   TILE_Y tiles wait for their record. Each released slot is reported with its index.
 // Latency: from the cycle a slot's last beat is presented to tb_qr_valid_o of its first element,
-//   5 cycles (beat register, bank write and fill count, schedule start, RAM read, output queue)
-//   when the read port is idle; elements then flow at one per cycle.
-// Handshakes: jm_tb_cmd valid/ready; rd_tb beats always accepted; tb_qr valid/ready with the
-//   payload held while valid && !ready; tb_jm_slot_free_o single-cycle pulse.
+//   5 cycles when the QR path is idle; elements then flow at one per cycle. To tb_rep_valid_o of
+//   a TILE_Y tile's first vector, 5 cycles when the replay path is idle; then one per cycle.
+// Handshakes: jm_tb_cmd valid/ready; rd_tb beats always accepted; tb_qr and tb_rep valid/ready
+//   with the payload held while valid && !ready; tb_jm_slot_free_o single-cycle pulse with
+//   tb_jm_slot_free_slot_o, one per cycle (a second release in a cycle is reported next cycle).
 module vtm_tile_buf
   import vtm_pkg::*;
 #(
-    parameter int unsigned AXI_DW = 128
+    parameter int unsigned AXI_DW = 128,
+    parameter int unsigned SLOTS  = 2
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Tile commands from the job manager, in slot order
-    input  logic                       jm_tb_cmd_valid_i,
-    output logic                       jm_tb_cmd_ready_o,
-    input  vtm_tile_cmd_t              jm_tb_cmd_i,
+    input  logic                          jm_tb_cmd_valid_i,
+    output logic                          jm_tb_cmd_ready_o,
+    input  vtm_tile_cmd_t                 jm_tb_cmd_i,
     // Read-data beats from the read DMA, always accepted
-    input  logic                       rd_tb_valid_i,
-    input  vtm_tb_beat_t               rd_tb_beat_i,
-    input  logic          [AXI_DW-1:0] rd_tb_data_i,
-    // Slot credit to the job manager: pulse when a slot has drained
-    output logic                       tb_jm_slot_free_o,
+    input  logic                          rd_tb_valid_i,
+    input  vtm_tb_beat_t                  rd_tb_beat_i,
+    input  logic          [   AXI_DW-1:0] rd_tb_data_i,
+    // Slot free report to the job manager: pulse and index of a released slot
+    output logic                          tb_jm_slot_free_o,
+    output logic          [TB_SLOT_W-1:0] tb_jm_slot_free_slot_o,
     // Elements to the QR engine, one complex number per transfer
-    output logic                       tb_qr_valid_o,
-    input  logic                       tb_qr_ready_i,
-    output vtm_qr_in_t                 tb_qr_data_o
+    output logic                          tb_qr_valid_o,
+    input  logic                          tb_qr_ready_i,
+    output vtm_qr_in_t                    tb_qr_data_o,
+    // y vectors of TILE_Y tiles to the rotation replay, one whole vector per transfer
+    output logic                          tb_rep_valid_o,
+    input  logic                          tb_rep_ready_i,
+    output vtm_rep_in_t                   tb_rep_data_o
 );
 
   localparam int unsigned Lanes = AXI_DW / 32;
@@ -42,49 +52,68 @@ module vtm_tile_buf
   // pushed and the head, so reads issue every cycle while the QR engine takes every cycle.
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned SlotIdxW = $clog2(SLOTS);
 
   if ((AXI_DW != 64) && (AXI_DW != 128)) begin : gen_dw_check
     $error("vtm_tile_buf: AXI_DW must be 64 or 128");
+  end
+  if ((SLOTS < 2) || (SLOTS > TB_SLOTS_MAX)) begin : gen_slots_check
+    $error("vtm_tile_buf: SLOTS must be 2..TB_SLOTS_MAX");
   end
   if ((BankDepth < 2) || ((BankDepth & (BankDepth - 1)) != 0)) begin : gen_bank_check
     $error("vtm_tile_buf: the bank depth must be a power of two, at least 2");
   end
 
   typedef struct packed {
-    logic                slot;
+    logic [TB_SLOT_W-1:0] slot;
     vtm_sample_t sample;
-    logic                first;
-    logic                last;
+    logic                 first;
+    logic                 last;
   } vtm_tb_out_t;
 
   // Write side.
-  logic          [ TB_SLOTS-1:0][ Lanes-1:0] wr_bank_we;
+  logic          [    SLOTS-1:0][ Lanes-1:0] wr_bank_we;
   logic          [    Lanes-1:0][BankAw-1:0] wr_bank_addr;
   vtm_sample_t   [    Lanes-1:0]             wr_bank_data;
   logic                                      wr_fill_valid;
-  logic                                      wr_fill_slot;
+  logic          [TB_SLOT_W-1:0]             wr_fill_slot;
   logic          [ FillCntW-1:0]             wr_fill_count;
   logic                                      wr_fill_err;
   // Slot state and read schedule.
-  logic                                      slot_sched_valid;
+  logic                                      slot_h_valid;
+  logic          [TB_SLOT_W-1:0]             slot_h_slot;
+  logic                                      slot_h_complete;
+  logic                                      slot_y_valid;
+  logic          [TB_SLOT_W-1:0]             slot_y_slot;
+  logic                                      slot_y_complete;
   logic                                      slot_sched_ready;
-  logic                                      slot_sched_slot;
-  logic                                      slot_sched_complete;
-  vtm_tile_hdr_t [ TB_SLOTS-1:0]             slot_hdr;
-  logic          [ TB_SLOTS-1:0]             slot_err;
+  logic                                      slot_rep_start;
+  vtm_tile_hdr_t [    SLOTS-1:0]             slot_hdr;
+  logic          [    SLOTS-1:0]             slot_err;
   logic                                      rd_issue_ok;
   logic                                      rd_req_valid;
-  logic                                      rd_req_slot;
+  logic          [TB_SLOT_W-1:0]             rd_req_slot;
   logic          [TB_ELEM_W-1:0]             rd_req_elem;
   logic                                      rd_req_first;
   logic                                      rd_req_last;
   // RAM read stage.
   logic                                      rd_valid_q;
-  logic                                      rd_slot_q;
+  logic          [TB_SLOT_W-1:0]             rd_slot_q;
   logic          [    LaneW-1:0]             rd_bank_q;
   logic                                      rd_first_q;
   logic                                      rd_last_q;
-  vtm_sample_t   [ TB_SLOTS-1:0][ Lanes-1:0] bank_rdata;
+  vtm_sample_t   [    SLOTS-1:0][ Lanes-1:0] bank_rdata;
+  // Replay read path.
+  logic          [TB_SLOT_W-1:0]             rep_rd_slot;
+  logic          [    Lanes-1:0]             rep_rd_re;
+  logic          [    Lanes-1:0][BankAw-1:0] rep_rd_addr;
+  logic          [ SlotIdxW-1:0]             rep_rd_slot_q;
+  vtm_sample_t   [    Lanes-1:0]             rep_rd_data;
+  logic          [     YT_W-1:0]             rep_out_vec;
+  logic                                      rep_out_last;
+  vtm_sample_t   [   NR_MAX-1:0]             rep_out_y;
+  logic                                      rep_release;
+  logic          [TB_SLOT_W-1:0]             rep_release_slot;
   vtm_tb_out_t                               out_push_data;
   logic                                      unused_out_in_ready;
   vtm_tb_out_t                               out_head;
@@ -92,7 +121,8 @@ module vtm_tile_buf
   logic                                      out_pop;
 
   vtm_tb_beat_wr #(
-      .AXI_DW(AXI_DW)
+      .AXI_DW(AXI_DW),
+      .SLOTS (SLOTS)
   ) u_beat_wr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -109,6 +139,7 @@ module vtm_tile_buf
   );
 
   vtm_tb_slot_ctrl #(
+      .SLOTS     (SLOTS),
       .FILL_CNT_W(FillCntW)
   ) u_slot_ctrl (
       .clk_i                  (clk_i),
@@ -120,27 +151,34 @@ module vtm_tile_buf
       .wr_fill_slot_i         (wr_fill_slot),
       .wr_fill_count_i        (wr_fill_count),
       .wr_fill_err_i          (wr_fill_err),
-      .slot_sched_valid_o     (slot_sched_valid),
-      .slot_sched_ready_i     (slot_sched_ready),
-      .slot_sched_slot_o      (slot_sched_slot),
-      .slot_sched_complete_o  (slot_sched_complete),
+      .slot_h_valid_o         (slot_h_valid),
+      .slot_h_pop_i           (slot_sched_ready),
+      .slot_h_slot_o          (slot_h_slot),
+      .slot_h_complete_o      (slot_h_complete),
+      .slot_y_valid_o         (slot_y_valid),
+      .slot_y_pop_i           (slot_rep_start),
+      .slot_y_slot_o          (slot_y_slot),
+      .slot_y_complete_o      (slot_y_complete),
       .slot_hdr_o             (slot_hdr),
       .slot_err_o             (slot_err),
-      .out_slot_release_i     (out_pop & out_head.last),
-      .out_slot_release_slot_i(out_head.slot),
-      .tb_jm_slot_free_o      (tb_jm_slot_free_o)
+      .qr_slot_release_i      (out_pop & out_head.last),
+      .qr_slot_release_slot_i (out_head.slot),
+      .rep_slot_release_i     (rep_release),
+      .rep_slot_release_slot_i(rep_release_slot),
+      .tb_jm_slot_free_o      (tb_jm_slot_free_o),
+      .tb_jm_slot_free_slot_o (tb_jm_slot_free_slot_o)
   );
 
   vtm_tb_rd_sched u_rd_sched (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .slot_sched_valid_i   (slot_sched_valid),
+      .slot_sched_valid_i   (slot_h_valid),
       .slot_sched_ready_o   (slot_sched_ready),
-      .slot_sched_slot_i    (slot_sched_slot),
-      .slot_sched_complete_i(slot_sched_complete),
-      .slot_sched_nt_i      (slot_hdr[slot_sched_slot].params.nt),
-      .slot_sched_nr_i      (slot_hdr[slot_sched_slot].params.nr),
-      .slot_sched_nvec_i    (slot_hdr[slot_sched_slot].nvec),
+      .slot_sched_slot_i    (slot_h_slot),
+      .slot_sched_complete_i(slot_h_complete),
+      .slot_sched_nt_i      (slot_hdr[slot_h_slot[SlotIdxW-1:0]].params.nt),
+      .slot_sched_nr_i      (slot_hdr[slot_h_slot[SlotIdxW-1:0]].params.nr),
+      .slot_sched_nvec_i    (slot_hdr[slot_h_slot[SlotIdxW-1:0]].nvec),
       .rd_issue_ok_i        (rd_issue_ok),
       .rd_req_valid_o       (rd_req_valid),
       .rd_req_slot_o        (rd_req_slot),
@@ -149,21 +187,58 @@ module vtm_tile_buf
       .rd_req_last_o        (rd_req_last)
   );
 
+  vtm_tb_rep_rd #(
+      .LANES  (Lanes),
+      .BANK_AW(BankAw)
+  ) u_rep_rd (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .slot_rep_valid_i   (slot_y_valid),
+      .slot_rep_start_o   (slot_rep_start),
+      .slot_rep_slot_i    (slot_y_slot),
+      .slot_rep_complete_i(slot_y_complete),
+      .slot_rep_nr_i      (slot_hdr[slot_y_slot[SlotIdxW-1:0]].params.nr),
+      .slot_rep_nvec_i    (slot_hdr[slot_y_slot[SlotIdxW-1:0]].nvec),
+      .rep_rd_slot_o      (rep_rd_slot),
+      .rep_rd_re_o        (rep_rd_re),
+      .rep_rd_addr_o      (rep_rd_addr),
+      .rep_rd_data_i      (rep_rd_data),
+      .rep_out_valid_o    (tb_rep_valid_o),
+      .rep_out_ready_i    (tb_rep_ready_i),
+      .rep_out_vec_o      (rep_out_vec),
+      .rep_out_last_o     (rep_out_last),
+      .rep_out_y_o        (rep_out_y),
+      .rep_release_o      (rep_release),
+      .rep_release_slot_o (rep_release_slot)
+  );
+
   // Element banks. A slot is never written while it drains (its command and credit are still
-  // held), so the write and read requests of one bank never meet; the checker asserts it.
-  for (genvar s = 0; s < TB_SLOTS; s++) begin : gen_slot
+  // held), and the two read paths never read the same slot (a slot is started by one path
+  // only), so at most one of the write, the QR read and the replay read meets a bank in a
+  // cycle; the checker asserts it.
+  for (genvar s = 0; s < SLOTS; s++) begin : gen_slot
     for (genvar b = 0; b < Lanes; b++) begin : gen_bank
-      logic              bank_re;
+      logic              bank_qr_re;
+      logic              bank_rep_re;
       logic [BankAw-1:0] bank_addr;
-      assign bank_re = rd_req_valid && (int'(rd_req_slot) == s)
-                       && (int'(rd_req_elem[LaneW-1:0]) == b);
-      assign bank_addr = wr_bank_we[s][b] ? wr_bank_addr[b] : rd_req_elem[LaneW+:BankAw];
+      assign bank_qr_re = rd_req_valid && (int'(rd_req_slot) == s)
+                          && (int'(rd_req_elem[LaneW-1:0]) == b);
+      assign bank_rep_re = rep_rd_re[b] && (int'(rep_rd_slot) == s);
+      always_comb begin
+        if (wr_bank_we[s][b]) begin
+          bank_addr = wr_bank_addr[b];
+        end else if (bank_rep_re) begin
+          bank_addr = rep_rd_addr[b];
+        end else begin
+          bank_addr = rd_req_elem[LaneW+:BankAw];
+        end
+      end
       vtm_ram_1p #(
           .WIDTH($bits(vtm_sample_t)),
           .DEPTH(BankDepth)
       ) u_bank (
           .clk_i  (clk_i),
-          .req_i  (wr_bank_we[s][b] | bank_re),
+          .req_i  (wr_bank_we[s][b] | bank_qr_re | bank_rep_re),
           .we_i   (wr_bank_we[s][b]),
           .addr_i (bank_addr),
           .wdata_i(wr_bank_data[b]),
@@ -171,6 +246,16 @@ module vtm_tile_buf
       );
     end
   end
+
+  // Replay read data: the banks of the slot read in the previous cycle. The header and error
+  // flag of the vector at the replay output come from its slot (rep_release_slot names it).
+  always_ff @(posedge clk_i) begin
+    if (rep_rd_re != '0) begin
+      rep_rd_slot_q <= rep_rd_slot[SlotIdxW-1:0];
+    end
+  end
+
+  assign rep_rd_data = bank_rdata[rep_rd_slot_q];
 
   // RAM read stage: which bank answers, and the element's schedule flags.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -192,7 +277,7 @@ module vtm_tile_buf
 
   always_comb begin
     out_push_data.slot   = rd_slot_q;
-    out_push_data.sample = bank_rdata[rd_slot_q][rd_bank_q];
+    out_push_data.sample = bank_rdata[rd_slot_q[SlotIdxW-1:0]][rd_bank_q];
     out_push_data.first  = rd_first_q;
     out_push_data.last   = rd_last_q;
   end
@@ -221,11 +306,19 @@ module vtm_tile_buf
   // The header and error flag come from the slot registers, which hold until the slot is
   // released by its last element; they are therefore stable while an element waits.
   always_comb begin
-    tb_qr_data_o.hdr    = slot_hdr[out_head.slot];
+    tb_qr_data_o.hdr    = slot_hdr[out_head.slot[SlotIdxW-1:0]];
     tb_qr_data_o.sample = out_head.sample;
     tb_qr_data_o.first  = out_head.first;
     tb_qr_data_o.last   = out_head.last;
-    tb_qr_data_o.err    = slot_err[out_head.slot];
+    tb_qr_data_o.err    = slot_err[out_head.slot[SlotIdxW-1:0]];
+  end
+
+  always_comb begin
+    tb_rep_data_o.hdr  = slot_hdr[rep_release_slot[SlotIdxW-1:0]];
+    tb_rep_data_o.vec  = rep_out_vec;
+    tb_rep_data_o.last = rep_out_last;
+    tb_rep_data_o.err  = slot_err[rep_release_slot[SlotIdxW-1:0]];
+    tb_rep_data_o.y    = rep_out_y;
   end
 
 endmodule

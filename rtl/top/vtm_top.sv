@@ -1,8 +1,9 @@
 // vtm_top: Vantage-MIMO receive block, parameterised top level.
 // Function: APB4 register access through the one clock-domain crossing, descriptor rings in the
-//   job manager, AXI4 read DMA into per-engine tile buffers, NUM_QR CORDIC QR engines, the R/z
-//   distributor, NUM_LANES soft-output K-Best lanes, the output reorder buffer and the AXI4 write
-//   DMA that writes LLRs and descriptor status back.
+//   job manager, AXI4 read DMA into per-engine tile buffers, NUM_QR CORDIC QR engines each with
+//   its rotation replay (groups of more than Y_PER_TILE subcarriers per H), the R/z
+//   distributor, NUM_LANES soft-output K-Best lanes, the output reorder buffer and the AXI4
+//   write DMA that writes LLRs and descriptor status back.
 // Latency: a single-vector job takes the sum of the unit latencies (doc/performance.rst).
 // Handshakes: APB4 subordinate on pclk_i; AXI4 manager on clk_i; level interrupts, registered,
 //   in the clk_i domain.
@@ -20,7 +21,9 @@ module vtm_top
     parameter int unsigned AXI_DW        = 128,
     parameter int unsigned TRACE_DEPTH   = 2048,
     parameter int unsigned REORDER_DEPTH = 64,
-    parameter int unsigned LANE_DEPTH    = 2
+    parameter int unsigned LANE_DEPTH    = 2,
+    parameter int unsigned SLOTS         = 8,
+    parameter int unsigned REC_DEPTH     = 8
 ) (
     // Core clock and reset
     input  logic                 clk_i,
@@ -104,6 +107,18 @@ module vtm_top
   if (K_MAX < 1 || K_MAX > K_LIMIT) begin : gen_k_check
     $error("vtm_top: K_MAX must be 1..%0d", K_LIMIT);
   end
+  if (SLOTS < 2 || SLOTS > TB_SLOTS_MAX) begin : gen_slots_check
+    $error("vtm_top: SLOTS must be 2..%0d", TB_SLOTS_MAX);
+  end
+  if (REC_DEPTH < 2 || REC_DEPTH > REC_DEPTH_MAX || (REC_DEPTH & (REC_DEPTH - 1)) != 0)
+  begin : gen_rec_check
+    $error("vtm_top: REC_DEPTH must be a power of two, 2..%0d", REC_DEPTH_MAX);
+  end
+
+  // Tile-order entries: every tile between its dispatch and its last vector at the distributor,
+  // that is the tile slots plus the tiles past their slot inside an engine (QR admission limit)
+  // and its replay, per engine.
+  localparam int unsigned OrderDepth = NUM_QR * (SLOTS + 8);
 
   // ---------------------------------------------------------------------------------------------
   // Reset synchronisers, one per clock domain.
@@ -129,79 +144,89 @@ module vtm_top
   // Interconnect.
   // ---------------------------------------------------------------------------------------------
   // APB crossing <-> register file
-  logic                                    cdc_regs_req_valid;
-  vtm_reg_req_t                            cdc_regs_req;
-  vtm_reg_rsp_t                            regs_cdc_rsp;
+  logic                                                   cdc_regs_req_valid;
+  vtm_reg_req_t                                           cdc_regs_req;
+  vtm_reg_rsp_t                                           regs_cdc_rsp;
   // Register file <-> job manager
-  vtm_ring_cfg_t           [NUM_RINGS-1:0] regs_jm_ring_cfg;
-  vtm_ring_cmd_t           [NUM_RINGS-1:0] regs_jm_ring_cmd;
-  logic                                    regs_jm_llr_inv;
-  vtm_ring_stat_t          [NUM_RINGS-1:0] jm_regs_ring_stat;
-  vtm_ring_evt_t           [NUM_RINGS-1:0] jm_regs_ring_evt;
-  logic                    [          3:0] regs_axi_arcache;
-  logic                    [          2:0] regs_axi_arprot;
-  logic                    [          3:0] regs_axi_awcache;
-  logic                    [          2:0] regs_axi_awprot;
+  vtm_ring_cfg_t           [NUM_RINGS-1:0]                regs_jm_ring_cfg;
+  vtm_ring_cmd_t           [NUM_RINGS-1:0]                regs_jm_ring_cmd;
+  logic                                                   regs_jm_llr_inv;
+  vtm_ring_stat_t          [NUM_RINGS-1:0]                jm_regs_ring_stat;
+  vtm_ring_evt_t           [NUM_RINGS-1:0]                jm_regs_ring_evt;
+  logic                    [          3:0]                regs_axi_arcache;
+  logic                    [          2:0]                regs_axi_arprot;
+  logic                    [          3:0]                regs_axi_awcache;
+  logic                    [          2:0]                regs_axi_awprot;
   // Job manager <-> read DMA
-  logic                                    jm_rd_fetch_valid;
-  logic                                    jm_rd_fetch_ready;
-  vtm_fetch_cmd_t                          jm_rd_fetch;
-  logic                                    rd_jm_desc_valid;
-  logic                                    rd_jm_desc_ready;
-  vtm_desc_beat_t                          rd_jm_desc_beat;
-  logic                    [   AXI_DW-1:0] rd_jm_desc_data;
-  logic                                    rd_jm_err_valid;
-  vtm_rd_err_t                             rd_jm_err;
+  logic                                                   jm_rd_fetch_valid;
+  logic                                                   jm_rd_fetch_ready;
+  vtm_fetch_cmd_t                                         jm_rd_fetch;
+  logic                                                   rd_jm_desc_valid;
+  logic                                                   rd_jm_desc_ready;
+  vtm_desc_beat_t                                         rd_jm_desc_beat;
+  logic                    [   AXI_DW-1:0]                rd_jm_desc_data;
+  logic                                                   rd_jm_err_valid;
+  vtm_rd_err_t                                            rd_jm_err;
   // Job manager <-> tile buffers
-  logic                    [   NUM_QR-1:0] jm_tb_cmd_valid;
-  logic                    [   NUM_QR-1:0] jm_tb_cmd_ready;
-  vtm_tile_cmd_t                           jm_tb_cmd;
-  logic                    [   NUM_QR-1:0] tb_jm_slot_free;
+  logic                    [   NUM_QR-1:0]                jm_tb_cmd_valid;
+  logic                    [   NUM_QR-1:0]                jm_tb_cmd_ready;
+  vtm_tile_cmd_t                                          jm_tb_cmd;
+  logic                    [   NUM_QR-1:0]                tb_jm_slot_free;
+  logic                    [   NUM_QR-1:0][TB_SLOT_W-1:0] tb_jm_slot_free_slot;
   // Read DMA -> tile buffers
-  logic                    [   NUM_QR-1:0] rd_tb_valid;
-  vtm_tb_beat_t                            rd_tb_beat;
-  logic                    [   AXI_DW-1:0] rd_tb_data;
+  logic                    [   NUM_QR-1:0]                rd_tb_valid;
+  vtm_tb_beat_t                                           rd_tb_beat;
+  logic                    [   AXI_DW-1:0]                rd_tb_data;
   // Tile buffers -> QR engines
-  logic                    [   NUM_QR-1:0] tb_qr_valid;
-  logic                    [   NUM_QR-1:0] tb_qr_ready;
-  vtm_qr_in_t              [   NUM_QR-1:0] tb_qr_data;
+  logic                    [   NUM_QR-1:0]                tb_qr_valid;
+  logic                    [   NUM_QR-1:0]                tb_qr_ready;
+  vtm_qr_in_t              [   NUM_QR-1:0]                tb_qr_data;
   // QR engines -> distributor
-  logic                    [   NUM_QR-1:0] qr_dist_valid;
-  logic                    [   NUM_QR-1:0] qr_dist_ready;
-  vtm_qr_vec_t             [   NUM_QR-1:0] qr_dist_data;
-  // QR engines -> rotation replay. The replay is not built: the records are accepted and
-  // dropped, and the job manager refuses descriptors whose groups would need replay.
-  // verilator lint_off UNUSEDSIGNAL
-  logic                    [   NUM_QR-1:0] qr_rep_valid;
-  vtm_qr_pkg::vtm_dirrec_t [   NUM_QR-1:0] qr_rep_rec;
-  // verilator lint_on UNUSEDSIGNAL
-  // Job manager -> distributor: tile order
-  logic                                    jm_dist_order_valid;
-  logic                                    jm_dist_order_ready;
-  logic                    [ QR_IDX_W-1:0] jm_dist_order_engine;
+  logic                    [   NUM_QR-1:0]                qr_dist_valid;
+  logic                    [   NUM_QR-1:0]                qr_dist_ready;
+  vtm_qr_vec_t             [   NUM_QR-1:0]                qr_dist_data;
+  // QR engines -> rotation replays: direction records with their tile headers
+  logic                    [   NUM_QR-1:0]                qr_rep_valid;
+  logic                    [   NUM_QR-1:0]                qr_rep_ready;
+  vtm_qr_pkg::vtm_dirrec_t [   NUM_QR-1:0]                qr_rep_rec;
+  vtm_tile_hdr_t           [   NUM_QR-1:0]                qr_rep_hdr;
+  // Tile buffers -> rotation replays: y vectors of TILE_Y tiles
+  logic                    [   NUM_QR-1:0]                tb_rep_valid;
+  logic                    [   NUM_QR-1:0]                tb_rep_ready;
+  vtm_rep_in_t             [   NUM_QR-1:0]                tb_rep_data;
+  // Rotation replays -> distributor
+  logic                    [   NUM_QR-1:0]                rep_dist_valid;
+  logic                    [   NUM_QR-1:0]                rep_dist_ready;
+  vtm_rep_vec_t            [   NUM_QR-1:0]                rep_dist_data;
+  // Job manager <-> distributor: tile order, record entry free reports
+  logic                                                   jm_dist_order_valid;
+  logic                                                   jm_dist_order_ready;
+  vtm_dist_order_t                                        jm_dist_order;
+  logic                                                   dist_jm_rec_free_valid;
+  vtm_rec_free_t                                          dist_jm_rec_free;
   // Distributor <-> lanes
-  logic                    [NUM_LANES-1:0] dist_lane_valid;
-  vtm_lane_in_t                            dist_lane_data;
-  logic                    [NUM_LANES-1:0] lane_dist_credit;
+  logic                    [NUM_LANES-1:0]                dist_lane_valid;
+  vtm_lane_in_t                                           dist_lane_data;
+  logic                    [NUM_LANES-1:0]                lane_dist_credit;
   // Lanes -> output reorder
-  logic                    [NUM_LANES-1:0] lane_rob_valid;
-  logic                    [NUM_LANES-1:0] lane_rob_ready;
-  vtm_lane_out_t           [NUM_LANES-1:0] lane_rob_data;
-  logic                                    rob_dist_free;
+  logic                    [NUM_LANES-1:0]                lane_rob_valid;
+  logic                    [NUM_LANES-1:0]                lane_rob_ready;
+  vtm_lane_out_t           [NUM_LANES-1:0]                lane_rob_data;
+  logic                                                   rob_dist_free;
   // Output reorder -> write DMA
-  logic                                    rob_wr_valid;
-  logic                                    rob_wr_ready;
-  vtm_wr_vec_t                             rob_wr_vec;
+  logic                                                   rob_wr_valid;
+  logic                                                   rob_wr_ready;
+  vtm_wr_vec_t                                            rob_wr_vec;
   // Write DMA <-> job manager
-  logic                                    wr_jm_retire_valid;
-  vtm_retire_t                             wr_jm_retire;
-  logic                                    jm_wr_status_valid;
-  logic                                    jm_wr_status_ready;
-  vtm_status_wr_t                          jm_wr_status;
-  logic                                    wr_jm_status_ack_valid;
-  vtm_status_ack_t                         wr_jm_status_ack;
+  logic                                                   wr_jm_retire_valid;
+  vtm_retire_t                                            wr_jm_retire;
+  logic                                                   jm_wr_status_valid;
+  logic                                                   jm_wr_status_ready;
+  vtm_status_wr_t                                         jm_wr_status;
+  logic                                                   wr_jm_status_ack_valid;
+  vtm_status_ack_t                                        wr_jm_status_ack;
   // Kill mask
-  vtm_ctx_mask_t                           jm_kill_mask;
+  vtm_ctx_mask_t                                          jm_kill_mask;
 
   // ---------------------------------------------------------------------------------------------
   // Register access.
@@ -263,11 +288,14 @@ module vtm_top
   // Job manager.
   // ---------------------------------------------------------------------------------------------
   vtm_job_mgr #(
-      .NUM_RINGS(NUM_RINGS),
-      .NUM_QR   (NUM_QR),
-      .K_MAX    (K_MAX),
-      .MOD_MAX  (MOD_MAX),
-      .AXI_DW   (AXI_DW)
+      .NUM_RINGS  (NUM_RINGS),
+      .NUM_QR     (NUM_QR),
+      .K_MAX      (K_MAX),
+      .MOD_MAX    (MOD_MAX),
+      .AXI_DW     (AXI_DW),
+      .SLOTS      (SLOTS),
+      .REC_DEPTH  (REC_DEPTH),
+      .ORDER_DEPTH(OrderDepth)
   ) u_job_mgr (
       .clk_i                   (clk_i),
       .rst_ni                  (core_rst_n),
@@ -288,9 +316,12 @@ module vtm_top
       .jm_tb_cmd_ready_i       (jm_tb_cmd_ready),
       .jm_tb_cmd_o             (jm_tb_cmd),
       .tb_jm_slot_free_i       (tb_jm_slot_free),
+      .tb_jm_slot_free_slot_i  (tb_jm_slot_free_slot),
       .jm_dist_order_valid_o   (jm_dist_order_valid),
       .jm_dist_order_ready_i   (jm_dist_order_ready),
-      .jm_dist_order_engine_o  (jm_dist_order_engine),
+      .jm_dist_order_o         (jm_dist_order),
+      .dist_jm_rec_free_valid_i(dist_jm_rec_free_valid),
+      .dist_jm_rec_free_i      (dist_jm_rec_free),
       .wr_jm_retire_valid_i    (wr_jm_retire_valid),
       .wr_jm_retire_i          (wr_jm_retire),
       .jm_wr_status_valid_o    (jm_wr_status_valid),
@@ -351,20 +382,25 @@ module vtm_top
 
   for (genvar e = 0; e < NUM_QR; e++) begin : gen_engine
     vtm_tile_buf #(
-        .AXI_DW(AXI_DW)
+        .AXI_DW(AXI_DW),
+        .SLOTS (SLOTS)
     ) u_tile_buf (
-        .clk_i            (clk_i),
-        .rst_ni           (core_rst_n),
-        .jm_tb_cmd_valid_i(jm_tb_cmd_valid[e]),
-        .jm_tb_cmd_ready_o(jm_tb_cmd_ready[e]),
-        .jm_tb_cmd_i      (jm_tb_cmd),
-        .rd_tb_valid_i    (rd_tb_valid[e]),
-        .rd_tb_beat_i     (rd_tb_beat),
-        .rd_tb_data_i     (rd_tb_data),
-        .tb_jm_slot_free_o(tb_jm_slot_free[e]),
-        .tb_qr_valid_o    (tb_qr_valid[e]),
-        .tb_qr_ready_i    (tb_qr_ready[e]),
-        .tb_qr_data_o     (tb_qr_data[e])
+        .clk_i                 (clk_i),
+        .rst_ni                (core_rst_n),
+        .jm_tb_cmd_valid_i     (jm_tb_cmd_valid[e]),
+        .jm_tb_cmd_ready_o     (jm_tb_cmd_ready[e]),
+        .jm_tb_cmd_i           (jm_tb_cmd),
+        .rd_tb_valid_i         (rd_tb_valid[e]),
+        .rd_tb_beat_i          (rd_tb_beat),
+        .rd_tb_data_i          (rd_tb_data),
+        .tb_jm_slot_free_o     (tb_jm_slot_free[e]),
+        .tb_jm_slot_free_slot_o(tb_jm_slot_free_slot[e]),
+        .tb_qr_valid_o         (tb_qr_valid[e]),
+        .tb_qr_ready_i         (tb_qr_ready[e]),
+        .tb_qr_data_o          (tb_qr_data[e]),
+        .tb_rep_valid_o        (tb_rep_valid[e]),
+        .tb_rep_ready_i        (tb_rep_ready[e]),
+        .tb_rep_data_o         (tb_rep_data[e])
     );
 
     vtm_qr_engine #(
@@ -379,8 +415,26 @@ module vtm_top
         .qr_dist_ready_i(qr_dist_ready[e]),
         .qr_dist_data_o (qr_dist_data[e]),
         .qr_rep_valid_o (qr_rep_valid[e]),
-        .qr_rep_ready_i (1'b1),
-        .qr_rep_rec_o   (qr_rep_rec[e])
+        .qr_rep_ready_i (qr_rep_ready[e]),
+        .qr_rep_rec_o   (qr_rep_rec[e]),
+        .qr_rep_hdr_o   (qr_rep_hdr[e])
+    );
+
+    vtm_rot_replay #(
+        .REC_DEPTH(REC_DEPTH)
+    ) u_rot_replay (
+        .clk_i           (clk_i),
+        .rst_ni          (core_rst_n),
+        .qr_rep_valid_i  (qr_rep_valid[e]),
+        .qr_rep_ready_o  (qr_rep_ready[e]),
+        .qr_rep_rec_i    (qr_rep_rec[e]),
+        .qr_rep_hdr_i    (qr_rep_hdr[e]),
+        .tb_rep_valid_i  (tb_rep_valid[e]),
+        .tb_rep_ready_o  (tb_rep_ready[e]),
+        .tb_rep_data_i   (tb_rep_data[e]),
+        .rep_dist_valid_o(rep_dist_valid[e]),
+        .rep_dist_ready_i(rep_dist_ready[e]),
+        .rep_dist_data_o (rep_dist_data[e])
     );
   end
 
@@ -389,23 +443,29 @@ module vtm_top
   // ---------------------------------------------------------------------------------------------
   vtm_rz_dist #(
       .NUM_QR       (NUM_QR),
+      .REC_DEPTH    (REC_DEPTH),
       .NUM_LANES    (NUM_LANES),
       .LANE_DEPTH   (LANE_DEPTH),
       .REORDER_DEPTH(REORDER_DEPTH)
   ) u_rz_dist (
-      .clk_i                 (clk_i),
-      .rst_ni                (core_rst_n),
-      .jm_dist_order_valid_i (jm_dist_order_valid),
-      .jm_dist_order_ready_o (jm_dist_order_ready),
-      .jm_dist_order_engine_i(jm_dist_order_engine),
-      .qr_dist_valid_i       (qr_dist_valid),
-      .qr_dist_ready_o       (qr_dist_ready),
-      .qr_dist_data_i        (qr_dist_data),
-      .kill_mask_i           (jm_kill_mask),
-      .rob_dist_free_i       (rob_dist_free),
-      .dist_lane_valid_o     (dist_lane_valid),
-      .dist_lane_data_o      (dist_lane_data),
-      .lane_dist_credit_i    (lane_dist_credit)
+      .clk_i                   (clk_i),
+      .rst_ni                  (core_rst_n),
+      .jm_dist_order_valid_i   (jm_dist_order_valid),
+      .jm_dist_order_ready_o   (jm_dist_order_ready),
+      .jm_dist_order_i         (jm_dist_order),
+      .qr_dist_valid_i         (qr_dist_valid),
+      .qr_dist_ready_o         (qr_dist_ready),
+      .qr_dist_data_i          (qr_dist_data),
+      .rep_dist_valid_i        (rep_dist_valid),
+      .rep_dist_ready_o        (rep_dist_ready),
+      .rep_dist_data_i         (rep_dist_data),
+      .dist_jm_rec_free_valid_o(dist_jm_rec_free_valid),
+      .dist_jm_rec_free_o      (dist_jm_rec_free),
+      .kill_mask_i             (jm_kill_mask),
+      .rob_dist_free_i         (rob_dist_free),
+      .dist_lane_valid_o       (dist_lane_valid),
+      .dist_lane_data_o        (dist_lane_data),
+      .lane_dist_credit_i      (lane_dist_credit)
   );
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane

@@ -78,7 +78,9 @@ module vtm_top_testchip
       .AXI_DW       (64),
       .TRACE_DEPTH  (64),
       .REORDER_DEPTH(16),
-      .LANE_DEPTH   (2)
+      .LANE_DEPTH   (2),
+      .SLOTS        (8),
+      .REC_DEPTH    (8)
   ) u_top (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
