@@ -1,7 +1,8 @@
 # Unit testbenches of the tile buffer (dv/tests/tilebuf) and of the QR engine (dv/tests/qr):
 # class-based environments; the QR scoreboard compares R, z and the direction record bit for bit
 # with the QR reference model over DPI (dv/model/vtm_model_qr.cpp), the tile-buffer scoreboard
-# compares the element stream with a model of the input schedule written from the specification.
+# compares the element stream (QR port) and the y vectors of TILE_Y tiles (replay port) with a
+# model of the input schedule and the slot layout written from the specification.
 #   make run-<test>   builds with Verilator (once per configuration, under a lock so that
 #                     parallel tests share the build) and runs the test with its fixed seed
 # The design list is the product list; a planted-bug copy is run by pointing TB_TILEBUF_RTL_F or
@@ -48,15 +49,27 @@ TB_QRC = $(TB_QR_ENGINE_CHK)
 TB_TILEBUF_SRC := -f $(TB_TILEBUF_RTL_F) -f $(TB_QR_CHK_F) $(TB_TILEBUF_CHK) \
   -f dv/tests/tilebuf/tb_tilebuf.f --top-module tb_tilebuf
 
-TB_TB128 := $(TB_TILEBUF_SRC) -GAXI_DW=128
-TB_TB64 := $(TB_TILEBUF_SRC) -GAXI_DW=64
+# Slots of the tile buffer as the two configurations set them (vtm_top_macro: AXI_DW 128,
+# vtm_top_testchip: AXI_DW 64), read from the wrappers so that the tests follow them; a wrapper
+# without a SLOTS value makes the build fail.
+tb_tb_slots = $(shell sed -n 's/^ *\.SLOTS *(\([0-9]*\)).*/\1/p' $(1))
+TB_TB_SLOTS_MACRO := $(call tb_tb_slots,rtl/top/vtm_top_macro.sv)
+TB_TB_SLOTS_TC := $(call tb_tb_slots,rtl/top/vtm_top_testchip.sv)
+TB_TB128 := $(TB_TILEBUF_SRC) -GAXI_DW=128 -GSLOTS=$(TB_TB_SLOTS_MACRO)
+TB_TB64 := $(TB_TILEBUF_SRC) -GAXI_DW=64 -GSLOTS=$(TB_TB_SLOTS_TC)
+TB_TBB128 := tilebuf_dw128_s$(TB_TB_SLOTS_MACRO)
+TB_TBB64 := tilebuf_dw64_s$(TB_TB_SLOTS_TC)
 
-$(eval $(call tb_qr_sim,tb_tilebuf,tilebuf_dw128,$(TB_TB128),vtm_tile_buf,101,$(TB_TBC)))
-$(eval $(call tb_qr_sim,tb_tilebuf_perf,tilebuf_dw128,$(TB_TB128),vtm_tile_buf,102,$(TB_TBC)))
-$(eval $(call tb_qr_sim,tb_tilebuf_reset,tilebuf_dw128,$(TB_TB128),vtm_tile_buf,105,$(TB_TBC)))
-$(eval $(call tb_qr_sim,tb_tilebuf_dw64,tilebuf_dw64,$(TB_TB64),vtm_tile_buf,103,$(TB_TBC)))
-$(eval $(call tb_qr_sim,tb_tilebuf_perf_dw64,tilebuf_dw64,$(TB_TB64),vtm_tile_buf,104,$(TB_TBC)))
-$(eval $(call tb_qr_sim,tb_tilebuf_reset_dw64,tilebuf_dw64,$(TB_TB64),vtm_tile_buf,106,$(TB_TBC)))
+$(eval $(call tb_qr_sim,tb_tilebuf,$(TB_TBB128),$(TB_TB128),vtm_tile_buf,101,$(TB_TBC)))
+$(eval $(call tb_qr_sim,tb_tilebuf_perf,$(TB_TBB128),$(TB_TB128),vtm_tile_buf,102,$(TB_TBC)))
+$(eval $(call tb_qr_sim,tb_tilebuf_reset,$(TB_TBB128),$(TB_TB128),vtm_tile_buf,105,$(TB_TBC)))
+$(eval $(call tb_qr_sim,tb_tilebuf_y,$(TB_TBB128),$(TB_TB128),vtm_tile_buf,107,$(TB_TBC)))
+$(eval $(call tb_qr_sim,tb_tilebuf_y_reset,$(TB_TBB128),$(TB_TB128),vtm_tile_buf,108,$(TB_TBC)))
+$(eval $(call tb_qr_sim,tb_tilebuf_dw64,$(TB_TBB64),$(TB_TB64),vtm_tile_buf,103,$(TB_TBC)))
+$(eval $(call tb_qr_sim,tb_tilebuf_perf_dw64,$(TB_TBB64),$(TB_TB64),vtm_tile_buf,104,$(TB_TBC)))
+$(eval $(call tb_qr_sim,tb_tilebuf_reset_dw64,$(TB_TBB64),$(TB_TB64),vtm_tile_buf,106,$(TB_TBC)))
+$(eval $(call tb_qr_sim,tb_tilebuf_y_dw64,$(TB_TBB64),$(TB_TB64),vtm_tile_buf,109,$(TB_TBC)))
+$(eval $(call tb_qr_sim,tb_tilebuf_y_reset_dw64,$(TB_TBB64),$(TB_TB64),vtm_tile_buf,110,$(TB_TBC)))
 
 TB_QR_SRC := -f $(TB_QR_RTL_F) -f $(TB_QR_CHK_F) $(TB_QR_ENGINE_CHK) -f dv/tests/qr/tb_qr.f \
   --top-module tb_qr $(TB_QR_MODEL_SRC) -CFLAGS -I$(CURDIR)/dv/model
@@ -80,6 +93,9 @@ $(eval $(call tb_qr_sim,tb_qr_reset_mod64,qr_mod64,$(TB_QR_SRC64),vtm_qr_engine,
 # engine at MOD_MAX 256-QAM and, as in the test chip, 64-QAM).
 TESTS += tb_tilebuf tb_tilebuf_perf tb_tilebuf_reset
 TESTS += tb_tilebuf_dw64 tb_tilebuf_perf_dw64 tb_tilebuf_reset_dw64
+# TILE_Y and TILE_H tiles mixed (both ports, command order, slot credits): new tests, in TESTS
+# whether they pass or not; a failing one is listed in dv/known_failures.txt with its reason.
+TESTS += tb_tilebuf_y tb_tilebuf_y_reset tb_tilebuf_y_dw64 tb_tilebuf_y_reset_dw64
 TESTS += tb_qr_directed tb_qr_random tb_qr_stall tb_qr_corner tb_qr_perf tb_qr_reset
 TESTS += tb_qr_mod64 tb_qr_directed_mod64 tb_qr_stall_mod64 tb_qr_corner_mod64 tb_qr_perf_mod64
 TESTS += tb_qr_reset_mod64

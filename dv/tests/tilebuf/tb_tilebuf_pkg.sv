@@ -1,10 +1,10 @@
 // tb_tilebuf_pkg: classes of the vtm_tile_buf unit testbench.
-// Function: one class per included file: tile (sizes, slot contents, read plan, expected
-//   schedule), burst, read driver, command driver, output item, monitor, scoreboard,
-//   environment, tests. The expected element order is written from the specification of the
-//   input schedule (the thesis "VLSI Implementation of Digital Signal Processing Algorithms for
-//   MIMO Detection and Channel Pre-Processing", Appendix C, Table C.1, generalised), not from
-//   the RTL.
+// Function: one class per included file: tile (kind, sizes, slot contents, read plan, expected
+//   schedule), burst, read driver, command driver, output items and monitors of the QR and
+//   replay ports, scoreboard, environment, tests. The expected element order is written from the
+//   specification of the input schedule (the thesis "VLSI Implementation of Digital Signal
+//   Processing Algorithms for MIMO Detection and Channel Pre-Processing", Appendix C, Table
+//   C.1, generalised) and of the slot layout, not from the RTL.
 // Latency: none (package).
 // Handshakes: see tb_tilebuf_if.
 package tb_tilebuf_pkg;
@@ -25,10 +25,13 @@ package tb_tilebuf_pkg;
   `include "tilebuf_cmd_driver.svh"
   `include "tilebuf_out_item.svh"
   `include "tilebuf_monitor.svh"
+  `include "tilebuf_rep_item.svh"
+  `include "tilebuf_rep_monitor.svh"
   `include "tilebuf_scoreboard.svh"
   `include "tilebuf_env.svh"
   `include "tilebuf_test_base.svh"
   `include "tilebuf_test_func.svh"
   `include "tilebuf_test_perf.svh"
   `include "tilebuf_test_reset.svh"
+  `include "tilebuf_test_mixed.svh"
 endpackage

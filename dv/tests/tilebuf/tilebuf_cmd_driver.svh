@@ -1,11 +1,12 @@
 // tilebuf_cmd_driver: plays the job manager for one tile buffer. It holds one credit per slot
-// (both free after reset), takes tiles from to_send in order, allocates a free slot to each (at
-// random when both are free), plans the tile's fetches for that slot, hands the bursts to the
-// read driver after beat_delay cycles and queues the tile command, sent cmd_delay cycles after
-// allocation and never before the previous command (commands go in slot order). A slot's credit
-// returns with a tb_jm_slot_free pulse, for the oldest slot in use. Commands that the tile
-// buffer accepted are passed to the scoreboard. A reset frees both slots and drops the tiles
-// whose command was not yet taken.
+// (all SLOTS free after reset), takes tiles from to_send in order, allocates a free slot to each
+// (at random among the free ones), plans the tile's fetches for that slot, hands the bursts to
+// the read driver after beat_delay cycles and queues the tile command, sent cmd_delay cycles
+// after allocation and never before the previous command (commands go in allocation order). A
+// slot's credit returns with a tb_jm_slot_free pulse for that slot (tb_jm_slot_free_slot); a
+// pulse for a slot that holds no tile is a credit error. Commands that the tile buffer accepted
+// are passed to the scoreboard. A reset frees every slot and drops the tiles whose command was
+// not yet taken.
 class tilebuf_cmd_driver;
   virtual tb_tilebuf_if vif;
   tilebuf_rd_driver rd;
@@ -15,8 +16,8 @@ class tilebuf_cmd_driver;
   int unsigned cmd_delay_max;
   int unsigned beat_delay_max;
   int unsigned alloc_gap_max;  // random cycles between allocations
-  bit slot_free[TB_SLOTS];
-  bit in_use[$];  // slots in use, in command order
+  int unsigned slots;
+  bit slot_free[TB_SLOTS_MAX];
   tilebuf_tile cmd_q[$];  // allocated tiles whose command has not been sent
   longint unsigned cmd_release[$];
   tilebuf_tile cur;
@@ -24,15 +25,17 @@ class tilebuf_cmd_driver;
   int unsigned n_alloc;
   int unsigned n_accepted;
   int unsigned n_lost;  // allocated tiles dropped by a reset before their command was taken
-  int unsigned slot_use[TB_SLOTS];
+  int unsigned slot_use[TB_SLOTS_MAX];
   bit credit_error;
+  int unsigned max_in_use;  // most slots allocated at once
   bit hold_error;
   longint unsigned next_alloc_cyc;
   longint unsigned cmd_ready_wait;  // cycles a command waited for jm_tb_cmd_ready
 
   function new(virtual tb_tilebuf_if vif, tilebuf_rd_driver rd, int unsigned lanes,
-               mailbox#(tilebuf_tile) accepted);
+               int unsigned slots, mailbox#(tilebuf_tile) accepted);
     this.vif = vif;
+    this.slots = slots;
     this.rd = rd;
     this.lanes = lanes;
     this.accepted = accepted;
@@ -44,6 +47,7 @@ class tilebuf_cmd_driver;
     n_accepted = 0;
     n_lost = 0;
     credit_error = 0;
+    max_in_use = 0;
     hold_error = 0;
     cmd_ready_wait = 0;
     foreach (slot_use[s]) slot_use[s] = 0;
@@ -51,8 +55,7 @@ class tilebuf_cmd_driver;
   endfunction
 
   function void reset_state();
-    foreach (slot_free[s]) slot_free[s] = 1'b1;
-    in_use.delete();
+    foreach (slot_free[s]) slot_free[s] = (s < slots);
     cmd_q.delete();
     cmd_release.delete();
     cmd_active = 0;
@@ -63,6 +66,29 @@ class tilebuf_cmd_driver;
     logic [127:0] r;
     r = {$urandom, $urandom, $urandom, $urandom};
     return r[$bits(vtm_tile_cmd_t)-1:0];
+  endfunction
+
+  function void alloc(int unsigned s);
+    tilebuf_tile t;
+    void'(to_send.try_get(t));
+    slot_free[s] = 1'b0;
+    slot_use[s]++;
+    begin
+      int unsigned n;
+      n = 0;
+      for (int unsigned f = 0; f < slots; f++) n += !slot_free[f];
+      if (n > max_in_use) max_in_use = n;
+    end
+    t.plan(TB_SLOT_W'(s), lanes);
+    t.alloc_cyc = vif.cyc;
+    cmd_q.push_back(t);
+    cmd_release.push_back(vif.cyc + (cmd_delay_max ? $urandom % (cmd_delay_max + 1) : 0));
+    foreach (t.bursts[n]) begin
+      t.bursts[n].release_cyc = vif.cyc + (beat_delay_max ? $urandom % (beat_delay_max + 1) : 0);
+      rd.add(t.bursts[n]);
+    end
+    n_alloc++;
+    next_alloc_cyc = vif.cyc + 1 + (alloc_gap_max ? $urandom % (alloc_gap_max + 1) : 0);
   endfunction
 
   task run();
@@ -88,32 +114,18 @@ class tilebuf_cmd_driver;
           cmd_ready_wait++;
         end
       end
-      // Credit return: the oldest slot in use has drained.
+      // Credit return: the slot of the pulse has drained.
       if (vif.tb_jm_slot_free) begin
-        if (in_use.size() == 0) credit_error = 1;
-        else slot_free[in_use.pop_front()] = 1'b1;
+        int unsigned fs;
+        fs = int'(vif.tb_jm_slot_free_slot);
+        if (fs >= slots || slot_free[fs]) credit_error = 1;
+        else slot_free[fs] = 1'b1;
       end
       // Allocation of the next tile to a free slot.
-      if (to_send.num() > 0 && (slot_free[0] || slot_free[1]) && vif.cyc >= next_alloc_cyc) begin
-        tilebuf_tile t;
-        bit s;
-        void'(to_send.try_get(t));
-        if (slot_free[0] && slot_free[1]) s = 1'($urandom);
-        else s = slot_free[1];
-        slot_free[s] = 1'b0;
-        slot_use[s]++;
-        in_use.push_back(s);
-        t.plan(s, lanes);
-        t.alloc_cyc = vif.cyc;
-        cmd_q.push_back(t);
-        cmd_release.push_back(vif.cyc + (cmd_delay_max ? $urandom % (cmd_delay_max + 1) : 0));
-        foreach (t.bursts[n]) begin
-          t.bursts[n].release_cyc = vif.cyc +
-              (beat_delay_max ? $urandom % (beat_delay_max + 1) : 0);
-          rd.add(t.bursts[n]);
-        end
-        n_alloc++;
-        next_alloc_cyc = vif.cyc + 1 + (alloc_gap_max ? $urandom % (alloc_gap_max + 1) : 0);
+      if (to_send.num() > 0 && vif.cyc >= next_alloc_cyc) begin
+        int unsigned free[$];
+        for (int unsigned f = 0; f < slots; f++) if (slot_free[f]) free.push_back(f);
+        if (free.size() > 0) alloc(free[$urandom%free.size()]);
       end
       // Next command.
       if (!cmd_active) begin

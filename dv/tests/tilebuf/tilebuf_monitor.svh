@@ -1,11 +1,12 @@
 // tilebuf_monitor: the QR engine side of the tile buffer. Drives tb_qr_ready (high with
 // probability ready_permille per cycle), passes every transferred element to the scoreboard
-// with its offer and transfer cycles, records the cycles of the tb_jm_slot_free pulses, and
-// checks that an offered element stays valid and unchanged until it is taken.
+// with its offer and transfer cycles, records the cycle and slot of every tb_jm_slot_free pulse,
+// and checks that an offered element stays valid and unchanged until it is taken.
 class tilebuf_monitor;
   virtual tb_tilebuf_if vif;
   mailbox #(tilebuf_out_item) got;
   longint unsigned free_cyc[$];
+  int unsigned free_slot[$];
   int unsigned ready_permille;
   int unsigned n_got;
   int unsigned hold_errors;
@@ -34,7 +35,10 @@ class tilebuf_monitor;
       end
       if ($isunknown(vif.tb_qr_valid) || $isunknown(vif.tb_jm_slot_free)) x_errors++;
       if (pending && (vif.tb_qr_valid !== 1'b1 || vif.tb_qr_data !== last)) hold_errors++;
-      if (vif.tb_jm_slot_free === 1'b1) free_cyc.push_back(vif.cyc);
+      if (vif.tb_jm_slot_free === 1'b1) begin
+        free_cyc.push_back(vif.cyc);
+        free_slot.push_back(int'(vif.tb_jm_slot_free_slot));
+      end
       if (vif.tb_qr_valid === 1'b1) begin
         if (!pending) offer = vif.cyc;
         if (vif.tb_qr_ready) begin

@@ -2,13 +2,14 @@
 // the command driver and, in each cycle with probability rate_permille, sends the next beat of
 // one released burst chosen at random (so beats of different bursts, tiles and slots
 // interleave, and each burst's beats stay in address order); otherwise rd_tb_valid is low and
-// the beat and data carry random values. Records the cycle of each tile's last beat.
+// the beat and data carry random values. Records the cycle of each tile's last beat and counts
+// the beats sent while bursts of two or more slots were waiting.
 class tilebuf_rd_driver;
   virtual tb_tilebuf_if vif;
   tilebuf_burst pool[$];
   int unsigned rate_permille;
   int unsigned n_beats;
-  int unsigned n_mixed;  // beats sent while bursts of both slots were waiting
+  int unsigned n_mixed;  // beats sent while bursts of two or more slots were waiting
 
   function new(virtual tb_tilebuf_if vif);
     this.vif = vif;
@@ -33,7 +34,7 @@ class tilebuf_rd_driver;
     vif.rd_tb_data  <= rand_data();
     forever begin
       int unsigned ready_idx[$];
-      logic [TB_SLOTS-1:0] slots_seen;
+      logic [TB_SLOTS_MAX-1:0] slots_seen;
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         pool.delete();
@@ -55,7 +56,7 @@ class tilebuf_rd_driver;
         vif.rd_tb_data  <= b.data[b.next];
         b.next++;
         n_beats++;
-        if (slots_seen == '1) n_mixed++;
+        if (!$onehot0(slots_seen)) n_mixed++;
         b.tile.beats_left--;
         // The beat is presented in the cycle after this edge.
         if (b.tile.beats_left == 0) b.tile.last_beat_cyc = vif.cyc + 1;

@@ -14,8 +14,8 @@
 // both slots, unaligned beats, split bursts, error tiles, beats of both slots interleaved, beats
 // before and after their command).
 class tilebuf_test_func extends tilebuf_test_base;
-  function new(virtual tb_tilebuf_if vif, int unsigned lanes);
-    super.new(vif, lanes);
+  function new(virtual tb_tilebuf_if vif, int unsigned lanes, int unsigned slots);
+    super.new(vif, lanes, slots);
   endfunction
 
 
@@ -110,14 +110,16 @@ class tilebuf_test_func extends tilebuf_test_base;
              env.sb.n_tiles - n_run, n_unal, n_split);
     $display("  %0d tiles with all beats before the command, %0d with the command first,",
              n_beats_first, n_cmd_first);
-    $display("  %0d beats sent while both slots had beats waiting", env.rd.n_mixed);
+    $display("  %0d beats sent while two or more slots had beats waiting", env.rd.n_mixed);
     if (n_missing != 0) error($sformatf("%0d tile sizes not run", n_missing));
     if (n_run == 0 || n_run == env.sb.n_tiles) error("y fetch forms not both run");
     if (n_unal == 0 || n_split == 0) error("no unaligned fetch or no split burst");
     if (n_beats_first == 0 || n_cmd_first == 0) error("beats not both before and after commands");
-    if (env.rd.n_mixed == 0) error("beats of the two slots never interleaved");
+    if (env.rd.n_mixed == 0) error("beats of different slots never interleaved");
     if (env.sb.n_err_tiles == 0) error("no tile with an error beat");
-    if (env.cmd.slot_use[0] == 0 || env.cmd.slot_use[1] == 0) error("a slot was never used");
+    for (int unsigned s = 0; s < slots; s++) begin
+      if (env.cmd.slot_use[s] == 0) error($sformatf("slot %0d was never used", s));
+    end
   endfunction
 
   virtual task body();

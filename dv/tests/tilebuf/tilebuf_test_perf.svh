@@ -11,8 +11,8 @@ class tilebuf_test_perf extends tilebuf_test_base;
   int unsigned lat_target;
   int unsigned interval_target;
 
-  function new(virtual tb_tilebuf_if vif, int unsigned lanes);
-    super.new(vif, lanes);
+  function new(virtual tb_tilebuf_if vif, int unsigned lanes, int unsigned slots);
+    super.new(vif, lanes, slots);
     lat_target = 5;
     interval_target = 40;
   endfunction

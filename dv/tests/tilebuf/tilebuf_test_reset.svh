@@ -9,8 +9,8 @@
 class tilebuf_test_reset extends tilebuf_test_base;
   int unsigned rounds;
 
-  function new(virtual tb_tilebuf_if vif, int unsigned lanes);
-    super.new(vif, lanes);
+  function new(virtual tb_tilebuf_if vif, int unsigned lanes, int unsigned slots);
+    super.new(vif, lanes, slots);
     rounds = 40;
   endfunction
 

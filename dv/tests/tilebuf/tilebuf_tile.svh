@@ -1,7 +1,10 @@
-// tilebuf_tile: one TILE_H tile of the tile-buffer test: sizes and header, the sample of every
-// slot element, the read plan (fetches of H and of the y vectors split into bursts and beats at
-// a chosen lane alignment, with error beats) and, written from the specification of the input
-// schedule, the order in which the tile buffer must present the slot elements to the QR engine.
+// tilebuf_tile: one tile of the tile-buffer test, TILE_H or TILE_Y: sizes and header, the sample
+// of every slot element, the read plan (fetches of H, for TILE_H, and of the y vectors split
+// into bursts and beats at a chosen lane alignment, with error beats) and, written from the
+// specification of the slot layout and the input schedule, the order in which the tile buffer
+// must present the slot elements: a TILE_H tile to the QR engine one element per transfer, a
+// TILE_Y tile (elems = nvec * NR, y vector k at TB_Y_OFFSET + k * NR) to the rotation replay one
+// y vector per transfer.
 class tilebuf_tile;
   int unsigned id;
   vtm_tile_hdr_t hdr;
@@ -9,7 +12,9 @@ class tilebuf_tile;
   int unsigned nt;
   int unsigned nvec;
   int unsigned elems;
-  bit slot;
+  vtm_tile_kind_e kind;
+  int unsigned cmd_idx;  // position in command order since the last reset (scoreboard)
+  logic [TB_SLOT_W-1:0] slot;
   bit y_run;  // one fetch for all y vectors (Y_STRIDE = NR * 4), else one fetch per vector
   logic [31:0] val[TB_SLOT_ELEMS];  // sample of each slot element
   bit elem_err[TB_SLOT_ELEMS];  // element written by a beat whose err flag is set
@@ -28,23 +33,31 @@ class tilebuf_tile;
   longint unsigned first_offer_cyc;  // first element offered to the QR engine
   longint unsigned first_xfer_cyc;
   longint unsigned last_xfer_cyc;
+  bit started;  // first element or vector offered (scoreboard)
+  bit drained;  // last element or vector taken (scoreboard)
+  tilebuf_tile prev_same;  // the tile before it on its own port (scoreboard)
   tilebuf_burst bursts[$];
 
-  function new(int unsigned id, int unsigned nr, int unsigned nt, int unsigned nvec);
+  function new(int unsigned id, int unsigned nr, int unsigned nt, int unsigned nvec,
+               vtm_tile_kind_e kind = TILE_H);
     this.id = id;
     this.nr = nr;
     this.nt = nt;
     this.nvec = nvec;
-    elems = nr * nt + nvec * nr;
+    this.kind = kind;
+    elems = (kind == TILE_Y) ? nvec * nr : nr * nt + nvec * nr;
     y_run = 1'b1;
     align_mode = 0;
     err_permille = 0;
     near_4k_permille = 0;
     err = 1'b0;
+    started = 0;
+    drained = 0;
+    cmd_idx = 0;
     foreach (val[e]) val[e] = $urandom;
     foreach (elem_err[e]) elem_err[e] = 1'b0;
     hdr = tb_tilebuf_rand_hdr();
-    hdr.kind = TILE_H;
+    hdr.kind = kind;
     hdr.params.nt = NT_W'(nt);
     hdr.params.nr = NR_W'(nr);
     hdr.nvec = YT_W'(nvec);
@@ -70,6 +83,11 @@ class tilebuf_tile;
     c = pos % row_len;
     if (c < nt) return i * nt + c;
     return TB_Y_OFFSET + (c - nt) * nr + i;
+  endfunction
+
+  // Slot element of element i of y vector k (slot layout, both kinds).
+  function int unsigned y_elem(int unsigned k, int unsigned i);
+    return TB_Y_OFFSET + k * nr + i;
   endfunction
 
   // Start byte address of one fetch: 4-byte aligned, lane offset by align_mode.
@@ -131,15 +149,16 @@ class tilebuf_tile;
     if (b != null) bursts.push_back(b);
   endfunction
 
-  // Builds the read plan for slot s: the H fetch, then the y run or one fetch per vector; marks
-  // error beats (a whole burst or one beat of it) with probability err_permille per burst.
-  function void plan(bit s, int unsigned lanes);
+  // Builds the read plan for slot s: the H fetch (TILE_H only), then the y run or one fetch per
+  // vector; marks error beats (a whole burst or one beat of it) with probability err_permille
+  // per burst.
+  function void plan(logic [TB_SLOT_W-1:0] s, int unsigned lanes);
     int unsigned first_y_burst;
     slot = s;
     bursts.delete();
     n_fetches = 0;
     unaligned = 1'b0;
-    plan_fetch(0, nr * nt, fetch_addr(lanes), lanes);
+    if (kind == TILE_H) plan_fetch(0, nr * nt, fetch_addr(lanes), lanes);
     if (y_run) begin
       plan_fetch(TB_Y_OFFSET, nvec * nr, fetch_addr(lanes), lanes);
     end else begin
@@ -172,8 +191,9 @@ class tilebuf_tile;
 
   function string sprint();
     return $sformatf(
-        "tile %0d slot %0d %0dx%0d nvec=%0d elems=%0d y_run=%0d err=%0d bursts=%0d",
+        "tile %0d %s slot %0d %0dx%0d nvec=%0d elems=%0d y_run=%0d err=%0d bursts=%0d",
         id,
+        (kind == TILE_Y) ? "TILE_Y" : "TILE_H",
         slot,
         nr,
         nt,
