@@ -89,9 +89,19 @@ reports them without failing. Figures from ``make test`` on a clean clone.
   takes 128 cycles for 31 vectors against 31 x 4 + 2 = 126. The same size meets its interval in
   the macro-cell set (input FIFO depth 2); the cause is not established.
 - ``top_throughput`` (seed 111): the specified job (4 x 4 64-QAM K = 10, 4,096 vectors, 12
-  subcarriers per H) is refused as bad descriptor, because the rotation replay is not built.
-  The same job with G = 4: 5.808 cycles per vector at the lanes (target 2.5), read utilisation
-  80 % at the target rate (target below 60 %), write 60 % (target below 75 %, met).
+  subcarriers per H) completes bit-exact, but the lanes take one vector every 3.257 cycles
+  (target 2.5). Read utilisation 53.4 % and write 60.0 % at the target rate are below their
+  targets (60 %, 75 %). At most 6 of the 8 record entries of an engine are in use during the
+  job; the design estimate of :doc:`performance` ("Replay path: design figures") puts the limit
+  at the eight tile slots per engine (about 3.0 cycles per vector).
+
+- ``top_qr_interval`` (seed 112): with the rotation replay in the design, four 4 x 3 tiles of
+  a G = 4 job are kept waiting by their QR engine (first element valid, engine not ready) and
+  taken 42, 42, 47 and 47 cycles after the engine's previous tile (target 40): engine 0 tile
+  offered at cycle 4050, taken at 4063; engine 1 offered 4055, taken 4068; engine 0 offered
+  4092, taken 4110; engine 1 offered 4097, taken 4115. Every H-in to R-out latency is within
+  200 cycles (at most 195), and the G = 12 job's TILE_H tiles meet the interval. The cause (the
+  engine's admission of a 4 x 3 tile) is not established.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 
@@ -99,6 +109,7 @@ Targets not met and checks not run
 ----------------------------------
 
 - Throughput target: see ``top_throughput`` above.
+- QR engine interval with the replay running: see ``top_qr_interval`` above.
 - ``make syn-lane-llr`` (the lane's last-level and LLR unit alone, asap7, 2 ns, before
   placement): run twice; worst slow-corner setup slack -204.4 ps on the first run and -29.5 ps on
   the second (final RTL), from the input ``lvl_llr_kb_i`` into the first-child block's first
@@ -121,7 +132,9 @@ Targets not met and checks not run
 - Planted-bug runs were made once each on copies of the design (wrong LLR bit, dropped AXI beat,
   late interrupt at the top; wrong LLR bit, reversed tie order, dropped credit in the lane;
   wrong CORDIC direction, wrong normalisation constant, dropped record flag, dropped tile-buffer
-  beat in the QR and tile-buffer tests), and each was caught; they are not kept as a make target.
+  beat in the QR and tile-buffer tests; the distributor's R store also written by single-tile
+  groups, at the top, caught by ``top_replay_random`` through the LLRs), and each
+  was caught; they are not kept as a make target.
 
 Verification not written
 ------------------------
@@ -131,7 +144,9 @@ Verification not written
   the top-level tests (:doc:`testplan`).
 - Single-step: built, not tested (above).
 - The tile buffer's y port toward the rotation replay is not built, so it is not tested.
-- The top-level performance and corner-case tests read internal wires of ``vtm_top`` through
-  hierarchical references from their classes (macro-cell only); renaming those wires breaks
-  them. The abort test checks the aborted ring itself, because the system model has no abort.
+- The top-level tests read internal handshakes through bound probe modules
+  (``dv/tb/vtm_probe_bind.sv``): ``vtm_top_probe`` connects to wires of ``vtm_top`` by name, so
+  renaming those wires breaks the build of the testbench; the replay probes connect to ports of
+  ``vtm_rz_dist`` and ``vtm_job_mgr``. The abort tests check the aborted ring themselves,
+  because the system model has no abort.
 - Only one seed per test runs in ``make test``.

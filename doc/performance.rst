@@ -22,15 +22,20 @@ engine and of the lane are in the next section.
        sustained over a 4,096-vector job with 12 subcarriers per H, with read utilization below
        60% and write utilization below 75% against a 40-cycle memory model."
      - ``make run-top_throughput``
-     - **not met**: the specified job (G = 12) is rejected as bad descriptor until the rotation
-       replay is built. The same sizes with G = 4 (seed 111): 5.808 cycles per vector at the
-       lanes, read 2.0 beats per vector (80 % at the target rate; 33.6 % of the cycles measured),
-       write 1.5 beats per vector (60 % at the target rate). The test fails (:doc:`known-issues`).
+     - **not met** (seed 111): the lanes take the 4,096 vectors in 13,339 cycles from the first
+       to the last, 3.257 cycles per vector (target 2.5); doorbell to interrupt 13,983 cycles.
+       Read 1.335 beats per vector, 53.4 % at the target rate (39.0 % of the cycles measured):
+       met. Write 1.500 beats per vector, 60.0 % at the target rate (43.8 % measured): met. At
+       most 6 of the 8 record entries of an engine are in use, so the entries are not what limits
+       the rate. The test fails (:doc:`known-issues`).
    * - "Each QR engine keeps its 40-cycle interval, with H-in to R-out latency within 200
        cycles."
      - ``make run-top_qr_interval``
-     - met (seed 112): 160 tiles on the two engines, none kept waiting past 40 cycles; 4 x 4
-       H-in to R-out 175 to 196 cycles
+     - **not met** (seed 112), with a G = 12 job whose TILE_Y tiles run through the replay among
+       ten G = 4 jobs: 180 tiles on the two engines, 4 of them (4 x 3 tiles of a G = 4 job) kept
+       waiting by their engine and taken 42, 42, 47 and 47 cycles after the engine's previous
+       tile (target 40); H-in to R-out at most 195 cycles (4 x 4), met; the G = 12 job's TILE_H
+       tiles: 39 cycles at most for a tile kept waiting, H-in to R-out 175 to 195 cycles
    * - "A single-vector job finishes within 700 cycles from doorbell to interrupt."
      - ``make run-top_latency``
      - met (seed 107): worst 594 cycles, at 4 x 4 256-QAM K = 16; no size above 700
@@ -63,9 +68,10 @@ Throughput and latency budget
 The design budget for the macro-cell configuration, 4 x 4 64-QAM, K = 10, G = 12. "Need" is the
 rate the throughput target implies (one vector every 2.5 cycles is 0.4 vectors per cycle);
 "capacity designed" is what the units are designed to sustain. The rotation replay row is the
-design figure of a unit that is not built. Without it G is at most 4 and every four vectors need
-a QR engine tile: the two engines (one 4 x 4 tile of four y every 40 cycles each) then limit the
-block to 0.2 vectors per cycle, one vector every 5 cycles, for 4 x 4 sizes.
+figure of the replay's contract (one y vector per 4 cycles per engine). With G at most 4 every
+four vectors need a QR engine tile: the two engines (one 4 x 4 tile of four y every 40 cycles
+each) then limit the block to 0.2 vectors per cycle, one vector every 5 cycles, for 4 x 4
+sizes.
 
 ============================================  ======================  ========================
 Where                                         Need                    Capacity designed
@@ -85,6 +91,59 @@ The read figure counts, per vector, 16 bytes of y and 1/12 of a 64-byte H on a 1
 The write figure is 24 bytes per vector at 0.4 vectors per cycle, 9.6 bytes per cycle of 16:
 60 %. Both targets (below 60 % and below 75 %) are met only by dense packing: H fetched once per
 group, LLRs not padded to a beat, and full 16-beat bursts in steady state.
+
+Replay path: design figures
+---------------------------
+
+For the macro-cell at the throughput target (4 x 4, G = 12, one vector every 2.5 cycles) a
+group of 12 vectors (one TILE_H and two TILE_Y tiles) leaves every 30 cycles, so each of the two
+engines takes one group, three tiles, every 60 cycles, and the dispatch one tile every 10
+cycles. These are design estimates from the unit latencies; the measured figure is in the
+targets table.
+
+Dispatch
+   A tile occupies the job manager's issue register 2 to 6 cycles plus one idle cycle (3 for a
+   TILE_Y tile whose y vectors are contiguous, 4 for such a TILE_H tile), a ring's generator
+   offers a tile every two cycles at most: one tile every 3 to 7 cycles, against one per 10.
+
+Tile slots per engine
+   A slot is held from the tile command to the tile's last element (TILE_H, to the QR engine) or
+   vector (TILE_Y, to the replay). TILE_H: fetch (about 50 cycles: command, 40-cycle memory, beat
+   path) plus 33 cycles of streaming, about 90 cycles. TILE_Y: its first vector waits for the
+   group's record, which the QR engine gives with R, about 175 cycles after the TILE_H tile's
+   first element entered it (``make run-tb_qr_perf``, isolated tile), plus 16 cycles for four
+   vectors at the replay's rate: about 240 cycles for the first TILE_Y tile of a group and 250
+   for the second. Per group and engine 90 + 240 + 250 = 580 slot-cycles every 60 cycles: about
+   10 slots per engine, 12 with margin. TB_SLOTS_MAX (8) limits SLOTS to 8, which by the same
+   estimate sustains one group per 580 / 8 = 72 cycles per engine, 3.0 cycles per vector: the
+   slot count, not a unit's rate, then bounds the throughput (``make run-top_throughput``
+   measured 3.257, targets table). The test chip takes 8 as well: its
+   one lane (K up to 4, one vector every 4 cycles) needs one group of 12 every 48 cycles, so a
+   deeper buffer would be needed there too; with G of 4 or less its QR engine (one tile per 39
+   cycles) bounds it before the slots do.
+
+Record entries per engine
+   An entry is held from the TILE_H tile's dispatch to the group's last vector at the
+   distributor: fetch, the QR engine (about 175 cycles), the replay (129 cycles, the replay
+   page) and the distributor's queues, about 400 cycles; at one group per 60 cycles about 7
+   groups per engine: REC_DEPTH = 8 (the largest, a power of two) in both configurations.
+
+Distributor queues
+   A group's TILE_Y vectors leave its replay about 129 cycles after its record. The QR queue of
+   four tiles per engine lets an engine's output stage free at once, so the next record leaves
+   at the engine's pace; the replay queue of two tiles lets a replay finish a group while the
+   distributor sends the other engine's group. Without them each engine would pass one group
+   per record-to-replay-output time, and a TILE_Y tile would leave at one vector per 4 cycles.
+   Four tiles cover the distributor's lag behind an engine (about 125 cycles) at the target rate
+   (one group per 60 cycles per engine), but not at the engine's full rate (one tile per 39
+   cycles): there the queue fills, the engine's admission window (five tiles) closes and a tile
+   waits past its 40-cycle interval (``make run-top_qr_interval`` fails with 42 to 47 cycles
+   for four tiles behind a G = 12 job); six tiles would cover it (estimate).
+
+Lane FIFO depth
+   LANE_DEPTH 2: a lane's next vector arrives 5 cycles after its pop (credit pulse, credit
+   counter, distributor send, two registers, lane FIFO), inside the 10 cycles a lane takes per
+   vector at K = 10.
 
 Detection lane interval: one vector every K cycles for 4 <= K <= 16 and every 4 cycles for
 K < 4, for every size except the combinations bounded by the discarded-path unit, which the

@@ -101,14 +101,39 @@ Tests that exist
        second ring; single-vector latency. Port checkers ``vtm_top_axi_chk`` and
        ``vtm_top_apb_chk`` and every unit checker bound
      - in the suite
+   * - ``top_replay_random``, ``top_replay_store_full``, ``top_replay_abort``,
+       ``top_replay_rd_err`` (both configurations, ``dv/mk/dv_top.mk``)
+     - the rotation replay at the top (groups of more than one tile): random jobs with G from
+       1 to 64 on every ring, one job with G = 4096, back-to-back jobs changing NT,
+       constellation, K and G; the direction store full under write back-pressure and slow
+       reads, with TILE_H tiles held for a record entry; abort while a group is half replayed;
+       read errors in TILE_Y tiles and in the H of a multi-tile group. Against the model; the
+       record-entry monitor (below) checks every tile command, replay vector and free pulse
+       and that every entry is free once the rings are idle
+     - in the suite
    * - ``top_throughput``, ``top_qr_interval``, ``top_abort_lanes``, ``top_desc_err_rob_full``
        (macro-cell, ``dv/mk/dv_top_perf.mk``)
-     - the throughput and QR targets of :doc:`performance`; two corner cases of the
+     - the throughput and QR targets of :doc:`performance` (``top_qr_interval`` with a G = 12
+       job whose TILE_Y tiles run through the replay meanwhile); two corner cases of the
        requirements (below)
-     - in the suite; ``top_throughput`` fails (:doc:`known-issues`)
+     - in the suite; ``top_throughput`` is listed in :doc:`known-issues` while it fails
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
 ``rtl/vtm.f`` and ``rtl/top/top.f``).
+
+Internal signals reach the top-level tests only through bound probe modules
+(``dv/tb/vtm_probe_bind.sv``): ``vtm_top_probe`` in ``vtm_top`` (tile commands, QR engine ports,
+distributor-to-lane, lane-to-reorder and reorder-to-write-DMA handshakes, retire pulses, kill
+mask), ``vtm_rep_probe`` in ``vtm_rz_dist`` (replay output vectors, record-entry free pulses)
+and ``vtm_jm_probe`` in ``vtm_job_mgr`` (REC_DEPTH); the classes read their interfaces through
+``vtm_probe_pkg``, never through hierarchical references. The record-entry monitor
+(``dv/tb/vtm_rec_monitor.svh``) runs in every top-level test of a design with the replay and
+checks, from those handshakes and the rotation replay's contract: a group with more than one
+tile takes the lowest free entry of its engine with its generation bit flipped; single-tile
+groups carry entry and generation 0; TILE_Y tiles, the R written by the group's first vector
+and every replay vector name the entry their group holds, with its generation; a free pulse
+names a held entry whose group's last vector has left the replay; an entry of a killed context
+is free when the context is; and at the end of every test every entry is free.
 
 Corner cases of the requirements
 --------------------------------
@@ -129,8 +154,9 @@ Equal PEDs across the sorter with a fixed tie order
 Back-to-back jobs changing NT, constellation and K in the same pipeline
    ``tb_lane_streams`` and ``tb_lane_sizes`` (in the suite): size changes from vector to vector
    without a drain, at lane level. At the top level ``top_random_jobs`` mixes sizes between
-   jobs (in the suite); a test-chip test that forces consecutive vectors of different sizes into its
-   one lane is planned.
+   jobs (in the suite); ``top_replay_random`` (both configurations, in the suite) submits twelve
+   jobs behind one doorbell, each changing NT, constellation, K and G from the one before, so
+   that they meet in the same pipeline (and, in the test chip, in its one lane).
 A read error on a descriptor in the middle of a ring while the reorder buffer is full
    ``top_desc_err_rob_full`` (in the suite). Five jobs; job 2's vectors fill the reorder buffer while
    the write channel is held; the descriptor read of job 3 returns SLVERR. Checks: jobs 1 and 2
@@ -144,4 +170,4 @@ Planned
   APB crossing (clock ratios, reset of both domains), the job manager (ring state machine,
   weighted round-robin, drain and abort rows), the read DMA, the write DMA, the output reorder
   and the distributor. These units are exercised today only through the top-level tests.
-- Tests of counters, trace, capture, single-step and the rotation replay, with the features.
+- Tests of counters, trace, capture and single-step, with the features.

@@ -19,8 +19,10 @@ DV_TOP_MODEL := dv/model/vtm_model_sys.cpp dv/model/vtm_model_qr.cpp dv/model/vt
 DV_TOP_RTL_LIST := $(shell f() { while read -r a b; do case "$$a" in (-f) f < "$$b";; \
   (//*|"") ;; (*) echo "$$a";; esac; done; }; f < $(DV_TOP_RTL_F))
 DV_TOP_TOP_F := $(if $(filter %/vtm_top.sv,$(DV_TOP_RTL_LIST)),,-f rtl/top/top.f)
+# The replay probes (dv/tb/vtm_probe_bind.sv) are bound when the design has the rotation replay.
+DV_TOP_REPLAY := $(if $(filter %/vtm_rot_replay.sv,$(DV_TOP_RTL_LIST)),+define+VTM_TB_REPLAY)
 DV_TOP_CHK_UNITS := vtm_apb_cdc vtm_regs vtm_job_mgr vtm_rd_dma vtm_tile_buf vtm_qr_engine \
-  vtm_rz_dist vtm_lane vtm_dp_unit vtm_llr_unit vtm_out_reorder vtm_wr_dma
+  vtm_rot_replay vtm_rz_dist vtm_lane vtm_dp_unit vtm_llr_unit vtm_out_reorder vtm_wr_dma
 DV_TOP_UNIT_CHK := $(foreach u,$(DV_TOP_CHK_UNITS),$(if $(filter %/$(u).sv,$(DV_TOP_RTL_LIST)),\
   $(sort $(wildcard dv/checkers/$(u)_*.sv))))
 DV_TOP_DEPS := $(filter-out %.py,$(wildcard dv/tb/* dv/tests/top/* dv/checkers/*.sv dv/common/*.sv \
@@ -35,7 +37,8 @@ define dv_top_build
 $(DV_TOP_BUILD)/$(1)/Vvtm_top_tb: $(DV_TOP_DEPS)
 	@mkdir -p $(DV_TOP_BUILD)/$(1)
 	@echo "dv-top: building the $(1) configuration ($(DV_TOP_RTL_F) $(DV_TOP_TOP_F))"
-	@t0=$$$$(date +%s); $(VERILATOR) $(DV_TOP_VFLAGS) $(DV_TOP_CFG_$(1)) -f $(DV_TOP_RTL_F) \
+	@t0=$$$$(date +%s); $(VERILATOR) $(DV_TOP_VFLAGS) $(DV_TOP_CFG_$(1)) $(DV_TOP_REPLAY) \
+	  -f $(DV_TOP_RTL_F) \
 	  $(DV_TOP_TOP_F) -f dv/common/common_chk.f $(DV_TOP_UNIT_CHK) -f $(DV_TOP_TB_F) \
 	  $(abspath $(DV_TOP_MODEL)) -Mdir $(DV_TOP_BUILD)/$(1) -o Vvtm_top_tb \
 	  >$(DV_TOP_BUILD)/$(1)/build.log 2>&1 \
@@ -77,12 +80,17 @@ $(eval $(call dv_top_test,top_reset_traffic,macro testchip,105))
 $(eval $(call dv_top_test,top_rand_init,macro testchip,106))
 $(eval $(call dv_top_test,top_latency,macro,107))
 $(eval $(call dv_top_test,top_errors,macro testchip,108))
+$(eval $(call dv_top_test,top_replay_random,macro testchip,115))
+$(eval $(call dv_top_test,top_replay_store_full,macro testchip,116))
+$(eval $(call dv_top_test,top_replay_abort,macro testchip,117))
+$(eval $(call dv_top_test,top_replay_rd_err,macro testchip,118))
 
 # Every top-level test is in the suite (the performance and corner-case tests of
 # dv/mk/dv_top_perf.mk add themselves). A test that fails today is on dv/known_failures.txt with
 # its reason.
 TESTS += top_e2e_4x4_qam64 top_random_jobs top_unaligned top_backpressure top_reset_traffic \
-  top_rand_init top_latency top_errors
+  top_rand_init top_latency top_errors top_replay_random top_replay_store_full top_replay_abort \
+  top_replay_rd_err
 
 # Both simulator builds (the macro-cell one took 18 to 22 minutes at -j 2 here): run before a
 # suite whose per-test time limit would otherwise include them.

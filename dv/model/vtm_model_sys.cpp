@@ -1,6 +1,11 @@
 // vtm_model_sys.cpp: job-level part of the transaction model (vtm_model_sys.h), written from the
 // specification chapters "Descriptors and rings", "Registers" and "Memory formats". The
-// arithmetic of each tile and vector is that of vtm_model_qr and vtm_model_detect.
+// arithmetic of each tile and vector is that of vtm_model_qr and vtm_model_detect. A group of G
+// vectors sharing one H is tiled as the block tiles it: one TILE_H tile (H and the first
+// min(G, Y_PER_TILE) y vectors), then TILE_Y tiles of up to Y_PER_TILE y vectors. The z of a
+// TILE_Y vector is vtm_model_qr's z for that y with the group's H (the rotation replay is
+// bit-exact with the QR engine's y path); vtm_model_replay with the TILE_H tile's record must
+// give the same z, and a difference counts as a model error.
 #include "vtm_model_sys.h"
 
 #include <cstdint>
@@ -17,7 +22,6 @@ constexpr uint64_t kAddrMask = (uint64_t(1) << 40) - 1;
 constexpr int kDescBytes = 64;
 constexpr int kBurstMax = 16;
 constexpr uint64_t k4KB = 4096;
-constexpr int kGMaxReplay = VTM_Y_PER_TILE;  // G limit until the rotation replay is built
 constexpr int kGMax = 4096;
 
 // Status codes (vtm_status_e) and ring states (vtm_ring_state_e) of the package.
@@ -190,7 +194,7 @@ Desc decode(uint64_t a) {
   return d;
 }
 
-// The ten validation rules of the chapter "Descriptors and rings".
+// The validation rules of the chapter "Descriptors and rings".
 bool valid(const Desc& d) {
   if (d.nt < 1 || d.nt > VTM_NT_MAX) return false;
   if (d.nr < d.nt || d.nr > VTM_NR_MAX) return false;
@@ -201,7 +205,6 @@ bool valid(const Desc& d) {
   if (d.clip == 0) return false;
   if ((d.h_base & 3) || (d.y_base & 3) || (d.h_stride & 3) || (d.y_stride & 3)) return false;
   if (d.w[DW_RSVD_APRIORI] || d.w[DW_RSVD_PREPROC] || d.w[DW_RSVD_15]) return false;
-  if (d.g > kGMaxReplay) return false;
   return true;
 }
 
@@ -216,24 +219,27 @@ void exp_dc_range(uint64_t a, uint64_t n) {
 
 uint64_t llr_bytes(const Desc& d) { return uint64_t(d.count) * uint64_t(d.nt) * mbits(d.modu); }
 
-// Input fetches of the job in issue order: per group the H, then the y run or each y vector.
+// Input fetches of the job in issue order, tile by tile: per tile the H (TILE_H tiles only),
+// then the tile's y run or each of its y vectors.
 void build_inputs(Job& j) {
   const Desc& d = j.d;
-  const int groups = (d.count + d.g - 1) / d.g;
   uint64_t h = d.h_base;
   uint64_t y = d.y_base;
   int v = 0;
-  j.ins.reserve(size_t(groups) * 2);
-  for (int g = 0; g < groups; ++g) {
+  j.ins.reserve(size_t(d.count / VTM_Y_PER_TILE + 1) * 2);
+  while (v < d.count) {
     const int n = (d.count - v) < d.g ? (d.count - v) : d.g;
-    j.ins.push_back(Region{am(h), d.nr * d.nt * 4});
-    if (d.y_stride == uint32_t(d.nr * 4)) {
-      j.ins.push_back(Region{am(y), n * d.nr * 4});
-      y += uint64_t(n) * d.y_stride;
-    } else {
-      for (int t = 0; t < n; ++t) {
-        j.ins.push_back(Region{am(y), d.nr * 4});
-        y += d.y_stride;
+    for (int t0 = 0; t0 < n; t0 += VTM_Y_PER_TILE) {
+      const int nv = (n - t0) < VTM_Y_PER_TILE ? (n - t0) : VTM_Y_PER_TILE;
+      if (t0 == 0) j.ins.push_back(Region{am(h), d.nr * d.nt * 4});
+      if (d.y_stride == uint32_t(d.nr * 4)) {
+        j.ins.push_back(Region{am(y), nv * d.nr * 4});
+        y += uint64_t(nv) * d.y_stride;
+      } else {
+        for (int t = 0; t < nv; ++t) {
+          j.ins.push_back(Region{am(y), d.nr * 4});
+          y += d.y_stride;
+        }
       }
     }
     h += d.h_stride;
@@ -243,7 +249,16 @@ void build_inputs(Job& j) {
 
 int g_model_errors = 0;
 
-// LLRs of every vector of the job.
+// y vector at address a (nr samples) as model ints.
+void read_y(uint64_t a, int nr, int* yv) {
+  for (int i = 0; i < nr; ++i) {
+    const uint32_t s = rd32(a + 4 * uint64_t(i));
+    yv[2 * i] = sext16(s);
+    yv[2 * i + 1] = sext16(s >> 16);
+  }
+}
+
+// LLRs of every vector of the job, tile by tile.
 void compute_llrs(Job& j, int llr_inv) {
   const Desc& d = j.d;
   const int m = mbits(d.modu);
@@ -254,43 +269,62 @@ void compute_llrs(Job& j, int llr_inv) {
   while (v < d.count) {
     const int n = (d.count - v) < d.g ? (d.count - v) : d.g;
     int hv[VTM_NR_MAX * VTM_NT_MAX * 2];
-    int yv[VTM_Y_PER_TILE * VTM_NR_MAX * 2];
     for (int i = 0; i < d.nr; ++i)
       for (int c = 0; c < d.nt; ++c) {
         const uint32_t s = rd32(h + 4 * uint64_t(i * d.nt + c));
         hv[2 * (i * d.nt + c)] = sext16(s);
         hv[2 * (i * d.nt + c) + 1] = sext16(s >> 16);
       }
-    uint64_t ya = y;
-    for (int t = 0; t < n; ++t) {
-      for (int i = 0; i < d.nr; ++i) {
-        const uint32_t s = rd32(ya + 4 * uint64_t(i));
-        yv[2 * (t * d.nr + i)] = sext16(s);
-        yv[2 * (t * d.nr + i) + 1] = sext16(s >> 16);
-      }
-      ya += d.y_stride;
-    }
     int r[VTM_NT_MAX * VTM_NT_MAX * 2];
-    int z[VTM_Y_PER_TILE * VTM_NT_MAX * 2];
     int rec[VTM_DIRREC_WORDS];
-    if (vtm_model_qr(d.nr, d.nt, d.modu, hv, n, yv, r, z, rec) != 0) {
-      std::fprintf(stderr, "vtm_model_sys: vtm_model_qr refused nr=%d nt=%d modu=%d n=%d\n", d.nr,
-                   d.nt, d.modu, n);
-      ++g_model_errors;
-    }
-    for (int t = 0; t < n; ++t) {
-      int llr[VTM_LLR_PER_VEC_MAX];
-      int surv[VTM_SURV_WORDS];
-      int counts[2];
-      if (vtm_model_detect(d.nt, d.modu, d.k, d.scale, d.clip, llr_inv, r, z + t * VTM_NT_MAX * 2,
-                           llr, surv, counts) != 0) {
-        std::fprintf(stderr, "vtm_model_sys: vtm_model_detect refused nt=%d modu=%d k=%d\n", d.nt,
-                     d.modu, d.k);
+    for (int t0 = 0; t0 < n; t0 += VTM_Y_PER_TILE) {
+      const int nv = (n - t0) < VTM_Y_PER_TILE ? (n - t0) : VTM_Y_PER_TILE;
+      int yv[VTM_Y_PER_TILE * VTM_NR_MAX * 2];
+      int z[VTM_Y_PER_TILE * VTM_NT_MAX * 2];
+      int rt[VTM_NT_MAX * VTM_NT_MAX * 2];
+      int rect[VTM_DIRREC_WORDS];
+      for (int t = 0; t < nv; ++t) read_y(y + uint64_t(t) * d.y_stride, d.nr, yv + t * d.nr * 2);
+      // The same H with this tile's y vectors: R and the record are the group's, z per vector.
+      if (vtm_model_qr(d.nr, d.nt, d.modu, hv, nv, yv, t0 == 0 ? r : rt, z, t0 == 0 ? rec : rect) !=
+          0) {
+        std::fprintf(stderr, "vtm_model_sys: vtm_model_qr refused nr=%d nt=%d modu=%d n=%d\n",
+                     d.nr, d.nt, d.modu, nv);
         ++g_model_errors;
       }
-      j.llr[size_t(v + t)].assign(llr, llr + d.nt * m);
+      if (t0 > 0) {
+        // TILE_Y: the rotation replay of the TILE_H tile's record gives the same z.
+        for (int t = 0; t < nv; ++t) {
+          int zr[VTM_NT_MAX * 2];
+          if (vtm_model_replay(d.nr, d.nt, rec, yv + t * d.nr * 2, zr) != 0) {
+            std::fprintf(stderr, "vtm_model_sys: vtm_model_replay refused nr=%d nt=%d\n", d.nr,
+                         d.nt);
+            ++g_model_errors;
+            continue;
+          }
+          for (int c = 0; c < 2 * d.nt; ++c)
+            if (zr[c] != z[t * VTM_NT_MAX * 2 + c]) {
+              std::fprintf(stderr,
+                           "vtm_model_sys: replay z differs from the QR z (vector %d, entry %d)\n",
+                           v + t0 + t, c);
+              ++g_model_errors;
+              break;
+            }
+        }
+      }
+      for (int t = 0; t < nv; ++t) {
+        int llr[VTM_LLR_PER_VEC_MAX];
+        int surv[VTM_SURV_WORDS];
+        int counts[2];
+        if (vtm_model_detect(d.nt, d.modu, d.k, d.scale, d.clip, llr_inv, r,
+                             z + t * VTM_NT_MAX * 2, llr, surv, counts) != 0) {
+          std::fprintf(stderr, "vtm_model_sys: vtm_model_detect refused nt=%d modu=%d k=%d\n",
+                       d.nt, d.modu, d.k);
+          ++g_model_errors;
+        }
+        j.llr[size_t(v + t0 + t)].assign(llr, llr + d.nt * m);
+      }
+      y += uint64_t(nv) * d.y_stride;
     }
-    y += uint64_t(n) * d.y_stride;
     h += d.h_stride;
     v += n;
   }

@@ -1,9 +1,10 @@
 // vtm_model_sys.h: job-level part of the transaction model of the Vantage-MIMO block.
 // Written from the specification chapters "Descriptors and rings", "Registers" and "Memory
 // formats". For the descriptors a testbench places in a ring and the memory image they point to,
-// it predicts what the block leaves behind: the LLR bytes of every vector (vtm_model_qr per group
-// of G vectors, vtm_model_detect per vector), the status words written back, and per ring the
-// consumer index, state, error code and address, completed-job count and interrupt events.
+// it predicts what the block leaves behind: the LLR bytes of every vector (vtm_model_qr per tile
+// of a group of G vectors, G from 1 to 4096, tiled as the block tiles it; vtm_model_detect per
+// vector), the status words written back, and per ring the consumer index, state, error code and
+// address, completed-job count and interrupt events.
 // It does not model time: every job of a running ring is evaluated when its doorbell is rung, so
 // a testbench changes error windows, memory inputs and CTRL.LLR_INV only while the ring is idle.
 // Memory reads and writes of the block are decided by error windows (SLVERR or DECERR by

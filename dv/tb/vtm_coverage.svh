@@ -43,7 +43,14 @@ class vtm_coverage;
       bins qpsk = {0}; bins qam16 = {1}; bins qam64 = {2}; bins qam256 = {3};
     }
     cp_k: coverpoint c_k {bins k[] = {[1 : 16]};}
-    cp_g: coverpoint c_g {bins g[] = {[1 : 4]};}
+    cp_g: coverpoint c_g {
+      bins one_tile[] = {[1 : 4]};
+      bins g5_8 = {[5 : 8]};
+      bins g9_16 = {[9 : 16]};
+      bins g17_64 = {[17 : 64]};
+      bins g65_4095 = {[65 : 4095]};
+      bins g4096 = {4096};
+    }
     cp_count: coverpoint c_count {
       bins one = {1};
       bins tile = {[2 : 4]};
@@ -83,7 +90,7 @@ class vtm_coverage;
   endgroup
 
   covergroup cg_bad;
-    cp_rule: coverpoint c_bad_rule {bins rule[] = {[1 : 10]};}
+    cp_rule: coverpoint c_bad_rule {bins rule[] = {[1 : 9]};}
   endgroup
 
   covergroup cg_ring;

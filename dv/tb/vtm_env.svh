@@ -16,6 +16,7 @@ class vtm_env;
   vtm_reg_driver regs;
   vtm_mem_alloc alloc;
   vtm_job_seq seq;
+  vtm_rec_monitor recmon;
 
   function new(vtm_tb_cfg cfg_i, virtual vtm_axi_if axi_i, virtual vtm_apb_if apb_i,
                virtual vtm_irq_if irq_i, virtual vtm_ctl_if ctl_i);
@@ -35,6 +36,7 @@ class vtm_env;
     regs = new(apb, sb, cfg, irqmon, axmon, cov, ctl);
     alloc = new(64'(cfg.seed) * 64'd31 + 64'd7);
     seq = new(cfg, sb, regs, alloc, cov);
+    recmon = new(cfg, ctl);
   endfunction
 
   task start();
@@ -45,6 +47,7 @@ class vtm_env;
       apbmon.run();
       irqmon.run();
       sb.irq_latency_loop();
+      recmon.run();
     join_none
   endtask
 
@@ -74,7 +77,12 @@ class vtm_env;
     wait_cycles(4);
   endtask
 
+  // The record entries must all be free at the end (every test ends with its rings idle).
   function void final_checks();
     sb.final_check();
+    if (recmon.active()) begin
+      recmon.check_drained("at the end of the test");
+      vtm_tb_report::info($sformatf("record entries: %s", recmon.figures()));
+    end
   endfunction
 endclass

@@ -35,6 +35,7 @@ class vtm_job;
   int want_modu = -1;
   int unsigned want_k = 0;
   int unsigned want_g = 0;
+  int unsigned g_max_c = Y_PER_TILE;  // largest random G (want_g may ask for any legal G)
   int unsigned want_count = 0;
   bit want_compact = 0;
   int want_snr = -1;
@@ -50,7 +51,7 @@ class vtm_job;
     modu <= mod_max_c;
     k inside {[1 : 16]};
     k <= k_max_c;
-    g inside {[1 : 4]};
+    g inside {[1 : 4096]};
     clip >= 1;
   }
   constraint c_want {
@@ -58,7 +59,7 @@ class vtm_job;
     (want_nr != 0) -> (nr == want_nr);
     (want_modu >= 0) -> (modu == want_modu);
     (want_k != 0) -> (k == want_k);
-    (want_g != 0) -> (g == want_g);
+    if (want_g != 0) {g == want_g;} else {g <= g_max_c;}
     if (want_count != 0) {
       count == want_count;
     } else {
@@ -251,9 +252,9 @@ class vtm_job;
     end
   endfunction
 
-  // Make the descriptor break validation rule 1 .. 10 of the chapter "Descriptors and rings"
+  // Make the descriptor break validation rule 1 .. 9 of the chapter "Descriptors and rings"
   // (variant v picks among the ways of breaking it). Returns 0 if the rule cannot fail in this
-  // configuration (rule 3 when MOD_MAX is 256-QAM).
+  // configuration (rule 3 when MOD_MAX is 256-QAM) or does not exist.
   function bit break_rule(int unsigned rule, int unsigned v, int unsigned kmax,
                           int unsigned modmax);
     clear_overrides();
@@ -297,10 +298,7 @@ class vtm_job;
           default: dw_or[DW_RSVD_15] = 32'h0001_0000;
         endcase
       end
-      default: begin  // 10: G above Y_PER_TILE
-        dw_and[DW_GROUP][12:0] = 13'b0;
-        dw_or[DW_GROUP][12:0]  = (v % 2 == 0) ? 13'd5 : 13'(5 + v * 101 % 4092);
-      end
+      default: return 1'b0;
     endcase
     return 1'b1;
   endfunction

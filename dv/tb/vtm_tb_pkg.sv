@@ -1,7 +1,8 @@
 // vtm_tb_pkg: top-level verification environment of the block (one class per file, included
 // here): AXI4 memory with its monitor, APB4 requester and monitor, interrupt monitor,
 // register-level driver, job items and sequences, scoreboard against the transaction model
-// (DPI-C), coverage, environment and the test base class.
+// (DPI-C), coverage, the record-entry monitor (through the bound probes of vtm_probe_pkg),
+// environment and the test base class.
 package vtm_tb_pkg;
   import vtm_pkg::*;
 
@@ -44,6 +45,7 @@ package vtm_tb_pkg;
   `include "vtm_scoreboard.svh"
   `include "vtm_reg_driver.svh"
   `include "vtm_job_seq.svh"
+  `include "vtm_rec_monitor.svh"
   `include "vtm_env.svh"
   `include "vtm_test_base.svh"
 endpackage

@@ -8,6 +8,8 @@ class vtm_test_base;
   vtm_tb_cfg cfg;
   int unsigned min_jobs = 1;
   longint unsigned watchdog_override = 0;
+  // Internal handshakes of vtm_top (bound probe vtm_top_probe), set before body() runs.
+  virtual vtm_top_probe_if probe;
 
   function new(string name_i, vtm_env env_i);
     name = name_i;
@@ -50,6 +52,15 @@ class vtm_test_base;
     return j;
   endfunction
 
+  // A test of the rotation replay needs its probes (replay builds only); it fails without them.
+  function bit need_replay();
+    vtm_tb_report::check(env.recmon.active(), $sformatf(
+                         "%s: the rotation replay probes are not bound (no vtm_rot_replay in the design, or REC_DEPTH unknown)",
+                         name
+                         ));
+    return env.recmon.active();
+  endfunction
+
   task watchdog();
     while (env.ctl.cycle < cfg.watchdog_cycles) repeat (1000) @(env.ctl.cb);
     vtm_tb_report::error(
@@ -67,6 +78,11 @@ class vtm_test_base;
     join_none
     env.start();
     env.reset_dut();
+    probe = vtm_probe_pkg::top_vif;
+    if (probe == null) begin
+      vtm_tb_report::error("the probe vtm_top_probe is not bound into vtm_top");
+      verdict();
+    end
     env.regs.init_check();
     body();
     env.final_checks();

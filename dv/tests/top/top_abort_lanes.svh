@@ -14,7 +14,7 @@
 //   retire reports, and as many entered the lanes;
 // ring 1 is checked against the model as usual (LLRs, status word, ring registers).
 class top_abort_lanes extends vtm_test_base;
-  localparam int unsigned NumLanes = 4;
+  localparam int unsigned NumLanes = LANES_LIMIT;
   // Monitor state (ring 0)
   int occ[NumLanes];  // vectors of ring 0 inside each lane
   longint unsigned n_disp;  // vectors of ring 0 in tile commands
@@ -27,8 +27,8 @@ class top_abort_lanes extends vtm_test_base;
   int occ_at_kill[NumLanes];
   int unsigned n_lanes_full_seen;  // cycles with all four lanes holding ring 0 vectors
 
-  function new(vtm_env env_i);
-    super.new("top_abort_lanes", env_i);
+  function new(vtm_env env_i, string name_i = "top_abort_lanes");
+    super.new(name_i, env_i);
     min_jobs = 1;
   endfunction
 
@@ -53,42 +53,21 @@ class top_abort_lanes extends vtm_test_base;
     bit all;
     forever begin
       @(negedge env.ctl.clk_i);
-`ifndef VTM_TB_TESTCHIP
-      in_v = $root.vtm_top_tb.u_dut.u_top.dist_lane_valid;
-      in_ring = $root.vtm_top_tb.u_dut.u_top.dist_lane_data.tag.ring;
-      out_hs = $root.vtm_top_tb.u_dut.u_top.lane_rob_valid &
-          $root.vtm_top_tb.u_dut.u_top.lane_rob_ready;
-      out_ring[0] = $root.vtm_top_tb.u_dut.u_top.lane_rob_data[0].tag.ring;
-      out_ring[1] = $root.vtm_top_tb.u_dut.u_top.lane_rob_data[1].tag.ring;
-      out_ring[2] = $root.vtm_top_tb.u_dut.u_top.lane_rob_data[2].tag.ring;
-      out_ring[3] = $root.vtm_top_tb.u_dut.u_top.lane_rob_data[3].tag.ring;
-      cmd_hs = QR_LIMIT'($root.vtm_top_tb.u_dut.u_top.jm_tb_cmd_valid &
-                         $root.vtm_top_tb.u_dut.u_top.jm_tb_cmd_ready);
-      cmd_ring = $root.vtm_top_tb.u_dut.u_top.jm_tb_cmd.hdr.ring;
-      cmd_nvec = int'($root.vtm_top_tb.u_dut.u_top.jm_tb_cmd.hdr.nvec);
-      ret_v = $root.vtm_top_tb.u_dut.u_top.wr_jm_retire_valid;
-      ret_ctx = $root.vtm_top_tb.u_dut.u_top.wr_jm_retire.ctx;
-      ret_n = int'($root.vtm_top_tb.u_dut.u_top.wr_jm_retire.nvec);
-      rob_hs = $root.vtm_top_tb.u_dut.u_top.rob_wr_valid & $root.vtm_top_tb.u_dut.u_top.rob_wr_ready;
-      rob_ring = $root.vtm_top_tb.u_dut.u_top.rob_wr_vec.tag.ring;
-      kill = $root.vtm_top_tb.u_dut.u_top.jm_kill_mask[1:0];
-`else
-      in_v = '0;
-      in_ring = '0;
-      out_hs = '0;
-      foreach (out_ring[l]) out_ring[l] = '0;
-      cmd_hs = '0;
-      cmd_ring = '0;
-      cmd_nvec = 0;
-      ret_v = 1'b0;
-      ret_ctx = '0;
-      ret_n = 0;
-      rob_hs = 1'b0;
-      rob_ring = '0;
-      kill = '0;
-`endif
+      in_v = probe.dist_lane_valid;
+      in_ring = probe.dist_lane_tag.ring;
+      out_hs = probe.lane_rob_valid & probe.lane_rob_ready;
+      for (int l = 0; l < NumLanes; l++) out_ring[l] = probe.lane_rob_tag[l].ring;
+      cmd_hs = probe.jm_tb_cmd_valid & probe.jm_tb_cmd_ready;
+      cmd_ring = probe.jm_tb_cmd.hdr.ring;
+      cmd_nvec = int'(probe.jm_tb_cmd.hdr.nvec);
+      ret_v = probe.wr_jm_retire_valid;
+      ret_ctx = probe.wr_jm_retire.ctx;
+      ret_n = int'(probe.wr_jm_retire.nvec);
+      rob_hs = probe.rob_wr_valid & probe.rob_wr_ready;
+      rob_ring = probe.rob_wr_tag.ring;
+      kill = probe.kill_mask[1:0];
       if (cmd_hs != 0 && cmd_ring == 0) n_disp += cmd_nvec * $countones(cmd_hs);
-      for (int l = 0; l < NumLanes; l++) begin
+      for (int l = 0; l < int'(cfg.num_lanes); l++) begin
         if (in_v[l] && in_ring == 0) begin
           occ[l]++;
           n_lane_in++;
@@ -97,27 +76,72 @@ class top_abort_lanes extends vtm_test_base;
       end
       if (ret_v && ret_ctx / 2 == 0) n_retired += ret_n;
       all = 1'b1;
-      foreach (occ[l]) if (occ[l] <= 0) all = 1'b0;
+      for (int l = 0; l < int'(cfg.num_lanes); l++) if (occ[l] <= 0) all = 1'b0;
       if (all) n_lanes_full_seen++;
       if (kill != 0 && !kill_seen) begin
         kill_seen = 1'b1;
         kill_cycle = env.ctl.cycle;
         n_rob_out_at_kill = n_rob_out;
         foreach (occ[l]) occ_at_kill[l] = occ[l];
+        note_kill();
       end
       // Counted after the kill test: a vector released in the kill cycle counts as after it.
       if (rob_hs && rob_ring == 0) n_rob_out++;
     end
   endtask
 
-  function vtm_job mk(int unsigned modu, int unsigned k, int unsigned count);
+  // Hooks of tests that abort ring 0 at another moment (the kill and what must hold at it).
+  virtual function void note_kill();
+  endfunction
+
+  virtual function bit config_ok();
+    if (cfg.testchip)
+      vtm_tb_report::error("top_abort_lanes: written for the macro-cell configuration");
+    return !cfg.testchip;
+  endfunction
+
+  virtual function vtm_job ring0_job();
+    return mk(MOD_QAM64, 10, 512);
+  endfunction
+
+  virtual function vtm_job ring1_job();
+    return mk(MOD_QAM16, 6, 64);
+  endfunction
+
+  // Wait for every lane to hold a vector of ring 0.
+  virtual task wait_trigger();
+    longint unsigned t0;
+    t0 = env.ctl.cycle;
+    while (n_lanes_full_seen == 0 && env.ctl.cycle - t0 < 100_000) @(env.ctl.cb);
+    vtm_tb_report::check(n_lanes_full_seen > 0,
+                         "abort: the four lanes never held vectors of ring 0 at the same time");
+  endtask
+
+  virtual function void check_at_kill();
+    vtm_tb_report::check(
+        occ_at_kill[0] > 0 && occ_at_kill[1] > 0 && occ_at_kill[2] > 0 && occ_at_kill[3] > 0,
+        $sformatf(
+        "abort: at the kill, lanes 0 .. 3 held %0d / %0d / %0d / %0d vectors of ring 0 (all must hold one)",
+        occ_at_kill[0],
+        occ_at_kill[1],
+        occ_at_kill[2],
+        occ_at_kill[3]
+        ));
+  endfunction
+
+  // Checks after ring 1 completed.
+  virtual function void check_end();
+  endfunction
+
+  function vtm_job mk(int unsigned modu, int unsigned k, int unsigned count,
+                      int unsigned g = Y_PER_TILE);
     vtm_job j;
     j = env.seq.new_job();
     j.want_nt = 4;
     j.want_nr = 4;
     j.want_modu = int'(modu);
     j.want_k = k;
-    j.want_g = Y_PER_TILE;
+    j.want_g = g;
     j.want_count = count;
     j.want_flags = 3;
     j.want_compact = 1;
@@ -245,10 +269,7 @@ class top_abort_lanes extends vtm_test_base;
     int k;
     int g;
     int count;
-    if (cfg.testchip) begin
-      vtm_tb_report::error("top_abort_lanes: written for the macro-cell configuration");
-      return;
-    end
+    if (!config_ok()) return;
     // Interrupt outputs disabled: completion by polling, so that ring 0's abort events never
     // reach the scoreboard's interrupt bookkeeping; IRQ_STATUS is read and checked here.
     env.regs.set_irq_enable(4'b0000);
@@ -257,19 +278,15 @@ class top_abort_lanes extends vtm_test_base;
     join_none
     new_ring(0, 4);
     new_ring(1, 4);
-    j0 = mk(MOD_QAM64, 10, 512);
-    j1 = mk(MOD_QAM16, 6, 64);
+    j0 = ring0_job();
+    j1 = ring1_job();
     mj = int'(vtm_sys_job_num());
     q.push_back(j0);
     env.seq.submit(0, q);
     q.delete();
     q.push_back(j1);
     env.seq.submit(1, q);
-    // Wait for every lane to hold a vector of ring 0, then abort.
-    t0 = env.ctl.cycle;
-    while (n_lanes_full_seen == 0 && env.ctl.cycle - t0 < 100_000) @(env.ctl.cb);
-    vtm_tb_report::check(n_lanes_full_seen > 0,
-                         "abort: the four lanes never held vectors of ring 0 at the same time");
+    wait_trigger();
     env.regs.wr(env.regs.rreg(0, RR_CTRL), {20'b0, 4'(env.regs.ring_weight[0]), 8'h05});
     t0 = env.ctl.cycle;
     do begin
@@ -285,15 +302,7 @@ class top_abort_lanes extends vtm_test_base;
                         occ_at_kill[2],
                         occ_at_kill[3]
                         ));
-    vtm_tb_report::check(
-        occ_at_kill[0] > 0 && occ_at_kill[1] > 0 && occ_at_kill[2] > 0 && occ_at_kill[3] > 0,
-        $sformatf(
-        "abort: at the kill, lanes 0 .. 3 held %0d / %0d / %0d / %0d vectors of ring 0 (all must hold one)",
-        occ_at_kill[0],
-        occ_at_kill[1],
-        occ_at_kill[2],
-        occ_at_kill[3]
-        ));
+    check_at_kill();
     // Ring 0 against the abort rules of the register chapter.
     env.regs.rd(env.regs.rreg(0, RR_CONS), cons);
     env.regs.rd(env.regs.rreg(0, RR_ERR_CODE), code);
@@ -308,6 +317,7 @@ class top_abort_lanes extends vtm_test_base;
     env.regs.wait_rings(8'h02, 1'b0, 400_000);
     repeat (200) @(env.ctl.cb);
     vtm_tb_report::check(env.slave.idle(), "abort: AXI transactions still open at the end");
+    check_end();
     vtm_tb_report::info($sformatf(
                         "abort: ring 0 vectors: %0d dispatched to tile buffers, %0d into lanes, %0d retired",
                         n_disp,

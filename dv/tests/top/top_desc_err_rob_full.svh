@@ -48,14 +48,9 @@ class top_desc_err_rob_full extends vtm_test_base;
     vtm_addr_t a;
     forever begin
       @(negedge env.ctl.clk_i);
-`ifndef VTM_TB_TESTCHIP
-      n_in  = $countones($root.vtm_top_tb.u_dut.u_top.dist_lane_valid);
-      freed = $root.vtm_top_tb.u_dut.u_top.rob_dist_free;
-`else
-      n_in  = 0;
-      freed = 1'b0;
-`endif
-      full = (rob_used == int'(cfg.reorder_depth));
+      n_in  = $countones(probe.dist_lane_valid);
+      freed = probe.rob_dist_free;
+      full  = (rob_used == int'(cfg.reorder_depth));
       if (full) n_full_cycles++;
       if (watch && env.axi_vif.arvalid && env.axi_vif.arready) begin
         a = env.axi_vif.araddr;

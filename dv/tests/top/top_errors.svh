@@ -3,7 +3,8 @@
 // against the model after the halt, and again after the cause is removed and the ring is
 // re-enabled (the jobs after the failing one then complete):
 //   descriptor read error (SLVERR, DECERR), H read error, y read error, LLR write error
-//   (SLVERR, DECERR), status write error, and each of the ten validation rules (bad descriptor).
+//   (SLVERR, DECERR), status write error, and each of the nine validation rules (bad
+//   descriptor; G = 0 and G above 4096 under the G rule).
 // A second ring runs clean jobs at the same time and must not be affected.
 class top_errors extends vtm_test_base;
   vtm_rng rng;
@@ -99,7 +100,7 @@ class top_errors extends vtm_test_base;
     scenario(5, AXI_RESP_DECERR, 2);
     scenario(6, AXI_RESP_SLVERR, 0);
     scenario(6, AXI_RESP_DECERR, 1);
-    for (int unsigned rule = 1; rule <= 10; rule++) bad_desc(rule, rule, rule % 3);
-    for (int unsigned rule = 1; rule <= 10; rule++) bad_desc(rule, rule + 1, (rule + 1) % 3);
+    for (int unsigned rule = 1; rule <= 9; rule++) bad_desc(rule, rule, rule % 3);
+    for (int unsigned rule = 1; rule <= 9; rule++) bad_desc(rule, rule + 1, (rule + 1) % 3);
   endtask
 endclass

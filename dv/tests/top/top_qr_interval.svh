@@ -1,26 +1,29 @@
 // top_qr_interval: the QR engine target of the performance chapter, measured at the top in the
-// macro-cell configuration by watching each engine's ports in vtm_top (hierarchical references
-// to the tile-buffer-to-engine and engine-to-distributor handshakes). For every NR x NT
-// (NR >= NT) one job of 64 vectors, 64-QAM, K = 4 (the lanes are not the bottleneck), G = 4 (16
-// tiles of four y vectors), all ten jobs on one ring so that both engines are offered a stream
-// of tiles; memory at exactly 40 cycles, no back-pressure.
-// Per tile and engine:
+// macro-cell configuration by watching each engine's ports in vtm_top through the bound probe
+// (tile-buffer-to-engine and engine-to-distributor handshakes). For every NR x NT (NR >= NT) one
+// job of 64 vectors, 64-QAM, K = 4 (the lanes are not the bottleneck), G = 4 (16 tiles of four
+// y vectors), and in the middle of them a 4 x 4 job of 240 vectors with G = 12, whose two TILE_Y
+// tiles per group run through the rotation replay while the engines take the TILE_H tiles; all
+// eleven jobs on one ring so that both engines are offered a stream of tiles; memory at exactly
+// 40 cycles, no back-pressure.
+// Per TILE_H tile and engine:
 // - start: the cycle the engine takes the tile's first element; offer: the first cycle that
 //   element is valid;
 // - interval check: a tile the engine kept waiting (start later than offer) must start within
 //   40 cycles of the previous tile's start on that engine;
 // - latency: start to the cycle the tile's first vector is valid at the engine's output (H-in
 //   to R-out), at most 200 cycles.
-// Printed per size and engine: tiles, smallest and largest start-to-start interval, the
-// largest interval of a tile that was kept waiting, smallest and largest latency. Results are
-// checked against the model by the scoreboard. Macro-cell configuration only.
+// Printed per size and engine (and for the TILE_H tiles of the G = 12 job on their own): tiles,
+// smallest and largest start-to-start interval, the largest interval of a tile that was kept
+// waiting, smallest and largest latency. The replay must have passed vectors meanwhile. Results
+// are checked against the model by the scoreboard. Macro-cell configuration only.
 class top_qr_interval extends vtm_test_base;
   localparam int unsigned NumEng = 2;
   int unsigned target_interval = 40;
   int unsigned target_latency = 200;
   // Per engine: tile starts not yet matched with their first output vector
   longint unsigned start_q[NumEng][$];
-  int unsigned size_q[NumEng][$];  // NR * 8 + NT of the tile
+  int unsigned size_q[NumEng][$];  // NR * 8 + NT of the tile; 0 for a multi-tile group's TILE_H
   // Per size (NR * 8 + NT) and engine
   int unsigned n_tiles[40][NumEng];
   longint unsigned int_min[40][NumEng];
@@ -35,7 +38,7 @@ class top_qr_interval extends vtm_test_base;
 
   function new(vtm_env env_i);
     super.new("top_qr_interval", env_i);
-    min_jobs = 10;
+    min_jobs = 11;
   endfunction
 
   virtual function void configure();
@@ -119,34 +122,16 @@ class top_qr_interval extends vtm_test_base;
     forever begin
       @(negedge env.ctl.clk_i);
       now = env.ctl.cycle;
-`ifndef VTM_TB_TESTCHIP
-      in_v[0] = $root.vtm_top_tb.u_dut.u_top.tb_qr_valid[0];
-      in_r[0] = $root.vtm_top_tb.u_dut.u_top.tb_qr_ready[0];
-      in_first[0] = $root.vtm_top_tb.u_dut.u_top.tb_qr_data[0].first;
-      in_sz[0] = 8 * int'($root.vtm_top_tb.u_dut.u_top.tb_qr_data[0].hdr.params.nr) +
-          int'($root.vtm_top_tb.u_dut.u_top.tb_qr_data[0].hdr.params.nt);
-      out_v[0] = $root.vtm_top_tb.u_dut.u_top.qr_dist_valid[0];
-      out_r[0] = $root.vtm_top_tb.u_dut.u_top.qr_dist_ready[0];
-      out_last[0] = $root.vtm_top_tb.u_dut.u_top.qr_dist_data[0].last;
-      in_v[1] = $root.vtm_top_tb.u_dut.u_top.tb_qr_valid[1];
-      in_r[1] = $root.vtm_top_tb.u_dut.u_top.tb_qr_ready[1];
-      in_first[1] = $root.vtm_top_tb.u_dut.u_top.tb_qr_data[1].first;
-      in_sz[1] = 8 * int'($root.vtm_top_tb.u_dut.u_top.tb_qr_data[1].hdr.params.nr) +
-          int'($root.vtm_top_tb.u_dut.u_top.tb_qr_data[1].hdr.params.nt);
-      out_v[1] = $root.vtm_top_tb.u_dut.u_top.qr_dist_valid[1];
-      out_r[1] = $root.vtm_top_tb.u_dut.u_top.qr_dist_ready[1];
-      out_last[1] = $root.vtm_top_tb.u_dut.u_top.qr_dist_data[1].last;
-`else
-      foreach (in_v[e]) begin
-        in_v[e] = 1'b0;
-        in_r[e] = 1'b0;
-        in_first[e] = 1'b0;
-        in_sz[e] = 0;
-        out_v[e] = 1'b0;
-        out_r[e] = 1'b0;
-        out_last[e] = 1'b0;
+      for (int e = 0; e < NumEng; e++) begin
+        in_v[e] = probe.tb_qr_valid[e];
+        in_r[e] = probe.tb_qr_ready[e];
+        in_first[e] = probe.tb_qr_data[e].first;
+        in_sz[e] = probe.tb_qr_data[e].hdr.group_last ? 8 * int'(
+            probe.tb_qr_data[e].hdr.params.nr) + int'(probe.tb_qr_data[e].hdr.params.nt) : 0;
+        out_v[e] = probe.qr_dist_valid[e];
+        out_r[e] = probe.qr_dist_ready[e];
+        out_last[e] = probe.qr_dist_last[e];
       end
-`endif
       for (int e = 0; e < NumEng; e++) begin
         if (in_v[e] && in_first[e] && !offered[e]) begin
           offered[e] = 1'b1;
@@ -171,10 +156,13 @@ class top_qr_interval extends vtm_test_base;
     vtm_job jobs[$];
     vtm_job j;
     int unsigned sz;
+    longint unsigned rep0;
     if (cfg.testchip) begin
       vtm_tb_report::error("top_qr_interval: written for the macro-cell configuration");
       return;
     end
+    if (!need_replay()) return;
+    rep0 = env.recmon.n_rep_vec;
     env.regs.set_irq_enable(4'b0011);
     fork
       engine_monitor();
@@ -194,6 +182,21 @@ class top_qr_interval extends vtm_test_base;
         env.seq.rand_job(j);
         env.seq.place(j);
         jobs.push_back(j);
+        if (nt == 2 && nr == 4) begin
+          // The G = 12 job: 20 groups of one TILE_H and two TILE_Y tiles.
+          j = env.seq.new_job();
+          j.want_nt = 4;
+          j.want_nr = 4;
+          j.want_modu = MOD_QAM64;
+          j.want_k = 4;
+          j.want_g = 12;
+          j.want_count = 240;
+          j.want_flags = 3;
+          j.want_compact = 1;
+          env.seq.rand_job(j);
+          env.seq.place(j);
+          jobs.push_back(j);
+        end
       end
     env.seq.submit(0, jobs);
     finish_rings(8'h01);
@@ -218,11 +221,34 @@ class top_qr_interval extends vtm_test_base;
                             ));
       end
     for (int e = 0; e < NumEng; e++)
+      vtm_tb_report::info($sformatf(
+                          "QR engine %0d 4x4 G=12 (TILE_H tiles, replay running): %0d tiles, start to start %0d .. %0d cycles (%0d at most for a tile kept waiting; target %0d), H-in to R-out %0d .. %0d cycles (target %0d or less)",
+                          e,
+                          n_tiles[0][e],
+                          int_min[0][e],
+                          int_max[0][e],
+                          int_wait_max[0][e],
+                          target_interval,
+                          lat_min[0][e],
+                          lat_max[0][e],
+                          target_latency
+                          ));
+    vtm_tb_report::check(
+        n_tiles[0][0] + n_tiles[0][1] == 20, $sformatf(
+        "QR engines: %0d TILE_H tiles of the G = 12 job, it has 20", n_tiles[0][0] + n_tiles[0][1]
+        ));
+    vtm_tb_report::info(
+        $sformatf("rotation replay: %0d vectors during the test", env.recmon.n_rep_vec - rep0));
+    vtm_tb_report::check(
+        env.recmon.n_rep_vec - rep0 == 20 * 8, $sformatf(
+        "rotation replay: %0d vectors, the G = 12 job has %0d", env.recmon.n_rep_vec - rep0, 20 * 8
+        ));
+    for (int e = 0; e < NumEng; e++)
       vtm_tb_report::check(
           start_q[e].size() == 0, $sformatf(
           "QR engine %0d: %0d tiles started without an output vector", e, start_q[e].size()));
-    vtm_tb_report::check(n_lat == 10 * 16, $sformatf(
-                         "QR engines: %0d tiles measured, the jobs have %0d", n_lat, 10 * 16));
+    vtm_tb_report::check(n_lat == 10 * 16 + 20, $sformatf(
+                         "QR engines: %0d tiles measured, the jobs have %0d", n_lat, 10 * 16 + 20));
     for (int e = 0; e < NumEng; e++)
       vtm_tb_report::info($sformatf(
                           "QR engine %0d: %0d cycles with an output vector waiting for the distributor",

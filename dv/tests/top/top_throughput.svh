@@ -1,18 +1,16 @@
 // top_throughput: the throughput target of the performance chapter, in the macro-cell
 // configuration, against a memory that answers at exactly 40 cycles with no back-pressure:
-// 4 x 4 64-QAM, K = 10, one job of 4,096 vectors. Two runs:
-// - the specified job, 12 subcarriers per H (G = 12), on ring 0;
-// - the same sizes with G = 4 (the largest G the block accepts without the rotation replay) on
-//   ring 1: the best figure the block can be measured at today.
-// Measured, in core cycles, for each run: the lanes' intake rate (vectors entering the four
-// lanes, first to last, from vtm_top's distributor-to-lane valids), the job's doorbell (setup
-// phase of the PROD write) to interrupt time per vector, and the AXI read and write data
-// utilisation (R and W beats per cycle of the same window, and the beats per vector times the
-// target rate of 0.4 vectors per cycle). Each figure is printed beside its target; the test
-// fails when a run misses one: the specified job must complete ST_OK with the lanes taking one
-// vector every 2.5 cycles or faster, read utilisation below 60 % and write utilisation below
-// 75 % (the larger of the measured and the at-target figure). Results of both jobs are checked
-// against the model by the scoreboard. Macro-cell configuration only.
+// 4 x 4 64-QAM, K = 10, one job of 4,096 vectors with 12 subcarriers per H (G = 12: each group
+// one TILE_H tile through a QR engine and two TILE_Y tiles through its rotation replay).
+// Measured, in core cycles: the lanes' intake rate (vectors entering the four lanes, from the
+// first vector taken by a lane to the last, from vtm_top's distributor-to-lane valids through
+// the bound probe), the job's doorbell (setup phase of the PROD write) to interrupt time per
+// vector, and the AXI read and write data utilisation (R and W beats per cycle of the same
+// window, and the beats per vector times the target rate of 0.4 vectors per cycle). Each figure
+// is printed beside its target; the test fails when one is missed: the job must complete ST_OK
+// with the lanes taking one vector every 2.5 cycles or faster, read utilisation below 60 % and
+// write utilisation below 75 % (the larger of the measured and the at-target figure). The
+// results are checked against the model by the scoreboard. Macro-cell configuration only.
 class top_throughput extends vtm_test_base;
   localparam int unsigned NumVec = 4096;
   real target_cpv = 2.5;
@@ -26,7 +24,6 @@ class top_throughput extends vtm_test_base;
 
   function new(vtm_env env_i);
     super.new("top_throughput", env_i);
-    // A refused G = 12 job is not counted by DONE_COUNT: the G = 4 job is the one compared.
     min_jobs = 1;
   endfunction
 
@@ -43,11 +40,7 @@ class top_throughput extends vtm_test_base;
     forever begin
       @(negedge env.ctl.clk_i);
       if (!mon_on) continue;
-`ifndef VTM_TB_TESTCHIP
-      n = $countones($root.vtm_top_tb.u_dut.u_top.dist_lane_valid);
-`else
-      n = 0;
-`endif
+      n = $countones(probe.dist_lane_valid);
       if (n != 0) begin
         if (lane_n == 0) lane_first = env.ctl.cycle;
         lane_last = env.ctl.cycle;
@@ -83,16 +76,11 @@ class top_throughput extends vtm_test_base;
     j.want_nr = 4;
     j.want_modu = MOD_QAM64;
     j.want_k = 10;
-    j.want_g = (g <= Y_PER_TILE) ? g : Y_PER_TILE;
+    j.want_g = g;
     j.want_count = NumVec;
     j.want_flags = 3;
     j.want_compact = 1;
     env.seq.rand_job(j);
-    if (g > Y_PER_TILE) begin
-      // Outside the constraint of the job item (G above Y_PER_TILE): payload rebuilt for it.
-      j.g = 13'(g);
-      j.post_randomize();
-    end
     env.seq.place(j);
     jobs.push_back(j);
     new_ring(r, 4);
@@ -139,10 +127,11 @@ class top_throughput extends vtm_test_base;
     rd_util  = (rd_meas > rd_tgt) ? rd_meas : rd_tgt;
     wr_util  = (wr_meas > wr_tgt) ? wr_meas : wr_tgt;
     vtm_tb_report::info($sformatf(
-                        "throughput %s: lanes took %0d vectors in %0d cycles: %.3f cycles/vector (target 2.5 or less)",
+                        "throughput %s: lanes took %0d vectors in %0d cycles (first at cycle %0d): %.3f cycles/vector (target 2.5 or less)",
                         what,
                         lane_n,
                         lane_last - lane_first,
+                        lane_first,
                         cpv_lane
                         ));
     vtm_tb_report::info($sformatf(
@@ -191,9 +180,6 @@ class top_throughput extends vtm_test_base;
     fork
       lane_monitor();
     join_none
-    // The specified job: rejected as ST_BAD_DESC while the rotation replay is not built.
     measure(0, 12);
-    // The best figure measurable today.
-    measure(1, Y_PER_TILE);
   endtask
 endclass

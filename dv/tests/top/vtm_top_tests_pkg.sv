@@ -16,6 +16,10 @@ package vtm_top_tests_pkg;
   `include "top_qr_interval.svh"
   `include "top_abort_lanes.svh"
   `include "top_desc_err_rob_full.svh"
+  `include "top_replay_random.svh"
+  `include "top_replay_store_full.svh"
+  `include "top_replay_abort.svh"
+  `include "top_replay_rd_err.svh"
 
   function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
     case (name)
@@ -65,6 +69,22 @@ package vtm_top_tests_pkg;
       end
       "top_desc_err_rob_full": begin
         top_desc_err_rob_full t = new(env);
+        return t;
+      end
+      "top_replay_random": begin
+        top_replay_random t = new(env);
+        return t;
+      end
+      "top_replay_store_full": begin
+        top_replay_store_full t = new(env);
+        return t;
+      end
+      "top_replay_abort": begin
+        top_replay_abort t = new(env);
+        return t;
+      end
+      "top_replay_rd_err": begin
+        top_replay_rd_err t = new(env);
         return t;
       end
       default: return null;
