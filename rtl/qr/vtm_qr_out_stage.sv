@@ -8,7 +8,8 @@
 //   entry, and the imaginary part of the diagonal, is 0. Once R and every z are converted the
 //   vectors leave (vtm_qr_vec_t, R repeated) on consecutive cycles; the direction record of a
 //   TILE_H tile with group_last = 0 is offered once R is converted (its last vectoring has then
-//   been written). The tile is done, and its bank slot released, when every vector and the
+//   been written), with the tile's header beside it (qr_rep_hdr_o: record entry and
+//   generation). The tile is done, and its bank slot released, when every vector and the
 //   record have been taken and S4 has written its last result.
 // Latency: 1 cycle from the last z word to the first vector; 3 from the last R word.
 // Handshakes: qr_dist and qr_rep valid/ready, each payload held while not accepted.
@@ -43,6 +44,7 @@ module vtm_qr_out_stage
     output logic                           qr_rep_valid_o,
     input  logic                           qr_rep_ready_i,
     output vtm_dirrec_t                    qr_rep_rec_o,
+    output vtm_tile_hdr_t                  qr_rep_hdr_o,          // the record's tile header
     // A tile's first vector taken (it no longer counts for admission), and a tile is held
     output logic                           tile_out_o,
     output logic                           busy_o
@@ -350,6 +352,7 @@ module vtm_qr_out_stage
   // The record is offered with R complete, so never after the tile's first vector.
   assign qr_rep_valid_o = full_q && r_done && rec_needed && !rec_taken_q;
   assign qr_rep_rec_o = meta.rec;
+  assign qr_rep_hdr_o = hdr;
   assign busy_o = full_q;
   assign tile_out_o = vec_take && (vec_q == '0);
   assign bank_release_valid_o = done;

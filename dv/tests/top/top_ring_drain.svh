@@ -52,8 +52,8 @@ class top_ring_drain extends vtm_test_base;
     vtm_addr_t a;
     forever begin
       @(negedge env.ctl.clk_i);
-      hs = vtm_top_probe_pkg::vif.jm_tb_cmd_valid & vtm_top_probe_pkg::vif.jm_tb_cmd_ready;
-      if (hs != '0) tiles[vtm_top_probe_pkg::vif.jm_tb_cmd.hdr.ring]++;
+      hs = vtm_probe_pkg::top_vif.jm_tb_cmd_valid & vtm_probe_pkg::top_vif.jm_tb_cmd_ready;
+      if (hs != '0) tiles[vtm_probe_pkg::top_vif.jm_tb_cmd.hdr.ring]++;
       if (abort_watch && env.axi_vif.arvalid && env.axi_vif.arready) begin
         a = env.axi_vif.araddr;
         if (a >= ring_base && a < ring_base + vtm_addr_t'(64 * ring_size)) n_abort_desc_ar++;

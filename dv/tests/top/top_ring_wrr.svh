@@ -34,11 +34,11 @@ class top_ring_wrr extends vtm_test_base;
     bit [QR_LIMIT-1:0] hs;
     forever begin
       @(negedge env.ctl.clk_i);
-      hs = vtm_top_probe_pkg::vif.jm_tb_cmd_valid & vtm_top_probe_pkg::vif.jm_tb_cmd_ready;
+      hs = vtm_probe_pkg::top_vif.jm_tb_cmd_valid & vtm_probe_pkg::top_vif.jm_tb_cmd_ready;
       if (hs == '0) continue;
       vtm_tb_report::check($countones(hs) == 1, $sformatf(
                            "wrr: %0d engines took the tile command in one cycle", $countones(hs)));
-      tile_ring.push_back(int'(vtm_top_probe_pkg::vif.jm_tb_cmd.hdr.ring));
+      tile_ring.push_back(int'(vtm_probe_pkg::top_vif.jm_tb_cmd.hdr.ring));
     end
   endtask
 

@@ -18,6 +18,10 @@ package vtm_top_tests_pkg;
   `include "top_desc_err_rob_full.svh"
   `include "top_ring_wrr.svh"
   `include "top_ring_drain.svh"
+  `include "top_replay_random.svh"
+  `include "top_replay_store_full.svh"
+  `include "top_replay_abort.svh"
+  `include "top_replay_rd_err.svh"
 
   function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
     case (name)
@@ -75,6 +79,22 @@ package vtm_top_tests_pkg;
       end
       "top_ring_drain": begin
         top_ring_drain t = new(env);
+        return t;
+      end
+      "top_replay_random": begin
+        top_replay_random t = new(env);
+        return t;
+      end
+      "top_replay_store_full": begin
+        top_replay_store_full t = new(env);
+        return t;
+      end
+      "top_replay_abort": begin
+        top_replay_abort t = new(env);
+        return t;
+      end
+      "top_replay_rd_err": begin
+        top_replay_rd_err t = new(env);
         return t;
       end
       default: return null;
