@@ -9,16 +9,21 @@ General rules
   while the request and the response cross.
 - The window is 4 KB (APB_AW = 12 address bits). Registers are 32 bits wide at word-aligned
   offsets; an access with PADDR[1:0] not zero addresses no register and answers PSLVERR.
-- PSTRB is ignored: every write is a whole-word write. PPROT is ignored.
+- PSTRB is honoured per byte on every writable register: a byte whose strobe is low keeps its
+  value in RW fields and writes 0 into W1C and W1P fields (no clear, no pulse). A refused-write
+  check (below) applies to the merged value, the bytes written combined with the bytes kept. A
+  write with PSTRB = 0 changes nothing and answers as a full write of the merged value would.
+  PPROT is ignored.
 - Reserved bits of a mapped register read 0 and ignore writes. Software writes them 0.
 - PSLVERR is 1, the read data is 0 and the write has no effect for:
 
   - a read or a write of an offset that is not mapped in this configuration, or that is not a
     multiple of 4;
   - a write of a read-only (RO) register;
-  - every access to a window whose feature is not built: the performance counter window
-    0x400 - 0x7FF, the trace window 0x800 - 0xBFF and the capture window 0xC00 - 0xFFF;
   - the register blocks of rings at or above NUM_RINGS;
+  - in the debug windows: the counters of QR engines at or above NUM_QR and of lanes at or
+    above NUM_LANES, counter indices that are not assigned, and capture survivor entries at or
+    above K_MAX;
   - the refused writes that the field descriptions below name (a value out of range, or a
     write in a ring state that does not allow it).
 
@@ -47,9 +52,9 @@ Offset         Name          Access  Reset        Content
 0x030 - 0x0FC  (none)        -       -            not mapped
 0x100 + 0x40r  ring r        -       -            ring r registers, r = 0 .. NUM_RINGS-1
 0x300 - 0x3FC  (none)        -       -            not mapped
-0x400 - 0x7FC  counters      -       -            performance counters, not built: PSLVERR
-0x800 - 0xBFC  trace         -       -            trace, not built: PSLVERR
-0xC00 - 0xFFC  capture       -       -            capture, not built: PSLVERR
+0x400 - 0x7FC  counters      -       -            performance counters (below)
+0x800 - 0xBFC  trace         -       -            trace (below)
+0xC00 - 0xFFC  capture       -       -            capture (below)
 =============  ============  ======  ===========  ==============================================
 
 Ring r's block occupies 0x100 + 0x40 * r to 0x13C + 0x40 * r; in the test-chip configuration
@@ -121,8 +126,8 @@ IRQ_STATUS (0x020, W1C)
                        with status ST_OK
    1    JOB_ERR        a ring reached HALTED, or an abort completed (the ring reached
                        STOPPED through ABORTING)
-   2    CNT_OVF        a performance counter overflowed (counters not built: stays 0)
-   3    TRACE_FULL     the trace RAM filled (trace not built: stays 0)
+   2    CNT_OVF        a performance counter overflowed (its CNT_OVFn flag was set)
+   3    TRACE_FULL     the trace RAM filled (TRACE_COUNT reached TRACE_DEPTH)
    31:4 (none)         reserved
    ==== ============== ===========================================================
 
@@ -220,6 +225,301 @@ DONE_COUNT (+0x28, RO)
    ST_ABORTED), counted when CONS advances; wraps at 2^32. Jobs halted by a descriptor error are
    not completed and not counted.
 
+Performance counters
+--------------------
+
+The counter window holds one control register, three overflow registers and CNT_NUM (80)
+counter indices. Every counter is 32 bits, RW, reset 0x0000_0000, at
+CNT0 + 4 * i = 0x500 + 4 * i. Indices 0 - 15 are global, 16 + 16 * e + n belong to QR engine e
+(its tile buffer, engine and rotation replay), 48 + 8 * l + n to lane l.
+
+=============  ============  ======  ===========  ==============================================
+Offset         Name          Access  Reset        Content
+=============  ============  ======  ===========  ==============================================
+0x400          CNT_CTRL      RW/W1P  0x0000_0000  run and clear
+0x404 - 0x40C  (none)        -       -            not mapped
+0x410          CNT_OVF0      W1C     0x0000_0000  overflow flags of counters 0 - 31
+0x414          CNT_OVF1      W1C     0x0000_0000  overflow flags of counters 32 - 63
+0x418          CNT_OVF2      W1C     0x0000_0000  [15:0] flags of counters 64 - 79
+0x41C - 0x4FC  (none)        -       -            not mapped
+0x500 + 4i     CNT i         RW      0x0000_0000  counter i, i below (others not mapped)
+0x640 - 0x7FC  (none)        -       -            not mapped
+=============  ============  ======  ===========  ==============================================
+
+CNT_CTRL (0x400, RW and W1P)
+   [0] RUN (RW): 1 = every counter counts its event; 0 = every counter holds its value.
+   [1] CLEAR (W1P): every counter and every overflow flag becomes 0 in the same cycle; with
+   RUN = 1 written in the same write the counters count from 0 from the next cycle. Reads 0.
+   [31:2] reserved.
+
+   Events are registered once before they are counted, the same number of cycles for every
+   counter, so a RUN write freezes all counters at one and the same cycle: the values read
+   afterwards are one consistent snapshot. While RUN is 0 no counter changes except by a
+   write.
+
+CNT_OVF0 - CNT_OVF2 (0x410 - 0x418, W1C)
+   Bit i mod 32 of CNT_OVF(i / 32) is the sticky overflow flag of counter i: set when an
+   addition carries out of bit 31 (the counter keeps the low 32 bits and goes on counting),
+   cleared by writing 1 or by CNT_CTRL.CLEAR. Setting a flag sets IRQ_STATUS.CNT_OVF in the
+   same cycle (and raises ``irq_cnt_ovf_o`` when IRQ_ENABLE bit 2 is set). Flags of counters
+   that are not mapped read 0. An overflow and a clearing write in the same cycle leave the
+   flag set.
+
+CNT i (0x500 + 4 * i, RW)
+   [31:0] the count. A write loads the value (per byte by PSTRB) whether RUN is 0 or 1; an
+   event of the same cycle is lost. Loading a value near 2^32 lets a test reach an overflow
+   quickly.
+
+Counter indices. A cycle counts when the condition holds at a rising clock edge; "sum" counters
+add a value per vector. The conditions come from the handshakes between the units (valid,
+ready, credit) unless the column says "unit": then the unit drives a status output for it.
+
+=====  ================  ===========================================================================
+Index  Name              Counts
+=====  ================  ===========================================================================
+0      CYCLES            cycles
+1      RD_BEATS          AXI read data beats taken (RVALID and RREADY)
+2      WR_BEATS          AXI write data beats taken (WVALID and WREADY)
+3      RD_BUSY           cycles with a read burst outstanding (AR taken, RLAST not yet taken)
+                         or ARVALID
+4      RD_NO_ID          cycles with 16 read bursts outstanding: no read ID free
+5      RD_AR_STALL       cycles with ARVALID and not ARREADY
+6      WR_BUSY           cycles with a write burst outstanding (AW taken, B not yet taken),
+                         AWVALID or WVALID
+7      WR_NO_ID          cycles with 8 write bursts outstanding: no write ID free
+8      WR_AW_STALL       cycles with AWVALID and not AWREADY
+9      WR_W_STALL        cycles with WVALID and not WREADY
+10     DIST_BUSY         vectors sent by the distributor to a lane
+11     DIST_NO_CREDIT    cycles in which the distributor's next vector is offered and no lane
+                         has a credit (unit: ``vtm_rz_dist``)
+12     DIST_NO_SLOT      cycles in which the distributor's next vector is offered and no output
+                         reorder slot is free (unit: ``vtm_rz_dist``)
+13     JM_TILES          tile commands taken by the tile buffers
+14     JM_DESCS          descriptors fetched (last descriptor beat from the read DMA)
+15     (none)            not mapped
+=====  ================  ===========================================================================
+
+Counters of QR engine e, index 16 + 16 * e + n (e = 0 .. NUM_QR-1; n = 10 .. 15 not mapped):
+
+=====  ================  ===========================================================================
+n      Name              Counts
+=====  ================  ===========================================================================
+0      TB_BUSY           cycles in which the tile buffer holds a tile: a tile command taken whose
+                         last element has not yet been taken by the QR engine
+1      TB_STARVED        cycles with TB_BUSY and no element offered: the tile waits for read data
+2      QR_BUSY           cycles in which the QR engine holds a tile: first element taken, last
+                         output vector not yet taken
+3      QR_STARVED        cycles with TB_BUSY in which the engine is ready and no element is offered
+4      QR_BLK_DIST       cycles with an output vector offered and the distributor not ready
+5      QR_BLK_DIR        cycles with a direction record offered and the replay's direction store
+                         not ready (rotation replay)
+6      REP_BUSY          cycles in which the rotation replay holds a y vector (rotation replay)
+7      REP_STARVED       cycles in which the replay is ready and no y vector is offered (rotation
+                         replay)
+8      REP_BLOCKED       cycles with a replay output offered and the distributor not ready
+                         (rotation replay)
+9      QR_TILES          tiles delivered by the engine (last output vector taken)
+=====  ================  ===========================================================================
+
+The rotation replay is not in this release step: counters 5 to 8 of each engine are built and
+mapped and stay 0 (:doc:`known-issues`).
+
+Counters of lane l, index 48 + 8 * l + n (l = 0 .. NUM_LANES-1; n = 7 not mapped):
+
+=====  ================  ===========================================================================
+n      Name              Counts
+=====  ================  ===========================================================================
+0      BUSY              cycles in which the lane holds a vector: sent by the distributor, its
+                         LLRs not yet taken by the output reorder
+1      STARVED           cycles in which the first level stage is ready and the lane's input FIFO
+                         is empty (unit: ``vtm_lane``)
+2      BLOCKED           cycles with the lane's output offered and the output reorder not ready
+3      DP_HOLD           cycles in which a level stage offers a vector context, K-Best path or
+                         discarded path to the discarded-path unit and it is not ready: the lane
+                         is held by a long discarded-path list (unit: ``vtm_lane``)
+4      VECTORS           vectors delivered (output taken by the output reorder)
+5      DP_USED           sum of ``dp_used`` of the delivered vectors (discarded paths that filled
+                         a minimum-PED table entry)
+6      RELAXED           sum of ``relaxed_fills`` of the delivered vectors (entries filled by
+                         the relaxed rule)
+=====  ================  ===========================================================================
+
+Trace
+-----
+
+The trace records time-stamped job and tile events in a RAM of TRACE_DEPTH entries (CONFIG.TRACE
+gives log2(TRACE_DEPTH): 2048 entries in the macro-cell configuration, 64 in the test-chip). An
+entry is read through TRACE_DATA0 - TRACE_DATA2 at the read pointer TRACE_RPTR.
+
+=============  ==============  ======  ===========  ============================================
+Offset         Name            Access  Reset        Content
+=============  ==============  ======  ===========  ============================================
+0x800          TRACE_CTRL      RW/W1P  0x0000_0000  enable, mode, clear
+0x804          TRACE_FILTER    RW      0x00FF_01FF  event kinds and rings recorded
+0x808          TRACE_STATUS    RO      0x0000_0000  full, wrapped
+0x80C          TRACE_WPTR      RO      0x0000_0000  entry written next
+0x810          TRACE_COUNT     RO      0x0000_0000  entries stored
+0x814          TRACE_DROPPED   RO      0x0000_0000  events lost at the event queue
+0x818          TRACE_RPTR      RW      0x0000_0000  entry shown in TRACE_DATA0 - 2
+0x81C          (none)          -       -            not mapped
+0x820          TRACE_DATA0     RO      undefined    entry at TRACE_RPTR: timestamp
+0x824          TRACE_DATA1     RO      undefined    entry at TRACE_RPTR: kind, ring, engine, tag
+0x828          TRACE_DATA2     RO      undefined    entry at TRACE_RPTR: argument; read side
+                                                    effect: TRACE_RPTR advances
+0x82C - 0xBFC  (none)          -       -            not mapped
+=============  ==============  ======  ===========  ============================================
+
+TRACE_CTRL (0x800, RW and W1P)
+   [0] EN (RW): 1 = events are recorded. [1] WRAP (RW): 0 = stop when full (once TRACE_COUNT
+   reaches TRACE_DEPTH no further entry is written); 1 = wrap (the oldest entry is overwritten
+   and TRACE_STATUS.WRAPPED is set). [2] CLEAR (W1P): TRACE_WPTR, TRACE_COUNT, TRACE_RPTR,
+   TRACE_DROPPED, TRACE_STATUS and the timestamp counter become 0 and the event queue is
+   emptied; reads 0. [31:3] reserved. The RAM contents are not cleared.
+
+TRACE_FILTER (0x804, RW, reset 0x00FF_01FF)
+   [15:0] KINDS: bit k = 1 records events of kind k (kinds 0 - 8, below; bits 15:9 are stored
+   and have no effect). [23:16] RINGS: bit r = 1 records events of ring r. [31:24] reserved. An
+   event is recorded when both its kind bit and its ring bit are 1. The filter applies when the
+   event happens; it never removes an entry.
+
+TRACE_STATUS (0x808, RO)
+   [0] FULL: TRACE_COUNT equals TRACE_DEPTH. [1] WRAPPED: in wrap mode an entry was
+   overwritten since the last CLEAR. [31:2] reserved. FULL becoming 1 sets IRQ_STATUS.TRACE_FULL
+   (and raises ``irq_trace_full_o`` when IRQ_ENABLE bit 3 is set); it happens once per CLEAR.
+
+TRACE_WPTR (0x80C, RO)
+   [log2(TRACE_DEPTH)-1:0] index of the entry written next; wraps at TRACE_DEPTH. In wrap mode
+   with WRAPPED set it is also the index of the oldest entry.
+
+TRACE_COUNT (0x810, RO)
+   [log2(TRACE_DEPTH):0] entries stored since the last CLEAR, 0 .. TRACE_DEPTH (saturates).
+
+TRACE_DROPPED (0x814, RO)
+   [31:0] events lost because the event queue held an event of the same class, or because
+   several events of one class happened in one cycle (below); saturates at 2^32 - 1. Events
+   not recorded because of the filter, EN = 0 or a full trace in stop mode are not counted.
+
+TRACE_RPTR (0x818, RW)
+   [log2(TRACE_DEPTH)-1:0] index of the entry that TRACE_DATA0 - 2 show. A write (per byte by
+   PSTRB) loads the entry; a read of TRACE_DATA2 advances the pointer by one (wrapping at
+   TRACE_DEPTH) and loads the next entry. The entry is loaded within 2 cycles, before the next
+   APB access can reach the register file.
+
+TRACE_DATA0 (0x820, RO)
+   [31:0] timestamp: core clock cycles since the last CLEAR (or reset) when the event happened,
+   modulo 2^32.
+
+TRACE_DATA1 (0x824, RO)
+   [3:0] KIND (below); [6:4] RING; [7] ENGINE (QR engine of kinds TILE, QR_DONE and
+   REP_DONE, else 0); [15:8] reserved (0); [31:16] TAG: bits 15:0 of the job's descriptor word
+   JOB_TAG (0 for kinds ABORT and STATE).
+
+TRACE_DATA2 (0x828, RO)
+   [19:0] ARGUMENT (below); [31:20] reserved (0). Reading it advances TRACE_RPTR.
+
+====  ==========  ==============================================  ==============================
+Kind  Name        Event                                           Argument
+====  ==========  ==============================================  ==============================
+0     DESC        a descriptor's last beat reached the job        0
+                  manager (any status)
+1     START       a validated descriptor started in a job         job context (ring * 2 + slot)
+                  context
+2     TILE        a tile command was taken by a tile buffer       job vector index of the
+                                                                  tile's first vector
+3     QR_DONE     the QR engine's last output vector of a tile    job vector index of the
+                  was taken by the distributor                    tile's first vector
+4     REP_DONE    the rotation replay finished a group (not in    job vector index of the
+                  this release step: never recorded)              group's last tile's first
+5     DONE        a job completed with ST_OK (CONS advanced)      status (ST_OK)
+6     ERROR       a job completed with another status, or a       status ([3:0])
+                  descriptor failed (ST_BAD_DESC, ST_DESC_ERR)
+7     ABORT       a ring abort was accepted (the ring entered     0
+                  ABORTING)
+8     STATE       a ring's STATE changed                          [2:0] new state, [6:4] old
+====  ==========  ==============================================  ==============================
+
+Events that happen in one cycle. The events fall into classes, each with one queue register:
+DESC, START, END (DONE and ERROR), ABORT, TILE, QR_DONE of each engine, REP_DONE of each
+engine, and STATE. A round-robin arbiter writes one queued event per cycle into the RAM, so a
+queue register waits at most one cycle per class. An event whose class register is still full,
+or a second event of the same class in the same cycle (for example two rings changing state
+together: the lowest ring is queued), is dropped and counted in TRACE_DROPPED. Entries are
+written in the order the arbiter takes them; within a cycle's events the timestamps are equal.
+Tracing never holds any unit.
+
+Capture
+-------
+
+The capture unit is armed with (ring, job tag, vector index). The first vector that matches,
+of a job whose descriptor sets flag 2 (capture), is frozen: its R and z as the lane receives
+them, and, when the same vector leaves the lane, its final survivor list and LLRs.
+
+=============  ==============  ======  ===========  ============================================
+Offset         Name            Access  Reset        Content
+=============  ==============  ======  ===========  ============================================
+0xC00          CAP_CTRL        W1P     0x0000_0000  arm, disarm
+0xC04          CAP_STATUS      RO      0x0000_0000  armed, pending, done, killed, lane
+0xC08          CAP_RING        RW      0x0000_0000  [2:0] ring to match
+0xC0C          CAP_TAG         RW      0x0000_0000  [15:0] job tag to match
+0xC10          CAP_VEC         RW      0x0000_0000  [19:0] vector index to match
+0xC14          CAP_PARAMS      RO      0x0000_0000  sizes of the captured vector
+0xC18          CAP_COUNTS      RO      0x0000_0000  discarded paths used, relaxed fills
+0xC1C          CAP_SEQ         RO      0x0000_0000  sequence number of the captured vector
+0xC20 - 0xC3C  (none)          -       -            not mapped
+0xC40 + 16i    CAP_R i j       RO      undefined    R[i][j], i, j = 0 .. 3
++ 4j
+0xC80 + 4i     CAP_Z i         RO      undefined    z[i], i = 0 .. 3
+0xC90 - 0xCBC  (none)          -       -            not mapped
+0xCC0 + 4w     CAP_LLR w       RO      undefined    LLR bytes 4w .. 4w+3, w = 0 .. 7
+0xCE0 - 0xCFC  (none)          -       -            not mapped
+0xD00 + 16e    CAP_SURV e      RO      undefined    survivor e, e = 0 .. K_MAX-1 (three words)
+0xE00 - 0xFFC  (none)          -       -            not mapped
+=============  ==============  ======  ===========  ============================================
+
+CAP_CTRL (0xC00, W1P)
+   [0] ARM: clear PENDING, DONE and KILLED and set ARMED. [1] DISARM: clear ARMED and PENDING
+   (DONE and the captured data are kept). DISARM wins when both are written. Reads 0.
+
+CAP_STATUS (0xC04, RO)
+   [0] ARMED: waiting for a matching vector at the lane input. [1] PENDING: R and z captured,
+   waiting for the vector's LLRs. [2] DONE: R, z, survivor list and LLRs captured. [3] KILLED:
+   the captured vector was killed (abort or error): its LLRs are those the lane computed, not
+   written to memory. [5:4] LANE: lane that detected the captured vector. [31:6] reserved.
+
+   A vector matches when ARMED is 1, its job has descriptor flag 2 set, its ring equals
+   CAP_RING, bits 15:0 of its job tag equal CAP_TAG and its job vector index equals CAP_VEC.
+   The match clears ARMED and sets PENDING; the vector's output clears PENDING and sets DONE.
+
+CAP_RING (0xC08, RW), CAP_TAG (0xC0C, RW), CAP_VEC (0xC10, RW)
+   [2:0] ring, [15:0] job tag, [19:0] vector index of the vector to capture. Reserved bits read
+   0. They may be written at any time and apply from the next cycle.
+
+CAP_PARAMS (0xC14, RO)
+   The captured vector's sizes in the layout of descriptor word SIZES: [2:0] NT, [6:4] NR,
+   [9:8] constellation, [20:16] K.
+
+CAP_COUNTS (0xC18, RO)
+   [7:0] ``dp_used``, [15:8] ``relaxed_fills`` of the captured vector.
+
+CAP_SEQ (0xC1C, RO)
+   [15:0] the captured vector's global sequence number.
+
+CAP_R i j (0xC40 + 16 * i + 4 * j, RO), CAP_Z i (0xC80 + 4 * i, RO)
+   R[i][j] and z[i] as the lane received them (after the QR engine's normalisation of R):
+   [15:0] real, [31:16] imaginary part, two's complement Q5.10. Entries below the diagonal read
+   0. Entries of rows and columns at or above NT are those the distributor sent (0).
+
+CAP_LLR w (0xCC0 + 4 * w, RO)
+   LLR bytes 4w .. 4w+3 of the vector in memory order (layer-major, then bit), byte 4w + b in
+   bits 8b+7:8b. Bytes at and above NT * m are 0.
+
+CAP_SURV e (0xD00 + 16 * e: PED, + 4: SYM0, + 8: SYM1, RO)
+   Entry e of the final survivor list (entry 0 is the hard decision; entries at and above
+   min(K, number of paths) are 0). PED: [19:0] the path's PED, unsigned Q10.10. SYM0: [7:0]
+   layer 0 real, [15:8] layer 0 imaginary, [23:16] layer 1 real, [31:24] layer 1 imaginary;
+   SYM1: the same for layers 2 and 3. Each symbol is a sign-extended odd integer on the grid of
+   the detection specification (0 = not decided). Offset + 12 is not mapped.
+
 Programming sequences
 ---------------------
 
@@ -271,3 +571,28 @@ Restart after STOPPED or HALTED
    Optionally repair the descriptor at CONS (after ST_BAD_DESC or ST_DESC_ERR). Read STATE (STOPPED
    or HALTED), then write CTRL with WEIGHT and ENABLE = 1. The ring fetches from CONS again; PROD
    is unchanged.
+
+Counter snapshot
+   1. Write CNT_CTRL with RUN = 0 (all counters stop at the same cycle).
+   2. Read the counters wanted and CNT_OVF0 - CNT_OVF2.
+   3. Write CNT_CTRL with RUN = 1 and CLEAR = 1 to count again from 0, or with RUN = 1 only to
+      go on counting.
+
+Counter overflow interrupt
+   Read CNT_OVF0 - CNT_OVF2, write each non-zero value back (clears the flags seen), then write
+   IRQ_STATUS with CNT_OVF.
+
+Trace read-out
+   1. Write TRACE_CTRL with EN = 0 (events after this are not recorded; the event queue empties
+      within a few cycles).
+   2. Read TRACE_STATUS and TRACE_COUNT. The oldest entry is TRACE_WPTR when WRAPPED is 1, else
+      0.
+   3. Write TRACE_RPTR with the oldest index, then read TRACE_DATA0, TRACE_DATA1 and
+      TRACE_DATA2 for each of the TRACE_COUNT entries (the TRACE_DATA2 read moves to the next).
+   4. Write TRACE_CTRL with CLEAR = 1 and EN = 1 (and WRAP as wanted) to trace again.
+
+Capture
+   1. Write CAP_RING, CAP_TAG and CAP_VEC, then CAP_CTRL with ARM = 1.
+   2. Submit the job with descriptor flag 2 set.
+   3. Read CAP_STATUS until DONE; then read CAP_PARAMS, CAP_R, CAP_Z, CAP_LLR and the survivor
+      entries. Write CAP_CTRL with ARM = 1 to capture again.

@@ -23,7 +23,7 @@
 #define VTM_REG_RING_DONE   0x028u /* W1C, bit r = ring r */
 #define VTM_REG_RING_ERR    0x02Cu /* W1C, bit r = ring r */
 
-/* Windows of features that are not built: every access answers PSLVERR. */
+/* Debug windows: performance counters, trace, capture (chapter "Registers"). */
 #define VTM_REG_CNT_BASE    0x400u
 #define VTM_REG_TRACE_BASE  0x800u
 #define VTM_REG_CAP_BASE    0xC00u
@@ -100,8 +100,8 @@
 #define VTM_RCTRL_ENABLE           (1u << 0)
 #define VTM_RCTRL_DRAIN            (1u << 1) /* W1P */
 #define VTM_RCTRL_ABORT            (1u << 2) /* W1P */
-#define VTM_RCTRL_STEP_MODE        (1u << 3) /* not built */
-#define VTM_RCTRL_STEP             (1u << 4) /* W1P, not built */
+#define VTM_RCTRL_STEP_MODE        (1u << 3)
+#define VTM_RCTRL_STEP             (1u << 4) /* W1P */
 #define VTM_RCTRL_WEIGHT_LSB       8
 #define VTM_RCTRL_WEIGHT_MSB       11
 
@@ -113,6 +113,131 @@
 #define VTM_RING_STOPPED           4u
 #define VTM_RING_HALTED            5u
 #define VTM_RING_STATE_MASK        0x7u
+
+/* ---- Performance counters (window 0x400 - 0x7FF) ----------------------------------------- */
+#define VTM_REG_CNT_CTRL             0x400u /* [0] run, [1] clear (W1P) */
+#define VTM_REG_CNT_OVF0             0x410u /* overflow flags 0..31, W1C */
+#define VTM_REG_CNT_OVF1             0x414u /* overflow flags 32..63, W1C */
+#define VTM_REG_CNT_OVF2             0x418u /* overflow flags 64..79, W1C */
+#define VTM_REG_CNT0                 0x500u /* counter 0; counters are RW (preload) */
+#define VTM_CNT_CTRL_RUN_BIT         0u
+#define VTM_CNT_CTRL_CLEAR_BIT       1u
+#define VTM_CNT_WIDTH                32u
+#define VTM_CNT_NUM                  80u /* counter indices 0 .. CNT_NUM-1 */
+#define VTM_CNT_OVF_REGS             3u
+/* Global counter indices */
+#define VTM_CNT_CYCLES               0u /* cycles while running */
+#define VTM_CNT_RD_BEATS             1u /* AXI R beats taken */
+#define VTM_CNT_WR_BEATS             2u /* AXI W beats taken */
+#define VTM_CNT_RD_BUSY              3u /* a read burst outstanding or ARVALID */
+#define VTM_CNT_RD_NO_ID             4u /* every read ID outstanding */
+#define VTM_CNT_RD_AR_STALL          5u /* ARVALID and not ARREADY */
+#define VTM_CNT_WR_BUSY              6u /* a write burst outstanding, AWVALID or WVALID */
+#define VTM_CNT_WR_NO_ID             7u /* every write ID outstanding */
+#define VTM_CNT_WR_AW_STALL          8u /* AWVALID and not AWREADY */
+#define VTM_CNT_WR_W_STALL           9u /* WVALID and not WREADY */
+#define VTM_CNT_DIST_BUSY            10u /* a vector sent to a lane */
+#define VTM_CNT_DIST_NO_CREDIT       11u /* a vector waits, no lane credit */
+#define VTM_CNT_DIST_NO_SLOT         12u /* a vector waits, no reorder slot */
+#define VTM_CNT_JM_TILES             13u /* tile commands dispatched */
+#define VTM_CNT_JM_DESCS             14u /* descriptors fetched */
+/* Counters of QR engine e and lane l; global counters are indices 0 .. 15. */
+#define VTM_CNT_ENGINE_BASE          16u
+#define VTM_CNT_ENGINE_STRIDE        16u
+#define VTM_CNT_E_TB_BUSY            0u /* the tile buffer holds a tile */
+#define VTM_CNT_E_TB_STARVED         1u /* it holds a tile and offers no element */
+#define VTM_CNT_E_QR_BUSY            2u /* the engine holds a tile */
+#define VTM_CNT_E_QR_STARVED         3u /* engine ready, tile buffer has a tile, no element */
+#define VTM_CNT_E_QR_BLK_DIST        4u /* output valid, distributor not ready */
+#define VTM_CNT_E_QR_BLK_DIR         5u /* direction record valid, store not ready */
+#define VTM_CNT_E_REP_BUSY           6u /* the replay holds a vector */
+#define VTM_CNT_E_REP_STARVED        7u /* replay ready, no y vector offered */
+#define VTM_CNT_E_REP_BLOCKED        8u /* replay output valid, distributor not ready */
+#define VTM_CNT_E_QR_TILES           9u /* tiles the engine delivered */
+#define VTM_CNT_E_NUM                10u
+#define VTM_CNT_LANE_BASE            48u
+#define VTM_CNT_LANE_STRIDE          8u
+#define VTM_CNT_L_BUSY               0u /* the lane holds a vector */
+#define VTM_CNT_L_STARVED            1u /* first stage ready, input FIFO empty */
+#define VTM_CNT_L_BLOCKED            2u /* output valid, reorder not ready */
+#define VTM_CNT_L_DP_HOLD            3u /* a level stage held by the discarded-path unit */
+#define VTM_CNT_L_VECTORS            4u /* vectors delivered */
+#define VTM_CNT_L_DP_USED            5u /* sum of vtm_lane_out_t.dp_used */
+#define VTM_CNT_L_RELAXED            6u /* sum of vtm_lane_out_t.relaxed_fills */
+#define VTM_CNT_L_NUM                7u
+
+/* ---- Trace (window 0x800 - 0xBFF) ------------------------------------------------------------ */
+#define VTM_REG_TRACE_CTRL           0x800u /* [0] enable [1] wrap [2] clear */
+#define VTM_REG_TRACE_FILTER         0x804u /* [15:0] kinds, [23:16] rings */
+#define VTM_REG_TRACE_STATUS         0x808u /* [0] full [1] wrapped */
+#define VTM_REG_TRACE_WPTR           0x80Cu /* next entry written */
+#define VTM_REG_TRACE_COUNT          0x810u /* entries stored */
+#define VTM_REG_TRACE_DROPPED        0x814u /* events lost, saturating */
+#define VTM_REG_TRACE_RPTR           0x818u /* entry shown in DATA0..2 */
+#define VTM_REG_TRACE_DATA0          0x820u /* timestamp */
+#define VTM_REG_TRACE_DATA1          0x824u /* kind, ring, engine, job tag */
+#define VTM_REG_TRACE_DATA2          0x828u /* argument; a read advances RPTR */
+#define VTM_TRC_CTRL_EN_BIT          0u
+#define VTM_TRC_CTRL_WRAP_BIT        1u
+#define VTM_TRC_CTRL_CLEAR_BIT       2u
+#define VTM_TRC_FILTER_KIND_LSB      0u
+#define VTM_TRC_FILTER_RING_LSB      16u
+#define VTM_TRC_FILTER_RESET         0x00FF01FFu
+#define VTM_TRC_STATUS_FULL_BIT      0u
+#define VTM_TRC_STATUS_WRAPPED_BIT   1u
+#define VTM_TRC_D1_KIND_LSB          0u /* [3:0] */
+#define VTM_TRC_D1_RING_LSB          4u /* [6:4] */
+#define VTM_TRC_D1_ENGINE_BIT        7u
+#define VTM_TRC_D1_TAG_LSB           16u /* [31:16] job tag bits 15:0 */
+#define VTM_TRC_ARG_W                20u /* DATA2 [19:0] */
+#define VTM_TRC_TAG_W                16u
+/* Trace event kinds (TRACE_DATA1 [3:0]) */
+#define VTM_TRC_KIND_DESC            0u
+#define VTM_TRC_KIND_START           1u
+#define VTM_TRC_KIND_TILE            2u
+#define VTM_TRC_KIND_QR_DONE         3u
+#define VTM_TRC_KIND_REP_DONE        4u
+#define VTM_TRC_KIND_DONE            5u
+#define VTM_TRC_KIND_ERROR           6u
+#define VTM_TRC_KIND_ABORT           7u
+#define VTM_TRC_KIND_STATE           8u
+
+/* ---- Capture (window 0xC00 - 0xFFF) ---------------------------------------------------------- */
+#define VTM_REG_CAP_CTRL             0xC00u /* [0] arm (W1P), [1] disarm (W1P) */
+#define VTM_REG_CAP_STATUS           0xC04u /* armed, pending, done, killed, lane */
+#define VTM_REG_CAP_RING             0xC08u /* [2:0] ring to match */
+#define VTM_REG_CAP_TAG              0xC0Cu /* [15:0] job tag to match */
+#define VTM_REG_CAP_VEC              0xC10u /* [19:0] vector index to match */
+#define VTM_REG_CAP_PARAMS           0xC14u /* sizes, descriptor word 0 layout */
+#define VTM_REG_CAP_COUNTS           0xC18u /* [7:0] dp_used [15:8] relaxed */
+#define VTM_REG_CAP_SEQ              0xC1Cu /* [15:0] sequence number */
+#define VTM_REG_CAP_R0               0xC40u /* R[i][j] at + 16 i + 4 j */
+#define VTM_REG_CAP_Z0               0xC80u /* z[i] at + 4 i */
+#define VTM_REG_CAP_LLR0             0xCC0u /* LLR bytes 4w .. 4w+3 at + 4 w */
+#define VTM_REG_CAP_SURV0            0xD00u /* survivor e at + CAP_SURV_STRIDE e */
+#define VTM_CAP_SURV_STRIDE          16u /* + 0 PED, + 4 layers 0-1, + 8 layers 2-3 */
+#define VTM_CAP_CTRL_ARM_BIT         0u
+#define VTM_CAP_CTRL_DISARM_BIT      1u
+#define VTM_CAP_STATUS_ARMED_BIT     0u
+#define VTM_CAP_STATUS_PENDING_BIT   1u
+#define VTM_CAP_STATUS_DONE_BIT      2u
+#define VTM_CAP_STATUS_KILLED_BIT    3u
+#define VTM_CAP_STATUS_LANE_LSB      4u /* [5:4] */
+#define VTM_CAP_LLR_WORDS            8u
+
+/* Helpers */
+#define VTM_CNT_REG(i)              (VTM_REG_CNT0 + 4u * (uint32_t)(i))
+#define VTM_CNT_ENGINE(e, off) \
+  (VTM_CNT_ENGINE_BASE + VTM_CNT_ENGINE_STRIDE * (uint32_t)(e) + (off))
+#define VTM_CNT_LANE(l, off) \
+  (VTM_CNT_LANE_BASE + VTM_CNT_LANE_STRIDE * (uint32_t)(l) + (off))
+#define VTM_CNT_OVF_REG(i)          (VTM_REG_CNT_OVF0 + 4u * ((uint32_t)(i) / 32u))
+#define VTM_CNT_OVF_BIT(i)          (1u << ((uint32_t)(i) % 32u))
+#define VTM_CAP_R_REG(i, j)         (VTM_REG_CAP_R0 + 16u * (uint32_t)(i) + 4u * (uint32_t)(j))
+#define VTM_CAP_Z_REG(i)            (VTM_REG_CAP_Z0 + 4u * (uint32_t)(i))
+#define VTM_CAP_LLR_REG(w)          (VTM_REG_CAP_LLR0 + 4u * (uint32_t)(w))
+#define VTM_CAP_SURV_PED_REG(e)     (VTM_REG_CAP_SURV0 + VTM_CAP_SURV_STRIDE * (uint32_t)(e))
+#define VTM_CAP_SURV_SYM_REG(e, h)  (VTM_CAP_SURV_PED_REG(e) + 4u + 4u * (uint32_t)(h))
 
 /* ---- Status codes: descriptor word 14 [3:0] and ring ERR_CODE [3:0] ---------------------- */
 #define VTM_ST_PENDING             0u
@@ -163,8 +288,8 @@
 /* Word 1 (FLAGS) */
 #define VTM_FLAG_IRQ_ON_DONE       (1u << 0)
 #define VTM_FLAG_STATUS_WB         (1u << 1)
-#define VTM_FLAG_CAPTURE           (1u << 2) /* not built: ignored */
-#define VTM_FLAG_SINGLE_STEP       (1u << 3) /* not built: ignored */
+#define VTM_FLAG_CAPTURE           (1u << 2) /* the job's vectors may be captured */
+#define VTM_FLAG_SINGLE_STEP       (1u << 3) /* each tile waits for a ring CTRL.STEP */
 /* Word 2 (GROUP), word 3 (COUNT) */
 #define VTM_GROUP_G_LSB            0
 #define VTM_GROUP_G_MSB            12

@@ -191,6 +191,125 @@ package vtm_pkg;
   localparam logic [APB_AW-1:0] REG_TRACE_BASE = 12'h800;  // trace window
   localparam logic [APB_AW-1:0] REG_CAP_BASE = 12'hC00;  // capture window
 
+  // Performance counter window (specification, chapter "Registers", section "Performance
+  // counters"). Counter i is at REG_CNT0 + 4 * i; its overflow flag is bit i mod 32 of
+  // REG_CNT_OVF0 + 4 * (i / 32).
+  localparam logic [APB_AW-1:0] REG_CNT_CTRL = 12'h400;  // [0] run, [1] clear (W1P)
+  localparam logic [APB_AW-1:0] REG_CNT_OVF0 = 12'h410;  // overflow flags 0..31, W1C
+  localparam logic [APB_AW-1:0] REG_CNT_OVF1 = 12'h414;  // overflow flags 32..63, W1C
+  localparam logic [APB_AW-1:0] REG_CNT_OVF2 = 12'h418;  // overflow flags 64..79, W1C
+  localparam logic [APB_AW-1:0] REG_CNT0 = 12'h500;  // counter 0; counters are RW (preload)
+  localparam int unsigned CNT_CTRL_RUN_BIT = 0;
+  localparam int unsigned CNT_CTRL_CLEAR_BIT = 1;
+  localparam int unsigned CNT_WIDTH = 32;
+  localparam int unsigned CNT_NUM = 80;  // counter indices 0 .. CNT_NUM-1
+  localparam int unsigned CNT_OVF_REGS = 3;
+  // Global counters.
+  localparam int unsigned CNT_CYCLES = 0;  // cycles while running
+  localparam int unsigned CNT_RD_BEATS = 1;  // AXI R beats taken
+  localparam int unsigned CNT_WR_BEATS = 2;  // AXI W beats taken
+  localparam int unsigned CNT_RD_BUSY = 3;  // a read burst outstanding or ARVALID
+  localparam int unsigned CNT_RD_NO_ID = 4;  // every read ID outstanding
+  localparam int unsigned CNT_RD_AR_STALL = 5;  // ARVALID and not ARREADY
+  localparam int unsigned CNT_WR_BUSY = 6;  // a write burst outstanding, AWVALID or WVALID
+  localparam int unsigned CNT_WR_NO_ID = 7;  // every write ID outstanding
+  localparam int unsigned CNT_WR_AW_STALL = 8;  // AWVALID and not AWREADY
+  localparam int unsigned CNT_WR_W_STALL = 9;  // WVALID and not WREADY
+  localparam int unsigned CNT_DIST_BUSY = 10;  // a vector sent to a lane
+  localparam int unsigned CNT_DIST_NO_CREDIT = 11;  // a vector waits, no lane credit
+  localparam int unsigned CNT_DIST_NO_SLOT = 12;  // a vector waits, no reorder slot
+  localparam int unsigned CNT_JM_TILES = 13;  // tile commands dispatched
+  localparam int unsigned CNT_JM_DESCS = 14;  // descriptors fetched
+  // Counters of QR engine e (tile buffer, engine, rotation replay): CNT_ENGINE_BASE +
+  // CNT_ENGINE_STRIDE * e + offset.
+  localparam int unsigned CNT_ENGINE_BASE = 16;
+  localparam int unsigned CNT_ENGINE_STRIDE = 16;
+  localparam int unsigned CNT_E_TB_BUSY = 0;  // the tile buffer holds a tile
+  localparam int unsigned CNT_E_TB_STARVED = 1;  // it holds a tile and offers no element
+  localparam int unsigned CNT_E_QR_BUSY = 2;  // the engine holds a tile
+  localparam int unsigned CNT_E_QR_STARVED = 3;  // engine ready, tile buffer holds a tile but
+                                                 // offers no element
+  localparam int unsigned CNT_E_QR_BLK_DIST = 4;  // output valid, distributor not ready
+  localparam int unsigned CNT_E_QR_BLK_DIR = 5;  // direction record valid, store not ready
+  localparam int unsigned CNT_E_REP_BUSY = 6;  // the replay holds a vector
+  localparam int unsigned CNT_E_REP_STARVED = 7;  // replay ready, no y vector offered
+  localparam int unsigned CNT_E_REP_BLOCKED = 8;  // replay output valid, distributor not ready
+  localparam int unsigned CNT_E_QR_TILES = 9;  // tiles the engine delivered
+  localparam int unsigned CNT_E_NUM = 10;
+  // Counters of lane l: CNT_LANE_BASE + CNT_LANE_STRIDE * l + offset.
+  localparam int unsigned CNT_LANE_BASE = 48;
+  localparam int unsigned CNT_LANE_STRIDE = 8;
+  localparam int unsigned CNT_L_BUSY = 0;  // the lane holds a vector
+  localparam int unsigned CNT_L_STARVED = 1;  // first stage ready, input FIFO empty
+  localparam int unsigned CNT_L_BLOCKED = 2;  // output valid, reorder not ready
+  localparam int unsigned CNT_L_DP_HOLD = 3;  // a level stage held by the discarded-path unit
+  localparam int unsigned CNT_L_VECTORS = 4;  // vectors delivered
+  localparam int unsigned CNT_L_DP_USED = 5;  // sum of vtm_lane_out_t.dp_used
+  localparam int unsigned CNT_L_RELAXED = 6;  // sum of vtm_lane_out_t.relaxed_fills
+  localparam int unsigned CNT_L_NUM = 7;
+
+  // Trace window (specification, chapter "Registers", section "Trace").
+  localparam logic [APB_AW-1:0] REG_TRACE_CTRL = 12'h800;  // [0] enable [1] wrap [2] clear
+  localparam logic [APB_AW-1:0] REG_TRACE_FILTER = 12'h804;  // [15:0] kinds, [23:16] rings
+  localparam logic [APB_AW-1:0] REG_TRACE_STATUS = 12'h808;  // [0] full [1] wrapped
+  localparam logic [APB_AW-1:0] REG_TRACE_WPTR = 12'h80C;  // next entry written
+  localparam logic [APB_AW-1:0] REG_TRACE_COUNT = 12'h810;  // entries stored
+  localparam logic [APB_AW-1:0] REG_TRACE_DROPPED = 12'h814;  // events lost, saturating
+  localparam logic [APB_AW-1:0] REG_TRACE_RPTR = 12'h818;  // entry shown in DATA0..2
+  localparam logic [APB_AW-1:0] REG_TRACE_DATA0 = 12'h820;  // timestamp
+  localparam logic [APB_AW-1:0] REG_TRACE_DATA1 = 12'h824;  // kind, ring, engine, job tag
+  localparam logic [APB_AW-1:0] REG_TRACE_DATA2 = 12'h828;  // argument; a read advances RPTR
+  localparam int unsigned TRC_CTRL_EN_BIT = 0;
+  localparam int unsigned TRC_CTRL_WRAP_BIT = 1;
+  localparam int unsigned TRC_CTRL_CLEAR_BIT = 2;
+  localparam int unsigned TRC_FILTER_KIND_LSB = 0;
+  localparam int unsigned TRC_FILTER_RING_LSB = 16;
+  localparam logic [31:0] TRC_FILTER_RESET = 32'h00FF_01FF;
+  localparam int unsigned TRC_STATUS_FULL_BIT = 0;
+  localparam int unsigned TRC_STATUS_WRAPPED_BIT = 1;
+  localparam int unsigned TRC_D1_KIND_LSB = 0;  // [3:0]
+  localparam int unsigned TRC_D1_RING_LSB = 4;  // [6:4]
+  localparam int unsigned TRC_D1_ENGINE_BIT = 7;
+  localparam int unsigned TRC_D1_TAG_LSB = 16;  // [31:16] job tag bits 15:0
+  localparam int unsigned TRC_ARG_W = 20;  // DATA2 [19:0]
+  localparam int unsigned TRC_TAG_W = 16;
+
+  // Trace event kinds (TRACE_DATA1 [3:0]); the argument (TRACE_DATA2) of each is in its comment.
+  typedef enum logic [3:0] {
+    TRC_KIND_DESC     = 4'd0,  // descriptor fetched; argument 0
+    TRC_KIND_START    = 4'd1,  // job started; argument: job context
+    TRC_KIND_TILE     = 4'd2,  // tile dispatched; argument: first vector index of the tile
+    TRC_KIND_QR_DONE  = 4'd3,  // QR engine delivered a tile; argument: first vector index
+    TRC_KIND_REP_DONE = 4'd4,  // rotation replay finished a group; argument: first vector index
+    TRC_KIND_DONE     = 4'd5,  // job completed with ST_OK; argument: status
+    TRC_KIND_ERROR    = 4'd6,  // job completed with an error, or descriptor error; argument: status
+    TRC_KIND_ABORT    = 4'd7,  // ring abort accepted; argument 0
+    TRC_KIND_STATE    = 4'd8   // ring state change; argument [2:0] new, [6:4] old state
+  } vtm_trc_kind_e;
+
+  // Capture window (specification, chapter "Registers", section "Capture").
+  localparam logic [APB_AW-1:0] REG_CAP_CTRL = 12'hC00;  // [0] arm (W1P), [1] disarm (W1P)
+  localparam logic [APB_AW-1:0] REG_CAP_STATUS = 12'hC04;  // armed, pending, done, killed, lane
+  localparam logic [APB_AW-1:0] REG_CAP_RING = 12'hC08;  // [2:0] ring to match
+  localparam logic [APB_AW-1:0] REG_CAP_TAG = 12'hC0C;  // [15:0] job tag to match
+  localparam logic [APB_AW-1:0] REG_CAP_VEC = 12'hC10;  // [19:0] vector index to match
+  localparam logic [APB_AW-1:0] REG_CAP_PARAMS = 12'hC14;  // sizes, descriptor word 0 layout
+  localparam logic [APB_AW-1:0] REG_CAP_COUNTS = 12'hC18;  // [7:0] dp_used [15:8] relaxed
+  localparam logic [APB_AW-1:0] REG_CAP_SEQ = 12'hC1C;  // [15:0] sequence number
+  localparam logic [APB_AW-1:0] REG_CAP_R0 = 12'hC40;  // R[i][j] at + 16 i + 4 j
+  localparam logic [APB_AW-1:0] REG_CAP_Z0 = 12'hC80;  // z[i] at + 4 i
+  localparam logic [APB_AW-1:0] REG_CAP_LLR0 = 12'hCC0;  // LLR bytes 4w .. 4w+3 at + 4 w
+  localparam logic [APB_AW-1:0] REG_CAP_SURV0 = 12'hD00;  // survivor e at + CAP_SURV_STRIDE e
+  localparam int unsigned CAP_SURV_STRIDE = 16;  // + 0 PED, + 4 layers 0-1, + 8 layers 2-3
+  localparam int unsigned CAP_CTRL_ARM_BIT = 0;
+  localparam int unsigned CAP_CTRL_DISARM_BIT = 1;
+  localparam int unsigned CAP_STATUS_ARMED_BIT = 0;
+  localparam int unsigned CAP_STATUS_PENDING_BIT = 1;
+  localparam int unsigned CAP_STATUS_DONE_BIT = 2;
+  localparam int unsigned CAP_STATUS_KILLED_BIT = 3;
+  localparam int unsigned CAP_STATUS_LANE_LSB = 4;  // [5:4]
+  localparam int unsigned CAP_LLR_WORDS = 8;
+
   localparam logic [31:0] VTM_ID_VALUE = 32'h5654_4D31;  // "VTM1"
   localparam logic [31:0] VTM_VERSION_VALUE = 32'h0001_0000;
 

@@ -3,7 +3,8 @@
 
 Reads the register offsets, ring register offsets, descriptor word offsets, status codes, ring
 states, constellations, interrupt bits, identification values and release limits from the
-package, compiles a small C program that prints the header's macros of the same meaning, and
+package, the debug windows' offsets, bit positions, counter indices and trace event kinds,
+compiles a small C program that prints the header's macros of the same meaning, and
 compares the two. A missing macro, a package line that does not parse or a different value
 fails. Prints one line per mismatch and "regs header check: N values match" on success.
 """
@@ -40,10 +41,12 @@ def package_values(path):
             want[name if name.startswith("VTM_") else "VTM_" + name] = sv_int(val)
         elif name in ("NT_MAX", "NR_MAX", "G_MAX", "Y_PER_TILE", "K_LIMIT", "DESC_BYTES"):
             want["VTM_" + name] = sv_int(val)
+        elif name.startswith(("CNT_", "TRC_", "CAP_")):
+            want["VTM_" + name] = sv_int(val)
         elif name.startswith("IRQ_") and name != "IRQ_NUM":
             want["VTM_" + name] = 1 << sv_int(val)
     for enum_body, prefix in (("vtm_status_e", "ST_"), ("vtm_ring_state_e", "RING_"),
-                              ("vtm_mod_e", "MOD_")):
+                              ("vtm_mod_e", "MOD_"), ("vtm_trc_kind_e", "TRC_KIND_")):
         m = re.search(r"typedef\s+enum[^{]*\{([^}]*)\}\s*" + enum_body + r"\s*;", src)
         if not m:
             raise ValueError("enum %s not found in the package" % enum_body)
@@ -80,7 +83,7 @@ def main():
     ap.add_argument("--build", required=True)
     args = ap.parse_args()
     want = package_values(args.pkg)
-    if len(want) < 60:
+    if len(want) < 150:
         print("regs header check: only %d values parsed from the package" % len(want))
         return 1
     got = header_values(args.header, sorted(want), args.build)
