@@ -10,4 +10,5 @@
 -f rtl/wrdma/wrdma.f
 -f rtl/reorder/reorder.f
 -f rtl/dist/dist.f
+-f rtl/dbg/dbg.f
 -f rtl/top/top.f

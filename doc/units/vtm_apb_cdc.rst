@@ -27,10 +27,10 @@ APB side (pclk_i)
    high and the request crossing is idle (its acknowledge has returned); address, write flag and
    write data are taken from the setup phase (APB holds them until PREADY). WAIT lasts until the
    response crossing delivers; PRDATA and PSLVERR are registered then and driven in DONE, the one
-   cycle with PREADY high. PSTRB and PPROT are not used.
+   cycle with PREADY high. PSTRB travels with a write request (0 on a read); PPROT is not used.
 
 Crossings
-   Request (write, address, write data: 45 bits) through one ``vtm_cdc_handshake`` from pclk_i to
+   Request (write, address, write data, byte strobes: 49 bits) through one ``vtm_cdc_handshake`` from pclk_i to
    clk_i; response (read data, slverr: 33 bits) through a second one back. Each holds its payload
    in a source register and crosses only a toggle through ``vtm_sync_2ff``.
 

@@ -1,32 +1,149 @@
 vtm_dbg (Debug and observability)
 =================================
 
-RTL folder: none. This unit is **not built**: there is no RTL, no test and no make target for
-it. This page gives the contract it is to meet. Until it is built its register windows answer
-PSLVERR, IRQ_STATUS.CNT_OVF and TRACE_FULL stay 0 and descriptor flag 2 (capture) is ignored
-(:doc:`../known-issues`). Single-step is built in the job manager (below).
+RTL folder: ``rtl/dbg``. This page gives the unit's contract and its microarchitecture. The
+registers are those of :doc:`../registers`, sections "Performance counters", "Trace" and
+"Capture".
 
 Function
    Performance counters (busy, stall by cause, vectors, discarded paths used, relaxed-rule fills,
-   AXI beats and cycles), a trace RAM of time-stamped job and tile events, a capture port that
-   freezes one chosen vector's R, z, survivor list and LLRs, and single-step of one job.
+   AXI beats and cycles), a trace RAM of time-stamped job and tile events, and a capture port
+   that freezes one chosen vector's R, z, survivor list and LLRs. Single-step of one job is built
+   in the job manager (below).
 
-What exists for it in other units
-   - ``vtm_regs`` has the event inputs for the counter-overflow and trace-full interrupts, tied
-     low in ``vtm_top``.
-   - Single-step: each ring's tile generator (``vtm_tile_gen``) offers one tile per STEP pulse
-     while in step mode (ring CTRL.STEP_MODE or descriptor flag 3); ``vtm_regs`` drives both.
-   - The capture flag travels in the tile header and the vector tag; the lane's LLR unit drives
-     the survivor list (``llr_cap_surv_o``) beside its output, unused in ``vtm_lane``.
-   - ``vtm_lane_out_t`` carries the two per-vector counters (``dp_used``, ``relaxed_fills``).
+Interfaces
+   - The register request that ``vtm_regs`` receives (address, write, data, byte strobes), and
+     an answer one cycle after it; ``vtm_regs`` selects this answer for offsets at and above
+     0x400.
+   - Interrupt events (single-cycle pulses) to ``vtm_regs``: counter overflow (IRQ_STATUS bit 2)
+     and trace full (bit 3).
+   - Observed only: the AXI handshakes at the ports of ``vtm_top``; descriptor beats, tile
+     commands, the tile buffers' element handshakes, the QR engines' output handshakes (header
+     and last flag), the distributor's lane valids and vector, the lanes' output handshakes with
+     their survivor lists.
+   - Status outputs that units drive for it because the event is internal to them:
+     ``vtm_job_mgr`` (``jm_dbg_evt_o``: job start with context and tag, job completion with tag
+     and status, descriptor error, abort accepted, per ring), ``vtm_rz_dist``
+     (``dist_dbg_no_credit_o``, ``dist_dbg_no_slot_o``), ``vtm_lane`` (``lane_dbg_starved_o``,
+     ``lane_dbg_dp_hold_o`` and the survivor list ``lane_cap_surv_o``). The ring states come
+     from the job manager's state outputs to ``vtm_regs``.
+   - The rotation replay's status (``vtm_rep_dbg_t`` per engine: busy, starved, blocked, QR
+     engine blocked by the direction store, group done) is an input tied to zero in ``vtm_top``
+     until the replay is in the design.
 
 Contract
-   - Never back-pressures the datapath: trace events pass through a small FIFO and an event that
-     finds it full is counted as dropped.
+   - Never back-pressures the datapath: it drives no ready and no credit. Trace events pass
+     through one queue register per event class and an event that finds its register full is
+     counted as dropped.
    - Counters frozen and cleared together, with sticky overflow flags feeding IRQ_STATUS.CNT_OVF;
      the trace full condition feeds IRQ_STATUS.TRACE_FULL.
+   - Capture honours descriptor flag 2: only vectors of a job with the flag set match.
+
+Single-step
+   Built in the job manager, not here: each ring's tile generator (``vtm_tile_gen``) offers one
+   tile per STEP pulse while in step mode (ring CTRL.STEP_MODE or descriptor flag 3);
+   ``vtm_regs`` drives both.
 
 Microarchitecture
 -----------------
 
-Not written (the unit is not built).
+Files: ``vtm_dbg.sv`` (top: job tag tables, trace event sources, window select),
+``vtm_dbg_evt.sv`` (counter events), ``vtm_dbg_cnt.sv`` (counter bank and its window),
+``vtm_dbg_trace.sv`` (event queue, trace RAM and its window), ``vtm_dbg_cap.sv`` (capture and
+its window), ``vtm_dbg_pkg.sv`` (counter map, trace event and entry, event classes, replay
+status). File list ``rtl/dbg/dbg.f``.
+
+Parameters
+   NUM_QR, NUM_LANES, NUM_RINGS, K_MAX, AXI_DW, TRACE_DEPTH of the configuration; checked at
+   elaboration. TRACE_DEPTH is a power of two.
+
+Register access
+   ``vtm_dbg`` sees every register request; address bits 11:10 select the counter (01), trace
+   (10) or capture (11) window, and only that block takes the request. Each block decodes the
+   offset, performs the write at the end of the request cycle and registers its answer (read
+   data and slverr); ``vtm_dbg`` registers the window number and selects the block's answer in
+   the next cycle; ``vtm_regs`` selects that for the debug windows. The wide read multiplexers
+   (80 counters, 120 capture words) therefore end in a register and only a 3-to-1 and a 2-to-1
+   multiplexer lie between those registers and the response register of ``vtm_apb_cdc``.
+   Writes honour PSTRB per byte.
+
+Counter events (``vtm_dbg_evt``)
+   Occupancy trackers, each a small up/down counter fed by handshakes: read bursts outstanding
+   (AR taken minus RLAST taken), write bursts outstanding (AW taken minus B taken), tiles held by
+   each tile buffer (tile command taken minus last element taken) and each QR engine (first
+   element taken minus last output vector taken), vectors held by each lane (distributor valid
+   minus output taken). From them and the handshakes of the cycle it forms CNT_NUM increments
+   (1 or 0; the lanes' ``dp_used`` and ``relaxed_fills`` per delivered vector) and registers
+   them. Every counter sees its events with the same delay (one register), so RUN = 0 freezes a
+   consistent snapshot.
+
+Counter bank (``vtm_dbg_cnt``)
+   Only the counters of built engines and lanes have flops (a constant map,
+   ``vtm_cnt_mapped``). Each counter is one 32-bit adder stage: count plus its registered
+   increment, with the carry out setting the sticky flag. Priority in one cycle: CLEAR, then a
+   register write (loaded per byte), then the increment while RUN is 1. An overflow event
+   (any carry) is registered and sent as a pulse.
+
+Trace (``vtm_dbg_trace``)
+   Sources are grouped in classes (DESC, START, END, ABORT and descriptor errors, TILE, STATE,
+   then QR_DONE and REP_DONE per engine); per-ring classes have one source per ring. In the
+   cycle after an event (the sources are registered in ``vtm_dbg``) each class filters its
+   sources by TRACE_FILTER and loads the lowest passing one, with the timestamp, into its queue
+   register; the register takes a new event in the cycle it is granted. A round-robin arbiter
+   (``vtm_rr_arb``) grants one queued class per cycle into the write register, which writes the
+   RAM in the next cycle. Since the RAM's write port is never busy, a queue register waits at
+   most NCLS - 1 cycles. Dropped events (a second passing source of a class, or a full queue
+   register) are counted per class, registered, summed in the next cycle and added to the
+   saturating TRACE_DROPPED in the one after, so no long adder chain is in one cycle.
+
+   An entry has 76 bits (timestamp 32, kind 4, ring 3, engine 1, tag 16, argument 20), kept in
+   two ``vtm_ram_1r1w`` of TRACE_DEPTH entries side by side: 64 bits and 12 bits, same
+   addresses. The write ports belong to the trace, the read ports to the register window.
+   TRACE_RPTR changes (write, TRACE_DATA2 read, CLEAR) issue a read in the next cycle; the RAMs
+   hold their read data until the next read, and TRACE_DATA0 - 2 read it. The layout flow maps
+   arrays over 4,096 bits to register-file macros: in the macro-cell configuration both RAMs
+   (2048 x 64, 2048 x 12) are macros; in the test-chip configuration (64 x 64, 64 x 12) neither
+   is, and the same wrapper builds them from flops.
+
+   Stop mode: once TRACE_COUNT reaches TRACE_DEPTH the queue takes no events and an entry still
+   in the write register is discarded. Wrap mode: the write pointer runs on, the count stays at
+   TRACE_DEPTH and WRAPPED is set. The trace-full pulse comes from the write that brings the
+   count to TRACE_DEPTH.
+
+   Event sources: DESC from the last descriptor beat (the tag from the descriptor's tag word,
+   kept per ring as its beat passes); START, END, ABORT and descriptor errors from the job
+   manager's ``jm_dbg_evt_o``; TILE from the tile command handshake; QR_DONE from the QR
+   engine's last output vector handshake; STATE from a change of the ring state. The job tag of
+   TILE and QR_DONE comes from the per-context tag table, written by START.
+
+Capture (``vtm_dbg_cap``)
+   In the cycle a distributor valid carries a vector whose tag has the capture flag and whose
+   ring, job tag (per-context table) and vector index match the armed values, R (entries below
+   the diagonal forced to 0), z, the sizes, the sequence number and the lane are registered
+   (ARMED to PENDING). The lane's output handshake with that sequence number registers the LLRs,
+   the two counters, the killed flag and the lane's survivor list (PENDING to DONE). The compare
+   uses flops only (the distributor's output register, the armed values, the tag table); the
+   captured values are datapath registers with enables and no reset. A CAP_CTRL write in the
+   cycle of a match wins (the match is ignored).
+
+Timing
+   Every block registers its inputs' effect within one cycle of simple logic: the widest paths
+   are the counters' 32-bit add (one adder per stage), the read multiplexers (ending in the
+   answer registers) and the capture match (a 20-bit and a 16-bit compare and a 16-to-1 tag
+   lookup driving the enables of the captured registers). No synthesis of ``vtm_dbg`` has been
+   run; its timing is not measured.
+
+Bound checker
+   ``dv/checkers/vtm_dbg_chk.sv`` with ``vtm_dbg_bind.sv``: errored answers carry data 0; no
+   delivery without a holding in the occupancy trackers and at most 16 read / 8 write bursts
+   outstanding; counters hold while RUN is 0; the cycle counter counts by one; the trace fill
+   count stays within TRACE_DEPTH and equals the write pointer until it wraps; trace-full is a
+   single-cycle pulse; the queue grant is one-hot or zero; TRACE_DROPPED never decreases except
+   by CLEAR; the capture states are exclusive.
+
+What was run
+   ``make lint`` (Verilator -Wall and slang with ``vtm_dbg``, ``vtm_top_macro`` and
+   ``vtm_top_testchip`` among the lint tops) and Yosys elaboration of ``vtm_dbg`` (make target
+   ``elab``, top added by ``dv/mk/rtl_dbg.mk``). The unit has no test of its own yet; the
+   top-level tests that existed before it (``make run-top_e2e_4x4_qam64``,
+   ``make run-top_errors``) run with it in the design.

@@ -10,13 +10,17 @@ Interfaces
    - Register request (address, write, write data) from ``vtm_apb_cdc`` and response (read data,
      error) to it, one cycle after the request.
    - Ring configuration, control pulses and state with the job manager; interrupt events from the
-     job manager and, when built, the debug unit.
+     job manager and the debug unit.
+   - The debug unit's answer (read data, error) to the same request, one cycle after it: selected
+     for offsets at and above 0x400 (counter, trace and capture windows).
    - ``irq_done_o``, ``irq_error_o``, ``irq_cnt_ovf_o``, ``irq_trace_full_o``: registered.
    - AXI_ATTR and CTRL values to the DMA units and the job manager.
 
 Contract
-   - Every offset, field, reset value and access type of :doc:`../registers`, including PSLVERR
-     for unmapped offsets, read-only writes, refused writes and the windows of features not built.
+   - Every offset, field, reset value and access type of :doc:`../registers` below 0x400,
+     including PSLVERR for unmapped offsets, read-only writes and refused writes; the debug
+     windows are ``vtm_dbg``'s.
+   - PSTRB per byte: an unstrobed byte keeps an RW field and writes 0 into W1C and W1P fields.
    - W1C with set priority when an event and a clear fall on the same cycle.
 
 Microarchitecture
@@ -33,12 +37,17 @@ Request decode
    One request per cycle (a valid pulse with write, address, write data). The global offsets are
    decoded by an exact compare of the 12-bit address; ring registers by subtracting 0x100, taking
    bits 11:6 as the ring index (hit when below NUM_RINGS) and bits 5:0 as the register. Every
-   other address, including unaligned ones and the counter, trace and capture windows, answers
-   slverr with data 0. The response (read data, slverr) is a register loaded in the request
-   cycle and read by ``vtm_apb_cdc`` in the next cycle.
+   other address below 0x400, including unaligned ones, answers slverr with data 0. The response
+   (read data, slverr) is a register loaded in the request cycle and read by ``vtm_apb_cdc`` in
+   the next cycle; a flop loaded in the request cycle (address at or above 0x400) selects the
+   debug unit's registered answer instead, through one 2-to-1 multiplexer.
 
 Writes
-   Take effect at the end of the request cycle. Refused writes (slverr, no effect): BASE_LO,
+   Take effect at the end of the request cycle. The write data of an RW register is merged with
+   its current value by the byte strobes (the register's read value for the unstrobed bytes);
+   W1C and W1P fields take the write data ANDed with the strobe mask. The refused-write checks
+   use the merged value. The ring CTRL pulses ``enable_set`` and ``enable_clr`` come only from
+   a write with PSTRB[0] set (ENABLE is in byte 0). Refused writes (slverr, no effect): BASE_LO,
    BASE_HI and SIZE while the ring's state is RUNNING, DRAINING or ABORTING; SIZE below 2; PROD
    not below SIZE; CTRL with ENABLE = 1 while SIZE is below 2; any write of a read-only register.
    An accepted SIZE write clears PROD and sends the ``idx_clr`` pulse that clears CONS and the

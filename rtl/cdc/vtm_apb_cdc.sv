@@ -4,8 +4,8 @@
 //   clock through a vtm_cdc_handshake, presents it to the register file as a one-cycle request,
 //   samples the register file's answer in the next core cycle and returns it through a second
 //   vtm_cdc_handshake. PREADY stays low until the answer is back; PRDATA and PSLVERR come from
-//   the register file's answer. PSTRB and PPROT are not used (whole-word registers, no
-//   protection levels).
+//   the register file's answer. PSTRB travels with the request (the register file honours it
+//   per byte); PPROT is not used (no protection levels).
 // Latency: about 3 core cycles to the request, 1 core cycle in the register file, about 3 APB
 //   cycles back: an APB transfer takes about 5 APB cycles.
 // Handshakes: APB4 on pclk_i; on clk_i a request valid pulse (cdc_regs_req_valid_o) answered by
@@ -21,7 +21,7 @@ module vtm_apb_cdc
     // APB4 subordinate
     input  logic                      psel_i,
     // PENABLE is implied (the transfer is taken from its setup phase, PREADY is raised in its
-    // access phase); PSTRB and PPROT have no function in this register file.
+    // access phase); PPROT has no function in this register file.
     // verilator lint_off UNUSEDSIGNAL
     (* unused *)
     input  logic                      penable_i,
@@ -29,9 +29,9 @@ module vtm_apb_cdc
     input  logic                      pwrite_i,
     input  logic         [APB_AW-1:0] paddr_i,
     input  logic         [APB_DW-1:0] pwdata_i,
+    input  logic         [APB_SW-1:0] pstrb_i,
     // verilator lint_off UNUSEDSIGNAL
     (* unused *)
-    input  logic         [       3:0] pstrb_i, (* unused *)
     input  logic         [       2:0] pprot_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic         [APB_DW-1:0] prdata_o,
@@ -84,6 +84,8 @@ module vtm_apb_cdc
   assign apb_req.write  = pwrite_i;
   assign apb_req.addr   = paddr_i;
   assign apb_req.wdata  = pwdata_i;
+  // A read carries no strobes (APB4: PSTRB is low during a read transfer).
+  assign apb_req.strb   = pwrite_i ? pstrb_i : '0;
   assign apb_rsp        = vtm_reg_rsp_t'(apb_rsp_bits);
 
   always_comb begin

@@ -40,7 +40,11 @@ module vtm_rz_dist
     // Vectors to the lanes: credit-based, one valid per lane, shared data
     output logic          [NUM_LANES-1:0] dist_lane_valid_o,
     output vtm_lane_in_t                  dist_lane_data_o,
-    input  logic          [NUM_LANES-1:0] lane_dist_credit_i
+    input  logic          [NUM_LANES-1:0] lane_dist_credit_i,
+    // Stall status for the debug counters: the next vector is offered and waits for a lane
+    // credit, or for a reorder slot (levels, combinational)
+    output logic                          dist_dbg_no_credit_o,
+    output logic                          dist_dbg_no_slot_o
 );
 
   localparam logic [SEQ_W-1:0] SeqOne = 1;
@@ -164,7 +168,9 @@ module vtm_rz_dist
     end
   end
 
-  assign dist_lane_valid_o = valid_q;
-  assign dist_lane_data_o  = data_q;
+  assign dist_lane_valid_o    = valid_q;
+  assign dist_lane_data_o     = data_q;
+  assign dist_dbg_no_credit_o = sel_valid & (lane_avail == '0);
+  assign dist_dbg_no_slot_o   = sel_valid & ~rob_avail;
 
 endmodule

@@ -54,6 +54,21 @@ package vtm_jm_pkg;
     logic [ELEMS_W-1:0]  elems;     // the tile command's element count
   } vtm_jm_tile_t;
 
+  // Job events of one ring for the debug unit (trace and capture), single-cycle pulses with
+  // their fields; several can fall in one cycle.
+  typedef struct packed {
+    logic                    start;        // a validated descriptor started in a job context
+    logic [CTX_W-1:0]        start_ctx;
+    logic [TAG_STATUS_W-1:0] start_tag;
+    logic                    done;         // the head job completed (CONS advances)
+    logic [TAG_STATUS_W-1:0] done_tag;
+    vtm_status_e             done_status;
+    logic                    derr;         // a descriptor failed (bad fields or read error)
+    logic [TAG_STATUS_W-1:0] derr_tag;     // the failed descriptor's tag field as read
+    vtm_status_e             derr_status;
+    logic                    abort_acc;    // an abort was accepted
+  } vtm_jm_dbg_evt_t;
+
   // Product of two small unsigned numbers by shift and add (no multiplier): a * b. Units that
   // import the package without using it are not an error.
   (* unused *)

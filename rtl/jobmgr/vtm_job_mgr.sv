@@ -63,7 +63,9 @@ module vtm_job_mgr
     input  logic                            wr_jm_status_ack_valid_i,
     input  vtm_status_ack_t                 wr_jm_status_ack_i,
     // Kill mask to the distributor, lanes and write DMA
-    output vtm_ctx_mask_t                   jm_kill_mask_o
+    output vtm_ctx_mask_t                   jm_kill_mask_o,
+    // Job events per ring for the debug unit (pulses)
+    output vtm_jm_dbg_evt_t [NUM_RINGS-1:0] jm_dbg_evt_o
 );
 
   localparam int unsigned FetchW = $bits(vtm_fetch_cmd_t);
@@ -269,7 +271,8 @@ module vtm_job_mgr
         .sw_take_i   (sw_take[r]),
         .ack_valid_i (ack_valid_q),
         .ack_i       (ack_q),
-        .kill_o      (ring_kill[r])
+        .kill_o      (ring_kill[r]),
+        .dbg_o       (jm_dbg_evt_o[r])
     );
   end
 

@@ -14,7 +14,8 @@
 //   ABORT drop a descriptor that is fetched but not yet in a context (it stays in the ring).
 // Latency: doorbell to descriptor request 1 cycle; descriptor result to job start 1 cycle.
 // Handshakes: descriptor and status requests are levels granted in the cycle of req_take;
-//   everything else is a pulse or a level. The kill mask bits come from flops.
+//   everything else is a pulse or a level. The kill mask bits come from flops; the debug
+//   events (dbg_o) are combinational pulses.
 // Reset: all control state resets; context tags, flags and addresses have enables, no reset.
 module vtm_ring_ctrl
   import vtm_pkg::*;
@@ -67,7 +68,9 @@ module vtm_ring_ctrl
     input  logic                                     ack_valid_i,
     input  vtm_status_ack_t                          ack_i,
     // Kill mask bits of the ring's contexts
-    output logic            [      CTX_PER_RING-1:0] kill_o
+    output logic            [      CTX_PER_RING-1:0] kill_o,
+    // Job events for the debug unit (combinational pulses, registered there)
+    output vtm_jm_dbg_evt_t                          dbg_o
 );
 
   localparam int unsigned NumSlots = CTX_PER_RING;
@@ -505,5 +508,19 @@ module vtm_ring_ctrl
 
   assign evt_o  = evt_q;
   assign kill_o = ctx_busy_q & ctx_killed_q;
+
+  always_comb begin
+    dbg_o             = '0;
+    dbg_o.start       = start;
+    dbg_o.start_ctx   = CtxBase | CTX_W'(alloc_q);
+    dbg_o.start_tag   = dc_tag_i;
+    dbg_o.done        = finish;
+    dbg_o.done_tag    = ctx_tag_q[head_q];
+    dbg_o.done_status = ctx_status_q[head_q];
+    dbg_o.derr        = desc_err;
+    dbg_o.derr_tag    = dc_tag_i;
+    dbg_o.derr_status = dc_status_i;
+    dbg_o.abort_acc   = abort_ev;
+  end
 
 endmodule

@@ -12,7 +12,8 @@
 // Throughput: one vector every max(K, 4) cycles, except the DP-bound sizes of the
 //   specification.
 // Handshakes: dist_lane credit based (the distributor sends only with a credit: the FIFO never
-//   refuses); lane_rob valid/ready.
+//   refuses); lane_rob valid/ready with the survivor list beside it; two status levels for the
+//   debug counters.
 module vtm_lane
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -33,7 +34,13 @@ module vtm_lane
     // LLRs to the output reorder
     output logic          lane_rob_valid_o,
     input  logic          lane_rob_ready_i,
-    output vtm_lane_out_t lane_rob_data_o
+    output vtm_lane_out_t lane_rob_data_o,
+    // Final survivor list of the output vector, valid with lane_rob_valid_o (capture)
+    output vtm_llr_surv_t lane_cap_surv_o,
+    // Status for the debug counters (levels, combinational): first stage ready with the input
+    // FIFO empty; a level stage held by the discarded-path unit
+    output logic          lane_dbg_starved_o,
+    output logic          lane_dbg_dp_hold_o
 );
 
   if ((K_MAX < 2) || (K_MAX > K_LIMIT)) begin : gen_k_check
@@ -174,10 +181,7 @@ module vtm_lane
   logic          cdp_valid;
   logic          cdp_ready;
   vtm_lane_cdp_t cdp;
-  // The survivor list is for the capture unit, which is not built yet.
-  // verilator lint_off UNUSEDSIGNAL
   vtm_llr_surv_t surv;
-  // verilator lint_on UNUSEDSIGNAL
 
   vtm_dp_unit #(
       .K_MAX  (K_MAX),
@@ -220,5 +224,10 @@ module vtm_lane
       .llr_rob_data_o     (lane_rob_data_o),
       .llr_cap_surv_o     (surv)
   );
+
+  assign lane_cap_surv_o = surv;
+  assign lane_dbg_starved_o = ~fifo_valid & ctx_ready[0];
+  assign lane_dbg_dp_hold_o = ((dpc_valid & ~dpc_ready) != '0) | ((dpk_valid & ~dpk_ready) != '0) |
+      ((dpd_valid & ~dpd_ready) != '0);
 
 endmodule

@@ -2,17 +2,18 @@
 // Function: the global registers (identification, configuration, control, AXI attributes,
 //   interrupt status/enable, per-ring done/error bits) and the per-ring registers (base, size,
 //   producer index, control, and the job manager's consumer index, state, error code and
-//   address, done count). Reads of an unmapped offset (including the counter, trace and capture
-//   windows, whose features are not built) and writes to read-only registers answer slverr with
-//   read data 0. Writes that the ring's state does not allow are refused with slverr and have no
-//   effect: BASE_LO, BASE_HI and SIZE while the ring is active, SIZE below 2, PROD not below
-//   SIZE, CTRL with enable = 1 while SIZE is below 2. An accepted SIZE write sets PROD and CONS
-//   to 0.
+//   address, done count). Requests at and above 0x400 (counter, trace and capture windows) are
+//   answered by the debug unit, which sees the same request. Reads of an unmapped offset and
+//   writes to read-only registers answer slverr with read data 0. Writes that the ring's state
+//   does not allow are refused with slverr: BASE_LO, BASE_HI and SIZE while the ring is active,
+//   SIZE below 2, PROD not below SIZE, CTRL with enable = 1 while SIZE is below 2. Byte strobes:
+//   unstrobed bytes keep RW fields and write 0 into W1C and W1P fields.
 // Latency: one request per cycle, answered in the next cycle; register writes and the ring
 //   control pulses take effect one cycle after the request; interrupt outputs are registered
 //   (one cycle after the status or enable changes).
-// Handshakes: request valid pulse from vtm_apb_cdc, response in the next cycle; pulses and levels
-//   toward the job manager; single-cycle event pulses from the job manager and the debug unit.
+// Handshakes: request valid pulse from vtm_apb_cdc, response in the next cycle (the debug unit's
+//   registered answer, selected here); pulses and levels toward the job manager; single-cycle
+//   event pulses from the job manager and the debug unit.
 module vtm_regs
   import vtm_pkg::*;
   import vtm_regs_pkg::*;
@@ -32,6 +33,8 @@ module vtm_regs
     input  logic                           cdc_regs_req_valid_i,
     input  vtm_reg_req_t                   cdc_regs_req_i,
     output vtm_reg_rsp_t                   regs_cdc_rsp_o,
+    // Answer of the debug unit to the same request, in the next cycle (debug windows)
+    input  vtm_reg_rsp_t                   dbg_regs_rsp_i,
     // Ring configuration (levels) and control pulses to vtm_job_mgr
     output vtm_ring_cfg_t  [NUM_RINGS-1:0] regs_jm_ring_cfg_o,
     output vtm_ring_cmd_t  [NUM_RINGS-1:0] regs_jm_ring_cmd_o,
@@ -39,7 +42,7 @@ module vtm_regs
     // Ring state (levels) and interrupt events (pulses) from vtm_job_mgr
     input  vtm_ring_stat_t [NUM_RINGS-1:0] jm_regs_ring_stat_i,
     input  vtm_ring_evt_t  [NUM_RINGS-1:0] jm_regs_ring_evt_i,
-    // Interrupt events (pulses) from the debug unit; tied low until it is built
+    // Interrupt events (pulses) from the debug unit
     input  logic                           dbg_regs_cnt_ovf_i,
     input  logic                           dbg_regs_trace_full_i,
     // AXI attributes to the read and write DMA (levels)
@@ -135,6 +138,7 @@ module vtm_regs
   logic           [          31:0] axi_attr_d;
   vtm_reg_rsp_t                    rsp_q;
   vtm_reg_rsp_t                    rsp_d;
+  logic                            dbg_sel_q;
 
   // ---------------------------------------------------------------------------------------------
   // Address decode.
@@ -147,6 +151,9 @@ module vtm_regs
   logic                            ring_hit;
   logic           [    APB_AW-1:0] ring_reg;
   logic           [    APB_DW-1:0] wdata;
+  logic           [    APB_DW-1:0] wmask;
+  logic           [    APB_DW-1:0] w1;
+  logic                            dbg_hit;
   logic           [RING_IDX_W-1:0] wdata_idx;
   vtm_ring_cfg_t                   sel_cfg;
   vtm_ring_stat_t                  sel_stat;
@@ -163,7 +170,12 @@ module vtm_regs
 
   assign req_rd    = cdc_regs_req_valid_i & ~cdc_regs_req_i.write;
   assign req_wr    = cdc_regs_req_valid_i & cdc_regs_req_i.write;
-  assign wdata     = cdc_regs_req_i.wdata;
+  assign wmask     = vtm_strb_mask(cdc_regs_req_i.strb);
+  // W1C and W1P fields: an unstrobed byte writes 0.
+  assign w1        = cdc_regs_req_i.wdata & wmask;
+  assign dbg_hit   = (cdc_regs_req_i.addr >= REG_CNT_BASE);
+  // RW fields: an unstrobed byte keeps the register's current value (its read value).
+  assign wdata     = w1 | ((glob_hit ? glob_rdata : ring_rdata) & ~wmask);
   assign wdata_idx = wdata[RING_IDX_W-1:0];
   assign ring_off  = cdc_regs_req_i.addr - REG_RING_BASE0;
   assign ring_sel  = ring_off[APB_AW-1:RING_BASE_LSB];
@@ -219,29 +231,16 @@ module vtm_regs
     endcase
   end
 
-  // Ring registers: read data, map and read-only flags, refused writes.
+  // Ring registers: read data, map and read-only flags.
   always_comb begin
-    ring_rdata  = '0;
-    ring_map    = 1'b1;
-    ring_ro     = 1'b0;
-    ring_refuse = 1'b0;
+    ring_rdata = '0;
+    ring_map   = 1'b1;
+    ring_ro    = 1'b0;
     case (ring_reg)
-      RR_BASE_LO: begin
-        ring_rdata  = {sel_cfg.base[31:RING_BASE_LSB], {RING_BASE_LSB{1'b0}}};
-        ring_refuse = ~sel_config_open;
-      end
-      RR_BASE_HI: begin
-        ring_rdata  = 32'(sel_cfg.base[AXI_AW-1:32]);
-        ring_refuse = ~sel_config_open;
-      end
-      RR_SIZE: begin
-        ring_rdata  = 32'(sel_cfg.size);
-        ring_refuse = ~sel_config_open || (wdata_idx < SizeMin);
-      end
-      RR_PROD: begin
-        ring_rdata  = 32'(sel_cfg.prod);
-        ring_refuse = (wdata_idx >= sel_cfg.size);
-      end
+      RR_BASE_LO: ring_rdata = {sel_cfg.base[31:RING_BASE_LSB], {RING_BASE_LSB{1'b0}}};
+      RR_BASE_HI: ring_rdata = 32'(sel_cfg.base[AXI_AW-1:32]);
+      RR_SIZE:    ring_rdata = 32'(sel_cfg.size);
+      RR_PROD:    ring_rdata = 32'(sel_cfg.prod);
       RR_CONS: begin
         ring_rdata = 32'(sel_stat.cons);
         ring_ro    = 1'b1;
@@ -251,7 +250,6 @@ module vtm_regs
         ring_rdata[RingCtrlEnable]              = sel_enable;
         ring_rdata[RingCtrlStep]                = sel_cfg.single_step;
         ring_rdata[RingCtrlWeightLsb+:WEIGHT_W] = sel_cfg.weight;
-        ring_refuse                             = wdata[RingCtrlEnable] && (sel_cfg.size < SizeMin);
       end
       RR_STATE: begin
         ring_rdata = 32'(sel_stat.state);
@@ -273,14 +271,29 @@ module vtm_regs
         ring_rdata = sel_stat.done_count;
         ring_ro    = 1'b1;
       end
-      default: ring_map = 1'b0;
+      default:    ring_map = 1'b0;
     endcase
   end
 
-  // Response: read data, or slverr with data 0.
+  // Refused ring writes, checked on the merged write data.
+  always_comb begin
+    ring_refuse = 1'b0;
+    case (ring_reg)
+      RR_BASE_LO: ring_refuse = ~sel_config_open;
+      RR_BASE_HI: ring_refuse = ~sel_config_open;
+      RR_SIZE:    ring_refuse = ~sel_config_open || (wdata_idx < SizeMin);
+      RR_PROD:    ring_refuse = (wdata_idx >= sel_cfg.size);
+      RR_CTRL:    ring_refuse = wdata[RingCtrlEnable] && (sel_cfg.size < SizeMin);
+      default:    ring_refuse = 1'b0;
+    endcase
+  end
+
+  // Response: read data, or slverr with data 0. The debug windows are answered by vtm_dbg.
   always_comb begin
     rsp_d = '0;
-    if (glob_hit) begin
+    if (dbg_hit) begin
+      rsp_d = '0;
+    end else if (glob_hit) begin
       rsp_d.slverr = req_wr & glob_ro;
       rsp_d.rdata  = req_rd ? glob_rdata : '0;
     end else if (ring_hit && ring_map) begin
@@ -320,7 +333,7 @@ module vtm_regs
     irq_event[IRQ_TRACE_FULL] = dbg_regs_trace_full_i;
     irq_status_d              = irq_status_q;
     if (req_wr && (cdc_regs_req_i.addr == REG_IRQ_STATUS)) begin
-      irq_status_d = irq_status_q & ~wdata[IRQ_NUM-1:0];
+      irq_status_d = irq_status_q & ~w1[IRQ_NUM-1:0];
     end
     irq_status_d = irq_status_d | irq_event;
   end
@@ -329,10 +342,10 @@ module vtm_regs
     ring_done_d = ring_done_q;
     ring_err_d  = ring_err_q;
     if (req_wr && (cdc_regs_req_i.addr == REG_RING_DONE)) begin
-      ring_done_d = ring_done_q & ~wdata[NUM_RINGS-1:0];
+      ring_done_d = ring_done_q & ~w1[NUM_RINGS-1:0];
     end
     if (req_wr && (cdc_regs_req_i.addr == REG_RING_ERR)) begin
-      ring_err_d = ring_err_q & ~wdata[NUM_RINGS-1:0];
+      ring_err_d = ring_err_q & ~w1[NUM_RINGS-1:0];
     end
     for (int unsigned r = 0; r < NUM_RINGS; r++) begin
       ring_done_d[r] = ring_done_d[r] | jm_regs_ring_evt_i[r].job_done;
@@ -362,8 +375,9 @@ module vtm_regs
             ring_enable_d[r]          = wdata[RingCtrlEnable];
             ring_cfg_d[r].single_step = wdata[RingCtrlStep];
             ring_cfg_d[r].weight      = wdata[RingCtrlWeightLsb+:WEIGHT_W];
-            ring_cmd_d[r].enable_set  = wdata[RingCtrlEnable];
-            ring_cmd_d[r].enable_clr  = ~wdata[RingCtrlEnable];
+            // The ENABLE pulses come only from a write of byte 0, where the bit is.
+            ring_cmd_d[r].enable_set  = cdc_regs_req_i.strb[0] & wdata[RingCtrlEnable];
+            ring_cmd_d[r].enable_clr  = cdc_regs_req_i.strb[0] & ~wdata[RingCtrlEnable];
             ring_cmd_d[r].drain_req   = wdata[RingCtrlDrain];
             ring_cmd_d[r].abort_req   = wdata[RingCtrlAbort];
             ring_cmd_d[r].step_req    = wdata[RingCtrlStepPulse];
@@ -403,17 +417,26 @@ module vtm_regs
     end
   end
 
-  // Response register: loaded by every request, read by vtm_apb_cdc in the next cycle.
+  // Response register: loaded by every request, read by vtm_apb_cdc in the next cycle. For the
+  // debug windows the debug unit's registered answer is selected instead.
   always_ff @(posedge clk_i) begin
     if (cdc_regs_req_valid_i) begin
       rsp_q <= rsp_d;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_sel_q <= 1'b0;
+    end else if (cdc_regs_req_valid_i) begin
+      dbg_sel_q <= dbg_hit;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Outputs.
   // ---------------------------------------------------------------------------------------------
-  assign regs_cdc_rsp_o     = rsp_q;
+  assign regs_cdc_rsp_o     = dbg_sel_q ? dbg_regs_rsp_i : rsp_q;
   assign regs_jm_ring_cfg_o = ring_cfg_q;
   assign regs_jm_ring_cmd_o = ring_cmd_q;
   assign regs_jm_llr_inv_o  = llr_inv_q;

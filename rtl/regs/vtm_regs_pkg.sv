@@ -15,12 +15,25 @@ package vtm_regs_pkg;
   // Ring base addresses are descriptor aligned: bits 5:0 are zero.
   localparam int unsigned RING_BASE_LSB = $clog2(DESC_BYTES);
 
-  // Register request in the core domain: whole-word access, byte strobes are not used.
+  localparam int unsigned APB_SW = APB_DW / 8;  // byte strobes of a word
+
+  // Register request in the core domain: address, write flag, write data and the APB4 byte
+  // strobes (PSTRB) of a write.
   typedef struct packed {
     logic              write;
     logic [APB_AW-1:0] addr;
     logic [APB_DW-1:0] wdata;
+    logic [APB_SW-1:0] strb;   // byte b of wdata is written when strb[b] is set
   } vtm_reg_req_t;
+
+  // Byte mask of a strobe vector: byte b of the result is all ones when strb[b] is set.
+  function automatic logic [APB_DW-1:0] vtm_strb_mask(logic [APB_SW-1:0] strb);
+    logic [APB_DW-1:0] m;
+    for (int unsigned b = 0; b < APB_SW; b++) begin
+      m[8*b+:8] = {8{strb[b]}};
+    end
+    return m;
+  endfunction
 
   // Register response, the cycle after the request.
   typedef struct packed {

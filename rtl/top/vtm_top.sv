@@ -1,8 +1,9 @@
 // vtm_top: Vantage-MIMO receive block, parameterised top level.
 // Function: APB4 register access through the one clock-domain crossing, descriptor rings in the
 //   job manager, AXI4 read DMA into per-engine tile buffers, NUM_QR CORDIC QR engines, the R/z
-//   distributor, NUM_LANES soft-output K-Best lanes, the output reorder buffer and the AXI4 write
-//   DMA that writes LLRs and descriptor status back.
+//   distributor, NUM_LANES soft-output K-Best lanes, the output reorder buffer, the AXI4 write
+//   DMA that writes LLRs and descriptor status back, and the debug unit (counters, trace,
+//   capture) that observes the interconnect.
 // Latency: a single-vector job takes the sum of the unit latencies (doc/performance.rst).
 // Handshakes: APB4 subordinate on pclk_i; AXI4 manager on clk_i; level interrupts, registered,
 //   in the clk_i domain.
@@ -129,79 +130,95 @@ module vtm_top
   // Interconnect.
   // ---------------------------------------------------------------------------------------------
   // APB crossing <-> register file
-  logic                                    cdc_regs_req_valid;
-  vtm_reg_req_t                            cdc_regs_req;
-  vtm_reg_rsp_t                            regs_cdc_rsp;
+  logic                                        cdc_regs_req_valid;
+  vtm_reg_req_t                                cdc_regs_req;
+  vtm_reg_rsp_t                                regs_cdc_rsp;
   // Register file <-> job manager
-  vtm_ring_cfg_t           [NUM_RINGS-1:0] regs_jm_ring_cfg;
-  vtm_ring_cmd_t           [NUM_RINGS-1:0] regs_jm_ring_cmd;
-  logic                                    regs_jm_llr_inv;
-  vtm_ring_stat_t          [NUM_RINGS-1:0] jm_regs_ring_stat;
-  vtm_ring_evt_t           [NUM_RINGS-1:0] jm_regs_ring_evt;
-  logic                    [          3:0] regs_axi_arcache;
-  logic                    [          2:0] regs_axi_arprot;
-  logic                    [          3:0] regs_axi_awcache;
-  logic                    [          2:0] regs_axi_awprot;
+  vtm_ring_cfg_t               [NUM_RINGS-1:0] regs_jm_ring_cfg;
+  vtm_ring_cmd_t               [NUM_RINGS-1:0] regs_jm_ring_cmd;
+  logic                                        regs_jm_llr_inv;
+  vtm_ring_stat_t              [NUM_RINGS-1:0] jm_regs_ring_stat;
+  vtm_ring_evt_t               [NUM_RINGS-1:0] jm_regs_ring_evt;
+  logic                        [          3:0] regs_axi_arcache;
+  logic                        [          2:0] regs_axi_arprot;
+  logic                        [          3:0] regs_axi_awcache;
+  logic                        [          2:0] regs_axi_awprot;
   // Job manager <-> read DMA
-  logic                                    jm_rd_fetch_valid;
-  logic                                    jm_rd_fetch_ready;
-  vtm_fetch_cmd_t                          jm_rd_fetch;
-  logic                                    rd_jm_desc_valid;
-  logic                                    rd_jm_desc_ready;
-  vtm_desc_beat_t                          rd_jm_desc_beat;
-  logic                    [   AXI_DW-1:0] rd_jm_desc_data;
-  logic                                    rd_jm_err_valid;
-  vtm_rd_err_t                             rd_jm_err;
+  logic                                        jm_rd_fetch_valid;
+  logic                                        jm_rd_fetch_ready;
+  vtm_fetch_cmd_t                              jm_rd_fetch;
+  logic                                        rd_jm_desc_valid;
+  logic                                        rd_jm_desc_ready;
+  vtm_desc_beat_t                              rd_jm_desc_beat;
+  logic                        [   AXI_DW-1:0] rd_jm_desc_data;
+  logic                                        rd_jm_err_valid;
+  vtm_rd_err_t                                 rd_jm_err;
   // Job manager <-> tile buffers
-  logic                    [   NUM_QR-1:0] jm_tb_cmd_valid;
-  logic                    [   NUM_QR-1:0] jm_tb_cmd_ready;
-  vtm_tile_cmd_t                           jm_tb_cmd;
-  logic                    [   NUM_QR-1:0] tb_jm_slot_free;
+  logic                        [   NUM_QR-1:0] jm_tb_cmd_valid;
+  logic                        [   NUM_QR-1:0] jm_tb_cmd_ready;
+  vtm_tile_cmd_t                               jm_tb_cmd;
+  logic                        [   NUM_QR-1:0] tb_jm_slot_free;
   // Read DMA -> tile buffers
-  logic                    [   NUM_QR-1:0] rd_tb_valid;
-  vtm_tb_beat_t                            rd_tb_beat;
-  logic                    [   AXI_DW-1:0] rd_tb_data;
+  logic                        [   NUM_QR-1:0] rd_tb_valid;
+  vtm_tb_beat_t                                rd_tb_beat;
+  logic                        [   AXI_DW-1:0] rd_tb_data;
   // Tile buffers -> QR engines
-  logic                    [   NUM_QR-1:0] tb_qr_valid;
-  logic                    [   NUM_QR-1:0] tb_qr_ready;
-  vtm_qr_in_t              [   NUM_QR-1:0] tb_qr_data;
+  logic                        [   NUM_QR-1:0] tb_qr_valid;
+  logic                        [   NUM_QR-1:0] tb_qr_ready;
+  vtm_qr_in_t                  [   NUM_QR-1:0] tb_qr_data;
   // QR engines -> distributor
-  logic                    [   NUM_QR-1:0] qr_dist_valid;
-  logic                    [   NUM_QR-1:0] qr_dist_ready;
-  vtm_qr_vec_t             [   NUM_QR-1:0] qr_dist_data;
+  logic                        [   NUM_QR-1:0] qr_dist_valid;
+  logic                        [   NUM_QR-1:0] qr_dist_ready;
+  vtm_qr_vec_t                 [   NUM_QR-1:0] qr_dist_data;
   // QR engines -> rotation replay. The replay is not built: the records are accepted and
   // dropped, and the job manager refuses descriptors whose groups would need replay.
   // verilator lint_off UNUSEDSIGNAL
-  logic                    [   NUM_QR-1:0] qr_rep_valid;
-  vtm_qr_pkg::vtm_dirrec_t [   NUM_QR-1:0] qr_rep_rec;
+  logic                        [   NUM_QR-1:0] qr_rep_valid;
+  vtm_qr_pkg::vtm_dirrec_t     [   NUM_QR-1:0] qr_rep_rec;
   // verilator lint_on UNUSEDSIGNAL
   // Job manager -> distributor: tile order
-  logic                                    jm_dist_order_valid;
-  logic                                    jm_dist_order_ready;
-  logic                    [ QR_IDX_W-1:0] jm_dist_order_engine;
+  logic                                        jm_dist_order_valid;
+  logic                                        jm_dist_order_ready;
+  logic                        [ QR_IDX_W-1:0] jm_dist_order_engine;
   // Distributor <-> lanes
-  logic                    [NUM_LANES-1:0] dist_lane_valid;
-  vtm_lane_in_t                            dist_lane_data;
-  logic                    [NUM_LANES-1:0] lane_dist_credit;
+  logic                        [NUM_LANES-1:0] dist_lane_valid;
+  vtm_lane_in_t                                dist_lane_data;
+  logic                        [NUM_LANES-1:0] lane_dist_credit;
   // Lanes -> output reorder
-  logic                    [NUM_LANES-1:0] lane_rob_valid;
-  logic                    [NUM_LANES-1:0] lane_rob_ready;
-  vtm_lane_out_t           [NUM_LANES-1:0] lane_rob_data;
-  logic                                    rob_dist_free;
+  logic                        [NUM_LANES-1:0] lane_rob_valid;
+  logic                        [NUM_LANES-1:0] lane_rob_ready;
+  vtm_lane_out_t               [NUM_LANES-1:0] lane_rob_data;
+  logic                                        rob_dist_free;
   // Output reorder -> write DMA
-  logic                                    rob_wr_valid;
-  logic                                    rob_wr_ready;
-  vtm_wr_vec_t                             rob_wr_vec;
+  logic                                        rob_wr_valid;
+  logic                                        rob_wr_ready;
+  vtm_wr_vec_t                                 rob_wr_vec;
   // Write DMA <-> job manager
-  logic                                    wr_jm_retire_valid;
-  vtm_retire_t                             wr_jm_retire;
-  logic                                    jm_wr_status_valid;
-  logic                                    jm_wr_status_ready;
-  vtm_status_wr_t                          jm_wr_status;
-  logic                                    wr_jm_status_ack_valid;
-  vtm_status_ack_t                         wr_jm_status_ack;
+  logic                                        wr_jm_retire_valid;
+  vtm_retire_t                                 wr_jm_retire;
+  logic                                        jm_wr_status_valid;
+  logic                                        jm_wr_status_ready;
+  vtm_status_wr_t                              jm_wr_status;
+  logic                                        wr_jm_status_ack_valid;
+  vtm_status_ack_t                             wr_jm_status_ack;
   // Kill mask
-  vtm_ctx_mask_t                           jm_kill_mask;
+  vtm_ctx_mask_t                               jm_kill_mask;
+  // Debug unit: register answers, interrupt events and the status it observes
+  vtm_reg_rsp_t                                dbg_regs_rsp;
+  logic                                        dbg_regs_cnt_ovf;
+  logic                                        dbg_regs_trace_full;
+  vtm_jm_pkg::vtm_jm_dbg_evt_t [NUM_RINGS-1:0] jm_dbg_evt;
+  vtm_ring_state_e             [NUM_RINGS-1:0] jm_ring_state;
+  logic                                        dist_dbg_no_credit;
+  logic                                        dist_dbg_no_slot;
+  vtm_llr_pkg::vtm_llr_surv_t  [NUM_LANES-1:0] lane_cap_surv;
+  logic                        [NUM_LANES-1:0] lane_dbg_starved;
+  logic                        [NUM_LANES-1:0] lane_dbg_dp_hold;
+  logic                        [   NUM_QR-1:0] tb_qr_first;
+  logic                        [   NUM_QR-1:0] tb_qr_last;
+  logic                        [   NUM_QR-1:0] qr_dist_last;
+  vtm_tile_hdr_t               [   NUM_QR-1:0] qr_dist_hdr;
+  vtm_dbg_pkg::vtm_rep_dbg_t   [   NUM_QR-1:0] rep_dbg;
 
   // ---------------------------------------------------------------------------------------------
   // Register access.
@@ -241,14 +258,14 @@ module vtm_top
       .cdc_regs_req_valid_i (cdc_regs_req_valid),
       .cdc_regs_req_i       (cdc_regs_req),
       .regs_cdc_rsp_o       (regs_cdc_rsp),
+      .dbg_regs_rsp_i       (dbg_regs_rsp),
       .regs_jm_ring_cfg_o   (regs_jm_ring_cfg),
       .regs_jm_ring_cmd_o   (regs_jm_ring_cmd),
       .regs_jm_llr_inv_o    (regs_jm_llr_inv),
       .jm_regs_ring_stat_i  (jm_regs_ring_stat),
       .jm_regs_ring_evt_i   (jm_regs_ring_evt),
-      // The debug unit (counters, trace) is not built: its events never occur.
-      .dbg_regs_cnt_ovf_i   (1'b0),
-      .dbg_regs_trace_full_i(1'b0),
+      .dbg_regs_cnt_ovf_i   (dbg_regs_cnt_ovf),
+      .dbg_regs_trace_full_i(dbg_regs_trace_full),
       .regs_axi_arcache_o   (regs_axi_arcache),
       .regs_axi_arprot_o    (regs_axi_arprot),
       .regs_axi_awcache_o   (regs_axi_awcache),
@@ -298,7 +315,8 @@ module vtm_top
       .jm_wr_status_o          (jm_wr_status),
       .wr_jm_status_ack_valid_i(wr_jm_status_ack_valid),
       .wr_jm_status_ack_i      (wr_jm_status_ack),
-      .jm_kill_mask_o          (jm_kill_mask)
+      .jm_kill_mask_o          (jm_kill_mask),
+      .jm_dbg_evt_o            (jm_dbg_evt)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -405,7 +423,9 @@ module vtm_top
       .rob_dist_free_i       (rob_dist_free),
       .dist_lane_valid_o     (dist_lane_valid),
       .dist_lane_data_o      (dist_lane_data),
-      .lane_dist_credit_i    (lane_dist_credit)
+      .lane_dist_credit_i    (lane_dist_credit),
+      .dist_dbg_no_credit_o  (dist_dbg_no_credit),
+      .dist_dbg_no_slot_o    (dist_dbg_no_slot)
   );
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane
@@ -422,7 +442,10 @@ module vtm_top
         .kill_mask_i       (jm_kill_mask),
         .lane_rob_valid_o  (lane_rob_valid[l]),
         .lane_rob_ready_i  (lane_rob_ready[l]),
-        .lane_rob_data_o   (lane_rob_data[l])
+        .lane_rob_data_o   (lane_rob_data[l]),
+        .lane_cap_surv_o   (lane_cap_surv[l]),
+        .lane_dbg_starved_o(lane_dbg_starved[l]),
+        .lane_dbg_dp_hold_o(lane_dbg_dp_hold[l])
     );
   end
 
@@ -480,6 +503,81 @@ module vtm_top
       .m_axi_bresp_i           (m_axi_bresp_i),
       .m_axi_bvalid_i          (m_axi_bvalid_i),
       .m_axi_bready_o          (m_axi_bready_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Debug unit: observes the interconnect, answers the debug register windows.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      jm_ring_state[r] = jm_regs_ring_stat[r].state;
+    end
+    for (int unsigned e = 0; e < NUM_QR; e++) begin
+      tb_qr_first[e]  = tb_qr_data[e].first;
+      tb_qr_last[e]   = tb_qr_data[e].last;
+      qr_dist_last[e] = qr_dist_data[e].last;
+      qr_dist_hdr[e]  = qr_dist_data[e].hdr;
+    end
+  end
+
+  // The rotation replay is not in this tree: its status (replay busy, starved and blocked, the
+  // QR engine blocked by the direction store, group done) is tied to zero here and connected
+  // when the replay is merged.
+  assign rep_dbg = '0;
+
+  vtm_dbg #(
+      .NUM_QR     (NUM_QR),
+      .NUM_LANES  (NUM_LANES),
+      .NUM_RINGS  (NUM_RINGS),
+      .K_MAX      (K_MAX),
+      .AXI_DW     (AXI_DW),
+      .TRACE_DEPTH(TRACE_DEPTH)
+  ) u_dbg (
+      .clk_i                (clk_i),
+      .rst_ni               (core_rst_n),
+      .cdc_regs_req_valid_i (cdc_regs_req_valid),
+      .cdc_regs_req_i       (cdc_regs_req),
+      .dbg_regs_rsp_o       (dbg_regs_rsp),
+      .dbg_regs_cnt_ovf_o   (dbg_regs_cnt_ovf),
+      .dbg_regs_trace_full_o(dbg_regs_trace_full),
+      .m_axi_arvalid_i      (m_axi_arvalid_o),
+      .m_axi_arready_i      (m_axi_arready_i),
+      .m_axi_rvalid_i       (m_axi_rvalid_i),
+      .m_axi_rready_i       (m_axi_rready_o),
+      .m_axi_rlast_i        (m_axi_rlast_i),
+      .m_axi_awvalid_i      (m_axi_awvalid_o),
+      .m_axi_awready_i      (m_axi_awready_i),
+      .m_axi_wvalid_i       (m_axi_wvalid_o),
+      .m_axi_wready_i       (m_axi_wready_i),
+      .m_axi_bvalid_i       (m_axi_bvalid_i),
+      .m_axi_bready_i       (m_axi_bready_o),
+      .jm_dbg_evt_i         (jm_dbg_evt),
+      .jm_regs_ring_state_i (jm_ring_state),
+      .rd_jm_desc_valid_i   (rd_jm_desc_valid),
+      .rd_jm_desc_beat_i    (rd_jm_desc_beat),
+      .rd_jm_desc_data_i    (rd_jm_desc_data),
+      .jm_tb_cmd_valid_i    (jm_tb_cmd_valid),
+      .jm_tb_cmd_ready_i    (jm_tb_cmd_ready),
+      .jm_tb_cmd_hdr_i      (jm_tb_cmd.hdr),
+      .tb_qr_valid_i        (tb_qr_valid),
+      .tb_qr_ready_i        (tb_qr_ready),
+      .tb_qr_first_i        (tb_qr_first),
+      .tb_qr_last_i         (tb_qr_last),
+      .qr_dist_valid_i      (qr_dist_valid),
+      .qr_dist_ready_i      (qr_dist_ready),
+      .qr_dist_last_i       (qr_dist_last),
+      .qr_dist_hdr_i        (qr_dist_hdr),
+      .rep_dbg_i            (rep_dbg),
+      .dist_lane_valid_i    (dist_lane_valid),
+      .dist_lane_data_i     (dist_lane_data),
+      .dist_dbg_no_credit_i (dist_dbg_no_credit),
+      .dist_dbg_no_slot_i   (dist_dbg_no_slot),
+      .lane_rob_valid_i     (lane_rob_valid),
+      .lane_rob_ready_i     (lane_rob_ready),
+      .lane_rob_data_i      (lane_rob_data),
+      .lane_cap_surv_i      (lane_cap_surv),
+      .lane_dbg_starved_i   (lane_dbg_starved),
+      .lane_dbg_dp_hold_i   (lane_dbg_dp_hold)
   );
 
 endmodule
