@@ -57,6 +57,8 @@ int vtm_init(vtm_dev_t *dev, const vtm_ops_t *ops) {
   if ((rc = rd(dev, VTM_REG_CONFIG2, &dev->config2)) != VTM_OK) return rc;
   dev->num_rings = VTM_GET(dev->config, VTM_CONFIG_NUM_RINGS_MSB, VTM_CONFIG_NUM_RINGS_LSB);
   dev->k_max = VTM_GET(dev->config, VTM_CONFIG_K_MAX_MSB, VTM_CONFIG_K_MAX_LSB);
+  dev->num_qr = VTM_GET(dev->config, VTM_CONFIG_NUM_QR_MSB, VTM_CONFIG_NUM_QR_LSB);
+  dev->num_lanes = VTM_GET(dev->config, VTM_CONFIG_NUM_LANES_MSB, VTM_CONFIG_NUM_LANES_LSB);
   dev->mod_max = VTM_GET(dev->config, VTM_CONFIG_MOD_MAX_MSB, VTM_CONFIG_MOD_MAX_LSB);
   if (dev->num_rings == 0 || dev->num_rings > VTM_DRV_RINGS_MAX) return VTM_E_ID;
   return VTM_OK;
@@ -351,4 +353,151 @@ int vtm_ring_restart(vtm_dev_t *dev, unsigned ring) {
   if (state != VTM_RING_STOPPED && state != VTM_RING_HALTED) return VTM_E_STATE;
   dev->ring[ring].enable = 1;
   return wr(dev, VTM_RING_REG(ring, VTM_RR_CTRL), ring_ctrl_value(&dev->ring[ring], 0));
+}
+
+/* ---- Performance counters ----------------------------------------------------------------- */
+
+int vtm_cnt_built(const vtm_dev_t *dev, unsigned idx) {
+  unsigned off;
+  if (idx < VTM_CNT_ENGINE_BASE) return idx <= VTM_CNT_JM_DESCS;
+  if (idx < VTM_CNT_LANE_BASE) {
+    off = idx - VTM_CNT_ENGINE_BASE;
+    return off / VTM_CNT_ENGINE_STRIDE < dev->num_qr && off % VTM_CNT_ENGINE_STRIDE < VTM_CNT_E_NUM;
+  }
+  if (idx < VTM_CNT_NUM) {
+    off = idx - VTM_CNT_LANE_BASE;
+    return off / VTM_CNT_LANE_STRIDE < dev->num_lanes && off % VTM_CNT_LANE_STRIDE < VTM_CNT_L_NUM;
+  }
+  return 0;
+}
+
+int vtm_cnt_ctrl(vtm_dev_t *dev, int run, int clear) {
+  if (!dev) return VTM_E_ARG;
+  return wr(dev, VTM_REG_CNT_CTRL,
+            (run ? 1u << VTM_CNT_CTRL_RUN_BIT : 0u) | (clear ? 1u << VTM_CNT_CTRL_CLEAR_BIT : 0u));
+}
+
+int vtm_cnt_read(vtm_dev_t *dev, unsigned idx, uint32_t *value) {
+  if (!dev || !value || !vtm_cnt_built(dev, idx)) return VTM_E_ARG;
+  return rd(dev, VTM_CNT_REG(idx), value);
+}
+
+int vtm_cnt_write(vtm_dev_t *dev, unsigned idx, uint32_t value) {
+  if (!dev || !vtm_cnt_built(dev, idx)) return VTM_E_ARG;
+  return wr(dev, VTM_CNT_REG(idx), value);
+}
+
+int vtm_cnt_snapshot(vtm_dev_t *dev, const unsigned *idx, unsigned n, uint32_t *values) {
+  unsigned i;
+  int rc;
+  if (!dev || (n && (!idx || !values))) return VTM_E_ARG;
+  for (i = 0; i < n; i++) {
+    if (!vtm_cnt_built(dev, idx[i])) return VTM_E_ARG;
+  }
+  if ((rc = vtm_cnt_ctrl(dev, 0, 0))) return rc;
+  for (i = 0; i < n; i++) {
+    if ((rc = rd(dev, VTM_CNT_REG(idx[i]), &values[i]))) return rc;
+  }
+  return VTM_OK;
+}
+
+int vtm_cnt_ovf_service(vtm_dev_t *dev, uint32_t ovf[VTM_CNT_OVF_REGS]) {
+  unsigned i;
+  int rc;
+  if (!dev || !ovf) return VTM_E_ARG;
+  for (i = 0; i < VTM_CNT_OVF_REGS; i++) {
+    if ((rc = rd(dev, VTM_REG_CNT_OVF0 + 4u * i, &ovf[i]))) return rc;
+    if (ovf[i] && (rc = wr(dev, VTM_REG_CNT_OVF0 + 4u * i, ovf[i]))) return rc;
+  }
+  return wr(dev, VTM_REG_IRQ_STATUS, VTM_IRQ_CNT_OVF);
+}
+
+/* ---- Trace -------------------------------------------------------------------------------- */
+
+static uint32_t trace_ctrl(int en, int wrap, int clear) {
+  return (en ? 1u << VTM_TRC_CTRL_EN_BIT : 0u) | (wrap ? 1u << VTM_TRC_CTRL_WRAP_BIT : 0u) |
+         (clear ? 1u << VTM_TRC_CTRL_CLEAR_BIT : 0u);
+}
+
+int vtm_trace_start(vtm_dev_t *dev, int wrap, uint32_t filter) {
+  int rc;
+  if (!dev || (filter & 0xFF000000u)) return VTM_E_ARG;
+  if ((rc = wr(dev, VTM_REG_TRACE_FILTER, filter))) return rc;
+  return wr(dev, VTM_REG_TRACE_CTRL, trace_ctrl(1, wrap, 1));
+}
+
+int vtm_trace_read(vtm_dev_t *dev, vtm_trace_entry_t *e, unsigned max, unsigned *n,
+                   uint32_t *dropped) {
+  uint32_t ctrl, status, count, wptr, drop, d0, d1, d2;
+  unsigned i;
+  int rc;
+  if (!dev || !n || (max && !e)) return VTM_E_ARG;
+  *n = 0;
+  if ((rc = rd(dev, VTM_REG_TRACE_CTRL, &ctrl))) return rc;
+  if ((rc = wr(dev, VTM_REG_TRACE_CTRL, ctrl & (1u << VTM_TRC_CTRL_WRAP_BIT)))) return rc;
+  if ((rc = rd(dev, VTM_REG_TRACE_STATUS, &status))) return rc;
+  if ((rc = rd(dev, VTM_REG_TRACE_COUNT, &count))) return rc;
+  if ((rc = rd(dev, VTM_REG_TRACE_WPTR, &wptr))) return rc;
+  if ((rc = rd(dev, VTM_REG_TRACE_DROPPED, &drop))) return rc;
+  if (dropped) *dropped = drop;
+  if ((rc = wr(dev, VTM_REG_TRACE_RPTR,
+               (status & (1u << VTM_TRC_STATUS_WRAPPED_BIT)) ? wptr : 0u)))
+    return rc;
+  for (i = 0; i < count && i < max; i++) {
+    if ((rc = rd(dev, VTM_REG_TRACE_DATA0, &d0))) return rc;
+    if ((rc = rd(dev, VTM_REG_TRACE_DATA1, &d1))) return rc;
+    if ((rc = rd(dev, VTM_REG_TRACE_DATA2, &d2))) return rc;
+    e[i].time = d0;
+    e[i].kind = VTM_GET(d1, 3, VTM_TRC_D1_KIND_LSB);
+    e[i].ring = VTM_GET(d1, 6, VTM_TRC_D1_RING_LSB);
+    e[i].engine = VTM_GET(d1, VTM_TRC_D1_ENGINE_BIT, VTM_TRC_D1_ENGINE_BIT);
+    e[i].tag = VTM_GET(d1, 31, VTM_TRC_D1_TAG_LSB);
+    e[i].arg = VTM_GET(d2, VTM_TRC_ARG_W - 1, 0);
+    *n = i + 1;
+  }
+  return VTM_OK;
+}
+
+/* ---- Capture ------------------------------------------------------------------------------ */
+
+int vtm_capture_arm(vtm_dev_t *dev, unsigned ring, uint32_t tag, uint32_t vec) {
+  int rc;
+  if (!dev || !ring_ok(dev, ring) || tag > 0xFFFFu || vec > VTM_VCOUNT_MAX) return VTM_E_ARG;
+  if ((rc = wr(dev, VTM_REG_CAP_RING, ring))) return rc;
+  if ((rc = wr(dev, VTM_REG_CAP_TAG, tag))) return rc;
+  if ((rc = wr(dev, VTM_REG_CAP_VEC, vec))) return rc;
+  return wr(dev, VTM_REG_CAP_CTRL, 1u << VTM_CAP_CTRL_ARM_BIT);
+}
+
+int vtm_capture_read(vtm_dev_t *dev, vtm_capture_t *c) {
+  unsigned i, j;
+  int rc;
+  if (!dev || !c) return VTM_E_ARG;
+  for (i = 0; i < 16; i++) {
+    c->surv_ped[i] = 0;
+    c->surv_sym[i][0] = 0;
+    c->surv_sym[i][1] = 0;
+  }
+  if ((rc = rd(dev, VTM_REG_CAP_STATUS, &c->status))) return rc;
+  if (!(c->status & (1u << VTM_CAP_STATUS_DONE_BIT))) return VTM_E_STATE;
+  if ((rc = rd(dev, VTM_REG_CAP_PARAMS, &c->params))) return rc;
+  if ((rc = rd(dev, VTM_REG_CAP_COUNTS, &c->counts))) return rc;
+  if ((rc = rd(dev, VTM_REG_CAP_SEQ, &c->seq))) return rc;
+  for (i = 0; i < 4; i++) {
+    for (j = 0; j < 4; j++) {
+      if ((rc = rd(dev, VTM_CAP_R_REG(i, j), &c->r[i][j]))) return rc;
+    }
+  }
+  for (i = 0; i < 4; i++) {
+    if ((rc = rd(dev, VTM_CAP_Z_REG(i), &c->z[i]))) return rc;
+  }
+  for (i = 0; i < VTM_CAP_LLR_WORDS; i++) {
+    if ((rc = rd(dev, VTM_CAP_LLR_REG(i), &c->llr[i]))) return rc;
+  }
+  for (i = 0; i < dev->k_max && i < 16; i++) {
+    if ((rc = rd(dev, VTM_CAP_SURV_PED_REG(i), &c->surv_ped[i]))) return rc;
+    if ((rc = rd(dev, VTM_CAP_SURV_SYM_REG(i, 0), &c->surv_sym[i][0]))) return rc;
+    if ((rc = rd(dev, VTM_CAP_SURV_SYM_REG(i, 1), &c->surv_sym[i][1]))) return rc;
+  }
+  return VTM_OK;
 }

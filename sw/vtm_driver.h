@@ -76,6 +76,8 @@ typedef struct {
   uint32_t config;      /* CONFIG register */
   uint32_t config2;     /* CONFIG2 register */
   unsigned num_rings;
+  unsigned num_qr;
+  unsigned num_lanes;
   unsigned k_max;
   unsigned mod_max;
   uint32_t irq_pending_done;  /* ring bits seen by vtm_irq_service and not yet consumed */
@@ -141,6 +143,60 @@ int vtm_ring_drain(vtm_dev_t *dev, unsigned ring, unsigned max_polls);
 int vtm_ring_abort(vtm_dev_t *dev, unsigned ring, unsigned max_polls);
 /* Restart a STOPPED or HALTED ring at CONS: CTRL with ENABLE = 1. */
 int vtm_ring_restart(vtm_dev_t *dev, unsigned ring);
+
+/* ---- Performance counters (chapter "Registers", section "Performance counters") ---------- */
+/* CNT_CTRL: RUN = run; CLEAR = clear (all counters and overflow flags to 0 in one cycle). */
+int vtm_cnt_ctrl(vtm_dev_t *dev, int run, int clear);
+/* Counter idx (VTM_CNT_*, VTM_CNT_ENGINE(e, n), VTM_CNT_LANE(l, n)); VTM_E_ARG if it is not
+ * built in this configuration. */
+int vtm_cnt_read(vtm_dev_t *dev, unsigned idx, uint32_t *value);
+/* Loads counter idx (preload). */
+int vtm_cnt_write(vtm_dev_t *dev, unsigned idx, uint32_t value);
+/* Consistent snapshot: CNT_CTRL.RUN = 0, then reads the n counters of idx[] into values[]. The
+ * counters stay frozen; vtm_cnt_ctrl(dev, 1, clear) resumes. */
+int vtm_cnt_snapshot(vtm_dev_t *dev, const unsigned *idx, unsigned n, uint32_t *values);
+/* Overflow service: reads CNT_OVF0..2 into ovf[] and writes each non-zero value back, then
+ * clears IRQ_STATUS.CNT_OVF. */
+int vtm_cnt_ovf_service(vtm_dev_t *dev, uint32_t ovf[VTM_CNT_OVF_REGS]);
+/* 1 if counter idx exists in this configuration. */
+int vtm_cnt_built(const vtm_dev_t *dev, unsigned idx);
+
+/* ---- Trace (section "Trace") -------------------------------------------------------------- */
+typedef struct {
+  uint32_t time;   /* TRACE_DATA0 */
+  unsigned kind;   /* VTM_TRC_KIND_* */
+  unsigned ring;
+  unsigned engine;
+  uint32_t tag;    /* job tag bits 15:0 */
+  uint32_t arg;    /* TRACE_DATA2 [19:0] */
+} vtm_trace_entry_t;
+
+/* TRACE_FILTER = filter, then TRACE_CTRL with CLEAR, EN and WRAP = wrap. */
+int vtm_trace_start(vtm_dev_t *dev, int wrap, uint32_t filter);
+/* Read-out sequence: TRACE_CTRL.EN = 0 (WRAP kept), TRACE_STATUS, TRACE_COUNT, TRACE_WPTR,
+ * TRACE_DROPPED, TRACE_RPTR = oldest entry, then DATA0..2 of up to max entries, oldest first.
+ * *n = entries read; *dropped = TRACE_DROPPED (may be NULL). */
+int vtm_trace_read(vtm_dev_t *dev, vtm_trace_entry_t *e, unsigned max, unsigned *n,
+                   uint32_t *dropped);
+
+/* ---- Capture (section "Capture") ---------------------------------------------------------- */
+typedef struct {
+  uint32_t status;       /* CAP_STATUS */
+  uint32_t params;       /* CAP_PARAMS: NT [2:0], NR [6:4], constellation [9:8], K [20:16] */
+  uint32_t counts;       /* CAP_COUNTS: dp_used [7:0], relaxed_fills [15:8] */
+  uint32_t seq;          /* CAP_SEQ */
+  uint32_t r[4][4];      /* CAP_R i j: [15:0] real, [31:16] imaginary */
+  uint32_t z[4];         /* CAP_Z i */
+  uint32_t llr[8];       /* CAP_LLR w: bytes 4w .. 4w+3 */
+  uint32_t surv_ped[16]; /* survivor e PED; entries at and above K_MAX are not read (0) */
+  uint32_t surv_sym[16][2];
+} vtm_capture_t;
+
+/* CAP_RING, CAP_TAG (bits 15:0), CAP_VEC, then CAP_CTRL.ARM. The job must have
+ * VTM_FLAG_CAPTURE set. */
+int vtm_capture_arm(vtm_dev_t *dev, unsigned ring, uint32_t tag, uint32_t vec);
+/* Reads CAP_STATUS; VTM_E_STATE unless DONE is set; then every captured register. */
+int vtm_capture_read(vtm_dev_t *dev, vtm_capture_t *c);
 
 #ifdef __cplusplus
 }

@@ -325,6 +325,121 @@ static void test_testchip(void) {
   CHECK(vtm_desc_encode(&dev, &j, w) == VTM_E_ARG, "256-QAM above the test-chip MOD_MAX");
 }
 
+
+/* Debug windows: counter snapshot and overflow service, trace read-out, capture (chapter
+ * "Registers", programming sequences "Counter snapshot", "Counter overflow interrupt", "Trace
+ * read-out", "Capture"). cfg 0 macro-cell, 1 test-chip. */
+static void test_debug(int cfg) {
+  unsigned from, n, i;
+  uint32_t vals[3], ovf[3], dropped;
+  vtm_trace_entry_t te[4];
+  vtm_capture_t cap;
+  start(cfg);
+  /* Counter snapshot: RUN = 0, then the counters in the order asked. Lane 1 exists only in the
+   * macro-cell configuration (index 48 + 8 + 4 = 60). */
+  {
+    const unsigned idx[3] = {0, 16 + 2, 48 + 4};
+    const exp_t e[] = {{'W', 0x400, 0}, {'R', 0x500, 1000}, {'R', 0x548, 77}, {'R', 0x5D0, 5}};
+    fk.cnt[0] = 1000;
+    fk.cnt[18] = 77;
+    fk.cnt[52] = 5;
+    from = fk.nlog;
+    CHECK(vtm_cnt_snapshot(&dev, idx, 3, vals) == VTM_OK, "counter snapshot");
+    EXPECT_SEQ("counter snapshot", from, e);
+    CHECK(vals[0] == 1000 && vals[1] == 77 && vals[2] == 5, "snapshot values");
+  }
+  from = fk.nlog;
+  CHECK(vtm_cnt_read(&dev, 60, &vals[0]) == (cfg ? VTM_E_ARG : VTM_OK), "lane 1 counter");
+  CHECK(vtm_cnt_read(&dev, 15, &vals[0]) == VTM_E_ARG, "index 15 is not a counter");
+  CHECK(vtm_cnt_read(&dev, 16 + 10, &vals[0]) == VTM_E_ARG, "engine offset 10 is not a counter");
+  CHECK(fk.nlog == from + (cfg ? 0u : 1u), "no access for a counter that is not built");
+  {
+    const exp_t e[] = {{'W', 0x4FC + 4, 0xFFFFFFF0u}, {'W', 0x400, 3}};
+    from = fk.nlog;
+    CHECK(vtm_cnt_write(&dev, 0, 0xFFFFFFF0u) == VTM_OK, "counter preload");
+    CHECK(vtm_cnt_ctrl(&dev, 1, 1) == VTM_OK, "run and clear");
+    EXPECT_SEQ("counter preload, run", from, e);
+    CHECK(fk.cnt[0] == 0 && fk.cnt_run == 1, "clear and run reached the model");
+  }
+  /* Overflow service: each non-zero flag register written back, then IRQ_STATUS.CNT_OVF. */
+  {
+    const exp_t e[] = {{'R', 0x410, 0x8u},  {'W', 0x410, 0x8u}, {'R', 0x414, 0},
+                       {'R', 0x418, 0x10u}, {'W', 0x418, 0x10u}, {'W', 0x020, 0x4u}};
+    fk.cnt_ovf[0] = 0x8;
+    fk.cnt_ovf[2] = 0x10;
+    fk.irq_status = 0x4;
+    from = fk.nlog;
+    CHECK(vtm_cnt_ovf_service(&dev, ovf) == VTM_OK, "overflow service");
+    EXPECT_SEQ("overflow service", from, e);
+    CHECK(ovf[0] == 0x8 && ovf[1] == 0 && ovf[2] == 0x10, "overflow flags returned");
+    CHECK(fk.cnt_ovf[0] == 0 && fk.cnt_ovf[2] == 0 && fk.irq_status == 0, "flags cleared");
+  }
+  /* Trace start and read-out of a wrapped trace: the oldest entry is at TRACE_WPTR. */
+  {
+    const uint32_t depth = cfg ? 64u : 2048u;
+    const exp_t e1[] = {{'W', 0x804, 0x000300FFu}, {'W', 0x800, 0x7u}};
+    const exp_t e2[] = {{'R', 0x800, 0x3u},       {'W', 0x800, 0x2u},
+                        {'R', 0x808, 0x3u},       {'R', 0x810, depth},
+                        {'R', 0x80C, 5u},         {'R', 0x814, 9u},
+                        {'W', 0x818, 5u},         {'R', 0x820, 100u},
+                        {'R', 0x824, 0x12340082u}, {'R', 0x828, 0x00007u},
+                        {'R', 0x820, 101u},       {'R', 0x824, 0x00000018u},
+                        {'R', 0x828, 0x41u}};
+    from = fk.nlog;
+    CHECK(vtm_trace_start(&dev, 1, 0x000300FFu) == VTM_OK, "trace start");
+    EXPECT_SEQ("trace start", from, e1);
+    fk.trc_count = depth;
+    fk.trc_wptr = 5;
+    fk.trc_wrapped = 1;
+    fk.trc_dropped = 9;
+    fk.trc_ent[5][0] = 100;
+    fk.trc_ent[5][1] = 0x12340082u; /* TILE, ring 0, engine 1, tag 0x1234 */
+    fk.trc_ent[5][2] = 7;
+    fk.trc_ent[6][0] = 101;
+    fk.trc_ent[6][1] = 0x18u; /* STATE, ring 1 */
+    fk.trc_ent[6][2] = 0x41u;
+    from = fk.nlog;
+    CHECK(vtm_trace_read(&dev, te, 2, &n, &dropped) == VTM_OK, "trace read");
+    EXPECT_SEQ("trace read-out", from, e2);
+    CHECK(n == 2 && dropped == 9, "entries read, dropped count");
+    CHECK(te[0].time == 100 && te[0].kind == 2 && te[0].ring == 0 && te[0].engine == 1 &&
+              te[0].tag == 0x1234 && te[0].arg == 7,
+          "entry 0 decoded");
+    CHECK(te[1].time == 101 && te[1].kind == 8 && te[1].ring == 1 && te[1].engine == 0 &&
+              te[1].tag == 0 && te[1].arg == 0x41,
+          "entry 1 decoded");
+    CHECK(fk.trc_en == 0 && fk.trc_wrap == 1, "trace stopped, mode kept");
+  }
+  /* Capture: arm, then read only once DONE. */
+  {
+    const exp_t e1[] = {{'W', 0xC08, 1}, {'W', 0xC0C, 0xBEEFu}, {'W', 0xC10, 123}, {'W', 0xC00, 1}};
+    unsigned expect_reads;
+    from = fk.nlog;
+    CHECK(vtm_capture_arm(&dev, 1, 0xBEEF, 123) == VTM_OK, "capture arm");
+    EXPECT_SEQ("capture arm", from, e1);
+    CHECK(vtm_capture_arm(&dev, 1, 0x10000u, 0) == VTM_E_ARG, "tag above 16 bits refused");
+    CHECK(vtm_capture_read(&dev, &cap) == VTM_E_STATE, "capture read before DONE");
+    fk.cap_status = 0x4 | (cfg ? 0u : 0x20u);
+    fk.cap_params = 0x000A0244u;
+    fk.cap_r[5] = 0x00010002u;
+    fk.cap_z[3] = 0xFFFB0000u;
+    fk.cap_llr[7] = 0x7F80017Fu;
+    fk.cap_surv[3][0] = 0x12345;
+    fk.cap_surv[3][2] = 0x07000000u;
+    from = fk.nlog;
+    CHECK(vtm_capture_read(&dev, &cap) == VTM_OK, "capture read");
+    expect_reads = 4 + 16 + 4 + 8 + 3 * (cfg ? 4u : 16u);
+    CHECK(fk.nlog - from == expect_reads, "capture read: %u accesses, expected %u",
+          fk.nlog - from, expect_reads);
+    for (i = from; i < fk.nlog; i++) CHECK(fk.log[i].op == 'R' && !fk.log[i].slverr,
+                                           "capture read access %u", i - from);
+    CHECK(cap.params == 0x000A0244u && cap.r[1][1] == 0x00010002u && cap.z[3] == 0xFFFB0000u &&
+              cap.llr[7] == 0x7F80017Fu && cap.surv_ped[3] == 0x12345 &&
+              cap.surv_sym[3][1] == 0x07000000u,
+          "captured values");
+  }
+}
+
 /* The checks above can fail: the model flags rule breaks and the comparison flags PSLVERR. */
 static void test_checker(void) {
   const exp_t e1[] = {{'W', 0x110, 5}};
@@ -335,9 +450,12 @@ static void test_checker(void) {
   from = fk.nlog;
   CHECK(fake_reg_write(&fk, 0x110, 5) != 0, "write of read-only CONS answers PSLVERR");
   CHECK(seq_mismatch("self-check", from, e1, 1, 1) == 1, "comparison ignores PSLVERR");
-  CHECK(fake_reg_read(&fk, 0x400, &v) != 0 && v == 0, "counter window answers PSLVERR");
-  CHECK(fake_reg_read(&fk, 0x800, &v) != 0, "trace window answers PSLVERR");
-  CHECK(fake_reg_read(&fk, 0xC00, &v) != 0, "capture window answers PSLVERR");
+  CHECK(fake_reg_read(&fk, 0x404, &v) != 0 && v == 0, "0x404 answers PSLVERR");
+  CHECK(fake_reg_read(&fk, 0x53C, &v) != 0, "counter index 15 answers PSLVERR");
+  CHECK(fake_reg_read(&fk, 0x81C, &v) != 0, "0x81C answers PSLVERR");
+  CHECK(fake_reg_write(&fk, 0x808, 0) != 0, "TRACE_STATUS write answers PSLVERR");
+  CHECK(fake_reg_read(&fk, 0xD0C, &v) != 0, "survivor word 3 answers PSLVERR");
+  CHECK(fake_reg_read(&fk, 0xE00, &v) != 0, "0xE00 answers PSLVERR");
   CHECK(fake_reg_read(&fk, 0x300, &v) != 0, "0x300 answers PSLVERR");
   CHECK(fake_reg_read(&fk, 0x012, &v) != 0, "unaligned offset answers PSLVERR");
   CHECK(fake_reg_write(&fk, 0x108, 1) != 0, "SIZE 1 refused");
@@ -362,6 +480,10 @@ int main(void) {
         fk.last_violation);
   test_testchip();
   CHECK(fk.violations == 0, "register map rules broken on the test chip");
+  test_debug(0);
+  CHECK(fk.violations == 0, "register map rules broken by the debug sequences, macro-cell");
+  test_debug(1);
+  CHECK(fk.violations == 0, "register map rules broken by the debug sequences, test-chip");
   if (failures) {
     printf("%d check(s) failed\nTEST FAILED\n", failures);
     return 1;

@@ -33,14 +33,21 @@ void fake_init(fake_t *f, int cfg) {
     f->num_rings = 8;
     f->k_max = 16;
     f->mod_max = 3;
+    f->num_qr = 2;
+    f->num_lanes = 4;
+    f->trace_depth = 2048;
   } else { /* test-chip: QR 1, lane 1, K 4, 64-QAM, rings 2, 8-byte beats, 64 */
     f->config = 0x06324411u;
     f->config2 = 16;
     f->num_rings = 2;
     f->k_max = 4;
     f->mod_max = 2;
+    f->num_qr = 1;
+    f->num_lanes = 1;
+    f->trace_depth = 64;
   }
   f->axi_attr = 0x00000303u;
+  f->trc_filter = 0x00FF01FFu;
   f->job_latency = 2;
   f->abort_latency = 2;
 }
@@ -216,6 +223,133 @@ static int configurable(const fake_ring_t *g) {
   return g->state == S_IDLE || g->state == S_STOPPED || g->state == S_HALTED;
 }
 
+
+/* ---- Debug windows ------------------------------------------------------------------------ */
+enum {
+  O_CNT_CTRL = 0x400, O_CNT_OVF0 = 0x410, O_CNT0 = 0x500, O_TRC_CTRL = 0x800,
+  O_TRC_FILTER = 0x804, O_TRC_STATUS = 0x808, O_TRC_WPTR = 0x80C, O_TRC_COUNT = 0x810,
+  O_TRC_DROPPED = 0x814, O_TRC_RPTR = 0x818, O_TRC_DATA0 = 0x820, O_CAP_CTRL = 0xC00,
+  O_CAP_STATUS = 0xC04, O_CAP_RING = 0xC08, O_CAP_TAG = 0xC0C, O_CAP_VEC = 0xC10,
+  O_CAP_PARAMS = 0xC14, O_CAP_COUNTS = 0xC18, O_CAP_SEQ = 0xC1C
+};
+
+/* Counter index built: 0..14, engine e < num_qr at 16 + 16e + 0..9, lane l at 48 + 8l + 0..6. */
+static int cnt_mapped(const fake_t *f, uint32_t i) {
+  if (i < 16) return i <= 14;
+  if (i < 48) return (i - 16) / 16 < f->num_qr && (i - 16) % 16 < 10;
+  if (i < 80) return (i - 48) / 8 < f->num_lanes && (i - 48) % 8 < 7;
+  return 0;
+}
+
+/* Returns 1 if off is a debug register (then *v, *err are set). */
+static int dbg_read(fake_t *f, uint32_t off, uint32_t *v, int *err) {
+  if (off < 0x400) return 0;
+  *v = 0;
+  *err = 0;
+  if (off >= O_CNT0 && off < O_CNT0 + 4 * 80 && cnt_mapped(f, (off - O_CNT0) / 4)) {
+    *v = f->cnt[(off - O_CNT0) / 4];
+  } else if (off == O_CNT_CTRL) {
+    *v = f->cnt_run;
+  } else if (off >= O_CNT_OVF0 && off < O_CNT_OVF0 + 12) {
+    *v = f->cnt_ovf[(off - O_CNT_OVF0) / 4];
+  } else if (off == O_TRC_CTRL) {
+    *v = f->trc_en | (f->trc_wrap << 1);
+  } else if (off == O_TRC_FILTER) {
+    *v = f->trc_filter;
+  } else if (off == O_TRC_STATUS) {
+    *v = (f->trc_count == f->trace_depth ? 1u : 0u) | (f->trc_wrapped << 1);
+  } else if (off == O_TRC_WPTR) {
+    *v = f->trc_wptr;
+  } else if (off == O_TRC_COUNT) {
+    *v = f->trc_count;
+  } else if (off == O_TRC_DROPPED) {
+    *v = f->trc_dropped;
+  } else if (off == O_TRC_RPTR) {
+    *v = f->trc_rptr;
+  } else if (off >= O_TRC_DATA0 && off < O_TRC_DATA0 + 12) {
+    *v = f->trc_ent[f->trc_rptr][(off - O_TRC_DATA0) / 4];
+    if (off == O_TRC_DATA0 + 8) f->trc_rptr = (f->trc_rptr + 1) % f->trace_depth;
+  } else if (off == O_CAP_CTRL) {
+    *v = 0;
+  } else if (off == O_CAP_STATUS) {
+    *v = f->cap_status;
+  } else if (off == O_CAP_RING) {
+    *v = f->cap_ring;
+  } else if (off == O_CAP_TAG) {
+    *v = f->cap_tag;
+  } else if (off == O_CAP_VEC) {
+    *v = f->cap_vec;
+  } else if (off == O_CAP_PARAMS) {
+    *v = f->cap_params;
+  } else if (off == O_CAP_COUNTS) {
+    *v = f->cap_counts;
+  } else if (off == O_CAP_SEQ) {
+    *v = f->cap_seq;
+  } else if (off >= 0xC40 && off < 0xC80) {
+    *v = f->cap_r[(off - 0xC40) / 4];
+  } else if (off >= 0xC80 && off < 0xC90) {
+    *v = f->cap_z[(off - 0xC80) / 4];
+  } else if (off >= 0xCC0 && off < 0xCE0) {
+    *v = f->cap_llr[(off - 0xCC0) / 4];
+  } else if (off >= 0xD00 && off < 0xE00 && (off - 0xD00) / 16 < f->k_max &&
+             (off & 0xC) != 0xC) {
+    *v = f->cap_surv[(off - 0xD00) / 16][(off & 0xC) / 4];
+  } else {
+    *err = 1;
+  }
+  return 1;
+}
+
+static int dbg_write(fake_t *f, uint32_t off, uint32_t v, int *err) {
+  if (off < 0x400) return 0;
+  *err = 0;
+  if (off >= O_CNT0 && off < O_CNT0 + 4 * 80 && cnt_mapped(f, (off - O_CNT0) / 4)) {
+    f->cnt[(off - O_CNT0) / 4] = v;
+  } else if (off == O_CNT_CTRL) {
+    if (v & ~3u) violation(f, "CNT_CTRL reserved bits", off, v);
+    f->cnt_run = v & 1;
+    if (v & 2) {
+      memset(f->cnt, 0, sizeof f->cnt);
+      memset(f->cnt_ovf, 0, sizeof f->cnt_ovf);
+    }
+  } else if (off >= O_CNT_OVF0 && off < O_CNT_OVF0 + 12) {
+    f->cnt_ovf[(off - O_CNT_OVF0) / 4] &= ~v;
+  } else if (off == O_TRC_CTRL) {
+    if (v & ~7u) violation(f, "TRACE_CTRL reserved bits", off, v);
+    f->trc_en = v & 1;
+    f->trc_wrap = (v >> 1) & 1;
+    if (v & 4) {
+      f->trc_count = 0;
+      f->trc_wptr = 0;
+      f->trc_wrapped = 0;
+      f->trc_dropped = 0;
+      f->trc_rptr = 0;
+    }
+  } else if (off == O_TRC_FILTER) {
+    if (v & 0xFF000000u) violation(f, "TRACE_FILTER reserved bits", off, v);
+    f->trc_filter = v & 0x00FFFFFFu;
+  } else if (off == O_TRC_RPTR) {
+    if (v >= f->trace_depth) violation(f, "TRACE_RPTR reserved bits", off, v);
+    f->trc_rptr = v % f->trace_depth;
+  } else if (off == O_CAP_CTRL) {
+    if (v & ~3u) violation(f, "CAP_CTRL reserved bits", off, v);
+    if (v & 2) f->cap_status &= ~3u;
+    else if (v & 1) f->cap_status = 1;
+  } else if (off == O_CAP_RING) {
+    if (v & ~7u) violation(f, "CAP_RING reserved bits", off, v);
+    f->cap_ring = v & 7;
+  } else if (off == O_CAP_TAG) {
+    if (v & ~0xFFFFu) violation(f, "CAP_TAG reserved bits", off, v);
+    f->cap_tag = v & 0xFFFF;
+  } else if (off == O_CAP_VEC) {
+    if (v & ~0xFFFFFu) violation(f, "CAP_VEC reserved bits", off, v);
+    f->cap_vec = v & 0xFFFFF;
+  } else {
+    *err = 1; /* read-only or not mapped */
+  }
+  return 1;
+}
+
 int fake_reg_read(void *ctx, uint32_t off, uint32_t *val) {
   fake_t *f = ctx;
   unsigned r;
@@ -223,6 +357,8 @@ int fake_reg_read(void *ctx, uint32_t off, uint32_t *val) {
   int err = 0;
   if (off & 3) {
     err = 1;
+  } else if (dbg_read(f, off, &v, &err)) {
+    /* debug window */
   } else if (ring_of(f, off, &r, &reg)) {
     fake_ring_t *g = &f->ring[r];
     switch (reg) {
@@ -251,7 +387,7 @@ int fake_reg_read(void *ctx, uint32_t off, uint32_t *val) {
       case O_IRQ_ENABLE: v = f->irq_enable; break;
       case O_RING_DONE: v = f->ring_done; break;
       case O_RING_ERR: v = f->ring_err; break;
-      default: err = 1; break; /* unmapped, counters, trace, capture */
+      default: err = 1; break; /* unmapped */
     }
   }
   if (err) v = 0;
@@ -353,6 +489,8 @@ int fake_reg_write(void *ctx, uint32_t off, uint32_t v) {
   int err = 0;
   if (off & 3) {
     err = 1;
+  } else if (dbg_write(f, off, v, &err)) {
+    /* debug window */
   } else if (ring_of(f, off, &r, &reg)) {
     err = ring_write(f, r, reg, v, off);
   } else {
@@ -375,7 +513,7 @@ int fake_reg_write(void *ctx, uint32_t off, uint32_t v) {
         break;
       case O_RING_DONE: f->ring_done &= ~v; break;
       case O_RING_ERR: f->ring_err &= ~v; break;
-      default: err = 1; break; /* read-only, unmapped, counters, trace, capture */
+      default: err = 1; break; /* read-only, unmapped */
     }
   }
   log_access(f, 'W', off, v, err);

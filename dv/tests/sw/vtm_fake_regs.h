@@ -4,7 +4,8 @@
  * access, answers PSLVERR where the register map says so, and records a violation for every
  * access that breaks a software rule of the map (reserved bits written 1, a doorbell over a
  * descriptor that is not ST_PENDING or has reserved words set). Jobs complete after a fixed number
- * of register reads (the model's notion of time), one after the other.
+ * of register reads (the model's notion of time), one after the other. The debug windows hold
+ * values that a test sets directly (counters, trace entries, captured vector).
  */
 #ifndef VTM_FAKE_REGS_H
 #define VTM_FAKE_REGS_H
@@ -43,6 +44,13 @@ typedef struct {
   /* registers */
   uint32_t ctrl, axi_attr, irq_status, irq_enable, ring_done, ring_err;
   fake_ring_t ring[FAKE_RINGS];
+  /* debug windows: counters, trace, capture (chapter "Registers") */
+  unsigned num_qr, num_lanes, trace_depth;
+  uint32_t cnt[80], cnt_run, cnt_ovf[3];
+  uint32_t trc_en, trc_wrap, trc_filter, trc_count, trc_wptr, trc_wrapped, trc_dropped, trc_rptr;
+  uint32_t trc_ent[2048][3];
+  uint32_t cap_ring, cap_tag, cap_vec, cap_status, cap_params, cap_counts, cap_seq;
+  uint32_t cap_r[16], cap_z[4], cap_llr[8], cap_surv[16][3];
   /* memory */
   uint8_t mem[FAKE_MEM_BYTES];
   /* log and rule violations */
