@@ -198,7 +198,9 @@ CTRL (+0x14, RW and W1P)
    31:12  (none)             reserved
    ====== =========== ====== ==============================================================
 
-   A write with ENABLE = 1 while SIZE is below 2 is refused (PSLVERR) as a whole. The effect of
+   A write with ENABLE = 1 while SIZE is below 2 is refused (PSLVERR) as a whole. ENABLE, DRAIN,
+   ABORT, STEP_MODE and STEP are in byte 0: a write with PSTRB[0] = 0 changes only WEIGHT (byte 1)
+   and has no effect on the ring state. The effect of
    each write in each state is the transition table of :doc:`descriptor`.
 
    Single-step: while STEP_MODE is 1, or for a job whose descriptor sets flag 3, the ring's tile
