@@ -142,8 +142,13 @@ Bound checker
    by CLEAR; the capture states are exclusive.
 
 What was run
-   ``make lint`` (Verilator -Wall and slang with ``vtm_dbg``, ``vtm_top_macro`` and
-   ``vtm_top_testchip`` among the lint tops) and Yosys elaboration of ``vtm_dbg`` (make target
-   ``elab``, top added by ``dv/mk/rtl_dbg.mk``). The unit has no test of its own yet; the
-   top-level tests that existed before it (``make run-top_e2e_4x4_qam64``,
-   ``make run-top_errors``) run with it in the design.
+   ``make lint`` (Verilator -Wall and slang; ``vtm_dbg``, ``vtm_top_macro`` and
+   ``vtm_top_testchip`` are among its tops) and the Yosys elaboration of ``vtm_dbg`` and
+   ``vtm_top_testchip`` (the checks of ``make elab``; the top is added by ``dv/mk/rtl_dbg.mk``).
+   The elaboration of ``vtm_top_macro`` was not run for this unit. ``make run-sw_driver`` runs
+   the driver's counter, trace and capture sequences against the register model. The top-level
+   tests that existed before the unit run with it in the design (results in
+   :doc:`../known-issues` and the test plan); none of them programs the debug registers. There is
+   no test of the unit's functions yet, and ``vtm_dbg_chk`` is not yet in the checker list of the
+   top-level simulation build (``DV_TOP_CHK_UNITS`` in ``dv/mk/dv_top.mk``) or in
+   ``dv/checkers/checkers.f``. No synthesis or timing run covers the unit.

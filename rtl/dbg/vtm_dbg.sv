@@ -203,8 +203,15 @@ module vtm_dbg
     end
   end
 
+  // Event payloads: loaded with their valid (datapath, no reset).
   always_ff @(posedge clk_i) begin
-    te_q <= te_d;
+    for (int unsigned c = 0; c < NCLS; c++) begin
+      for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+        if (tv_d[c][r]) begin
+          te_q[c][r] <= te_d[c][r];
+        end
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
