@@ -106,6 +106,27 @@ Tests that exist
      - the throughput and QR targets of :doc:`performance`; two corner cases of the
        requirements (below)
      - in the suite; ``top_throughput`` fails (:doc:`known-issues`)
+   * - ``top_dbg_counters``, ``top_dbg_trace``, ``top_dbg_capture``, ``top_dbg_step``,
+       ``top_dbg_pstrb`` (both configurations) and ``top_dbg_cost`` (macro-cell)
+       (``dv/mk/dv_top.mk``, ``dv/tests/top``; register access ``dv/tb/vtm_dbg_regs.svh``, the
+       testbench's AXI counts ``dv/tb/vtm_dbg_axi_ref.svh``)
+     - the debug unit through its registers: counters 1 - 9 equal to the testbench's counts of
+       the AXI handshakes (stalls forced by the memory withholding ARREADY, AWREADY, WREADY),
+       CYCLES to the cycles between the CNT_CTRL writes, vectors, descriptors and tiles to what
+       was submitted, the lanes' DP_USED and RELAXED summed over the lanes to the model's
+       per-vector counts, freeze, clear, preload near 2^32, overflow flags, IRQ_STATUS.CNT_OVF
+       and ``irq_cnt_ovf_o``; trace entries against the testbench's log of the events it made
+       happen (DESC, START, TILE, QR_DONE, DONE, STATE) in stop and wrap mode, with a filter,
+       TRACE_FULL and ``irq_trace_full_o``, recorded plus dropped equal to the events made;
+       capture of random vectors of random jobs against ``vtm_model_qr`` and
+       ``vtm_model_detect`` (R, z, survivor list, counts, LLRs) and descriptor flag 2;
+       single-step by descriptor flag 3 (one tile's y reads per STEP write, ring registers
+       between steps, another ring running meanwhile, bit-exact results); PSTRB on every
+       writable register class (RW, W1C, W1P, ring CTRL byte 0); the debug throughput cost
+       (everything enabled against everything disabled, 1 % limit) on the largest job this
+       tree accepts (G = 4; the specified G = 12 job needs the rotation replay). Per-lane
+       DP_USED and RELAXED, ERROR, ABORT and descriptor-error trace events are not checked
+     - in the suite; results in :doc:`known-issues`
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
 ``rtl/vtm.f`` and ``rtl/top/top.f``).
@@ -144,4 +165,5 @@ Planned
   APB crossing (clock ratios, reset of both domains), the job manager (ring state machine,
   weighted round-robin, drain and abort rows), the read DMA, the write DMA, the output reorder
   and the distributor. These units are exercised today only through the top-level tests.
-- Tests of counters, trace, capture, single-step and the rotation replay, with the features.
+- Tests of the rotation replay, with the feature; per-lane DP_USED and RELAXED counts (needs a
+  bound probe of the lanes' outputs); trace events of failing jobs and aborts.

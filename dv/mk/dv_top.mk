@@ -77,12 +77,21 @@ $(eval $(call dv_top_test,top_reset_traffic,macro testchip,105))
 $(eval $(call dv_top_test,top_rand_init,macro testchip,106))
 $(eval $(call dv_top_test,top_latency,macro,107))
 $(eval $(call dv_top_test,top_errors,macro testchip,108))
+# Debug unit: counters, trace, capture, single-step, PSTRB; the throughput cost of the debug
+# functions (macro-cell, the requirement's configuration).
+$(eval $(call dv_top_test,top_dbg_counters,macro testchip,121))
+$(eval $(call dv_top_test,top_dbg_trace,macro testchip,122))
+$(eval $(call dv_top_test,top_dbg_capture,macro testchip,123))
+$(eval $(call dv_top_test,top_dbg_step,macro testchip,124))
+$(eval $(call dv_top_test,top_dbg_pstrb,macro testchip,125))
+$(eval $(call dv_top_test,top_dbg_cost,macro,126))
 
 # Every top-level test is in the suite (the performance and corner-case tests of
 # dv/mk/dv_top_perf.mk add themselves). A test that fails today is on dv/known_failures.txt with
 # its reason.
 TESTS += top_e2e_4x4_qam64 top_random_jobs top_unaligned top_backpressure top_reset_traffic \
-  top_rand_init top_latency top_errors
+  top_rand_init top_latency top_errors top_dbg_counters top_dbg_trace top_dbg_capture \
+  top_dbg_step top_dbg_pstrb top_dbg_cost
 
 # Both simulator builds (the macro-cell one took 18 to 22 minutes at -j 2 here): run before a
 # suite whose per-test time limit would otherwise include them.

@@ -81,6 +81,12 @@ struct Job {
   std::vector<Region> ins;
   std::vector<Exp> exp;
   std::vector<std::vector<int>> llr;  // per vector, nt*m bytes
+  // Per vector, what the lane receives and returns (for the capture checks): R of its group,
+  // its z, the final survivor list and the counts {dp_used, relaxed_fills}.
+  std::vector<std::vector<int>> vec_r;
+  std::vector<std::vector<int>> vec_z;
+  std::vector<std::vector<int>> vec_surv;
+  std::vector<std::vector<int>> vec_counts;
 };
 
 struct Ring {
@@ -248,6 +254,10 @@ void compute_llrs(Job& j, int llr_inv) {
   const Desc& d = j.d;
   const int m = mbits(d.modu);
   j.llr.assign(size_t(d.count), std::vector<int>());
+  j.vec_r.assign(size_t(d.count), std::vector<int>());
+  j.vec_z.assign(size_t(d.count), std::vector<int>());
+  j.vec_surv.assign(size_t(d.count), std::vector<int>());
+  j.vec_counts.assign(size_t(d.count), std::vector<int>());
   uint64_t h = d.h_base;
   uint64_t y = d.y_base;
   int v = 0;
@@ -289,6 +299,10 @@ void compute_llrs(Job& j, int llr_inv) {
         ++g_model_errors;
       }
       j.llr[size_t(v + t)].assign(llr, llr + d.nt * m);
+      j.vec_r[size_t(v + t)].assign(r, r + VTM_NT_MAX * VTM_NT_MAX * 2);
+      j.vec_z[size_t(v + t)].assign(z + t * VTM_NT_MAX * 2, z + (t + 1) * VTM_NT_MAX * 2);
+      j.vec_surv[size_t(v + t)].assign(surv, surv + VTM_SURV_WORDS);
+      j.vec_counts[size_t(v + t)].assign(counts, counts + 2);
     }
     y += uint64_t(n) * d.y_stride;
     h += d.h_stride;
@@ -616,6 +630,19 @@ int vtm_sys_vec_llr(int job, int vec, int* llr) {
   const std::vector<int>& l = j.llr[size_t(vec)];
   for (size_t b = 0; b < l.size(); ++b) llr[b] = l[b];
   return int(l.size());
+}
+
+int vtm_sys_vec_detail(int job, int vec, int* r, int* z, int* surv, int* counts) {
+  if (!job_ok(job)) return -1;
+  const Job& j = g_m.jobs[size_t(job)];
+  if (vec < 0 || vec >= int(j.vec_r.size()) || j.vec_r[size_t(vec)].empty()) return -1;
+  for (size_t i = 0; i < j.vec_r[size_t(vec)].size(); ++i) r[i] = j.vec_r[size_t(vec)][i];
+  for (size_t i = 0; i < j.vec_z[size_t(vec)].size(); ++i) z[i] = j.vec_z[size_t(vec)][i];
+  for (size_t i = 0; i < j.vec_surv[size_t(vec)].size(); ++i)
+    surv[i] = j.vec_surv[size_t(vec)][i];
+  counts[0] = j.vec_counts[size_t(vec)][0];
+  counts[1] = j.vec_counts[size_t(vec)][1];
+  return 0;
 }
 
 int vtm_sys_exp_num(void) {

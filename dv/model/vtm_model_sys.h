@@ -89,6 +89,11 @@ int vtm_sys_job_exp_num(int job);
 void vtm_sys_job_exp_get(int job, int i, long long* addr, int* value, int* flag);
 // Expected LLRs of one vector (nt*m bytes, memory order); returns the byte count.
 int vtm_sys_vec_llr(int job, int vec, int* llr);
+// What the lane receives and returns for one vector: r (VTM_NT_MAX*VTM_NT_MAX*2 ints, R of its
+// group as vtm_model_qr gives it), z (VTM_NT_MAX*2), surv (VTM_SURV_WORDS, the final survivor
+// list of vtm_model_detect) and counts {dp_used, relaxed_fills}. Returns 0, or -1 when the job
+// or vector has no evaluation (a failed descriptor, a vector index out of range).
+int vtm_sys_vec_detail(int job, int vec, int* r, int* z, int* surv, int* counts);
 
 // Every byte the block is expected to write, over all jobs (later jobs override earlier).
 int vtm_sys_exp_num(void);

@@ -1,5 +1,6 @@
 // vtm_apb_driver: APB4 requester. One transfer at a time (a semaphore orders the callers):
-// setup phase, access phase, wait for PREADY. PSTRB is all ones for writes, PPROT 0. A transfer
+// setup phase, access phase, wait for PREADY. PSTRB is all ones for writes unless the caller
+// gives strb, PPROT 0. A transfer
 // that sees PRESETn low ends without a response (ok = 0); one that waits longer than the
 // configured number of APB cycles is reported as an error.
 class vtm_apb_driver;
@@ -28,7 +29,7 @@ class vtm_apb_driver;
   endtask
 
   task xfer(input bit wr, input bit [APB_AW-1:0] addr, input bit [31:0] wdata,
-            output bit [31:0] rdata, output bit slverr, output bit ok);
+            output bit [31:0] rdata, output bit slverr, output bit ok, input bit [3:0] strb = 4'hF);
     int unsigned n;
     lock.get(1);
     ok = 1'b0;
@@ -41,7 +42,7 @@ class vtm_apb_driver;
       vif.cb.pwrite <= wr;
       vif.cb.paddr <= addr;
       vif.cb.pwdata <= wr ? wdata : 32'h0;
-      vif.cb.pstrb <= wr ? 4'hF : 4'h0;
+      vif.cb.pstrb <= wr ? strb : 4'h0;
       vif.cb.pprot <= 3'b000;
       last_setup_cycle = ctl.cycle;
       @(vif.cb);

@@ -1,6 +1,7 @@
 // vtm_irq_monitor: watches the four level interrupts. Keeps the rising edges and the last cycle
 // each output was high, checks that no output is unknown out of reset and that the counter
-// overflow and trace-full outputs stay low (their features are not built).
+// overflow and trace-full outputs stay low while their IRQ_ENABLE bit, as the register driver
+// last wrote it (en), is 0.
 class vtm_irq_monitor;
   virtual vtm_irq_if vif;
   bit done_q;
@@ -13,6 +14,11 @@ class vtm_irq_monitor;
   longint unsigned last_err_high;
   bit seen_done_high;
   bit seen_err_high;
+  bit [3:0] en;  // IRQ_ENABLE as last written
+  bit ovf_q;
+  bit tfull_q;
+  longint unsigned n_ovf_rise;
+  longint unsigned n_tfull_rise;
 
   function new(virtual vtm_irq_if vif_i);
     vif = vif_i;
@@ -22,16 +28,25 @@ class vtm_irq_monitor;
     forever begin
       @(vif.cb);
       if (!vif.cb.rst_ni) begin
-        done_q = 1'b0;
-        err_q  = 1'b0;
+        done_q  = 1'b0;
+        err_q   = 1'b0;
+        ovf_q   = 1'b0;
+        tfull_q = 1'b0;
+        en      = '0;
         continue;
       end
       if ($isunknown(
               {vif.cb.irq_done, vif.cb.irq_error, vif.cb.irq_cnt_ovf, vif.cb.irq_trace_full}
           ))
         vtm_tb_report::error("IRQ: an interrupt output is unknown out of reset");
-      if (vif.cb.irq_cnt_ovf !== 1'b0 || vif.cb.irq_trace_full !== 1'b0)
-        vtm_tb_report::error("IRQ: irq_cnt_ovf_o or irq_trace_full_o high (features not built)");
+      if (vif.cb.irq_cnt_ovf === 1'b1 && !en[IRQ_CNT_OVF])
+        vtm_tb_report::error("IRQ: irq_cnt_ovf_o high while IRQ_ENABLE bit 2 is 0");
+      if (vif.cb.irq_trace_full === 1'b1 && !en[IRQ_TRACE_FULL])
+        vtm_tb_report::error("IRQ: irq_trace_full_o high while IRQ_ENABLE bit 3 is 0");
+      if (vif.cb.irq_cnt_ovf === 1'b1 && !ovf_q) n_ovf_rise++;
+      if (vif.cb.irq_trace_full === 1'b1 && !tfull_q) n_tfull_rise++;
+      ovf_q   = (vif.cb.irq_cnt_ovf === 1'b1);
+      tfull_q = (vif.cb.irq_trace_full === 1'b1);
       if (vif.cb.irq_done === 1'b1) begin
         if (!done_q) begin
           n_done_rise++;

@@ -109,3 +109,16 @@ import "DPI-C" function int vtm_sys_exp_take(
   output int flag
 );
 import "DPI-C" function int vtm_sys_model_errors();
+import "DPI-C" function int vtm_sys_vec_llr(
+  input  int job,
+  input  int vec,
+  output int llr[32]
+);
+import "DPI-C" function int vtm_sys_vec_detail(
+  input int job,
+  input int vec,
+  output int r[32],
+  output int z[8],
+  output int surv[144],
+  output int counts[2]
+);

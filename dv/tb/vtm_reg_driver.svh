@@ -77,6 +77,29 @@ class vtm_reg_driver;
         "APB write 0x%03h = 0x%08h: PSLVERR %0d, the register map gives %0d", a, v, err, exp_err));
   endtask
 
+  // Write with byte strobes.
+  task wr_strb(input bit [APB_AW-1:0] a, input bit [31:0] v, input bit [3:0] strb,
+               input bit exp_err = 0);
+    bit err;
+    bit ok;
+    bit [31:0] rdata;
+    apb.xfer(1'b1, a, v, rdata, err, ok, strb);
+    vtm_tb_report::debug($sformatf(
+                         "APB wr 0x%03h = 0x%08h strb %04b%s", a, v, strb, err ? " PSLVERR" : ""));
+    if (!ok) begin
+      vtm_tb_report::error($sformatf("APB write 0x%03h got no response", a));
+      return;
+    end
+    vtm_tb_report::check(err == exp_err, $sformatf(
+                         "APB write 0x%03h = 0x%08h strb %04b: PSLVERR %0d, the register map gives %0d",
+                         a,
+                         v,
+                         strb,
+                         err,
+                         exp_err
+                         ));
+  endtask
+
   // Read and compare with an expected value.
   task rd_check(input bit [APB_AW-1:0] a, input bit [31:0] exp, input string name);
     bit [31:0] v;
@@ -109,8 +132,11 @@ class vtm_reg_driver;
   endtask
 
   task set_irq_enable(bit [3:0] en);
+    // The monitor allows an output from before an enable takes effect until after a disable has.
+    irqmon.en = irqmon.en | en;
     wr(REG_IRQ_ENABLE, {28'b0, en});
     sb.irq_enable = en;
+    irqmon.en = en;
   endtask
 
   task set_llr_inv(bit inv);

@@ -27,6 +27,8 @@ class vtm_scoreboard;
   bit [31:0] obs_irq;
   bit [31:0] obs_ring_done;
   bit [31:0] obs_ring_err;
+  bit [31:0] obs_irq_all;  // IRQ_STATUS bits seen since the start (never cleared)
+  bit [3:2] dbg_irq_allow;  // CNT_OVF, TRACE_FULL: a test that makes them happen sets these
   bit llr_inv;
   bit [3:0] irq_enable;
   int unsigned epoch;  // resets so far
@@ -393,6 +395,7 @@ class vtm_scoreboard;
   // ---------------------------------------------------------------------------------------------
   function void observe_irq_regs(bit [31:0] irq_st, bit [31:0] rdone, bit [31:0] rerr);
     obs_irq |= irq_st;
+    obs_irq_all |= irq_st;
     obs_ring_done |= rdone;
     obs_ring_err |= rerr;
   endfunction
@@ -426,9 +429,10 @@ class vtm_scoreboard;
           "IRQ_STATUS.JOB_DONE seen %0d, model %0d", obs_irq[IRQ_JOB_DONE], any_done_yes));
     vtm_tb_report::check(obs_irq[IRQ_JOB_ERR] == any_err, $sformatf(
                          "IRQ_STATUS.JOB_ERR seen %0d, model %0d", obs_irq[IRQ_JOB_ERR], any_err));
-    vtm_tb_report::check(obs_irq[31:2] == 0, $sformatf(
-                         "IRQ_STATUS bits 31:2 seen 0x%08h (counters and trace not built)", obs_irq
-                         ));
+    vtm_tb_report::check(
+        obs_irq[31:4] == 0 && (obs_irq[3:2] & ~dbg_irq_allow) == 0, $sformatf(
+        "IRQ_STATUS bits 31:2 seen 0x%08h, the test allows 0x%0h", obs_irq, {dbg_irq_allow, 2'b00}
+        ));
     vtm_tb_report::check(
         (obs_ring_done >> cfg.num_rings) == 0 && (obs_ring_err >> cfg.num_rings) == 0, $sformatf(
         "RING_DONE/RING_ERR bits at or above NUM_RINGS: 0x%08h 0x%08h", obs_ring_done, obs_ring_err

@@ -1,6 +1,7 @@
 // vtm_tb_pkg: top-level verification environment of the block (one class per file, included
 // here): AXI4 memory with its monitor, APB4 requester and monitor, interrupt monitor,
-// register-level driver, job items and sequences, scoreboard against the transaction model
+// register-level driver and its debug-window access, the testbench's AXI counts for the
+// performance counters, job items and sequences, scoreboard against the transaction model
 // (DPI-C), coverage, environment and the test base class.
 package vtm_tb_pkg;
   import vtm_pkg::*;
@@ -34,6 +35,7 @@ package vtm_tb_pkg;
   `include "vtm_axi_burst.svh"
   `include "vtm_axi_slave.svh"
   `include "vtm_axi_monitor.svh"
+  `include "vtm_dbg_axi_ref.svh"
   `include "vtm_apb_driver.svh"
   `include "vtm_apb_monitor.svh"
   `include "vtm_irq_monitor.svh"
@@ -43,6 +45,7 @@ package vtm_tb_pkg;
   `include "vtm_coverage.svh"
   `include "vtm_scoreboard.svh"
   `include "vtm_reg_driver.svh"
+  `include "vtm_dbg_regs.svh"
   `include "vtm_job_seq.svh"
   `include "vtm_env.svh"
   `include "vtm_test_base.svh"

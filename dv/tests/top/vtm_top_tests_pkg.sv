@@ -16,6 +16,13 @@ package vtm_top_tests_pkg;
   `include "top_qr_interval.svh"
   `include "top_abort_lanes.svh"
   `include "top_desc_err_rob_full.svh"
+  `include "top_dbg_base.svh"
+  `include "top_dbg_counters.svh"
+  `include "top_dbg_trace.svh"
+  `include "top_dbg_capture.svh"
+  `include "top_dbg_step.svh"
+  `include "top_dbg_pstrb.svh"
+  `include "top_dbg_cost.svh"
 
   function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
     case (name)
@@ -65,6 +72,30 @@ package vtm_top_tests_pkg;
       end
       "top_desc_err_rob_full": begin
         top_desc_err_rob_full t = new(env);
+        return t;
+      end
+      "top_dbg_counters": begin
+        top_dbg_counters t = new(env);
+        return t;
+      end
+      "top_dbg_trace": begin
+        top_dbg_trace t = new(env);
+        return t;
+      end
+      "top_dbg_capture": begin
+        top_dbg_capture t = new(env);
+        return t;
+      end
+      "top_dbg_step": begin
+        top_dbg_step t = new(env);
+        return t;
+      end
+      "top_dbg_pstrb": begin
+        top_dbg_pstrb t = new(env);
+        return t;
+      end
+      "top_dbg_cost": begin
+        top_dbg_cost t = new(env);
         return t;
       end
       default: return null;

@@ -1,0 +1,211 @@
+// top_dbg_trace: trace contents against the testbench's own event log (top_dbg_base): for each
+// job it submitted DESC, START (argument: a context of its ring), TILE and QR_DONE of every
+// tile (argument: the tile's first vector index, one engine), DONE (ST_OK); the STATE change of
+// each ring it enabled. Every entry read out must be one of those events, each taken once, in
+// non-decreasing time, in job order; events not found must be those TRACE_DROPPED counts.
+// 1. Stop mode, default filter, jobs on two rings: every event recorded or counted dropped;
+//    TRACE_COUNT, TRACE_WPTR and TRACE_STATUS against the entries read.
+// 2. Filter: kinds TILE, DONE and STATE of ring 1 only: only those entries, all of them.
+// 3. Stop when full: more events than TRACE_DEPTH; COUNT = DEPTH, FULL, not WRAPPED, WPTR 0,
+//    IRQ_STATUS.TRACE_FULL and irq_trace_full_o (enabled); later events write nothing.
+// 4. Wrap: the same traffic; WRAPPED, COUNT = DEPTH, WPTR = events written modulo DEPTH, the
+//    entries from WPTR on are the latest events.
+// 5. A burst: one-vector tiles of every ring at once (both engines busy, TILE, QR_DONE and END
+//    events close together); recorded plus dropped equals the events made.
+// Not covered: ERROR, ABORT and descriptor-error events (this test makes no failing job).
+class top_dbg_trace extends top_dbg_base;
+  function new(vtm_env env_i);
+    super.new("top_dbg_trace", env_i);
+    min_jobs = 10;
+  endfunction
+
+  virtual function void configure();
+    cfg.watchdog_cycles = 6_000_000;
+  endfunction
+
+  task trace_start(bit wrap, bit [31:0] filter);
+    env.regs.wr(REG_TRACE_FILTER, filter);
+    env.regs.wr(REG_TRACE_CTRL, {29'b0, 1'b1, wrap, 1'b1});
+    exp_log.delete();
+  endtask
+
+  // Jobs of n_per vectors each (G vectors per tile) on the rings in mask until at least
+  // n_events events are logged; waits for their completion.
+  task traffic(bit [RINGS_LIMIT-1:0] mask, int unsigned n_events, int unsigned g,
+               int unsigned n_per, int unsigned jobs_per_ring);
+    vtm_job jobs[$];
+    while (exp_log.size() < n_events) begin
+      for (int r = 0; r < int'(cfg.num_rings); r++) begin
+        if (!mask[r]) continue;
+        jobs.delete();
+        for (int n = 0; n < int'(jobs_per_ring); n++)
+        jobs.push_back(dbg_job(1, 1, MOD_QPSK, 1, g, n_per));
+        submit_logged(r, jobs);
+      end
+      env.regs.wait_rings(mask, 0, 1_000_000);
+    end
+  endtask
+
+  function void ts_bound(vtm_trc_entry_t ent[$], longint unsigned t_clear, string what);
+    foreach (ent[i])
+    vtm_tb_report::check(longint'(ent[i].ts) <= env.ctl.cycle - t_clear, $sformatf(
+                         "%s: entry %0d timestamp %0d after the read-out (%0d cycles since CLEAR)",
+                         what,
+                         i,
+                         ent[i].ts,
+                         env.ctl.cycle - t_clear
+                         ));
+  endfunction
+
+  virtual task body();
+    vtm_trc_entry_t ent[$];
+    bit [31:0] status;
+    bit [31:0] count;
+    bit [31:0] wptr;
+    bit [31:0] dropped;
+    bit [31:0] st;
+    bit [31:0] filt;
+    bit [31:0] v;
+    vtm_job jobs[$];
+    int unsigned lost;
+    int unsigned nrings;
+    int unsigned depth;
+    longint unsigned t_clear;
+    longint unsigned rises;
+    bit [RINGS_LIMIT-1:0] mask;
+    depth  = cfg.trace_depth;
+    nrings = (cfg.num_rings > 2) ? 2 : cfg.num_rings;
+    mask   = RINGS_LIMIT'((1 << nrings) - 1);
+    start_ref();
+    env.regs.rd_check(REG_TRACE_FILTER, TRC_FILTER_RESET, "TRACE_FILTER after reset");
+    env.regs.rd_check(REG_TRACE_COUNT, 0, "TRACE_COUNT after reset");
+    env.regs.rd_check(REG_TRACE_STATUS, 0, "TRACE_STATUS after reset");
+    // 1. Stop mode, default filter.
+    trace_start(0, TRC_FILTER_RESET);
+    t_clear = env.apb.last_setup_cycle;
+    for (int r = 0; r < int'(nrings); r++) ring_logged(r, 4);
+    for (int r = 0; r < int'(nrings); r++) begin
+      jobs.delete();
+      for (int n = 0; n < 2; n++) jobs.push_back(dbg_job(0, 0, -1, 0, 0, drng.range(1, 8)));
+      submit_logged(r, jobs);
+    end
+    finish_rings(mask, 0);
+    dbg.trace_readout(ent, status, count, wptr, dropped, 32'h1);
+    vtm_tb_report::check(exp_log.size() < depth, "test error: scenario 1 overfills the trace");
+    lost = trace_compare(ent, TRC_FILTER_RESET, "stop mode");
+    ts_bound(ent, t_clear, "stop mode");
+    vtm_tb_report::check(lost == dropped, $sformatf(
+                         "stop mode: %0d events not recorded, TRACE_DROPPED %0d", lost, dropped));
+    vtm_tb_report::check(count == ent.size() && wptr == count && status == 0, $sformatf(
+                         "stop mode: COUNT %0d WPTR %0d STATUS 0x%0h after %0d entries",
+                         count,
+                         wptr,
+                         status,
+                         ent.size()
+                         ));
+    vtm_tb_report::info(
+        $sformatf("stop mode: %0d events, %0d recorded, %0d dropped", exp_log.size(), count, dropped
+        ));
+    // 2. Filter.
+    filt = (32'h1 << (TRC_FILTER_RING_LSB + nrings - 1)) | (32'h1 << TRC_KIND_TILE) |
+        (32'h1 << TRC_KIND_DONE) | (32'h1 << TRC_KIND_STATE);
+    trace_start(0, filt);
+    env.regs.rd_check(REG_TRACE_FILTER, filt, "TRACE_FILTER");
+    for (int r = 0; r < int'(nrings); r++) begin
+      jobs.delete();
+      for (int n = 0; n < 2; n++) jobs.push_back(dbg_job(0, 0, -1, 0, 0, drng.range(1, 8)));
+      submit_logged(r, jobs);
+    end
+    finish_rings(mask, 0);
+    dbg.trace_readout(ent, status, count, wptr, dropped, 32'h1);
+    lost = trace_compare(ent, filt, "filter");
+    vtm_tb_report::check(
+        lost == dropped && count == ent.size() && count > 0, $sformatf(
+        "filter: %0d entries, %0d events not recorded, DROPPED %0d", count, lost, dropped));
+    // 3. Stop when full.
+    env.sb.dbg_irq_allow = 2'b10;
+    env.regs.set_irq_enable(4'b1000);
+    rises = env.irqmon.n_tfull_rise;
+    trace_start(0, TRC_FILTER_RESET);
+    traffic(mask, depth + 40, 1, 24, 1);
+    env.regs.rd(REG_TRACE_COUNT, count);
+    env.regs.rd(REG_TRACE_WPTR, wptr);
+    env.regs.rd(REG_IRQ_STATUS, st);
+    vtm_tb_report::check(st[IRQ_TRACE_FULL], "IRQ_STATUS.TRACE_FULL not set by a full trace");
+    vtm_tb_report::check(
+        env.irqmon.n_tfull_rise == rises + 1, $sformatf(
+        "irq_trace_full_o rose %0d times, expected once", env.irqmon.n_tfull_rise - rises));
+    traffic(mask, exp_log.size() + 20, 1, 8, 1);
+    env.regs.rd_check(REG_TRACE_COUNT, count, "TRACE_COUNT after more events when full");
+    env.regs.rd_check(REG_TRACE_WPTR, wptr, "TRACE_WPTR after more events when full");
+    dbg.trace_readout(ent, status, count, wptr, dropped, 32'h1);
+    lost = trace_compare(ent, TRC_FILTER_RESET, "stop when full");
+    vtm_tb_report::check(
+        count == depth && wptr == 0 && status == 32'h1, $sformatf(
+        "stop when full: COUNT %0d WPTR %0d STATUS 0x%0h, depth %0d", count, wptr, status, depth));
+    vtm_tb_report::check(
+        lost >= dropped && lost == exp_log.size() - ent.size(), $sformatf(
+        "stop when full: %0d events, %0d entries, DROPPED %0d", exp_log.size(), ent.size(), dropped
+        ));
+    env.regs.wr(REG_IRQ_STATUS, 32'h1 << IRQ_TRACE_FULL);
+    env.wait_cycles(8);
+    vtm_tb_report::check(!env.irqmon.tfull_q, "irq_trace_full_o high after W1C");
+    // 4. Wrap.
+    rises = env.irqmon.n_tfull_rise;
+    trace_start(1, TRC_FILTER_RESET);
+    t_clear = env.apb.last_setup_cycle;
+    traffic(mask, depth + depth / 2 + 30, 1, 24, 1);
+    dbg.trace_readout(ent, status, count, wptr, dropped, 32'h3);
+    lost = trace_compare(ent, TRC_FILTER_RESET, "wrap");
+    ts_bound(ent, t_clear, "wrap");
+    vtm_tb_report::check(count == depth && status == 32'h3 && ent.size() == depth, $sformatf(
+                         "wrap: COUNT %0d STATUS 0x%0h, %0d entries read, depth %0d",
+                         count,
+                         status,
+                         ent.size(),
+                         depth
+                         ));
+    vtm_tb_report::check(wptr == (exp_log.size() - dropped) % depth, $sformatf(
+                         "wrap: WPTR %0d after %0d events of which %0d dropped (depth %0d)",
+                         wptr,
+                         exp_log.size(),
+                         dropped,
+                         depth
+                         ));
+    vtm_tb_report::check(
+        env.irqmon.n_tfull_rise == rises + 1, $sformatf(
+        "wrap: irq_trace_full_o rose %0d times, expected once", env.irqmon.n_tfull_rise - rises));
+    env.regs.rd(REG_IRQ_STATUS, st);
+    if (st[IRQ_TRACE_FULL]) env.regs.wr(REG_IRQ_STATUS, 32'h1 << IRQ_TRACE_FULL);
+    env.regs.set_irq_enable(4'b0000);
+    // 5. A burst over every ring (events below the depth, filter open).
+    trace_start(0, TRC_FILTER_RESET);
+    for (int r = int'(nrings); r < int'(cfg.num_rings); r++) ring_logged(r, 4);
+    for (int r = 0; r < int'(cfg.num_rings); r++) begin
+      jobs.delete();
+      jobs.push_back(dbg_job(1, 1, MOD_QPSK, 1, 1, depth > 64 ? 12 : 2));
+      submit_logged(r, jobs);
+    end
+    finish_rings('1, 0);
+    dbg.trace_readout(ent, status, count, wptr, dropped, 32'h1);
+    vtm_tb_report::check(exp_log.size() < depth, "test error: the burst overfills the trace");
+    lost = trace_compare(ent, TRC_FILTER_RESET, "burst");
+    vtm_tb_report::check(lost == dropped && count == ent.size(), $sformatf(
+                         "burst: %0d events, %0d entries, %0d not recorded, DROPPED %0d",
+                         exp_log.size(),
+                         count,
+                         lost,
+                         dropped
+                         ));
+    vtm_tb_report::info(
+        $sformatf("burst: %0d events, %0d recorded, %0d dropped", exp_log.size(), count, dropped));
+    // CLEAR: pointers, count, dropped and status to 0.
+    env.regs.wr(REG_TRACE_CTRL, 32'h4);
+    env.regs.rd_check(REG_TRACE_COUNT, 0, "TRACE_COUNT after CLEAR");
+    env.regs.rd_check(REG_TRACE_WPTR, 0, "TRACE_WPTR after CLEAR");
+    env.regs.rd_check(REG_TRACE_DROPPED, 0, "TRACE_DROPPED after CLEAR");
+    env.regs.rd_check(REG_TRACE_STATUS, 0, "TRACE_STATUS after CLEAR");
+    env.regs.rd(REG_TRACE_CTRL, v);
+    vtm_tb_report::check(v == 0, $sformatf("TRACE_CTRL reads 0x%08h after a CLEAR write", v));
+  endtask
+endclass
