@@ -1,5 +1,5 @@
 // Binds the top-level AXI4 and APB4 checkers into every vtm_top instance (both configuration
-// wrappers instantiate vtm_top).
+// wrappers instantiate vtm_top), and the lane probe into every vtm_lane.
 bind vtm_top vtm_top_axi_chk #(
     .AXI_DW(AXI_DW)
 ) u_vtm_top_axi_chk (
@@ -53,4 +53,13 @@ bind vtm_top vtm_top_apb_chk u_vtm_top_apb_chk (
     .prdata_o (prdata_o),
     .pready_o (pready_o),
     .pslverr_o(pslverr_o)
+);
+
+// Lane output observation for the per-lane counter checks (vtm_tb_probe_pkg).
+bind vtm_lane vtm_lane_probe u_vtm_lane_probe (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .lane_rob_valid_i(lane_rob_valid_o),
+    .lane_rob_ready_i(lane_rob_ready_i),
+    .lane_rob_data_i (lane_rob_data_o)
 );

@@ -14,8 +14,9 @@
 //    count modulo 2^32, exactly those overflow flags are set, IRQ_STATUS.CNT_OVF is set,
 //    irq_cnt_ovf_o stays low while IRQ_ENABLE bit 2 is 0 and rises when it is set; a W1C of one
 //    flag clears that flag only; IRQ_STATUS W1C drops the output.
-// Per-lane DP_USED and RELAXED are checked as sums over the lanes: the testbench does not see
-// which lane detects a vector.
+// Per lane: the lane probe (vtm_lane_probe) logs which lane delivered which vector (by its LLR
+// address); VECTORS, DP_USED and RELAXED of each lane equal the count of its vectors and the
+// sums of the model's per-vector counts of those vectors.
 class top_dbg_counters extends top_dbg_base;
   function new(vtm_env env_i);
     super.new("top_dbg_counters", env_i);
@@ -60,6 +61,84 @@ class top_dbg_counters extends top_dbg_base;
     end
   endfunction
 
+  // Per-lane VECTORS, DP_USED and RELAXED against the probe's log of the window's vectors
+  // (model jobs [j0, j1)) and the model's per-vector counts.
+  function void lane_check(bit [31:0] v[CNT_NUM], int j0, int j1);
+    longint unsigned n[LANES_LIMIT];
+    longint unsigned dp[LANES_LIMIT];
+    longint unsigned rl[LANES_LIMIT];
+    longint base;
+    int nb;
+    int ring, index, status, counted, nt, nr, modu, k, g, count;
+    longint desc;
+    int r[32];
+    int z[8];
+    int surv[144];
+    int c[2];
+    int unsigned l;
+    bit found;
+    foreach (n[i]) begin
+      n[i]  = 0;
+      dp[i] = 0;
+      rl[i] = 0;
+    end
+    foreach (vtm_tb_probe_pkg::lane_obs[i]) begin
+      l = vtm_tb_probe_pkg::lane_obs[i].lane;
+      found = 0;
+      for (int j = j0; j < j1 && !found; j++) begin
+        vtm_sys_job_get(j, ring, index, desc, status, counted, nt, nr, modu, k, g, count);
+        vtm_sys_job_llr_area(j, base, nb);
+        if (longint'(vtm_tb_probe_pkg::lane_obs[i].llr_addr) < base ||
+            longint'(vtm_tb_probe_pkg::lane_obs[i].llr_addr) >= base + nb)
+          continue;
+        found = 1;
+        if (vtm_sys_vec_detail(
+                j,
+                int'((longint'(vtm_tb_probe_pkg::lane_obs[i].llr_addr) - base) /
+                                      (nt * 2 * (modu + 1))),
+                r,
+                z,
+                surv,
+                c
+            ) != 0)
+          vtm_tb_report::error($sformatf(
+                               "model: no detail for lane %0d's vector at 0x%010h",
+                               l,
+                               vtm_tb_probe_pkg::lane_obs[i].llr_addr
+                               ));
+        n[l]++;
+        dp[l] += longint'(c[0]);
+        rl[l] += longint'(c[1]);
+      end
+      vtm_tb_report::check(found && l < cfg.num_lanes, $sformatf(
+                           "lane probe: lane %0d delivered a vector at 0x%010h of no job of the window",
+                           l,
+                           vtm_tb_probe_pkg::lane_obs[i].llr_addr
+                           ));
+    end
+    for (int unsigned q = 0; q < cfg.num_lanes; q++) begin
+      vtm_tb_report::check(
+          longint'(v[dbg.lane_idx(q, CNT_L_VECTORS)]) == n[q], $sformatf(
+          "lane %0d: VECTORS %0d, the probe saw %0d", q, v[dbg.lane_idx(q, CNT_L_VECTORS)], n[q]));
+      vtm_tb_report::check(longint'(v[dbg.lane_idx(q, CNT_L_DP_USED)]) == dp[q], $sformatf(
+                           "lane %0d: DP_USED %0d, model %0d for its vectors",
+                           q,
+                           v[dbg.lane_idx(
+                               q, CNT_L_DP_USED
+                           )],
+                           dp[q]
+                           ));
+      vtm_tb_report::check(longint'(v[dbg.lane_idx(q, CNT_L_RELAXED)]) == rl[q], $sformatf(
+                           "lane %0d: RELAXED %0d, model %0d for its vectors",
+                           q,
+                           v[dbg.lane_idx(
+                               q, CNT_L_RELAXED
+                           )],
+                           rl[q]
+                           ));
+    end
+  endfunction
+
   virtual task body();
     bit [31:0] v[CNT_NUM];
     bit [31:0] w[CNT_NUM];
@@ -99,6 +178,7 @@ class top_dbg_counters extends top_dbg_base;
     t_on = env.apb.last_setup_cycle;
     aref.clear();
     aref.on = 1;
+    vtm_tb_probe_pkg::lane_obs.delete();
     j0 = vtm_sys_job_num();
     n_desc = 0;
     n_tiles = 0;
