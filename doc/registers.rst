@@ -486,7 +486,8 @@ CAP_STATUS (0xC04, RO)
    [0] ARMED: waiting for a matching vector at the lane input. [1] PENDING: R and z captured,
    waiting for the vector's LLRs. [2] DONE: R, z, survivor list and LLRs captured. [3] KILLED:
    the captured vector was killed (abort or error): its LLRs are those the lane computed, not
-   written to memory. [5:4] LANE: lane that detected the captured vector. [31:6] reserved.
+   written to memory. [5:4] LANE: lane that detected the captured vector (0 after ARM).
+   [31:6] reserved.
 
    A vector matches when ARMED is 1, its job has descriptor flag 2 set, its ring equals
    CAP_RING, bits 15:0 of its job tag equal CAP_TAG and its job vector index equals CAP_VEC.

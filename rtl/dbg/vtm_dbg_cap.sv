@@ -143,6 +143,7 @@ module vtm_dbg_cap
         pending_q <= 1'b0;
         done_q    <= 1'b0;
         killed_q  <= 1'b0;
+        lane_q    <= '0;
       end else if (disarm) begin
         armed_q   <= 1'b0;
         pending_q <= 1'b0;
