@@ -113,8 +113,8 @@ Tests that exist
      - the debug unit through its registers: counters 1 - 9 equal to the testbench's counts of
        the AXI handshakes (stalls forced by the memory withholding ARREADY, AWREADY, WREADY),
        CYCLES to the cycles between the CNT_CTRL writes, vectors, descriptors and tiles to what
-       was submitted, the lanes' DP_USED and RELAXED summed over the lanes to the model's
-       per-vector counts, freeze, clear, preload near 2^32, overflow flags, IRQ_STATUS.CNT_OVF
+       was submitted, each lane's VECTORS, DP_USED and RELAXED to the vectors a bound probe
+       (``dv/tb/vtm_lane_probe.sv``) saw it deliver and the model's counts of those, freeze, clear, preload near 2^32, overflow flags, IRQ_STATUS.CNT_OVF
        and ``irq_cnt_ovf_o``; trace entries against the testbench's log of the events it made
        happen (DESC, START, TILE, QR_DONE, DONE, STATE) in stop and wrap mode, with a filter,
        TRACE_FULL and ``irq_trace_full_o``, recorded plus dropped equal to the events made;
@@ -124,8 +124,8 @@ Tests that exist
        between steps, another ring running meanwhile, bit-exact results); PSTRB on every
        writable register class (RW, W1C, W1P, ring CTRL byte 0); the debug throughput cost
        (everything enabled against everything disabled, 1 % limit) on the largest job this
-       tree accepts (G = 4; the specified G = 12 job needs the rotation replay). Per-lane
-       DP_USED and RELAXED, ERROR, ABORT and descriptor-error trace events are not checked
+       tree accepts (G = 4; the specified G = 12 job needs the rotation replay). ERROR, ABORT
+       and descriptor-error trace events are not checked
      - in the suite; results in :doc:`known-issues`
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
@@ -165,5 +165,4 @@ Planned
   APB crossing (clock ratios, reset of both domains), the job manager (ring state machine,
   weighted round-robin, drain and abort rows), the read DMA, the write DMA, the output reorder
   and the distributor. These units are exercised today only through the top-level tests.
-- Tests of the rotation replay, with the feature; per-lane DP_USED and RELAXED counts (needs a
-  bound probe of the lanes' outputs); trace events of failing jobs and aborts.
+- Tests of the rotation replay, with the feature; trace events of failing jobs and aborts.

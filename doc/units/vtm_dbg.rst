@@ -144,11 +144,12 @@ Bound checker
 What was run
    ``make lint`` (Verilator -Wall and slang; ``vtm_dbg``, ``vtm_top_macro`` and
    ``vtm_top_testchip`` are among its tops) and the Yosys elaboration of ``vtm_dbg`` and
-   ``vtm_top_testchip`` (the checks of ``make elab``; the top is added by ``dv/mk/rtl_dbg.mk``).
-   The elaboration of ``vtm_top_macro`` was not run for this unit. ``make run-sw_driver`` runs
-   the driver's counter, trace and capture sequences against the register model. The top-level
-   tests that existed before the unit run with it in the design (results in
-   :doc:`../known-issues` and the test plan); none of them programs the debug registers. There is
-   no test of the unit's functions yet, and ``vtm_dbg_chk`` is not yet in the checker list of the
+   ``vtm_top_testchip`` with the checks of ``make elab`` (the ``vtm_dbg`` top is added by
+   ``dv/mk/rtl_dbg.mk``); both pass. ``make run-sw_driver`` runs the driver's counter, trace and
+   capture sequences against the register model, in both configurations, and passes.
+
+   Not run: the elaboration of ``vtm_top_macro`` with the unit, and the top-level tests
+   (``make run-top_e2e_4x4_qam64``, ``make run-top_errors``) on a tree that contains it. No test
+   of the unit's functions exists yet; ``vtm_dbg_chk`` is not yet in the checker list of the
    top-level simulation build (``DV_TOP_CHK_UNITS`` in ``dv/mk/dv_top.mk``) or in
    ``dv/checkers/checkers.f``. No synthesis or timing run covers the unit.
