@@ -126,7 +126,7 @@ Tests that exist
        (everything enabled against everything disabled, 1 % limit) on the largest job this
        tree accepts (G = 4; the specified G = 12 job needs the rotation replay). ERROR, ABORT
        and descriptor-error trace events are not checked
-     - in the suite; results in :doc:`known-issues`
+     - in the suite
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
 ``rtl/vtm.f`` and ``rtl/top/top.f``).
