@@ -120,7 +120,8 @@ class top_dbg_base extends vtm_test_base;
   endfunction
 
   // Compare a read-out with the log (events that pass filter). Every entry must be an event of
-  // the log, taken once; the entries' timestamps never decrease; the events of one job keep
+  // the log, taken once; an entry's timestamp is at most NCLS - 1 below the previous one's (the
+  // arbiter's order); the events of one job keep
   // their order (DESC, START, each tile's TILE then QR_DONE on one engine, DONE); a kind that
   // carries no engine has ENGINE 0, and STATE and ABORT carry tag 0. Returns the number of
   // logged events that passing the filter were not found (lost: dropped, or not written).
@@ -166,12 +167,16 @@ class top_dbg_base extends vtm_test_base;
           ),
           filter
           ));
+      // Entries are written in the arbiter's order, not in time order: an event waits in its
+      // class register at most one cycle per other class, so an entry's timestamp is at most
+      // NCLS - 1 below the previous entry's (NCLS = 6 + 2 NUM_QR classes, register chapter).
       if (i > 0)
-        vtm_tb_report::check(ent[i].ts >= ent[i-1].ts, $sformatf(
-                             "%s: entry %0d timestamp %0d below entry %0d's %0d",
+        vtm_tb_report::check(ent[i].ts + 32'(5 + 2 * cfg.num_qr) >= ent[i-1].ts, $sformatf(
+                             "%s: entry %0d timestamp %0d more than %0d below entry %0d's %0d",
                              what,
                              i,
                              ent[i].ts,
+                             5 + 2 * cfg.num_qr,
                              i - 1,
                              ent[i-1].ts
                              ));

@@ -2,7 +2,8 @@
 // job it submitted DESC, START (argument: a context of its ring), TILE and QR_DONE of every
 // tile (argument: the tile's first vector index, one engine), DONE (ST_OK); the STATE change of
 // each ring it enabled. Every entry read out must be one of those events, each taken once, in
-// non-decreasing time, in job order; events not found must be those TRACE_DROPPED counts.
+// time order within the arbiter's bound (an entry at most NCLS - 1 cycles older than the one
+// before it), in job order; events not found must be those TRACE_DROPPED counts.
 // 1. Stop mode, default filter, jobs on two rings: every event recorded or counted dropped;
 //    TRACE_COUNT, TRACE_WPTR and TRACE_STATUS against the entries read.
 // 2. Filter: kinds TILE, DONE and STATE of ring 1 only: only those entries, all of them.
