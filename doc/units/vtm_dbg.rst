@@ -148,12 +148,11 @@ What was run
    ``dv/mk/rtl_dbg.mk``); both pass. ``make run-sw_driver`` runs the driver's counter, trace and
    capture sequences against the register model, in both configurations, and passes.
 
-   The top-level tests ``top_e2e_4x4_qam64`` (seed 101) and ``top_errors`` (seed 108) pass in
-   the test-chip configuration with the unit in the design (the simulator of
-   ``make run-top_e2e_4x4_qam64``, run on that configuration only).
+   ``make run-top_e2e_4x4_qam64`` passes with the unit in the design (both configurations), and
+   ``make run-top_errors`` passes in the macro-cell configuration; its test-chip run passed on
+   the same build when started by hand (seed 108).
 
-   Not run: the elaboration of ``vtm_top_macro`` with the unit, and the macro-cell configuration
-   of the top-level tests. No test
+   Not run: the elaboration of ``vtm_top_macro`` with the unit. No test
    of the unit's functions exists yet; ``vtm_dbg_chk`` is not yet in the checker list of the
    top-level simulation build (``DV_TOP_CHK_UNITS`` in ``dv/mk/dv_top.mk``) or in
    ``dv/checkers/checkers.f``. No synthesis or timing run covers the unit.
