@@ -9,8 +9,9 @@ Jobs are described by 64-byte descriptors in descriptor rings; software programs
 an APB4 register interface and the block moves all data through one AXI4 manager port.
 
 The release maxima are four spatial layers (NT), four receive antennas (NR), QPSK to 256-QAM and
-K up to 16. Not built in this release step: the rotation replay (so at most four vectors share
-one H) and the debug unit (counters, trace, capture, single-step); see :doc:`known-issues`.
+K up to 16. The rotation replay (groups of more than four vectors per H) and the debug unit
+(counters, trace, capture, single-step) are built; what is not met or not tested is in
+:doc:`known-issues`.
 
 The mathematical reference is the thesis "VLSI Implementation of Digital Signal Processing
 Algorithms for MIMO Detection and Channel Pre-Processing", University of Toronto, 2010, cited in

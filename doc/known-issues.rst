@@ -7,29 +7,10 @@ reason. The section "Tests that fail" lists the same tests as ``dv/known_failure
 Features not built
 ------------------
 
-- Rotation replay (``vtm_rot_replay``, :doc:`units/vtm_rot_replay`): descriptors with G above
-  Y_PER_TILE (4) are rejected with ST_BAD_DESC (validation rule 10 of :doc:`descriptor`),
-  because without the replay every group must fit in one tile of H and at most four y vectors.
-  The QR engines have their direction-record port; ``vtm_top`` ties its ready to 1 and leaves the
-  records unread (with G <= 4 every tile is the last of its group, so no record is emitted). The
-  tile buffer has no y-only tile kind and no port toward a replay unit. The throughput target of
-  :doc:`performance` (G = 12) cannot be run, and with G <= 4 every four vectors take one QR
-  engine tile: for 4 x 4 sizes the two engines of the macro-cell configuration allow at most one
-  vector every 5 cycles (design figure, from one tile per 40 cycles per engine), against the
-  target of one every 2.5 cycles.
-- Debug unit (``vtm_dbg``, :doc:`units/vtm_dbg`): none of its functions is built.
-
-  - Performance counters: the window 0x400 - 0x7FF answers PSLVERR, IRQ_STATUS.CNT_OVF stays 0
-    and ``irq_cnt_ovf_o`` stays low.
-  - Trace: the window 0x800 - 0xBFF answers PSLVERR, IRQ_STATUS.TRACE_FULL stays 0 and
-    ``irq_trace_full_o`` stays low.
-  - Capture: the window 0xC00 - 0xFFF answers PSLVERR and descriptor flag 2 has no effect (the
-    flag travels in the tile header and the vector tag; the lane's survivor-list output is left
-    unused in ``vtm_lane``).
-
-- Single-step is built (ring CTRL bits 3 and 4, descriptor flag 3, the tile generator's one-tile
-  credit per STEP write) but no test exercises it yet; the random top-level jobs keep flag 3 at
-  0, because a job with flag 3 set waits for STEP writes that those tests do not make.
+None: the rotation replay (``vtm_rot_replay``, :doc:`units/vtm_rot_replay`) and the debug unit
+(``vtm_dbg``, :doc:`units/vtm_dbg`: counters, trace, capture; single-step in the job manager)
+are in the design and in both top-level configurations. Single-step is exercised by
+``top_dbg_step`` (:doc:`testplan`).
 
 Limits of the design as built
 -----------------------------
@@ -193,8 +174,6 @@ Verification not written
 - Unit tests of the register file, the APB crossing, the job manager, the read DMA, the write
   DMA, the output reorder and the distributor: none exists; these units are tested only through
   the top-level tests (:doc:`testplan`).
-- Single-step: built, not tested (above).
-- The tile buffer's y port toward the rotation replay is not built, so it is not tested.
 - The top-level tests read internal handshakes through bound probe modules
   (``dv/tb/vtm_probe_bind.sv``): ``vtm_top_probe`` connects to wires of ``vtm_top`` by name, so
   renaming those wires breaks the build of the testbench; the replay probes connect to ports of

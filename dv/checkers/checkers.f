@@ -26,6 +26,9 @@ dv/checkers/vtm_job_mgr_chk.sv
 dv/checkers/vtm_tile_buf_chk.sv
 dv/checkers/vtm_qr_engine_chk.sv
 dv/checkers/vtm_qr_engine_stage_chk.sv
+// Debug unit: checker, then its bind
+dv/checkers/vtm_dbg_chk.sv
+dv/checkers/vtm_dbg_bind.sv
 // Port checkers of vtm_top (AXI4 manager, APB4 subordinate) and their binds
 dv/checkers/vtm_top_axi_chk.sv
 dv/checkers/vtm_top_apb_chk.sv

@@ -22,7 +22,7 @@ DV_TOP_TOP_F := $(if $(filter %/vtm_top.sv,$(DV_TOP_RTL_LIST)),,-f rtl/top/top.f
 # The replay probes (dv/tb/vtm_probe_bind.sv) are bound when the design has the rotation replay.
 DV_TOP_REPLAY := $(if $(filter %/vtm_rot_replay.sv,$(DV_TOP_RTL_LIST)),+define+VTM_TB_REPLAY)
 DV_TOP_CHK_UNITS := vtm_apb_cdc vtm_regs vtm_job_mgr vtm_rd_dma vtm_tile_buf vtm_qr_engine \
-  vtm_rot_replay vtm_rz_dist vtm_lane vtm_dp_unit vtm_llr_unit vtm_out_reorder vtm_wr_dma
+  vtm_rot_replay vtm_rz_dist vtm_lane vtm_dp_unit vtm_llr_unit vtm_out_reorder vtm_wr_dma vtm_dbg
 DV_TOP_UNIT_CHK := $(foreach u,$(DV_TOP_CHK_UNITS),$(if $(filter %/$(u).sv,$(DV_TOP_RTL_LIST)),\
   $(sort $(wildcard dv/checkers/$(u)_*.sv))))
 DV_TOP_DEPS := $(filter-out %.py,$(wildcard dv/tb/* dv/tests/top/* dv/checkers/*.sv dv/common/*.sv \
@@ -92,13 +92,22 @@ $(eval $(call dv_top_test,top_replay_random,macro testchip,115))
 $(eval $(call dv_top_test,top_replay_store_full,macro testchip,116))
 $(eval $(call dv_top_test,top_replay_abort,macro testchip,117))
 $(eval $(call dv_top_test,top_replay_rd_err,macro testchip,118))
+# Debug unit: counters, trace, capture, single-step, PSTRB; the throughput cost of the debug
+# functions (macro-cell, the requirement's configuration).
+$(eval $(call dv_top_test,top_dbg_counters,macro testchip,121))
+$(eval $(call dv_top_test,top_dbg_trace,macro testchip,122))
+$(eval $(call dv_top_test,top_dbg_capture,macro testchip,123))
+$(eval $(call dv_top_test,top_dbg_step,macro testchip,124))
+$(eval $(call dv_top_test,top_dbg_pstrb,macro testchip,125))
+$(eval $(call dv_top_test,top_dbg_cost,macro,126))
 
 # Every top-level test is in the suite (the performance and corner-case tests of
 # dv/mk/dv_top_perf.mk add themselves). A test that fails today is on dv/known_failures.txt with
 # its reason.
 TESTS += top_e2e_4x4_qam64 top_random_jobs top_unaligned top_backpressure top_reset_traffic \
   top_rand_init top_latency top_errors top_replay_random top_replay_store_full top_replay_abort \
-  top_replay_rd_err top_ring_wrr top_ring_drain
+  top_replay_rd_err top_ring_wrr top_ring_drain top_dbg_counters top_dbg_trace top_dbg_capture \
+  top_dbg_step top_dbg_pstrb top_dbg_cost
 
 # Both simulator builds (the macro-cell one took 18 to 22 minutes at -j 2 here): run before a
 # suite whose per-test time limit would otherwise include them.

@@ -22,6 +22,13 @@ package vtm_top_tests_pkg;
   `include "top_replay_store_full.svh"
   `include "top_replay_abort.svh"
   `include "top_replay_rd_err.svh"
+  `include "top_dbg_base.svh"
+  `include "top_dbg_counters.svh"
+  `include "top_dbg_trace.svh"
+  `include "top_dbg_capture.svh"
+  `include "top_dbg_step.svh"
+  `include "top_dbg_pstrb.svh"
+  `include "top_dbg_cost.svh"
 
   function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
     case (name)
@@ -95,6 +102,30 @@ package vtm_top_tests_pkg;
       end
       "top_replay_rd_err": begin
         top_replay_rd_err t = new(env);
+        return t;
+      end
+      "top_dbg_counters": begin
+        top_dbg_counters t = new(env);
+        return t;
+      end
+      "top_dbg_trace": begin
+        top_dbg_trace t = new(env);
+        return t;
+      end
+      "top_dbg_capture": begin
+        top_dbg_capture t = new(env);
+        return t;
+      end
+      "top_dbg_step": begin
+        top_dbg_step t = new(env);
+        return t;
+      end
+      "top_dbg_pstrb": begin
+        top_dbg_pstrb t = new(env);
+        return t;
+      end
+      "top_dbg_cost": begin
+        top_dbg_cost t = new(env);
         return t;
       end
       default: return null;
