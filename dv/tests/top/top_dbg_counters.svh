@@ -7,7 +7,8 @@
 //    crossing's uncertainty; DIST_BUSY, the sum of the lanes' VECTORS, JM_DESCS, JM_TILES and
 //    the sum of the engines' QR_TILES equal the vectors, descriptors and tiles submitted; the
 //    sums of the lanes' DP_USED and RELAXED equal the sums of the model's per-vector counts;
-//    the rotation replay's counters (5 - 8 of each engine) are 0; busy counts bound their parts.
+//    with no TILE_Y tile, the rotation replay's REP_STARVED equals CYCLES and its other counters
+//    (5, 6, 8 of each engine) are 0; busy counts bound their parts.
 // 3. Freeze: RUN = 0 while a job runs, every counter holds over 2,000 cycles.
 // 4. CLEAR alone: every counter and flag reads 0 and stays 0 (RUN = 0).
 // 5. Preload CYCLES, RD_BEATS and WR_BEATS near 2^32, run a job: each reads the preload plus the
@@ -228,10 +229,18 @@ class top_dbg_counters extends top_dbg_base;
     end
     for (int unsigned e = 0; e < cfg.num_qr; e++) begin
       sum_qt += v[dbg.eng_idx(e, CNT_E_QR_TILES)];
-      for (int unsigned n = CNT_E_QR_BLK_DIR; n <= CNT_E_REP_BLOCKED; n++)
-      vtm_tb_report::check(
-          v[dbg.eng_idx(e, n)] == 0, $sformatf(
-          "engine %0d counter %0d (rotation replay) reads %0d", e, n, v[dbg.eng_idx(e, n)]));
+      // Every job here has G <= Y_PER_TILE, so no TILE_Y tile reaches a replay: the replay is
+      // ready and offered nothing in every counted cycle (REP_STARVED = CYCLES) and its other
+      // counters stay 0.
+      for (int unsigned n = CNT_E_QR_BLK_DIR; n <= CNT_E_REP_BLOCKED; n++) begin
+        logic [31:0] want;
+        logic [31:0] got;
+        want = (n == CNT_E_REP_STARVED) ? v[CNT_CYCLES] : 32'd0;
+        got  = v[dbg.eng_idx(e, n)];
+        vtm_tb_report::check(
+            got == want, $sformatf(
+            "engine %0d counter %0d (rotation replay) reads %0d, expected %0d", e, n, got, want));
+      end
       vtm_tb_report::check(v[dbg.eng_idx(e, CNT_E_TB_BUSY)] >= v[dbg.eng_idx(e, CNT_E_TB_STARVED)],
                            $sformatf("engine %0d: TB_STARVED above TB_BUSY", e));
     end
