@@ -586,6 +586,7 @@ module vtm_top
   // Group done is the transfer of the last vector of a group_last tile out of the replay (the
   // trace event REP_DONE: "the rotation replay finished a group").
   localparam int unsigned RepHeldW = $clog2(vtm_rep_pkg::rep_latency() + 8);
+  localparam logic [RepHeldW-1:0] RepHeldOne = 1;
 
   logic [NUM_QR-1:0][RepHeldW-1:0] rep_dbg_held_q;
   logic [NUM_QR-1:0]               rep_dbg_in_take;
@@ -614,8 +615,8 @@ module vtm_top
     end else begin
       for (int unsigned e = 0; e < NUM_QR; e++) begin
         if (rep_dbg_in_take[e] != rep_dbg_out_take[e]) begin
-          rep_dbg_held_q[e] <= rep_dbg_in_take[e] ? rep_dbg_held_q[e] + RepHeldW'(1) :
-              rep_dbg_held_q[e] - RepHeldW'(1);
+          rep_dbg_held_q[e] <= rep_dbg_in_take[e] ? rep_dbg_held_q[e] + RepHeldOne :
+              rep_dbg_held_q[e] - RepHeldOne;
         end
       end
     end
