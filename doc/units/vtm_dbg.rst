@@ -151,17 +151,16 @@ Bound checker
    by CLEAR; the capture states are exclusive.
 
 What was run
-   ``make lint`` (Verilator -Wall and slang; ``vtm_dbg``, ``vtm_top_macro`` and
-   ``vtm_top_testchip`` are among its tops) and the Yosys elaboration of ``vtm_dbg`` and
-   ``vtm_top_testchip`` with the checks of ``make elab`` (the ``vtm_dbg`` top is added by
-   ``dv/mk/rtl_dbg.mk``); both pass. ``make run-sw_driver`` runs the driver's counter, trace and
-   capture sequences against the register model, in both configurations, and passes.
+   On the tree with the rotation replay: ``make lint`` (Verilator -Wall and slang; ``vtm_dbg``,
+   ``vtm_top_macro`` and ``vtm_top_testchip`` are among its tops) passes; the Yosys
+   elaboration of every ``make elab`` top except ``vtm_top_macro`` (``elab-<top>`` targets,
+   ``vtm_dbg`` and ``vtm_top_testchip`` among them) and ``elab-selftest`` pass;
+   ``make run-sw_driver`` (the driver's counter, trace and capture sequences against the
+   register model, and the header check) passes.
 
-   ``make run-top_e2e_4x4_qam64`` passes with the unit in the design (both configurations), and
-   ``make run-top_errors`` passes in the macro-cell configuration; its test-chip run passed on
-   the same build when started by hand (seed 108).
-
-   Not run: the elaboration of ``vtm_top_macro`` with the unit. No test
-   of the unit's functions exists yet; ``vtm_dbg_chk`` is not yet in the checker list of the
-   top-level simulation build (``DV_TOP_CHK_UNITS`` in ``dv/mk/dv_top.mk``) or in
-   ``dv/checkers/checkers.f``. No synthesis or timing run covers the unit.
+   Not run on this tree: ``make elab-vtm_top_macro`` and the top-level tests
+   (``make dv-top-tests``: the ``top_dbg_*`` tests of :doc:`../testplan`, with ``vtm_dbg_chk``
+   now bound through ``DV_TOP_CHK_UNITS`` and listed in ``dv/checkers/checkers.f``). The
+   replay status inputs (counters 5 to 8 of each engine, REP_DONE) are checked only with jobs
+   that send no TILE_Y tile (``top_dbg_counters``: REP_STARVED equal to CYCLES, the others 0);
+   no test drives replay traffic through them. No synthesis or timing run covers the unit.
