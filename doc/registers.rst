@@ -307,8 +307,10 @@ Counters of QR engine e, index 16 + 16 * e + n (e = 0 .. NUM_QR-1; n = 10 .. 15 
 n      Name              Counts
 =====  ================  ===========================================================================
 0      TB_BUSY           cycles in which the tile buffer holds a tile: a tile command taken whose
-                         last element has not yet been taken by the QR engine
-1      TB_STARVED        cycles with TB_BUSY and no element offered: the tile waits for read data
+                         last element (TILE_H) or last y vector (TILE_Y) has not yet been taken by
+                         the QR engine or the rotation replay
+1      TB_STARVED        cycles with TB_BUSY and no element offered to the QR engine and no y
+                         vector offered to the rotation replay: the tiles wait for read data
 2      QR_BUSY           cycles in which the QR engine holds a tile: first element taken, last
                          output vector not yet taken
 3      QR_STARVED        cycles with TB_BUSY in which the engine is ready and no element is offered

@@ -14,6 +14,7 @@ bind vtm_dbg vtm_dbg_chk #(
     .r_last_take         (u_evt.r_last_take),
     .b_take              (u_evt.b_take),
     .tb_out_tile         (u_evt.tb_out_tile),
+    .tb_y_out_tile       (u_evt.tb_y_out_tile),
     .qr_out_tile         (u_evt.qr_out_tile),
     .lane_out_take       (u_evt.lane_out_take),
     .rd_out_q            (u_evt.rd_out_q),

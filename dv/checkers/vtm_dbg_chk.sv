@@ -28,6 +28,7 @@ module vtm_dbg_chk
     input logic                                                   r_last_take,
     input logic                                                   b_take,
     input logic         [              NUM_QR-1:0]                tb_out_tile,
+    input logic         [              NUM_QR-1:0]                tb_y_out_tile,
     input logic         [              NUM_QR-1:0]                qr_out_tile,
     input logic         [           NUM_LANES-1:0]                lane_out_take,
     input logic         [$clog2(AXI_RD_IDS+1)-1:0]                rd_out_q,
@@ -81,7 +82,8 @@ module vtm_dbg_chk
 
   for (genvar e = 0; e < NUM_QR; e++) begin : gen_engine
     a_tb_holds :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) tb_out_tile[e] |-> tb_busy[e])
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (tb_out_tile[e] || tb_y_out_tile[e]) |-> tb_busy[e])
     else $error("%m: engine %0d: tile left a tile buffer that holds none", e);
 
     a_qr_holds :

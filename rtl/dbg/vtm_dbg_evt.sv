@@ -77,20 +77,28 @@ module vtm_dbg_evt
   logic [   NUM_QR-1:0] el_take;
   logic [   NUM_QR-1:0] qr_in_tile;
   logic [   NUM_QR-1:0] tb_out_tile;
+  logic [   NUM_QR-1:0] tb_y_out_tile;  // a TILE_Y tile left through the replay port
+  logic [   NUM_QR-1:0] tb_y_offered;
   logic [   NUM_QR-1:0] qr_out_take;
   logic [   NUM_QR-1:0] qr_out_tile;
   logic [NUM_LANES-1:0] lane_out_take;
 
-  assign ar_take       = m_axi_arvalid_i & m_axi_arready_i;
-  assign r_take        = m_axi_rvalid_i & m_axi_rready_i;
-  assign r_last_take   = r_take & m_axi_rlast_i;
-  assign aw_take       = m_axi_awvalid_i & m_axi_awready_i;
-  assign w_take        = m_axi_wvalid_i & m_axi_wready_i;
-  assign b_take        = m_axi_bvalid_i & m_axi_bready_i;
-  assign cmd_take      = jm_tb_cmd_valid_i & jm_tb_cmd_ready_i;
-  assign el_take       = tb_qr_valid_i & tb_qr_ready_i;
-  assign qr_in_tile    = el_take & tb_qr_first_i;
-  assign tb_out_tile   = el_take & tb_qr_last_i;
+  assign ar_take     = m_axi_arvalid_i & m_axi_arready_i;
+  assign r_take      = m_axi_rvalid_i & m_axi_rready_i;
+  assign r_last_take = r_take & m_axi_rlast_i;
+  assign aw_take     = m_axi_awvalid_i & m_axi_awready_i;
+  assign w_take      = m_axi_wvalid_i & m_axi_wready_i;
+  assign b_take      = m_axi_bvalid_i & m_axi_bready_i;
+  assign cmd_take    = jm_tb_cmd_valid_i & jm_tb_cmd_ready_i;
+  assign el_take     = tb_qr_valid_i & tb_qr_ready_i;
+  assign qr_in_tile  = el_take & tb_qr_first_i;
+  assign tb_out_tile = el_take & tb_qr_last_i;
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_QR; e++) begin
+      tb_y_out_tile[e] = rep_dbg_i[e].y_tile_out;
+      tb_y_offered[e]  = rep_dbg_i[e].y_offered;
+    end
+  end
   assign qr_out_take   = qr_dist_valid_i & qr_dist_ready_i;
   assign qr_out_tile   = qr_out_take & qr_dist_last_i;
   assign lane_out_take = lane_rob_valid_i & lane_rob_ready_i;
@@ -120,7 +128,10 @@ module vtm_dbg_evt
         tb_occ_q[e] <= '0;
         qr_occ_q[e] <= '0;
       end else begin
-        tb_occ_q[e] <= tb_occ_q[e] + TileOccW'(cmd_take[e]) - TileOccW'(tb_out_tile[e]);
+        // A TILE_H tile leaves through the QR port, a TILE_Y tile through the replay port; both
+        // can leave in one cycle.
+        tb_occ_q[e] <= tb_occ_q[e] + TileOccW'(cmd_take[e]) - TileOccW'(tb_out_tile[e]) -
+            TileOccW'(tb_y_out_tile[e]);
         qr_occ_q[e] <= qr_occ_q[e] + TileOccW'(qr_in_tile[e]) - TileOccW'(qr_out_tile[e]);
       end
     end
@@ -186,7 +197,7 @@ module vtm_dbg_evt
       b                          = CNT_ENGINE_BASE + CNT_ENGINE_STRIDE * e;
       tb_busy                    = tb_busy_v[e];
       inc_d[b+CNT_E_TB_BUSY]     = cond(tb_busy);
-      inc_d[b+CNT_E_TB_STARVED]  = cond(tb_busy & ~tb_qr_valid_i[e]);
+      inc_d[b+CNT_E_TB_STARVED]  = cond(tb_busy & ~tb_qr_valid_i[e] & ~tb_y_offered[e]);
       inc_d[b+CNT_E_QR_BUSY]     = cond(qr_busy_v[e]);
       inc_d[b+CNT_E_QR_STARVED]  = cond(tb_busy & tb_qr_ready_i[e] & ~tb_qr_valid_i[e]);
       inc_d[b+CNT_E_QR_BLK_DIST] = cond(qr_dist_valid_i[e] & ~qr_dist_ready_i[e]);

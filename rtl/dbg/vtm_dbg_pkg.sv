@@ -63,6 +63,8 @@ package vtm_dbg_pkg;
   // the trace.
   typedef struct packed {
     logic                busy;         // the replay holds a y vector
+    logic                y_offered;    // the tile buffer offers a y vector to the replay
+    logic                y_tile_out;   // a TILE_Y tile's last vector left the tile buffer
     logic                starved;      // ready for a y vector, none offered
     logic                blocked;      // output offered, distributor not ready
     logic                dir_blocked;  // the QR engine's direction record waits for the store

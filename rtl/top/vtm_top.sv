@@ -599,6 +599,8 @@ module vtm_top
       rep_dbg[e] = '0;
       rep_dbg[e].busy = (rep_dbg_held_q[e] != '0);
       rep_dbg[e].starved = tb_rep_ready[e] & ~tb_rep_valid[e];
+      rep_dbg[e].y_offered = tb_rep_valid[e];
+      rep_dbg[e].y_tile_out = rep_dbg_in_take[e] & tb_rep_data[e].last;
       rep_dbg[e].blocked = rep_dist_valid[e] & ~rep_dist_ready[e];
       rep_dbg[e].dir_blocked = qr_rep_valid[e] & ~qr_rep_ready[e];
       rep_dbg[e].group_done    = rep_dbg_out_take[e] & rep_dist_data[e].last &
