@@ -38,7 +38,7 @@ Contract
      commitment. A TILE_H tile that needs a record entry waits while no engine with a free slot
      has a free entry; a TILE_Y tile waits for a slot of its engine.
    - Weighted round-robin between rings at tile granularity, WEIGHT tiles per turn (0 as 1); a
-     ring whose offered tile cannot go does not hold the turn.
+     ring whose offered tile cannot go does not hold the turn while another ring's tile can go.
    - A job is complete when no more of its vectors will be dispatched and its retired count equals
      its dispatched count. Completion, status write-back, CONS, DONE_COUNT and interrupt status
      in ring order.

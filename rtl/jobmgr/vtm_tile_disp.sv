@@ -3,7 +3,8 @@
 //   ring's offered tile when the issue register is free and the tile-order FIFO has room, among
 //   rings whose tile can go now: a TILE_H tile needs an engine with a free slot (and, if it opens
 //   a group, a free record entry of that engine), a TILE_Y tile a free slot of its group's
-//   engine; a ring whose tile cannot go does not hold the turn. The engine of a TILE_H tile is
+//   engine; a ring whose tile cannot go does not hold the turn while another ring's tile can
+//   go. The engine of a TILE_H tile is
 //   chosen round-robin among the eligible engines (vtm_rr_arb); the TILE_Y tiles of its group
 //   go to the same engine. The slot is the engine's lowest free one (free bit vector, set again
 //   by the tile buffer's free report with the slot index); the record entry comes from
@@ -76,6 +77,7 @@ module vtm_tile_disp
   // Arbitration.
   logic            [NUM_RINGS-1:0]                ring_req;
   logic            [NUM_RINGS-1:0]                ring_ok;
+  logic            [NUM_RINGS-1:0]                ring_go;
   logic            [NUM_RINGS-1:0]                ring_grant;
   logic            [ RingIdxW-1:0]                ring_idx;
   vtm_jm_tile_t                                   tile_sel;
@@ -168,9 +170,14 @@ module vtm_tile_disp
     end
   end
 
+  // A ring whose offered tile cannot go gives up its turn only while another ring's tile can go
+  // (so a group's TILE_Y tiles pass a TILE_H tile waiting for a record entry). When no offered
+  // tile can go (every slot in use), every ring keeps requesting and the holder keeps its turn,
+  // so the shares follow the weights when the tile buffers are the bottleneck.
+  assign ring_go  = tile_req_i & tile_valid_i & ring_ok;
   assign can_take = ~busy_q & order_ready;
-  assign ring_req = tile_req_i & ~(tile_valid_i & ~ring_ok);
-  assign take     = can_take & ((ring_grant & tile_valid_i) != '0);
+  assign ring_req = tile_req_i & ~(tile_valid_i & ~ring_ok &{NUM_RINGS{ring_go != '0}});
+  assign take     = can_take & ((ring_grant & ring_go) != '0);
 
   vtm_wrr_arb #(
       .N       (NUM_RINGS),
