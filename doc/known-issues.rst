@@ -93,7 +93,12 @@ reports them without failing. Figures from ``make test`` on a clean clone.
   (target 2.5). Read utilisation 53.4 % and write 60.0 % at the target rate are below their
   targets (60 %, 75 %). At most 6 of the 8 record entries of an engine are in use during the
   job; the design estimate of :doc:`performance` ("Replay path: design figures") puts the limit
-  at the eight tile slots per engine (about 3.0 cycles per vector).
+  at the eight tile slots per engine (about 3.0 cycles per vector). These figures are from
+  SLOTS = 8 and a four-tile QR queue in the distributor; the present RTL (SLOTS = 12, six-tile
+  queue) has not been measured yet. Even with no stall after the first group, the lanes wait
+  about 120 cycles for the first group's TILE_Y vectors (the replay's latency after the
+  record), which by the estimate of :doc:`performance` ("Start of a job") leaves the figure
+  near 2.53 over this job.
 
 - ``top_qr_interval`` (seed 112): with the rotation replay in the design, four 4 x 3 tiles of
   a G = 4 job are kept waiting by their QR engine (first element valid, engine not ready) and
@@ -101,7 +106,10 @@ reports them without failing. Figures from ``make test`` on a clean clone.
   offered at cycle 4050, taken at 4063; engine 1 offered 4055, taken 4068; engine 0 offered
   4092, taken 4110; engine 1 offered 4097, taken 4115. Every H-in to R-out latency is within
   200 cycles (at most 195), and the G = 12 job's TILE_H tiles meet the interval. The cause (the
-  engine's admission of a 4 x 3 tile) is not established.
+  engine's admission of a 4 x 3 tile) is not established. The engines' outputs waited 37 and
+  26 cycles for the distributor in that run; the estimate of :doc:`performance` ("Distributor
+  queues") attributes this to the four-tile QR queue filling behind the G = 12 job's TILE_Y
+  tiles. The queue is now six tiles; the test has not been run with it yet.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 

@@ -27,7 +27,8 @@ engine and of the lane are in the next section.
        Read 1.335 beats per vector, 53.4 % at the target rate (39.0 % of the cycles measured):
        met. Write 1.500 beats per vector, 60.0 % at the target rate (43.8 % measured): met. At
        most 6 of the 8 record entries of an engine are in use, so the entries are not what limits
-       the rate. The test fails (:doc:`known-issues`).
+       the rate. The test fails (:doc:`known-issues`). Measured with SLOTS = 8 and a four-tile
+       QR queue in the distributor; the present sizes (12, six tiles) are not yet measured.
    * - "Each QR engine keeps its 40-cycle interval, with H-in to R-out latency within 200
        cycles."
      - ``make run-top_qr_interval``
@@ -35,7 +36,8 @@ engine and of the lane are in the next section.
        ten G = 4 jobs: 180 tiles on the two engines, 4 of them (4 x 3 tiles of a G = 4 job) kept
        waiting by their engine and taken 42, 42, 47 and 47 cycles after the engine's previous
        tile (target 40); H-in to R-out at most 195 cycles (4 x 4), met; the G = 12 job's TILE_H
-       tiles: 39 cycles at most for a tile kept waiting, H-in to R-out 175 to 195 cycles
+       tiles: 39 cycles at most for a tile kept waiting, H-in to R-out 175 to 195 cycles.
+       Measured with the four-tile QR queue; the six-tile queue is not yet measured
    * - "A single-vector job finishes within 700 cycles from doorbell to interrupt."
      - ``make run-top_latency``
      - met (seed 107): worst 594 cycles, at 4 x 4 256-QAM K = 16; no size above 700
@@ -114,31 +116,49 @@ Tile slots per engine
    first element entered it (``make run-tb_qr_perf``, isolated tile), plus 16 cycles for four
    vectors at the replay's rate: about 240 cycles for the first TILE_Y tile of a group and 250
    for the second. Per group and engine 90 + 240 + 250 = 580 slot-cycles every 60 cycles: about
-   10 slots per engine, 12 with margin. TB_SLOTS_MAX (8) limits SLOTS to 8, which by the same
-   estimate sustains one group per 580 / 8 = 72 cycles per engine, 3.0 cycles per vector: the
-   slot count, not a unit's rate, then bounds the throughput (``make run-top_throughput``
-   measured 3.257, targets table). The test chip takes 8 as well: its
-   one lane (K up to 4, one vector every 4 cycles) needs one group of 12 every 48 cycles, so a
-   deeper buffer would be needed there too; with G of 4 or less its QR engine (one tile per 39
-   cycles) bounds it before the slots do.
+   10 slots per engine. With 8 slots (TB_SLOTS_MAX was 8) ``make run-top_throughput`` measured
+   3.257 cycles per vector, one group per 78 cycles per engine: 8 x 78 = 624 slot-cycles per
+   group, 10.4 slots at 60 cycles. TB_SLOTS_MAX is now 16 (4-bit slot fields) and the
+   macro-cell takes SLOTS = 12, about 15 % above that. The test chip's one lane (K up to 4, one
+   vector every 4 cycles) needs one group of 12 every 48 cycles: 624 / 48 = 13 slots, and its
+   64-bit bus lengthens each fetch, so SLOTS = 14 there (the smallest depth by this estimate;
+   no test-chip throughput test exists). With G of 4 or less its QR engine (one tile per 39
+   cycles) bounds it before the slots do. Neither new depth has been measured at the top level
+   yet (targets table).
 
 Record entries per engine
    An entry is held from the TILE_H tile's dispatch to the group's last vector at the
    distributor: fetch, the QR engine (about 175 cycles), the replay (129 cycles, the replay
    page) and the distributor's queues, about 400 cycles; at one group per 60 cycles about 7
    groups per engine: REC_DEPTH = 8 (the largest, a power of two) in both configurations.
+   With 8 slots at most 6 entries of an engine were in use at one group per 78 cycles; scaled to
+   one group per 60 cycles that is 7.8 of the 8, so the entries may bound the rate next once
+   the slots do not (estimate; REC_DEPTH_MAX is 8).
 
 Distributor queues
    A group's TILE_Y vectors leave its replay about 129 cycles after its record. The QR queue of
-   four tiles per engine lets an engine's output stage free at once, so the next record leaves
+   six tiles per engine lets an engine's output stage free at once, so the next record leaves
    at the engine's pace; the replay queue of two tiles lets a replay finish a group while the
    distributor sends the other engine's group. Without them each engine would pass one group
    per record-to-replay-output time, and a TILE_Y tile would leave at one vector per 4 cycles.
-   Four tiles cover the distributor's lag behind an engine (about 125 cycles) at the target rate
-   (one group per 60 cycles per engine), but not at the engine's full rate (one tile per 39
+   Four tiles covered the distributor's lag behind an engine (about 125 cycles) at the target
+   rate (one group per 60 cycles per engine), but not at the engine's full rate (one tile per 39
    cycles): there the queue fills, the engine's admission window (five tiles) closes and a tile
-   waits past its 40-cycle interval (``make run-top_qr_interval`` fails with 42 to 47 cycles
-   for four tiles behind a G = 12 job); six tiles would cover it (estimate).
+   waits past its 40-cycle interval (``make run-top_qr_interval`` failed with 42 to 47 cycles
+   for four tiles behind a G = 12 job, with the four-tile queue). The queue is now six tiles:
+   two more tiles give the engine 58 to 78 cycles more, against 37 cycles that engine 0's
+   output waited for the distributor in that run (estimate, not yet measured).
+
+Start of a job
+   The lanes' rate in ``make run-top_throughput`` is measured from the first vector a lane
+   takes. The first group's TILE_Y vectors leave its replay about 129 cycles after its record,
+   which leaves the QR engine with the TILE_H tile's vectors, and the tiles after them wait in
+   tile order: the lanes take the first four vectors and then wait about 120 cycles. The four
+   lanes at K = 10 take 4,096 vectors in at least 1,023 x 10 + 3 = 10,233 cycles, 4.5 cycles
+   inside 2.5 x 4,095; with that wait the figure is about (10,233 + 120) / 4,095 = 2.53 even if
+   nothing else stalls (estimate). Only a distributor that could send later groups' TILE_H
+   vectors ahead of the first group's TILE_Y vectors would shorten this, and the two QR engines
+   alone give one vector per 4.9 cycles, so part of the wait would remain.
 
 Lane FIFO depth
    LANE_DEPTH 2: a lane's next vector arrives 5 cycles after its pop (credit pulse, credit

@@ -174,10 +174,13 @@ What was run (record entries and TILE_Y dispatch)
    and open groups: no entry allocated twice, every TILE_Y tile on its group's engine, entry and
    generation, single-tile groups without an entry, every free report for an allocated entry of
    a closed group.
-   Top-level tests with this RTL, fixed seeds of ``dv/mk/dv_top.mk``: ``make
+   Top-level tests at the previous sizes (SLOTS 8 in both configurations, a QR queue of four
+   tiles), fixed seeds of ``dv/mk/dv_top.mk``: ``make
    run-top_e2e_4x4_qam64``, ``run-top_replay_random``, ``run-top_replay_abort``,
    ``run-top_replay_rd_err``, ``run-top_replay_store_full``, ``run-top_random_jobs``,
    ``run-top_errors``, ``run-top_backpressure``, ``run-top_unaligned``, ``run-top_reset_traffic``
    and ``run-top_rand_init`` pass on both configurations; ``run-top_latency`` passes. ``run-top_throughput`` compares all
    4,096 vectors and fails on its rate (3.257 cycles per vector, :doc:`../performance`);
    ``run-top_qr_interval`` fails on four tiles taken 42 to 47 cycles after the previous one.
+   At the present sizes (SLOTS 12 macro-cell, 14 test chip, six-tile QR queue) Verilator
+   -Wall and slang are clean; the top-level tests have not been run at them yet.

@@ -61,8 +61,8 @@ Ports
    - ``lane_dist_credit_i[NUM_LANES]`` (in): pulse per lane: one input FIFO entry freed
 
 Input queues
-   Each engine's QR vectors go into a queue (``vtm_fifo``) of four tiles (16 entries of header,
-   index, flags and z) and, with vector 0 of each tile, its R into a queue of four entries
+   Each engine's QR vectors go into a queue (``vtm_fifo``) of six tiles (24 entries of header,
+   index, flags and z) and, with vector 0 of each tile, its R into a queue of six entries
    (popped with the tile's last vector); each replay's vectors into a queue of two tiles (8
    entries). The queues take vectors whatever the head of the tile order is. Reason: a group's
    TILE_Y vectors come out of its replay about the replay's latency (129 cycles) after the
@@ -72,7 +72,12 @@ Input queues
    replay-output time (about 130 cycles per 12 vectors at G = 12). With it, records leave at the
    engine's pace and the replay works ahead; the replay queue lets a replay finish its vectors
    while the distributor still sends the other engine's group, so a TILE_Y tile then leaves at
-   one vector per cycle instead of the replay's one per four.
+   one vector per cycle instead of the replay's one per four. Six tiles, not four: at the
+   engine's full rate (one tile per 39 cycles, 4 x 3 tiles one per 29) the tiles that follow a
+   group's TILE_H tile arrive while its TILE_Y tiles are still in the replay (about 129 cycles
+   plus 16 per tile), and a four-tile queue filled and held the engine past its 40-cycle
+   interval (``make run-top_qr_interval`` with four tiles, :doc:`../known-issues`). Six is the
+   estimate of :doc:`../performance`; it has not yet been measured.
 
 Operation
    The head of the tile-order FIFO selects the engine and the queue (QR or replay); that
@@ -120,10 +125,13 @@ Checked
    record-free report (one cycle after a group's last vector, with its entry), one-hot lane
    strobes and consecutive sequence numbers. Verilator -Wall, slang and the Yosys elaboration
    with ``vtm_rz_dist`` as the top: clean.
-   Top-level tests with this RTL, fixed seeds of ``dv/mk/dv_top.mk``: ``make
+   Top-level tests at the previous sizes (SLOTS 8 in both configurations, a QR queue of four
+   tiles), fixed seeds of ``dv/mk/dv_top.mk``: ``make
    run-top_e2e_4x4_qam64``, ``run-top_replay_random``, ``run-top_replay_abort``,
    ``run-top_replay_rd_err``, ``run-top_replay_store_full``, ``run-top_random_jobs``,
    ``run-top_errors``, ``run-top_backpressure``, ``run-top_unaligned``, ``run-top_reset_traffic``
    and ``run-top_rand_init`` pass on both configurations; ``run-top_latency`` passes. ``run-top_throughput`` compares all
    4,096 vectors and fails on its rate (3.257 cycles per vector, :doc:`../performance`);
    ``run-top_qr_interval`` fails on four tiles taken 42 to 47 cycles after the previous one.
+   At the present sizes (SLOTS 12 macro-cell, 14 test chip, six-tile QR queue) Verilator
+   -Wall and slang are clean; the top-level tests have not been run at them yet.

@@ -126,12 +126,16 @@ Latency
    the replay path is idle. Last element or vector taken to free report: 1 cycle.
 
 Slots per configuration
-   vtm_top sets SLOTS (:doc:`../performance`, section on the replay path): 8 in both
-   configurations, the largest TB_SLOTS_MAX allows. A TILE_Y tile holds its slot from its
-   command until its last vector has gone to the replay, and its first vector waits for its
-   group's record (about 175 cycles after the TILE_H tile entered the QR engine); the estimate
-   there gives about 10 slots per engine for the macro-cell's throughput target (one tile every
-   20 cycles per engine), so 8 is below it.
+   vtm_top sets SLOTS (:doc:`../performance`, section on the replay path); TB_SLOTS_MAX is 16,
+   so the slot fields are 4 bits. A TILE_Y tile holds its slot from its command until its last
+   vector has gone to the replay, and its first vector waits for its group's record (about 175
+   cycles after the TILE_H tile entered the QR engine). Macro-cell: 12. The estimate there gives
+   about 10 slots per engine for the throughput target (one group of 12 every 60 cycles per
+   engine), and scaling the rate measured with 8 slots (one group per 78 cycles per engine) to
+   60 cycles gives 10.4; 12 leaves about 15 % margin. Test chip: 14. Its one lane takes a group
+   of 12 every 48 cycles (K up to 4); the same scaling gives 13, and the 64-bit bus makes each
+   fetch longer. Both values are design estimates; neither configuration has been measured at
+   its new depth at the top level.
 
 Checker (``dv/checkers/vtm_tile_buf_chk.sv``)
    ``vtm_hs_chk`` on the command, QR and replay interfaces; commands for a built slot that is
@@ -149,10 +153,14 @@ Checker (``dv/checkers/vtm_tile_buf_chk.sv``)
 What was run
    Verilator -Wall and slang (the Makefile's flags) with ``vtm_tile_buf`` as the top, and the
    Yosys elaboration of the Makefile (no latch, loop, undriven or multiply driven net): clean.
-   Verible format check on every file of the unit. Unit tests at SLOTS = 8 (the wrappers'
-   value): ``make run-tb_tilebuf``, ``run-tb_tilebuf_perf``, ``run-tb_tilebuf_reset`` and their
+   Verible format check on every file of the unit. Unit tests at the wrappers' values, SLOTS =
+   12 with AXI_DW = 128 and SLOTS = 14 with AXI_DW = 64 (4-bit slot fields, every slot used):
+   ``make run-tb_tilebuf``, ``run-tb_tilebuf_perf``, ``run-tb_tilebuf_reset`` and their
    ``_dw64`` forms pass, and so do ``run-tb_tilebuf_y``, ``run-tb_tilebuf_y_reset`` and their
    ``_dw64`` forms, whose scoreboard checks the order of the Contract above (each kind in
    command order, no TILE_Y tile before an older TILE_H tile has started). With a planted bug
    (a TILE_H slot started before it is complete, in a copy of ``vtm_tb_slot_ctrl``)
    ``run-tb_tilebuf`` fails at cycle 21 on the checker's bank-conflict assertion.
+   With a planted bug at SLOTS = 12 (the command's slot compared on its low three bits only,
+   in a copy of ``vtm_tb_slot_ctrl``) ``run-tb_tilebuf`` fails: its cycle watchdog reports no
+   progress for 2,000 cycles in every phase.

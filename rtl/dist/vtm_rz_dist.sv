@@ -1,6 +1,6 @@
 // vtm_rz_dist: R/z distributor from the QR engines and rotation replays to the detection lanes.
 // Function: the head of the tile-order FIFO (engine and kind per tile, dispatch order) names the
-//   source of the next tile: the engine's QR output (TILE_H, through a queue of four tiles) or its
+//   source of the next tile: the engine's QR output (TILE_H, through a queue of six tiles) or its
 //   replay (TILE_Y, a queue of two tiles), queues filled at the sources' pace; vectors in order,
 //   the last pops the entry, so tiles follow each other with no gap. R is kept per (engine,
 //   record entry) in a vtm_ram_1r1w, written by vector 0 of a TILE_H tile that opens a group and
@@ -60,7 +60,7 @@ module vtm_rz_dist
   localparam int unsigned RStoreDepth = NUM_QR * REC_DEPTH;
   localparam int unsigned RStoreAw = $clog2(RStoreDepth);
   localparam int unsigned RepQueueDepth = 2 * Y_PER_TILE;
-  localparam int unsigned QrQueueTiles = 4;
+  localparam int unsigned QrQueueTiles = 6;
   localparam int unsigned QrQueueDepth = QrQueueTiles * Y_PER_TILE;
 
   // The vector taken from either source, in one format.
@@ -146,6 +146,9 @@ module vtm_rz_dist
   // a group's TILE_Y vectors come out of the replay about its latency (129 cycles) after the
   // record, and without the queue the engine would hold its next tile (and record) until the
   // distributor has sent the group, one group per engine every record-to-replay-output time.
+  // Six tiles: at the engine's full rate (one tile per 39 cycles) the tiles that follow a
+  // group's TILE_H tile arrive while its TILE_Y tiles are still in the replay (about 129 cycles
+  // plus 16 per tile); a shallower queue fills and holds the engine past its 40-cycle interval.
   for (genvar e = 0; e < NUM_QR; e++) begin : gen_qr_queue
     vtm_rep_vec_t                                 hq_in;
     vtm_dist_rword_t                              hr_in;

@@ -213,7 +213,7 @@ package vtm_pkg;
   localparam int unsigned TB_ELEM_W = $clog2(TB_SLOT_ELEMS);
   // Slots per tile buffer: a parameter of vtm_tile_buf (SLOTS, 2 .. TB_SLOTS_MAX, chosen per
   // configuration by vtm_top); the slot index fields below are sized for the largest.
-  localparam int unsigned TB_SLOTS_MAX = 8;
+  localparam int unsigned TB_SLOTS_MAX = 16;
   localparam int unsigned TB_SLOT_W = $clog2(TB_SLOTS_MAX);
 
   // ---------------------------------------------------------------------------------------------

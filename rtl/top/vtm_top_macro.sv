@@ -79,7 +79,7 @@ module vtm_top_macro
       .TRACE_DEPTH  (2048),
       .REORDER_DEPTH(64),
       .LANE_DEPTH   (2),
-      .SLOTS        (8),
+      .SLOTS        (12),
       .REC_DEPTH    (8)
   ) u_top (
       .clk_i           (clk_i),

@@ -79,7 +79,7 @@ module vtm_top_testchip
       .TRACE_DEPTH  (64),
       .REORDER_DEPTH(16),
       .LANE_DEPTH   (2),
-      .SLOTS        (8),
+      .SLOTS        (14),
       .REC_DEPTH    (8)
   ) u_top (
       .clk_i           (clk_i),
