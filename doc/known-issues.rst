@@ -80,6 +80,18 @@ Limits of the design as built
   (``make run-tb_lane_latency``, seed 107: 4 x 4 256-QAM K = 16: 200 cycles of 211; 4 x 4
   64-QAM K = 10: 144 of 157; 4 x 4 64-QAM K = 4: 92 to 96 of 103; smallest margin 7 cycles).
 
+- Direction store full: the rotation replay always takes a record (``qr_rep_ready_o`` is 1),
+  because the job manager allocates a record entry to a group before it dispatches the group's
+  TILE_H tile and holds the tile while its engine has no free entry. A full store therefore
+  stalls the job manager's dispatch of TILE_H tiles, not the QR engine at its record port;
+  stalling the engine there could deadlock (its older tiles' vectors and the replay's vectors
+  leave through the distributor in dispatch order). ``top_replay_store_full`` checks the held
+  TILE_H tiles.
+- Tile slots: SLOTS = 12 (macro cell) and 14 (test chip) are sized by estimate
+  (:doc:`performance`); the increase from 8 did not change the measured throughput, and no
+  test measures the test chip's rate with groups above four vectors, so the test chip's 14
+  slots are not shown to be the smallest that sustain its lane.
+
 Specification and package
 -------------------------
 
@@ -94,27 +106,28 @@ These tests are in ``make test`` and fail; ``dv/known_failures.txt`` lists the s
 reports them without failing. Figures from ``make test`` on a clean clone.
 
 - ``top_throughput`` (seed 111): the specified job (4 x 4 64-QAM K = 10, 4,096 vectors, 12
-  subcarriers per H) completes bit-exact, but the lanes take one vector every 3.257 cycles
-  (target 2.5). Read utilisation 53.4 % and write 60.0 % at the target rate are below their
-  targets (60 %, 75 %). At most 6 of the 8 record entries of an engine are in use during the
-  job; the design estimate of :doc:`performance` ("Replay path: design figures") puts the limit
-  at the eight tile slots per engine (about 3.0 cycles per vector). These figures are from
-  SLOTS = 8 and a four-tile QR queue in the distributor; the present RTL (SLOTS = 12, six-tile
-  queue) has not been measured yet. Even with no stall after the first group, the lanes wait
-  about 120 cycles for the first group's TILE_Y vectors (the replay's latency after the
-  record), which by the estimate of :doc:`performance` ("Start of a job") leaves the figure
-  near 2.53 over this job.
+  subcarriers per H) completes bit-exact, but the lanes take one vector every 3.242 cycles
+  (target 2.5; best figure, SLOTS = 12 and a six-tile QR queue in the distributor: 4,096
+  vectors in 13,278 cycles from the first one a lane took). Read utilisation 53.4 % and write
+  60.0 % at the target rate are below their targets (60 %, 75 %). Two attempts: with SLOTS = 8
+  and a four-tile queue the figure was 3.244 to 3.257, so more tile slots and a deeper queue
+  did not move it, and the estimate of :doc:`performance` that the slots were the limit is
+  wrong. The 341 groups take 13,278 cycles, about 78 cycles per group per engine, twice the QR
+  engine's interval; at most 7 of the 8 record entries of an engine were in use and the entries
+  were never all taken. The bubble that halves the engines' rate is not found. Even with no
+  stall after the first group the lanes wait about 120 cycles for the first group's TILE_Y
+  vectors (the replay's latency after the record), which by the estimate of :doc:`performance`
+  ("Start of a job") leaves about 2.53 cycles per vector over this job, so the target as
+  measured (from the first vector taken) needs the start-up wait hidden as well.
 
-- ``top_qr_interval`` (seed 112): with the rotation replay in the design, four 4 x 3 tiles of
-  a G = 4 job are kept waiting by their QR engine (first element valid, engine not ready) and
-  taken 42, 42, 47 and 47 cycles after the engine's previous tile (target 40): engine 0 tile
-  offered at cycle 4050, taken at 4063; engine 1 offered 4055, taken 4068; engine 0 offered
-  4092, taken 4110; engine 1 offered 4097, taken 4115. Every H-in to R-out latency is within
-  200 cycles (at most 195), and the G = 12 job's TILE_H tiles meet the interval. The cause (the
-  engine's admission of a 4 x 3 tile) is not established. The engines' outputs waited 37 and
-  26 cycles for the distributor in that run; the estimate of :doc:`performance` ("Distributor
-  queues") attributes this to the four-tile QR queue filling behind the G = 12 job's TILE_Y
-  tiles. The queue is now six tiles; the test has not been run with it yet.
+- ``top_qr_interval`` (seed 112): it passed before the rotation replay was in the design. With
+  the replay, tiles of G = 4 jobs that follow the G = 12 job are kept waiting by their QR engine
+  (first element valid, engine not ready) and taken 42 to 48 cycles after the engine's previous
+  tile (target 40), 3 x 3, 4 x 3 and 4 x 4 sizes alike. Every H-in to R-out latency is within
+  200 cycles, and the G = 12 job's TILE_H tiles meet the interval. Two attempts: the
+  distributor's per-engine QR queue went from four tiles to six, which did not remove the
+  misses. The cause (the engine's admission or its output waiting for the distributor while
+  the replay's vectors of the older groups come out) is not established.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 
@@ -136,10 +149,6 @@ Targets not met and checks not run
   and the write DMA; the DP unit and the whole lane were not synthesized.
 - ``make synth`` (macro-cell top) and ``make pnr`` (test-chip top through the layout flow) have
   not been run; the gate-level simulation of a synthesized netlist has not been run.
-- CI time: the figures measured for ``make lint`` and for ``make elab`` without
-  ``vtm_top_macro`` are in the README's build section, with their conditions; ``make test`` and
-  ``.ci/run`` were not measured after the changes to the build, so the ten-minute aim is not
-  shown to be met.
 - The detection lane is not verilated as a hierarchical block (Verilator ``hier_block`` on
   ``vtm_lane``) in the top-level testbench: Verilator 5.052 verilates a hierarchical block
   with ``--lib-create`` and every source file of the build, keeps the testbench packages in that
@@ -154,7 +163,8 @@ Targets not met and checks not run
   formal proofs beyond the FIFO, round-robin arbiter and credit counter are not set up. The
   covergroups of the top-level environment are reported by ``make dv-top-coverage`` and are
   partly hit (NT x constellation x K 109 of 256 bins; ring states idle, draining and aborting
-  never seen).
+  not seen in that report, which predates ``top_ring_drain``; ``make dv-top-coverage`` was not
+  run since).
 - Planted-bug runs were made once each on copies of the design (wrong LLR bit, dropped AXI beat,
   late interrupt at the top; wrong LLR bit, reversed tie order, dropped credit in the lane;
   wrong CORDIC direction, wrong normalisation constant, dropped record flag, dropped tile-buffer
@@ -164,17 +174,11 @@ Targets not met and checks not run
   caught by ``top_replay_random`` through the LLRs), and each was caught; they are not kept as a
   make target.
 
-- ``top_ring_wrr`` and ``top_ring_drain`` (weighted round-robin, drain with active jobs, abort
-  with a descriptor read outstanding; both configurations) are written and pass Verilator's
-  parser and elaboration (lint of the testbench in both configurations), but no top-level
-  simulator could be built for them yet, so they have not run; they are run by name only and
-  enter ``make test`` once they pass. The planted bug meant for ``top_ring_wrr`` (``vtm_wrr_arb``
-  keeping a turn for WEIGHT + 1 tiles) has not been run either. Not run for the same reason:
-  the four performance and corner-case tests after their change from hierarchical references to
-  the bound probe ``vtm_top_probe``, ``make elab`` of ``vtm_top_macro`` with
-  ``dv/scripts/vtm_elab.py`` (run on ``vtm_top_testchip``, ``vtm_lane`` and ``vtm_qr_engine``),
-  and ``make test`` as a whole after the changes to the build (shared-build stage, ``-Os`` for
-  the cell testbenches); ``make test`` is not measured on 8 or on 2 cores.
+- CI time: the aim is ten minutes and the target of the build work was ``.ci/run`` within 12
+  minutes on 8 cores and within 45 on 2. Not met: the figure measured on 8 cores is in the
+  README's build section; the 2-core figure was not measured. The Yosys check of
+  ``vtm_top_macro`` (``dv/scripts/vtm_elab.py``, no flattening) needs 2.2 GB instead of 9 GB but
+  took 19 minutes on a shared machine; ``.ci/run`` runs it beside ``make test``.
 
 Verification not written
 ------------------------

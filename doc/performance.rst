@@ -22,13 +22,13 @@ engine and of the lane are in the next section.
        sustained over a 4,096-vector job with 12 subcarriers per H, with read utilization below
        60% and write utilization below 75% against a 40-cycle memory model."
      - ``make run-top_throughput``
-     - **not met** (seed 111): the lanes take the 4,096 vectors in 13,339 cycles from the first
-       to the last, 3.257 cycles per vector (target 2.5); doorbell to interrupt 13,983 cycles.
-       Read 1.335 beats per vector, 53.4 % at the target rate (39.0 % of the cycles measured):
-       met. Write 1.500 beats per vector, 60.0 % at the target rate (43.8 % measured): met. At
-       most 6 of the 8 record entries of an engine are in use, so the entries are not what limits
-       the rate. The test fails (:doc:`known-issues`). Measured with SLOTS = 8 and a four-tile
-       QR queue in the distributor; the present sizes (12, six tiles) are not yet measured.
+     - **not met** (seed 111): the lanes take the 4,096 vectors in 13,278 cycles from the first
+       to the last, 3.242 cycles per vector (target 2.5); doorbell to interrupt 13,921 cycles.
+       Read 1.335 beats per vector, 53.4 % at the target rate (39.2 % of the cycles measured):
+       met. Write 1.500 beats per vector, 60.0 % at the target rate (44.0 % measured): met. At
+       most 7 of the 8 record entries of an engine are in use. SLOTS = 12 and a six-tile QR
+       queue in the distributor; with SLOTS = 8 and four tiles the figure was 3.244 to 3.257, so
+       the slots are not what limits the rate (below). The test fails (:doc:`known-issues`).
    * - "Each QR engine keeps its 40-cycle interval, with H-in to R-out latency within 200
        cycles."
      - ``make run-top_qr_interval``
@@ -37,12 +37,16 @@ engine and of the lane are in the next section.
        waiting by their engine and taken 42, 42, 47 and 47 cycles after the engine's previous
        tile (target 40); H-in to R-out at most 195 cycles (4 x 4), met; the G = 12 job's TILE_H
        tiles: 39 cycles at most for a tile kept waiting, H-in to R-out 175 to 195 cycles.
-       Measured with the four-tile QR queue; the six-tile queue is not yet measured
+       Those figures are with the four-tile QR queue; with six tiles the test still fails, with
+       eight tiles (3 x 3, 4 x 3, 4 x 4) taken 42 to 48 cycles after the previous tile
    * - "A single-vector job finishes within 700 cycles from doorbell to interrupt."
      - ``make run-top_latency``
      - met (seed 107): worst 594 cycles, at 4 x 4 256-QAM K = 16; no size above 700
    * - "Enabling trace and all counters costs no more than 1% of throughput."
-     - none (trace and counters not built)
+     - ``make run-top_dbg_cost`` (macro-cell, seed 126): the same 4,096-vector 4 x 4 64-QAM
+       K = 10 job with everything disabled and with the trace and every counter enabled: 24,373
+       and 24,370 cycles (within 1 %). The job has G = 4, not the G = 12 of the throughput
+       target (:doc:`known-issues`)
      - not measurable
 
 When a result is recorded it is entered beside its target, in cycles of the core clock, with the
@@ -123,8 +127,9 @@ Tile slots per engine
    vector every 4 cycles) needs one group of 12 every 48 cycles: 624 / 48 = 13 slots, and its
    64-bit bus lengthens each fetch, so SLOTS = 14 there (the smallest depth by this estimate;
    no test-chip throughput test exists). With G of 4 or less its QR engine (one tile per 39
-   cycles) bounds it before the slots do. Neither new depth has been measured at the top level
-   yet (targets table).
+   cycles) bounds it before the slots do. With SLOTS = 12 ``make run-top_throughput`` measured
+   3.242 cycles per vector, against 3.244 to 3.257 with 8: the estimate above is wrong about
+   what limits the rate, and the test chip's 14 slots are not measured at all.
 
 Record entries per engine
    An entry is held from the TILE_H tile's dispatch to the group's last vector at the
@@ -147,7 +152,9 @@ Distributor queues
    waits past its 40-cycle interval (``make run-top_qr_interval`` failed with 42 to 47 cycles
    for four tiles behind a G = 12 job, with the four-tile queue). The queue is now six tiles:
    two more tiles give the engine 58 to 78 cycles more, against 37 cycles that engine 0's
-   output waited for the distributor in that run (estimate, not yet measured).
+   output waited for the distributor in that run. Measured with six tiles,
+   ``make run-top_qr_interval`` still fails (42 to 48 cycles for eight tiles), so this estimate
+   does not explain the misses either.
 
 Start of a job
    The lanes' rate in ``make run-top_throughput`` is measured from the first vector a lane

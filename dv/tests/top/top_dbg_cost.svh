@@ -5,8 +5,8 @@
 // enabled in wrap mode with every event kind and ring passing the filter, and the capture armed
 // on one of the job's vectors. The cycles from the doorbell's APB setup to the rise of
 // irq_done_o are compared: enabled at most 1.01 times disabled. The job is 4x4 64-QAM, K = 10,
-// 4,096 vectors, G = 4: the specified job has G = 12, which this tree refuses (it needs the
-// rotation replay, not built here); the report line says so. Macro-cell configuration.
+// 4,096 vectors, G = 4, not the G = 12 job of the throughput target (two runs of that job would
+// pass the test's time limit); the report line says so. Macro-cell configuration.
 class top_dbg_cost extends top_dbg_base;
   function new(vtm_env env_i);
     super.new("top_dbg_cost", env_i);
@@ -71,7 +71,10 @@ class top_dbg_cost extends top_dbg_base;
     vtm_tb_report::check(v >= c_on, $sformatf("enabled run: CYCLES %0d below the run's %0d", v, c_on
                          ));
     vtm_tb_report::info($sformatf(
-                        "debug cost: %0dx%0d 64-QAM K=%0d %0d vectors G=%0d (largest G this tree accepts; the specified job has G=12 and needs the rotation replay): %0d cycles disabled, %0d enabled (%0.3f %%), limit 1 %%",
+                        {
+                          "debug cost: %0dx%0d 64-QAM K=%0d %0d vectors G=%0d (not the G=12 job of ",
+                          "the target): %0d cycles disabled, %0d enabled (%0.3f %%), limit 1 %%"
+                        },
                         a.nr,
                         a.nt,
                         a.k,

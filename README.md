@@ -17,35 +17,37 @@ fail and the targets not met are listed in `doc/known-issues.rst`.
   per job (within the configuration's K_MAX and largest constellation).
 - CORDIC QR decomposition (2D, Householder 3D and 4D/2D processors with coarse rotation), one
   4x4 H with four y vectors per about 40 cycles per engine.
+- Rotation replay: the direction bits of each H are stored and applied to the group's further y
+  vectors (one y vector per 4 cycles per engine), so G, the subcarriers per H, is 1 to 4096.
 - Soft-output K-Best detection with discarded-path selection and the relaxed fill rule; 8-bit
   LLRs with a programmable scale, clip and sign.
 - Descriptor rings (64-byte descriptors) with doorbells, weighted round-robin between rings,
-  two jobs in flight per ring, drain, abort, per-job error reporting, status write-back and
-  level interrupts.
+  two jobs in flight per ring, drain, abort, single-step, per-job error reporting, status
+  write-back and level interrupts.
+- Debug and observability: 80 performance counters (freeze, clear, preload, overflow
+  interrupt), a time-stamped trace RAM (filters, stop-when-full or wrap, trace-full interrupt),
+  capture of one vector's R, z, survivor list and LLRs; APB byte strobes honoured.
 - One AXI4 manager (bursts up to 16 beats, 16 reads and 8 writes in flight; H and y at any
   4-byte address, LLRs at any byte) and one APB4 subordinate on its own clock.
 
-## Not built yet
-
-See `doc/known-issues.rst`: the rotation replay (so G, the vectors per H, is at most 4), and the
-debug unit (performance counters, trace, capture; their register windows answer PSLVERR).
-Single-step is built in the job manager but not yet tested.
+Every feature of the first release is built; the targets it misses and the tests that fail are
+listed in `doc/known-issues.rst`.
 
 ## Block diagram
 
 ```
- APB4 --vtm_apb_cdc--> vtm_regs
+ APB4 --vtm_apb_cdc--> vtm_regs <------ vtm_dbg (counters, trace, capture)
                           |
                      vtm_job_mgr --fetch--> vtm_rd_dma <==AXI4 AR/R==>
                       |   |   | tile order      | beats by read ID
                       |   |   |                 v
-                      |   |   |       vtm_tile_buf[e] (ping-pong, per QR engine)
-                      |   |   |                 | H row by row, then the y elements
-                      |   |   |                 v
-                      |   |   |       vtm_qr_engine[e] (CORDIC 2D / 3D / 4D-2D)
-                      |   |   |                 | R, z
-                      |   |   |                 v
-                      |   |   +-----> vtm_rz_dist (sequence numbers, reorder slots, credits)
+                      |   |   |       vtm_tile_buf[e] (SLOTS tile slots, per QR engine)
+                      |   |   |          | H and first y's       | further y's
+                      |   |   |          v                       v
+                      |   |   |   vtm_qr_engine[e] --record--> vtm_rot_replay[e]
+                      |   |   |          | R, z                  | z
+                      |   |   |          v                       v
+                      |   |   +-----> vtm_rz_dist (R per group, sequence numbers, credits)
                       |   |                     | R + z + tags
                       |   |                     v
                       |   |           vtm_lane[l] (K-Best levels, discarded paths, LLR unit)
@@ -66,7 +68,9 @@ Single-step is built in the job manager but not yet tested.
 | descriptor rings | 8 | 2 |
 | AXI data width | 128 | 64 |
 | output reorder entries | 64 | 16 |
-| trace depth (parameter only) | 2048 | 64 |
+| trace entries | 2048 | 64 |
+| tile slots per QR engine | 12 | 14 |
+| record entries per QR engine | 8 | 8 |
 
 ## Repository
 
