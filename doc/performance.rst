@@ -41,12 +41,12 @@ engine and of the lane are in the next section.
        eight tiles (3 x 3, 4 x 3, 4 x 4) taken 42 to 48 cycles after the previous tile
    * - "A single-vector job finishes within 700 cycles from doorbell to interrupt."
      - ``make run-top_latency``
-     - met (seed 107): worst 594 cycles, at 4 x 4 256-QAM K = 16; no size above 700
+     - met (seed 107): worst 596 cycles, at 4 x 4 256-QAM K = 16; no size above 700
    * - "Enabling trace and all counters costs no more than 1% of throughput."
      - ``make run-top_dbg_cost`` (macro-cell, seed 126): the same 4,096-vector 4 x 4 64-QAM
-       K = 10 job with everything disabled and with the trace and every counter enabled: 24,373
-       and 24,370 cycles (within 1 %). The job has G = 4, not the G = 12 of the throughput
-       target (:doc:`known-issues`)
+       K = 10 job with everything disabled and with the trace and every counter enabled: 20,097
+       and 20,258 cycles, 0.80 % (limit 1 %), doorbell to interrupt. The job has G = 4, not the
+       G = 12 of the throughput target (:doc:`known-issues`)
      - not measurable
 
 When a result is recorded it is entered beside its target, in cycles of the core clock, with the

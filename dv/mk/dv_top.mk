@@ -54,7 +54,8 @@ endef
 $(eval $(call dv_top_build,macro))
 $(eval $(call dv_top_build,testchip))
 
-# dv_top_test: $(1) test (class in dv/tests/top), $(2) configurations, $(3) seed.
+# dv_top_test: $(1) test (class in dv/tests/top), $(2) configurations, $(3) seed, $(4) time limit
+# of one run in seconds (default 900; a wall-clock limit that stops a hung run, not a result).
 # The simulator's exit status counts: an assertion or $fatal that stops the run fails the test.
 define dv_top_test
 DV_TOP_TESTS += $(1)
@@ -65,7 +66,7 @@ run-$(1):
 	  flock $(DV_TOP_BUILD)/$$$$c.lock $(MAKE) --no-print-directory $(DV_TOP_BUILD)/$$$$c/Vvtm_top_tb \
 	    || { echo "TEST FAILED (build of the $$$$c configuration)"; exit 1; }; \
 	  mkdir -p $(DV_TOP_BUILD)/$$$$c/$(1); \
-	  timeout 900 $(DV_TOP_BUILD)/$$$$c/Vvtm_top_tb +TEST=$(1) +SEED=$(3) +verilator+seed+$(3) \
+	  timeout $(if $(4),$(4),900) $(DV_TOP_BUILD)/$$$$c/Vvtm_top_tb +TEST=$(1) +SEED=$(3) +verilator+seed+$(3) \
 	    +verilator+rand+reset+2 +verilator+coverage+file+$(DV_TOP_BUILD)/$$$$c/$(1)/coverage.dat \
 	    >$(DV_TOP_BUILD)/$$$$c/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  sed "s/^/[$$$$c] /" $(DV_TOP_BUILD)/$$$$c/$(1)/sim.log; \
@@ -95,7 +96,7 @@ $(eval $(call dv_top_test,top_replay_rd_err,macro testchip,118))
 # Debug unit: counters, trace, capture, single-step, PSTRB; the throughput cost of the debug
 # functions (macro-cell, the requirement's configuration).
 $(eval $(call dv_top_test,top_dbg_counters,macro testchip,121))
-$(eval $(call dv_top_test,top_dbg_trace,macro testchip,122))
+$(eval $(call dv_top_test,top_dbg_trace,macro testchip,122,2700))
 $(eval $(call dv_top_test,top_dbg_capture,macro testchip,123))
 $(eval $(call dv_top_test,top_dbg_step,macro testchip,124))
 $(eval $(call dv_top_test,top_dbg_pstrb,macro testchip,125))

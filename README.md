@@ -108,47 +108,38 @@ two parameter sets) side by side, then runs the suite. A test on the known-failu
 (`dv/known_failures.txt`, also in `doc/known-issues.rst`) is reported and does not fail the run;
 any other failure does.
 
-Measured on this project's machine (8 cores, 24 GB), shared with other builds and tests running
-at the same time (load average given):
-
-- `make lint`: 92 s with the default 8 jobs (load 4 to 5); 173 s on two cores
-  (`taskset -c 0,1`, load 12 to 14).
-- `make elab` without `vtm_top_macro` (`make -j 8 elab-<top> ...`): 102 s with 8 jobs (load 5
-  to 6; the longest tops `vtm_lane` 102 s and `vtm_top_testchip` 87 s); 139 s on two cores
-  (load about 5). `vtm_top_testchip` alone on the idle machine: 60 s and 1.6 GB flat
-  (`make elab-vtm_top_testchip`), 152 s and 0.36 GB with `dv/scripts/vtm_elab.py`; with the
-  script, `vtm_lane` at the macro cell's parameters 213 s and 0.40 GB, `vtm_qr_engine` 25 s and
-  0.15 GB (load about 5).
-- C++ optimisation of the simulators (`make run-tb_qr_random` with `TB_QR_VL_EXTRA`, its build
-  at two compile jobs, load 12 to 20): `-O0` built in about 66 s and ran 111 s, `-O1` about
-  140 s and 3.3 s, `-O2` about 139 s and 3.0 s, `-Os` about 98 s and 4.8 s; so the suite keeps
-  `-O1`. The cell testbenches build faster with `-Os` at no cost in run time
-  (`dv/mk/common.mk`) and use it. Hot code at `-O1` with the once-run code at Verilator's
-  default `-O0` (`-MAKEFLAGS OPT_FAST=-O1`) built in 50 to 63 s against 54 to 59 s for
-  `-CFLAGS -O1` (load 4 to 6): no difference beyond the noise.
-- The 18 cell tests with `-Os`: 18 passed, two at a time, 3 min 24 s (load about 5).
-
-Not run after these changes, so no figure is given: `make elab` of `vtm_top_macro`, `make test`
-as a whole (on 8 or on 2 cores), and `.ci/run`; `doc/known-issues.rst` lists what has not run.
+`.ci/run` on a clean clone with an empty HOME, on this project's 8-core machine with one other
+simulation running: 2,122 s (35 minutes) in all, above the ten-minute aim; `make lint` about 2
+minutes, then `make test` (95 tests passed, the 2 listed known failures reported) with
+`make elab` beside it (the Yosys check of `vtm_top_macro` alone took 1,296 s in 2.2 GB). Not
+measured on 2 cores. Earlier figures of single steps, with their conditions: `make lint` 92 s on
+8 jobs and 173 s on two cores (`taskset -c 0,1`, shared machine); the C++ optimisation of the
+simulators stays at `-O1` (`-O0` builds `tb_qr_random` in about 66 s but runs it in 111 s
+against 3.3 s), and the cell testbenches use `-Os` (builds about 20 % faster, runs no slower).
 
 ## Measured results
 
-Figures come from the make target named beside them; `doc/synthesis.rst` and
-`doc/performance.rst` give the conditions.
+Figures come from the make target named beside them (`.ci/run` on a clean clone, fixed seeds);
+`doc/performance.rst`, `doc/synthesis.rst` and `doc/known-issues.rst` give the conditions.
 
-- Single-vector job, doorbell to interrupt (`make run-top_latency`, macro-cell): worst 594
+- Single-vector job, doorbell to interrupt (`make run-top_latency`, macro-cell): worst 596
   cycles (4x4 256-QAM K=16) against the 700-cycle target; met for every size.
-- QR engines at the top (`make run-top_qr_interval`): 40-cycle interval kept, H-in to R-out
-  latency up to 196 cycles (target 200). Engine alone (`make run-tb_qr_perf`): mean interval
-  39.33 cycles, latency up to 196 cycles.
-- Throughput (`make run-top_throughput`): **not met**. The specified job (G = 12) is refused
-  because the rotation replay is not built; with G = 4 the four lanes take one vector every
-  5.81 cycles (target 2.5).
-- Detection lane (`make run-tb_lane_latency`): 143 to 144 cycles at 4x4 64-QAM K=10, 199 cycles
-  at 4x4 256-QAM K=16; one DP-bound size misses its latency target by one cycle, and two sizes
-  miss one vector every max(K,4) cycles by one or two cycles in 31 (`doc/known-issues.rst`).
-- Synthesis on asap7 at 2 ns before placement: the QR engine (`make syn-qr`, 389,903 cells,
-  +275.6 ps at the slow corner) and one lane level stage (`make syn-lane-level`, +34.1 ps) meet
-  setup; the lane's LLR unit (`make syn-lane-llr`) misses by 29.5 ps; the system units
-  (`make syn-unit UNIT=<unit>`, `doc/synthesis.rst`) met setup before their latest changes.
-  The tops (`make synth`, `make pnr`) have not been run.
+- Throughput (`make run-top_throughput`, macro-cell, 4x4 64-QAM K=10, 4,096 vectors, G=12,
+  40-cycle memory): **not met**: the lanes take one vector every 3.242 cycles (target 2.5);
+  read utilisation 53.4 % and write 60.0 % at the target rate meet their targets (60 %, 75 %).
+- QR engines at the top with the replay running (`make run-top_qr_interval`): **not met**:
+  tiles behind a G=12 job are taken 42 to 48 cycles after the previous tile (target 40); H-in
+  to R-out latency within 200 cycles. Engine alone (`make run-tb_qr_perf`): latency 175 cycles
+  for an isolated 4x4 tile, up to 196 on a 40-cycle grid, mean back-to-back interval 38.03.
+- Rotation replay alone (`make run-tb_replay_perf`): one y vector every 4.000 cycles for every
+  size, 127 cycles from input to output.
+- Debug cost (`make run-top_dbg_cost`, macro-cell): 0.80 % more cycles with the trace and all
+  counters enabled (limit 1 %), on a G=4 job, not the G=12 job of the target.
+- Detection lane (`make run-tb_lane_latency`): 92 to 96 cycles at 4x4 64-QAM K=4 (limit 103),
+  144 at K=10 (157), 200 at 4x4 256-QAM K=16 (211); every size keeps one vector every max(K,4)
+  cycles (`make run-tb_lane_interval`).
+- Synthesis on asap7 at 2 ns before placement: the QR engine (`make syn-qr`) 382,900 cells,
+  +292.0 ps at the slow corner, against an area target of 130,000 cells per engine (**not
+  met**); one lane level stage (`make syn-lane-level`) +34.1 ps; the lane's LLR unit
+  (`make syn-lane-llr`) missed by 29.5 ps before its input was registered and has not been run
+  since. The tops (`make synth`, `make pnr`) have not been run.
