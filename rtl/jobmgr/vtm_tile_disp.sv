@@ -144,9 +144,9 @@ module vtm_tile_disp
 
   // ---------------------------------------------------------------------------------------------
   // Which rings' tiles can go. A ring with tiles left requests while its generator computes the
-  // next tile (it keeps its weighted turn); once the tile is offered, it requests only if the
-  // tile can go, so a TILE_H tile waiting for a record entry or a slot does not hold the turn
-  // and the other rings' tiles (among them the TILE_Y tiles that free entries) flow. A ring that
+  // next tile (it keeps its weighted turn); an offered tile that cannot go (a TILE_H tile
+  // waiting for a record entry or a slot) drops the request while another ring's tile can go,
+  // so the other rings' tiles (among them the TILE_Y tiles that free entries) flow. A ring that
   // dropped out is served with its full weight at its next turn.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
