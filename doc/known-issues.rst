@@ -136,15 +136,13 @@ Targets not met and checks not run
 
 - Throughput target: see ``top_throughput`` above.
 - QR engine interval with the replay running: see ``top_qr_interval`` above.
-- ``make syn-lane-llr`` (the lane's last-level and LLR unit alone, asap7, 2 ns, before
-  placement): run twice; worst slow-corner setup slack -204.4 ps on the first run and -29.5 ps on
-  the second (final RTL), from the input ``lvl_llr_kb_i`` into the first-child block's first
-  register (``u_fc.s1_q`` of ``vtm_kb_fc``), with the 30 % port budget of ``syn/lane``. The
-  unit now registers that input (a two-entry ``vtm_fifo`` in front of the first-child block, one
-  cycle of latency), so the path starts at a flop; ``make syn-lane-llr`` has not been run on
-  that RTL, so whether the unit meets 2 ns is not known.
-  ``make syn-lane-level`` meets 2 ns (+34.1 ps), on the RTL before its last edit (a logically
-  equal pass condition, not synthesized again).
+- Detection lane synthesis: the lane's parts meet 2 ns on asap7 before placement, ``make
+  syn-lane-llr`` (the last-level and LLR unit alone, input ``lvl_llr_kb_i`` now registered)
+  +205.6 ps and ``make syn-lane-level`` (one level stage) +144.5 ps at the slow corner, but the
+  whole lane is not timed: ``make syn-unit UNIT=vtm_lane`` at the macro-cell parameters was
+  stopped by the out-of-memory killer after 65 minutes at 5.9 GB, on a machine whose memory the
+  other builds had used up (:doc:`units/vtm_lane`, section "Synthesis of the whole lane"); a second run with the
+  test-chip lane parameters had not started for want of a large-build slot.
 - ``make syn-unit`` figures of ``doc/synthesis.rst`` predate the last changes of the job manager
   and the write DMA; the DP unit and the whole lane were not synthesized.
 - ``make synth`` (macro-cell top) and ``make pnr`` (test-chip top through the layout flow) have

@@ -92,7 +92,16 @@ vtm_rz_dist         3,682   0      392.8      input jm_dist_order_engine_i to ou
                                               jm_dist_order_ready_o (9)
 vtm_out_reorder     7,925   6      446.8      input lane_rob_valid_i[2] to output
                                               lane_rob_ready_o[2] (7)
+vtm_lane            --      --     --         not finished: Yosys stopped by the out-of-memory
+                                              killer (see below)
 =================== ======= ====== ========== ====================================================
+
+``vtm_lane`` (the whole detection lane, K_MAX = 16, 256-QAM, IN_DEPTH = 2): the run was stopped
+by the kernel's out-of-memory killer after 65 minutes, at 5.9 GB, in the technology mapping,
+while other builds had used up the machine's memory; its parts meet 2 ns alone (``make
+syn-lane-llr`` +205.6 ps, ``make syn-lane-level`` +144.5 ps at WC). Details in
+:doc:`units/vtm_lane`, section "Synthesis of the whole lane". The next paragraph is about the
+units with figures.
 
 Every one of these units meets setup at 2 ns at both corners before placement. Hold is reported
 but not checked before the clock tree: the one negative figure, -1.9 ps at the fast corner in

@@ -197,6 +197,15 @@ BC setup +686.4 ps; hold +44.6 ps (BC) and +96.7 ps (WC). No path fails at eithe
 no stage needed more pipelining; every NC loop path has at least the +435.1 ps of the worst
 register-to-register path.
 
+Run of ``make syn-lane-level`` on the level stage as it is now (with the pass condition above):
+121,160 cells, no RAM macro; worst setup slack at WC +144.5 ps, from ``up_kb_i`` into the FC
+block's first register (``u_fc.s1_q``, logic depth 28, input delay 600 ps); worst
+register-to-register setup slack at WC +535.6 ps (the queue's FC pointer ``q_fc_q`` through the
+row multiplexer into ``u_fc.s1_q``, depth 30); BC setup +689.7 ps (``up_ctx_i`` to
+``up_ctx_ready_o``, the size comparison); hold +96.7 ps (WC) and +44.6 ps (BC). The stage meets
+2 ns at both corners; no RTL change was needed. The whole lane is on :doc:`vtm_lane`, section
+"Synthesis of the whole lane".
+
 Checkers
 --------
 

@@ -55,7 +55,107 @@ Timing
 
 One level stage alone, ``make syn-lane-level`` (asap7, 2 ns, synthesized netlist before
 placement, ideal clock, 30% of the period on each port; stage ST = 6, K_MAX = 16, 256-QAM):
-worst setup slack +34.1 ps at the slow corner (input ``up_kb_i`` into the first-child
-products), worst register-to-register setup slack +435.1 ps (slow corner), +686.4 ps setup at
-the fast corner, worst hold slack +44.6 ps. Details in :doc:`lane`, section "Timing". The whole
-lane and the DP and last-level units were not synthesized by this target.
+121,160 cells, no RAM macro; worst setup slack +144.5 ps at the slow corner (WC), from input
+``up_kb_i`` into the first-child block's first register (``u_fc.s1_q``, logic depth 28);
+worst register-to-register setup slack +535.6 ps (WC, the queue's FC pointer through the row
+multiplexer into the same register, depth 30); +689.7 ps setup at the fast corner (BC, input
+``up_ctx_i`` to output ``up_ctx_ready_o``); hold +96.7 ps (WC) and +44.6 ps (BC). Details in
+:doc:`lane`, section "Timing".
+
+The last-level and LLR unit alone, ``make syn-lane-llr`` (the same flow and constraints,
+K_MAX = 16, 256-QAM): 261,873 cells, no RAM macro; worst setup slack +205.6 ps at the slow
+corner (WC), from input ``dp_llr_cdp_i`` to the relaxed fill's position table
+(``u_fill.dpos_tab_q``, logic depth 30); worst register-to-register setup slack +374.2 ps (WC,
+an NC loop's head register into its list, depth 34); +662.6 ps setup at the fast corner (BC,
+input ``llr_rob_ready_i`` to output ``dp_llr_cdp_ready_o``); hold +87.1 ps (WC) and +40.6 ps
+(BC), both on a FIFO pointer's own feedback. Details in :doc:`lane_dp_llr`, section
+"Synthesis".
+
+Synthesis of the whole lane
+---------------------------
+
+``make syn-unit UNIT=vtm_lane`` (``dv/mk/syn.mk``, ``syn/config/unit.mk``, ``syn/unit.sdc``:
+2 ns, 30 % of the period on every port, synthesis and floorplan, timing at both corners) at
+the default parameters (the macro-cell configuration's: K_MAX = 16, 256-QAM, IN_DEPTH = 2),
+in a large-build slot under a 12 GB address-space limit: did not finish, so there is no cell
+count, macro count or slack of the whole lane. Yosys was stopped by the kernel's out-of-memory
+killer after 65 min 21 s of wall time (1,180 s of processor time: the machine was shared with
+other builds, load 15 to 35 on 8 cores), at 5.9 GB resident, in the technology mapping after
+the coarse and fine optimisation passes; the machine's 23 GB were used up by all jobs
+together, not by this run's 12 GB limit.
+
+Second data point, the test-chip lane parameters (K_MAX = 4, 64-QAM, IN_DEPTH = 1) by the same
+target with the parameters given to the flow (``make syn-unit UNIT=vtm_lane
+SYN_UNIT_VARS='VTM_UNIT=vtm_lane VERILOG_TOP_PARAMS="K_MAX 4 MOD_MAX vtm_pkg::MOD_QAM64
+IN_DEPTH 1"'``), also in a large-build slot under the 12 GB limit: it waited for a free slot
+(both were held by top-level testbench builds) and had not started when this page was written,
+so it gave no figure either. The lane's parts are timed alone (above): each meets 2 ns.
+
+What was run
+------------
+
+On the RTL of this page:
+
+- Lint: ``make lint-verilator-<top> lint-slang-<top>`` for ``vtm_lane``, ``vtm_kb_level``,
+  ``vtm_dp_unit``, ``vtm_llr_unit``, ``vtm_top_macro`` and ``vtm_top_testchip``: clean;
+  ``make lint-format``: clean.
+- Elaboration: ``make elab-vtm_lane`` (182 s, 2.3 GB), ``elab-vtm_llr_unit``,
+  ``elab-vtm_kb_level``, ``elab-vtm_dp_unit``: no latch, ``check -assert`` clean.
+- Lane tests, each by its own target on its fixed seed (``dv/mk/tb_lane.mk``): ``make
+  run-tb_lane_<test>`` and ``make run-tb_lane_tc_<test>`` for sizes, streams, interval,
+  corners, ties, pressure, latency and dp_hold: all 16 TEST PASSED, 0 scoreboard errors; the
+  latencies and intervals are those of section "Microarchitecture" (largest latency 200 cycles
+  of 211 at 4 x 4 256-QAM K = 16).
+- Syntheses: ``make syn-lane-llr``, ``make syn-lane-level`` and ``make syn-unit UNIT=vtm_lane``,
+  figures above.
+- Signed-cast audit (Yosys ``read_slang`` takes a bit-select or part-select of a vector whose
+  type is a signed typedef as signed, where the language, and Verilator, make it unsigned: a
+  size cast or a signed context then sign-extends it in synthesis and zero-extends it in
+  simulation). Read: every bit-select, part-select, element select, member access and cast of
+  a value of a signed type in ``rtl/lane`` (the package types ``vtm_sym_t`` and
+  ``vtm_coef_t`` with the structs and arrays built from them, the local types of
+  ``vtm_kb_fc`` and ``vtm_dp_zf`` (``prod_t``, ``lval_t``, ``cd_t``, ``coef_t``),
+  ``vtm_llr_calc`` (``llr_t``) and ``vtm_kb_level`` (``slvl_t``), and the ``logic signed``
+  fields of ``vtm_rz_cplx_t`` in R and z), found by a scan of the elaborated lane for every
+  select whose result slang types as signed, then each site read in the source:
+
+  - There is no bit-select or part-select of a signed-typedef value in ``rtl/lane``. The only
+    selects that slang types as signed are the row selects of the two-dimensional product
+    arrays of ``vtm_dp_zf`` (``s1_px_d[e]``, ``s1_py_d[e]``, ``s1_px_q[e]``, ``s1_py_q[e]``),
+    each followed by an element select, at the element's own width.
+  - The sites named for checking: ``vtm_kb_fc`` stage 2, ``lval_t'(s1_q.px[j])`` and
+    ``lval_t'(s1_q.py[j])`` (elements of a ``prod_t`` array: signed in the language and in both
+    tools, sign extension intended); the thresholds ``lval_t'(s1_dmul_q[...])`` and
+    ``-lval_t'(...)`` (elements of an unsigned array: zero extension in both, intended, the
+    multiples of d are not negative); stage 3, ``MAG_W'(s2_q.l)`` and ``MAG_W'(s2_cd_q[i])``
+    (a member of type ``lval_t`` and an element of a ``cd_t`` array: sign extension in both,
+    intended) inside ``unsigned'(...)``. ``vtm_dp_zf``: ``signed'(row_i.cx[j])``,
+    ``signed'(row_i.cy[j])`` and ``signed'(row_i.zp)`` (same width, no extension); the products'
+    symbol argument ``-in_pair_i.path[e].sym[j].im`` (a ``vtm_sym_t`` member negated at its own
+    width); stage 3, ``s2_l_q[e] >= 0`` (a signed compare of an ``lval_t`` element in both),
+    ``lval_t'(s2_thr_q[k])`` (unsigned element, zero extension), ``MW'(s2_l_q[e])`` and
+    ``MW'(s2_cd_q[i])`` (sign extension of signed elements in both).
+  - The diagonal ``r[i][i].re[RZ_W-2:0]`` in ``vtm_kb_row``, ``vtm_kb_level`` and
+    ``vtm_llr_unit`` is a part-select of a ``logic signed`` struct field (not a typedef), which
+    both tools take as unsigned; it is zero-extended or concatenated, as intended.
+
+  Changed: nothing; no site of ``rtl/lane`` reads differently in the two front ends. As a
+  cross-check (a throw-away bench, not a make target), every module of ``rtl/lane`` below the
+  unit tops (``vtm_kb_row``, ``_fc`` for four row and part choices and two constellation
+  limits, ``_sorter``, ``_sib``, ``_nc``, ``_dpq``, ``vtm_dp_zf`` for three row choices,
+  ``_nbo``, ``_tag``, ``_pack``, ``_sort``, ``_stage``, ``vtm_llr_bank``, ``_fill``,
+  ``_calc``) was read by Yosys ``read_slang``, written back out by Yosys as plain Verilog
+  after ``proc`` and ``flatten``, and simulated in Verilator beside the original RTL with the
+  same random inputs for 200,000 cycles, every output compared each cycle: equal everywhere,
+  except ``vtm_llr_calc`` with an NT above NT_MAX in its input (an index past the end of the
+  LLR assembly register: undefined in Yosys's reading, which the bench simulates as 0, and
+  data in Verilator's; NT is at most NT_MAX
+  wherever the unit is used, and with legal NT the outputs are equal). The same bench showed
+  the difference on a small module with a part-select of a signed-typedef value, so it can see
+  this kind of fault. The lane has not been simulated as a synthesized netlist.
+- Planted bug, in a copy of the lane (``TB_LANE_RTL_F`` and ``TB_LANE_BUILD`` pointing at it):
+  in ``vtm_kb_fc`` stage 2 the x products enter L zero-extended
+  (``lval_t'(unsigned'(s1_q.px[j]))``), which is what a front end that zero-extends that select
+  would build. ``make run-tb_lane_streams`` on the copy: TEST FAILED, 10,785 scoreboard errors
+  (LLR bytes, counters, survivor PEDs and symbols) in 1,024 vectors. The product RTL is
+  unchanged.
