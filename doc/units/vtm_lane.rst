@@ -87,9 +87,11 @@ together, not by this run's 12 GB limit.
 Second data point, the test-chip lane parameters (K_MAX = 4, 64-QAM, IN_DEPTH = 1) by the same
 target with the parameters given to the flow (``make syn-unit UNIT=vtm_lane
 SYN_UNIT_VARS='VTM_UNIT=vtm_lane VERILOG_TOP_PARAMS="K_MAX 4 MOD_MAX vtm_pkg::MOD_QAM64
-IN_DEPTH 1"'``), also in a large-build slot under the 12 GB limit: it waited for a free slot
-(both were held by top-level testbench builds) and had not started when this page was written,
-so it gave no figure either. The lane's parts are timed alone (above): each meets 2 ns.
+IN_DEPTH 1"'``), to run in a large-build slot under the 12 GB limit: it waited 64 minutes for
+a free slot (both were held by top-level testbench builds) and was withdrawn before it started,
+because it could not have finished in the time left (the last-level unit alone, 261,873 cells,
+took 89 minutes on the same machine). It gave no figure either. The lane's parts are timed
+alone (above): each meets 2 ns.
 
 What was run
 ------------
