@@ -141,8 +141,9 @@ Targets not met and checks not run
   +205.6 ps and ``make syn-lane-level`` (one level stage) +144.5 ps at the slow corner, but the
   whole lane is not timed: ``make syn-unit UNIT=vtm_lane`` at the macro-cell parameters was
   stopped by the out-of-memory killer after 65 minutes at 5.9 GB, on a machine whose memory the
-  other builds had used up (:doc:`units/vtm_lane`, section "Synthesis of the whole lane"); a second run with the
-  test-chip lane parameters found no free large-build slot in time and was not made.
+  other builds had used up (:doc:`units/vtm_lane`, section "Synthesis of the whole lane"); a
+  second run with the test-chip lane parameters found no free large-build slot in time and was
+  not made.
 - ``make syn-unit`` figures of ``doc/synthesis.rst`` predate the last changes of the job manager
   and the write DMA; the DP unit and the whole lane were not synthesized.
 - ``make synth`` (macro-cell top) and ``make pnr`` (test-chip top through the layout flow) have
