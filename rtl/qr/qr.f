@@ -8,6 +8,7 @@ rtl/qr/vtm_qr_proc4d.sv
 rtl/qr/vtm_qr_proc3d.sv
 rtl/qr/vtm_qr_bank.sv
 rtl/qr/vtm_qr_seq.sv
+rtl/qr/vtm_qr_bank_rd.sv
 rtl/qr/vtm_qr_stage.sv
 rtl/qr/vtm_qr_in_stage.sv
 rtl/qr/vtm_qr_out_stage.sv

@@ -39,6 +39,8 @@ module vtm_qr_bank
     $error("vtm_qr_bank: SLOTS must be 2 .. QR_SLOT_MAX");
   end
 
+  localparam vtm_dirrec_t RecMask = qr_rec_mask();
+
   logic [SLOTS-1:0] busy_q;
   logic [SLOTS-1:0] claim;
 
@@ -183,13 +185,14 @@ module vtm_qr_bank
       end
     end
 
+    // Record bits no size sets read as 0, so their flops are removed (qr_rec_mask).
     always_comb begin
       meta_o[s].hdr    = hdr_q;
       meta_o[s].err    = err_q;
       meta_o[s].rec.nr = nr_q;
       meta_o[s].rec.nt = nt_q;
-      meta_o[s].rec.im = im_q;
-      meta_o[s].rec.re = re_q;
+      meta_o[s].rec.im = im_q & RecMask.im;
+      meta_o[s].rec.re = re_q & RecMask.re;
     end
   end
 

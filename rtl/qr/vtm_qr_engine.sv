@@ -43,10 +43,17 @@ module vtm_qr_engine
   localparam int unsigned S3Slots = 2;
   localparam int unsigned S4Slots = 2;
   localparam int unsigned BusyW = S2Slots + S3Slots + S4Slots + 1;
+  localparam int unsigned RdyReqs = S2Slots + S3Slots + S4Slots;
+  localparam int unsigned S3Req = S2Slots;
+  localparam int unsigned S4Req = S2Slots + S3Slots;
+  // Processor lanes of each requester's stage: S2 4D 4, S3 Householder 3D 3, S4 2D 2.
+  localparam int unsigned RdyLanes[RdyReqs] = '{4, 4, 4, 4, 3, 3, 2, 2};
   // Tiles admitted at once, counted from the first element taken to the first vector taken: the
   // 40-cycle interval at the 4 x 4 latency (200 / 40). A tile holds a bank slot from its first
-  // element to its last vector: at most TilesMax tiles before their first vector and one in the
-  // output controller, so BankSlots = TilesMax + 1 never runs out.
+  // element until the output controller has converted it and S4 has written its last result;
+  // its first vector needs the conversion, so only a tile whose first vector left while S4 was
+  // still writing rows at and below NT (NR > NT) holds a slot beyond the count: the input
+  // controller then waits for a free slot for those few cycles.
   localparam int unsigned TilesMax = 5;
   // Admission backlog: the operations a compute stage may still owe admitted tiles when a new
   // one is admitted, one interval's worth of issue cycles.
@@ -55,11 +62,29 @@ module vtm_qr_engine
   if ((MOD_MAX != MOD_QAM256) && (MOD_MAX != MOD_QAM64)) begin : gen_mod_check
     $error("vtm_qr_engine: MOD_MAX must be MOD_QAM256 or MOD_QAM64");
   end
+  if ((S2Slots != 4) || (S3Slots != 2) || (S4Slots != 2)) begin : gen_rdy_check
+    $error("vtm_qr_engine: RdyLanes is written for 4, 2 and 2 stage slots");
+  end
   if ((NT_MAX != 4) || (NR_MAX != 4) || (Y_PER_TILE != 4)) begin : gen_size_check
     $error("vtm_qr_engine: the pass table and stage mapping are written for 4 x 4, four y");
   end
-  if (BankSlots < TilesMax + 1) begin : gen_slots_check
-    $error("vtm_qr_engine: the register bank needs TilesMax + 1 slots");
+  // The RE pass's direction set shares index 0 with IM row 0 (QR_SET_RE), and the Householder 3D
+  // processor keeps one set per slot: IM 0 must run only in S1 and S3 run no IM pass.
+  for (genvar j = 0; j < NT_MAX; j++) begin : gen_set_check
+    if (((j == 0) && (qr_pass_in_stage(
+            0, QR_S2
+        ) || qr_pass_in_stage(
+            0, QR_S3
+        ) || qr_pass_in_stage(
+            0, QR_S4
+        ))) || qr_pass_in_stage(
+            2 * j, QR_S3
+        )) begin : gen_err
+      $error("vtm_qr_engine: the pass table breaks the direction set assignment");
+    end
+  end
+  if (BankSlots < TilesMax) begin : gen_slots_check
+    $error("vtm_qr_engine: the register bank needs TilesMax slots");
   end
 
   // Links between neighbouring stages: k = 0 is S1 -> S2, 1 S2 -> S3, 2 S3 -> S4, 3 S4 -> out.
@@ -82,6 +107,12 @@ module vtm_qr_engine
   vtm_qr_tags_t  [ BankSlots-1:0]                bank_tags;
   vtm_qr_meta_t  [ BankSlots-1:0]                bank_meta;
   logic          [ BankSlots-1:0]                bank_busy;
+  // Bank read ports: requesters are the stage slots, S2 0 .. 3, S3 4 .. 5, S4 6 .. 7
+  logic          [   RdyReqs-1:0]                rdy_valid;
+  logic          [   RdyReqs-1:0][QR_SLOT_W-1:0] rdy_slot;
+  vtm_qr_op_t    [   RdyReqs-1:0]                rdy_op;
+  logic          [   RdyReqs-1:0]                rdy_ok;
+  vtm_qr_cw_t    [ BankSlots-1:0][   NR_MAX-1:0] rd_col;
   // Global control
   logic          [     BusyW-1:0]                stage_busy;
   logic          [           2:0]                stage_issue;
@@ -129,6 +160,20 @@ module vtm_qr_engine
       .busy_o         (bank_busy)
   );
 
+  vtm_qr_bank_rd #(
+      .REQS      (RdyReqs),
+      .BANK_SLOTS(BankSlots),
+      .LANES     (RdyLanes)
+  ) u_bank_rd (
+      .req_valid_i(rdy_valid),
+      .req_slot_i (rdy_slot),
+      .req_op_i   (rdy_op),
+      .bank_mat_i (bank_mat),
+      .bank_tags_i(bank_tags),
+      .req_ok_o   (rdy_ok),
+      .col_o      (rd_col)
+  );
+
   vtm_qr_in_stage #(
       .BANK_SLOTS(BankSlots)
   ) u_s1 (
@@ -173,8 +218,11 @@ module vtm_qr_engine
       .next_load_busy_o (load_busy[1]),
       .next_done_valid_o(done_valid[1]),
       .next_done_slot_o (done_slot[1]),
-      .bank_mat_i       (bank_mat),
-      .bank_tags_i      (bank_tags),
+      .rdy_valid_o      (rdy_valid[S2Slots-1:0]),
+      .rdy_slot_o       (rdy_slot[S2Slots-1:0]),
+      .rdy_op_o         (rdy_op[S2Slots-1:0]),
+      .rdy_ok_i         (rdy_ok[S2Slots-1:0]),
+      .rd_col_i         (rd_col),
       .bank_meta_i      (bank_meta),
       .bank_wr_o        (bank_wr[1]),
       .busy_o           (stage_busy[S2Slots-1:0]),
@@ -202,8 +250,11 @@ module vtm_qr_engine
       .next_load_busy_o (load_busy[2]),
       .next_done_valid_o(done_valid[2]),
       .next_done_slot_o (done_slot[2]),
-      .bank_mat_i       (bank_mat),
-      .bank_tags_i      (bank_tags),
+      .rdy_valid_o      (rdy_valid[S4Req-1:S3Req]),
+      .rdy_slot_o       (rdy_slot[S4Req-1:S3Req]),
+      .rdy_op_o         (rdy_op[S4Req-1:S3Req]),
+      .rdy_ok_i         (rdy_ok[S4Req-1:S3Req]),
+      .rd_col_i         (rd_col),
       .bank_meta_i      (bank_meta),
       .bank_wr_o        (bank_wr[2]),
       .busy_o           (stage_busy[S2Slots+S3Slots-1:S2Slots]),
@@ -231,8 +282,11 @@ module vtm_qr_engine
       .next_load_busy_o (load_busy[3]),
       .next_done_valid_o(done_valid[3]),
       .next_done_slot_o (done_slot[3]),
-      .bank_mat_i       (bank_mat),
-      .bank_tags_i      (bank_tags),
+      .rdy_valid_o      (rdy_valid[RdyReqs-1:S4Req]),
+      .rdy_slot_o       (rdy_slot[RdyReqs-1:S4Req]),
+      .rdy_op_o         (rdy_op[RdyReqs-1:S4Req]),
+      .rdy_ok_i         (rdy_ok[RdyReqs-1:S4Req]),
+      .rd_col_i         (rd_col),
       .bank_meta_i      (bank_meta),
       .bank_wr_o        (bank_wr[3]),
       .busy_o           (stage_busy[BusyW-2:S2Slots+S3Slots]),

@@ -111,11 +111,16 @@ module vtm_qr_in_stage
     op.vec  = (cur_col == '0);
     op.col  = cur_col;
     op.row  = cur_row;
-    op.set  = QR_SET_W'(cur_row);
+    op.set  = cur_row;
   end
 
+  // The elements of a row come in order, the vectoring first, and rows and tiles one after the
+  // other, so every rotation reaches each micro-rotation stage after its own vectoring and
+  // before the next one: one direction register per stage is enough (op.slot carries the bank
+  // slot for the write-back only).
   vtm_qr_proc2d #(
-      .SLOTS(BANK_SLOTS)
+      .SLOTS(1),
+      .SETS (1)
   ) u_proc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -2,7 +2,8 @@
 // Function: micro-rotations n = SHIFT and SHIFT + 1 (shift i = n) of the 2D CORDIC of the
 //   specification, x' = x + s * rs(y, i), y' = y - s * rs(x, i). A vectoring takes s from the sign
 //   of y before each micro-rotation (sgn(0) = +1) and stores both direction bits in the stage's
-//   direction register of its (slot, set); a rotation of the same set uses the stored bits
+//   direction register of its (slot, set) (SLOTS x SETS registers; with one slot or one set the
+//   operation's index is ignored); a rotation of the same set uses the stored bits
 //   (implicit angle transfer). The in-order pipeline makes every rotation of a pass reach this
 //   stage after its vectoring has left it. The direction bits also travel with a vectoring to
 //   the register bank for the direction record.
@@ -11,6 +12,7 @@ module vtm_qr_ms2d
   import vtm_qr_pkg::*;
 #(
     parameter int unsigned SLOTS = 2,
+    parameter int unsigned SETS  = QR_SETS,
     parameter int unsigned SHIFT = 0
 ) (
     input  logic                            clk_i,
@@ -29,21 +31,28 @@ module vtm_qr_ms2d
     output logic       [CORDIC_2D_ITER-1:0] out_dir_o
 );
 
-  if (SHIFT + 1 >= CORDIC_2D_ITER) begin : gen_shift_check
-    $error("vtm_qr_ms2d: SHIFT + 1 must be below CORDIC_2D_ITER");
+  localparam int unsigned DirSlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int unsigned DirSetW = (SETS > 1) ? $clog2(SETS) : 1;
+
+  if ((SHIFT + 1 >= CORDIC_2D_ITER) || (SLOTS > QR_SLOT_MAX) || (SETS > QR_SETS)) begin : gen_param_check
+    $error("vtm_qr_ms2d: SHIFT + 1 must be below CORDIC_2D_ITER, SLOTS and SETS in range");
   end
 
-  logic      [         SLOTS-1:0][QR_SETS-1:0][1:0] dir_q;
-  logic      [               1:0]                   dir_stored;
-  logic                                             d0;
-  logic                                             d1;
-  vtm_qr_c_t                                        x1;
-  vtm_qr_c_t                                        y1;
-  vtm_qr_c_t                                        x2;
-  vtm_qr_c_t                                        y2;
-  logic      [CORDIC_2D_ITER-1:0]                   dir_next;
+  logic      [         SLOTS-1:0][SETS-1:0][1:0] dir_q;
+  logic      [      DirSlotW-1:0]                dslot;
+  logic      [       DirSetW-1:0]                dset;
+  logic      [               1:0]                dir_stored;
+  logic                                          d0;
+  logic                                          d1;
+  vtm_qr_c_t                                     x1;
+  vtm_qr_c_t                                     y1;
+  vtm_qr_c_t                                     x2;
+  vtm_qr_c_t                                     y2;
+  logic      [CORDIC_2D_ITER-1:0]                dir_next;
 
-  assign dir_stored = dir_q[in_op_i.slot][in_op_i.set];
+  assign dslot = (SLOTS > 1) ? in_op_i.slot[DirSlotW-1:0] : '0;
+  assign dset = (SETS > 1) ? in_op_i.set[DirSetW-1:0] : '0;
+  assign dir_stored = dir_q[dslot][dset];
 
   // Two micro-rotations; in vectoring the second direction is the sign of the first's y.
   always_comb begin
@@ -61,7 +70,7 @@ module vtm_qr_ms2d
   // Direction registers: written by a vectoring, read by the rotations of its set.
   always_ff @(posedge clk_i) begin
     if (in_valid_i && in_op_i.vec) begin
-      dir_q[in_op_i.slot][in_op_i.set] <= {d1, d0};
+      dir_q[dslot][dset] <= {d1, d0};
     end
   end
 

@@ -3,7 +3,8 @@
 //   a_k = rs(x_k, i-1) and b_k = rs(x_k, 2i-1): x1' = x1 - b1 + s1 a2 + s2 a3,
 //   x2' = x2 - s1 a1 - s1 s2 b3, x3' = x3 - s2 a1 - s1 s2 b2 (carry-save sums, one
 //   carry-propagate add each). A vectoring takes s1, s2 from the signs of x2, x3 and stores them
-//   in the stage's direction register of its (slot, set); rotations use the stored bits.
+//   in the stage's direction register of its slot (S3 runs only RE passes: one set per slot);
+//   rotations use the stored bits.
 // Latency: 1 cycle. Handshakes: none.
 module vtm_qr_ms3d
   import vtm_qr_pkg::*;
@@ -32,14 +33,14 @@ module vtm_qr_ms3d
     $error("vtm_qr_ms3d: N must be below CORDIC_H3_ITER");
   end
 
-  logic           [SLOTS-1:0][QR_SETS-1:0][1:0] dir_q;
-  logic           [      1:0]                   d;
-  logic                                         d12;
-  vtm_qr_c_t      [      2:0]                   x_next;
-  vtm_qr_re_dir_t                               dir_next;
+  logic           [SLOTS-1:0][1:0] dir_q;
+  logic           [      1:0]      d;
+  logic                            d12;
+  vtm_qr_c_t      [      2:0]      x_next;
+  vtm_qr_re_dir_t                  dir_next;
 
   always_comb begin
-    d = in_op_i.vec ? {in_x_i[2][QR_C-1], in_x_i[1][QR_C-1]} : dir_q[in_op_i.slot][in_op_i.set];
+    d = in_op_i.vec ? {in_x_i[2][QR_C-1], in_x_i[1][QR_C-1]} : dir_q[in_op_i.slot];
     d12 = d[0] ^ d[1];
     x_next[0] = qr_sum4(
       in_x_i[0],
@@ -62,7 +63,7 @@ module vtm_qr_ms3d
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i && in_op_i.vec) begin
-      dir_q[in_op_i.slot][in_op_i.set] <= d;
+      dir_q[in_op_i.slot] <= d;
     end
   end
 

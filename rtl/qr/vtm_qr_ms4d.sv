@@ -7,7 +7,9 @@
 //   (IM operations) the stage performs 2D micro-rotation QR_4D_AS_2D[N] on (x1, x2) with the
 //   terms of x3 and x4 forced to zero, or passes its operands through where that index is -1.
 //   Directions: a vectoring takes s_k from the signs of x2, x3, x4 (2D: of x2) and stores them
-//   in the stage's direction register of its (slot, set); rotations use the stored bits.
+//   in the stage's direction register of its slot and pass kind: three bits per slot for the
+//   RE pass, one bit per (slot, row) for the IM passes (none in a stage that 2D mode passes
+//   through); rotations use the stored bits.
 // Latency: 1 cycle. Handshakes: none.
 module vtm_qr_ms4d
   import vtm_qr_pkg::*;
@@ -37,13 +39,14 @@ module vtm_qr_ms4d
     $error("vtm_qr_ms4d: N must be below CORDIC_4D_ITER");
   end
 
-  logic           [SLOTS-1:0][QR_SETS-1:0][2:0] dir_q;
-  logic           [      2:0]                   d;
-  logic                                         mode_2d;
-  vtm_qr_term_t   [      3:0][        3:0]      t;
-  vtm_qr_term_t                                 t_zero;
-  vtm_qr_c_t      [      3:0]                   x_next;
-  vtm_qr_re_dir_t                               dir_next;
+  logic           [SLOTS-1:0][2:0] dir_re_q;
+  logic           [      2:0]      d_stored;
+  logic           [      2:0]      d;
+  logic                            mode_2d;
+  vtm_qr_term_t   [      3:0][3:0] t;
+  vtm_qr_term_t                    t_zero;
+  vtm_qr_c_t      [      3:0]      x_next;
+  vtm_qr_re_dir_t                  dir_next;
 
   assign mode_2d = (in_op_i.kind == QR_OP_IM);
   assign t_zero  = '0;
@@ -53,8 +56,29 @@ module vtm_qr_ms4d
       d = mode_2d ? {2'b00, in_x_i[1][QR_C-1]}
                   : {in_x_i[3][QR_C-1], in_x_i[2][QR_C-1], in_x_i[1][QR_C-1]};
     end else begin
-      d = dir_q[in_op_i.slot][in_op_i.set];
+      d = d_stored;
     end
+  end
+
+  // Direction registers: written by a vectoring, read by the rotations of its set.
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_op_i.vec && !mode_2d) begin
+      dir_re_q[in_op_i.slot] <= d;
+    end
+  end
+
+  if (Index2d >= 0) begin : gen_dir_im
+    logic [SLOTS-1:0][QR_SETS-1:0] dir_im_q;
+    always_ff @(posedge clk_i) begin
+      if (in_valid_i && in_op_i.vec && mode_2d) begin
+        dir_im_q[in_op_i.slot][in_op_i.set] <= d[0];
+      end
+    end
+    assign d_stored = mode_2d ? {2'b00, dir_im_q[in_op_i.slot][in_op_i.set]}
+                              : dir_re_q[in_op_i.slot];
+  end else begin : gen_dir_pass
+    // 2D mode passes this stage's operands through: its IM directions are never used.
+    assign d_stored = mode_2d ? 3'b000 : dir_re_q[in_op_i.slot];
   end
 
   // t[k][m]: the term of operand m in output k.
@@ -93,12 +117,6 @@ module vtm_qr_ms4d
     end
     if (mode_2d && (Index2d < 0)) begin
       x_next = in_x_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i && in_op_i.vec) begin
-      dir_q[in_op_i.slot][in_op_i.set] <= d;
     end
   end
 

@@ -1,16 +1,18 @@
 // vtm_qr_out_stage: output controller of the QR engine.
 // Function: takes each tile from S4 as the index of its register bank slot (results still in
 //   S4's processor are written to that slot) and converts it as its words become final, which
-//   the word tags tell (row i is final at tag min(2i + 2, passes)): first R row by row, R[i][k]
-//   for i <= k < NT multiplied by the constellation's normalisation constant
-//   (canonical-signed-digit shift-add, vtm_qr_csd, round half up, saturation to Q5.10), then z
-//   vector by vector, z_v[i] for i < NT rounded to Q5.10 (rs(w, 5), saturation); every other
-//   entry, and the imaginary part of the diagonal, is 0. Once R and every z are converted the
-//   vectors leave (vtm_qr_vec_t, R repeated) on consecutive cycles; the direction record of a
-//   TILE_H tile with group_last = 0 is offered once R is converted (its last vectoring has then
-//   been written), with the tile's header beside it (qr_rep_hdr_o: record entry and
-//   generation). The tile is done, and its bank slot released, when every vector and the
-//   record have been taken and S4 has written its last result.
+//   the word tags tell (row i is final at tag min(2i + 2, passes)): first R row by row, two
+//   columns per cycle, R[i][k] for i <= k < NT multiplied by the constellation's normalisation
+//   constant (canonical-signed-digit shift-add, vtm_qr_csd, round half up, saturation to Q5.10),
+//   then z vector by vector, z_v[i] for i < NT rounded to Q5.10 (rs(w, 5), saturation); every
+//   other entry, and the imaginary part of the diagonal, is 0. The tile's header and error flag
+//   are held from the load and its direction record from the cycle R is complete, so the bank
+//   slot is released as soon as every item is converted and S4 has written its last result.
+//   Once R and every z are converted the vectors leave (vtm_qr_vec_t, R repeated) on
+//   consecutive cycles; the direction record of a TILE_H tile with group_last = 0 is offered
+//   once R is converted, with the tile's header beside it (qr_rep_hdr_o: record entry and
+//   generation). The tile is done when every vector and the record have been taken and the
+//   bank slot has been released.
 // Latency: 1 cycle from the last z word to the first vector; 3 from the last R word.
 // Handshakes: qr_dist and qr_rep valid/ready, each payload held while not accepted.
 module vtm_qr_out_stage
@@ -59,6 +61,13 @@ module vtm_qr_out_stage
   // Conversion items: R rows 0 .. NR_MAX-1, then z vectors 0 .. Y_PER_TILE-1.
   localparam int unsigned Items = NR_MAX + Y_PER_TILE;
   localparam int unsigned ItemW = $clog2(Items + 1);
+  // R is converted two columns per cycle: column pair q holds columns 2q and 2q + 1.
+  localparam int unsigned Pairs = NT_MAX / 2;
+  localparam int unsigned PairW = $clog2(Pairs);
+
+  if ((NT_MAX != 4) || (NR_MAX < NT_MAX)) begin : gen_size_check
+    $error("vtm_qr_out_stage: the column pairs are written for NT_MAX = 4");
+  end
 
   // Normalisation constants up to MOD_MAX, all aligned to 2^-QR_CSD_NORM_P.
   function automatic vtm_qr_csd_t [NSel-1:0] norm_consts();
@@ -70,6 +79,7 @@ module vtm_qr_out_stage
   endfunction
 
   localparam vtm_qr_csd_t [NSel-1:0] NormConsts = norm_consts();
+  localparam vtm_dirrec_t RecMask = qr_rec_mask();
   localparam int unsigned YIdxW = $clog2(Y_PER_TILE);
 
   typedef logic signed [NormOutW-1:0] norm_out_t;
@@ -80,7 +90,12 @@ module vtm_qr_out_stage
 
   logic                                                       full_q;
   logic                                                       prev_busy_q;
+  logic                                                       released_q;
+  vtm_tile_hdr_t                                              hdr_q;
+  logic                                                       err_q;
+  vtm_dirrec_t                                                rec_q;
   logic          [     ItemW-1:0]                             item_q;
+  logic          [     PairW-1:0]                             pair_q;
   logic          [    NR_MAX-1:0]                             r_row_done_q;
   logic          [Y_PER_TILE-1:0]                             z_done_q;
   logic          [      YT_W-1:0]                             vec_q;
@@ -88,16 +103,15 @@ module vtm_qr_out_stage
   logic                                                       rec_needed;
   logic                                                       rec_taken_q;
   logic          [ QR_SLOT_W-1:0]                             bslot_q;
-  vtm_qr_cw_t    [    NT_MAX-1:0]                             row_words;
-  logic          [    NT_MAX-1:0][         1:0][QR_TAG_W-1:0] row_tags;
+  vtm_qr_cw_t    [           1:0]                             pair_words;
+  logic          [           1:0][         1:0][QR_TAG_W-1:0] pair_tags;
   vtm_qr_cw_t    [    NR_MAX-1:0]                             col_words;
   logic          [    NR_MAX-1:0][         1:0][QR_TAG_W-1:0] col_tags;
-  vtm_qr_meta_t                                               meta;
-  vtm_tile_hdr_t                                              hdr;
   logic          [   QR_PASS_W:0]                             npass;
   logic          [    NR_MAX-1:0][QR_TAG_W-1:0]               row_final;
   logic                                                       item_is_r;
   logic          [  QR_ROW_W-1:0]                             item_row;
+  logic          [     PairW-1:0]                             item_pair_last;
   logic          [      YT_W-1:0]                             item_vec;
   logic          [     YIdxW-1:0]                             item_yv;
   logic          [  QR_COL_W-1:0]                             item_zcol;
@@ -105,14 +119,21 @@ module vtm_qr_out_stage
   logic                                                       item_next;
   logic                                                       z_all;
   logic                                                       r_issue;
+  logic                                                       r_row_end;
   logic                                                       z_issue;
-  logic          [    NR_MAX-1:0][         1:0]               csd_valid;
-  norm_out_t     [    NR_MAX-1:0][         1:0]               csd_y;
+  logic          [           1:0][         1:0]               csd_valid;
+  norm_out_t     [           1:0][         1:0]               csd_y;
   logic                                                       conv_a_q;
   logic                                                       conv_b_q;
   logic          [  QR_ROW_W-1:0]                             row_a_q;
   logic          [  QR_ROW_W-1:0]                             row_b_q;
+  logic          [     PairW-1:0]                             pair_a_q;
+  logic          [     PairW-1:0]                             pair_b_q;
+  logic                                                       end_a_q;
+  logic                                                       end_b_q;
+  logic          [    NR_MAX-1:0]                             r_row_done_d;
   logic                                                       r_done;
+  logic                                                       release_now;
   logic                                                       vec_take;
   logic                                                       vec_last;
   logic                                                       rec_take;
@@ -120,54 +141,63 @@ module vtm_qr_out_stage
   vtm_rmat_t                                                  r_q;
   vtm_rz_cplx_t  [Y_PER_TILE-1:0][  NT_MAX-1:0]               z_q;
 
-  // The tile's words: R row item_row across the H columns, and the y column of item_zcol.
-  assign meta = bank_meta_i[bslot_q];
+  // Last column pair of R row i: the pair of column NT-1, or for a row at or below NT (all
+  // zero) its first pair, i / 2.
+  function automatic logic [PairW-1:0] pair_last(input logic [QR_ROW_W-1:0] row,
+                                                 input logic [NT_W-1:0] nt);
+    if (NT_W'(row) < nt) begin
+      return PairW'((nt - 1'b1) >> 1);
+    end
+    return row[1+:PairW];
+  endfunction
 
+  // The tile's words while it holds its bank slot: the column pair pair_q of R row item_row,
+  // and the y column of item_zcol.
   always_comb begin
-    for (int unsigned k = 0; k < NT_MAX; k++) begin
-      row_words[k] = bank_mat_i[bslot_q][k][item_row];
-      row_tags[k]  = bank_tags_i[bslot_q][k][item_row];
+    for (int unsigned e = 0; e < 2; e++) begin
+      pair_words[e] = bank_mat_i[bslot_q][{pair_q, 1'(e)}][item_row];
+      pair_tags[e]  = bank_tags_i[bslot_q][{pair_q, 1'(e)}][item_row];
     end
     col_words = bank_mat_i[bslot_q][item_zcol];
     col_tags  = bank_tags_i[bslot_q][item_zcol];
   end
 
-  assign hdr               = meta.hdr;
   assign prev_load_ready_o = !full_q;
-  assign npass             = qr_num_passes(hdr.params.nr, hdr.params.nt);
+  assign npass             = qr_num_passes(hdr_q.params.nr, hdr_q.params.nt);
 
   // Final tag of row i: the last pass touching row i is RE i, or the tile's last pass.
   always_comb begin
     for (int unsigned i = 0; i < NR_MAX; i++) begin
-      row_final[i] = ((2 * i + 2) < npass) ? QR_TAG_W'(2 * i + 2) : npass;
+      row_final[i] = ((2 * i + 2) < npass) ? QR_TAG_W'(2 * i + 2) : npass[QR_TAG_W-1:0];
     end
   end
 
   // The next conversion item and whether its words are final (rows at and above NT are 0 and
   // need no word).
-  assign item_is_r = (item_q < ItemW'(NR_MAX));
-  assign item_row  = item_q[QR_ROW_W-1:0];
-  assign item_vec  = YT_W'(item_q - ItemW'(NR_MAX));
-  assign item_yv   = item_vec[YIdxW-1:0];
-  assign item_zcol = QR_COL_W'(NT_MAX) + QR_COL_W'(item_yv);  // register bank column of z
+  assign item_is_r      = (item_q < ItemW'(NR_MAX));
+  assign item_row       = item_q[QR_ROW_W-1:0];
+  assign item_pair_last = pair_last(item_row, hdr_q.params.nt);
+  assign item_vec       = YT_W'(item_q - ItemW'(NR_MAX));
+  assign item_yv        = item_vec[YIdxW-1:0];
+  assign item_zcol      = QR_COL_W'(NT_MAX) + QR_COL_W'(item_yv);  // register bank column of z
 
   always_comb begin
     item_ready = 1'b1;
     if (item_is_r) begin
-      for (int unsigned k = 0; k < NT_MAX; k++) begin
-        if ((QR_ROW_W'(k) >= item_row) && (k < hdr.params.nt)
-            && (NT_W'(item_row) < hdr.params.nt)) begin
-          if (row_tags[k][0] != row_final[item_row]) begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (({pair_q, 1'(e)} >= item_row) && (NT_W'({pair_q, 1'(e)}) < hdr_q.params.nt)
+            && (NT_W'(item_row) < hdr_q.params.nt)) begin
+          if (pair_tags[e][0] != row_final[item_row]) begin
             item_ready = 1'b0;
           end
-          if ((QR_ROW_W'(k) != item_row) && (row_tags[k][1] != row_final[item_row])) begin
+          if (({pair_q, 1'(e)} != item_row) && (pair_tags[e][1] != row_final[item_row])) begin
             item_ready = 1'b0;
           end
         end
       end
     end else begin
       for (int unsigned i = 0; i < NR_MAX; i++) begin
-        if (i < hdr.params.nt) begin
+        if (i < hdr_q.params.nt) begin
           if ((col_tags[i][0] != row_final[i]) || (col_tags[i][1] != row_final[i])) begin
             item_ready = 1'b0;
           end
@@ -176,18 +206,32 @@ module vtm_qr_out_stage
     end
   end
 
-  // An item advances when its words are final; z items beyond nvec are skipped.
-  assign item_next = full_q && (item_q != ItemW'(Items))
-                     && (item_ready || (!item_is_r && (item_vec >= hdr.nvec)));
-  assign r_issue = item_next && item_is_r;
-  assign z_issue = item_next && !item_is_r && (item_vec < hdr.nvec);
-  assign r_done = &r_row_done_q;
+  // An R row advances by column pair while its words are final, an item when its last pair (or
+  // its z vector) is issued; z items beyond nvec are skipped.
+  assign r_issue = full_q && item_is_r && item_ready;
+  assign r_row_end = r_issue && (pair_q == item_pair_last);
+  assign z_issue = full_q && !item_is_r && (item_q != ItemW'(Items)) && item_ready
+                   && (item_vec < hdr_q.nvec);
+  assign item_next = r_row_end || z_issue || (full_q && !item_is_r
+                     && (item_q != ItemW'(Items)) && (item_vec >= hdr_q.nvec));
   assign vec_take = qr_dist_valid_o & qr_dist_ready_i;
-  assign vec_last = (vec_q == hdr.nvec - 1'b1);
-  assign rec_needed = (hdr.kind == TILE_H) && !hdr.group_last;
+  assign vec_last = (vec_q == hdr_q.nvec - 1'b1);
+  assign rec_needed = (hdr_q.kind == TILE_H) && !hdr_q.group_last;
   assign rec_take = qr_rep_valid_o & qr_rep_ready_i;
-  assign done     = full_q && (vecs_sent_q || (vec_take && vec_last))
-                    && (!rec_needed || rec_taken_q || rec_take) && !prev_busy_q;
+
+  // R rows complete: a row is done when the conversion of its last pair leaves the units.
+  always_comb begin
+    r_row_done_d = r_row_done_q;
+    if (conv_b_q && end_b_q) begin
+      r_row_done_d[row_b_q] = 1'b1;
+    end
+  end
+
+  assign r_done = &r_row_done_q;
+  // Every item converted and S4's last result written: the bank slot is no longer read.
+  assign release_now = full_q && !released_q && (item_q == ItemW'(Items)) && r_done && !prev_busy_q;
+  assign done = full_q && (vecs_sent_q || (vec_take && vec_last))
+                && (!rec_needed || rec_taken_q || rec_take) && (released_q || release_now);
 
   // Control: load, convert item by item, send, free.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -195,7 +239,9 @@ module vtm_qr_out_stage
       full_q       <= 1'b0;
       bslot_q      <= '0;
       prev_busy_q  <= 1'b0;
+      released_q   <= 1'b0;
       item_q       <= '0;
+      pair_q       <= '0;
       r_row_done_q <= '0;
       z_done_q     <= '0;
       vec_q        <= '0;
@@ -210,7 +256,9 @@ module vtm_qr_out_stage
           full_q       <= 1'b1;
           bslot_q      <= prev_load_slot_i;
           prev_busy_q  <= prev_load_busy_i;
+          released_q   <= 1'b0;
           item_q       <= '0;
+          pair_q       <= '0;
           r_row_done_q <= '0;
           z_done_q     <= '0;
           vec_q        <= '0;
@@ -222,12 +270,17 @@ module vtm_qr_out_stage
       end else begin
         if (item_next) begin
           item_q <= item_q + 1'b1;
+          // First pair of the next row: (row + 1) / 2.
+          pair_q <= PairW'((item_row + 1'b1) >> 1);
+        end else if (r_issue) begin
+          pair_q <= pair_q + 1'b1;
         end
-        if (conv_b_q) begin
-          r_row_done_q[row_b_q] <= 1'b1;
-        end
+        r_row_done_q <= r_row_done_d;
         if (z_issue) begin
           z_done_q[item_yv] <= 1'b1;
+        end
+        if (release_now) begin
+          released_q <= 1'b1;
         end
         if (vec_take) begin
           if (vec_last) begin
@@ -243,11 +296,23 @@ module vtm_qr_out_stage
     end
   end
 
-  // R: one row per issue through eight canonical-signed-digit units.
-  for (genvar k = 0; k < NR_MAX; k++) begin : gen_norm_col
+  // Header and error flag from the load; the record in the cycle R becomes complete (its last
+  // vectoring was written before the last R word it feeds became final, three cycles earlier).
+  always_ff @(posedge clk_i) begin
+    if (!full_q && prev_load_valid_i) begin
+      hdr_q <= bank_meta_i[prev_load_slot_i].hdr;
+      err_q <= bank_meta_i[prev_load_slot_i].err;
+    end
+    if (full_q && !r_done && (r_row_done_d == '1)) begin
+      rec_q <= bank_meta_i[bslot_q].rec;
+    end
+  end
+
+  // R: one column pair per issue through four canonical-signed-digit units.
+  for (genvar e = 0; e < 2; e++) begin : gen_norm_col
     for (genvar p = 0; p < 2; p++) begin : gen_norm_part
       vtm_qr_w_t w;
-      assign w = (p == 0) ? row_words[k].re : row_words[k].im;
+      assign w = (p == 0) ? pair_words[e].re : pair_words[e].im;
       vtm_qr_csd #(
           .IN_W  (QR_W),
           .NSEL  (NSel),
@@ -259,14 +324,14 @@ module vtm_qr_out_stage
           .rst_ni     (rst_ni),
           .in_valid_i (r_issue),
           .in_x_i     (w),
-          .sel_i      (SelW'(hdr.params.modu)),
-          .out_valid_o(csd_valid[k][p]),
-          .out_y_o    (csd_y[k][p])
+          .sel_i      (SelW'(hdr_q.params.modu)),
+          .out_valid_o(csd_valid[e][p]),
+          .out_y_o    (csd_y[e][p])
       );
     end
   end
 
-  // Row of each conversion stage (the units' own valid flags run alongside).
+  // Row and pair of each conversion stage (the units' own valid flags run alongside).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       conv_a_q <= 1'b0;
@@ -279,10 +344,14 @@ module vtm_qr_out_stage
 
   always_ff @(posedge clk_i) begin
     if (r_issue) begin
-      row_a_q <= item_row;
+      row_a_q  <= item_row;
+      pair_a_q <= pair_q;
+      end_a_q  <= (pair_q == item_pair_last);
     end
     if (conv_a_q) begin
-      row_b_q <= row_a_q;
+      row_b_q  <= row_a_q;
+      pair_b_q <= pair_a_q;
+      end_b_q  <= end_a_q;
     end
   end
 
@@ -308,23 +377,32 @@ module vtm_qr_out_stage
     return signed'(t[RZ_W-1:0]);
   endfunction
 
-  // Output registers: R row i two cycles after its issue, z vector v in its issue cycle;
-  // entries outside the tile's NT x NT (and vectors beyond nvec) are 0.
+  // Output registers: R row i, pair q two cycles after its issue (the row's columns outside its
+  // pairs, which no issue covers, are 0), z vector v in its issue cycle; entries outside the
+  // tile's NT x NT (and vectors beyond nvec) are 0.
   always_ff @(posedge clk_i) begin
     if (conv_b_q) begin
       for (int unsigned k = 0; k < NT_MAX; k++) begin
-        logic in_range;
-        in_range = (QR_ROW_W'(k) >= row_b_q) && (k < hdr.params.nt);
-        r_q[row_b_q][k].re <= in_range ? sat_rz(csd_y[k][0]) : RzZero;
-        r_q[row_b_q][k].im <= (in_range && (QR_ROW_W'(k) != row_b_q)) ? sat_rz(
-            csd_y[k][1]
-        ) : RzZero;
+        logic [QR_ROW_W-1:0] kc;
+        logic                in_pair;
+        logic                in_range;
+        kc       = QR_ROW_W'(k);
+        in_pair  = (kc[1+:PairW] == pair_b_q);
+        in_range = (kc >= row_b_q) && (k < hdr_q.params.nt);
+        if (in_pair) begin
+          r_q[row_b_q][k].re <= in_range ? sat_rz(csd_y[k&1][0]) : RzZero;
+          r_q[row_b_q][k].im <= (in_range && (kc != row_b_q)) ? sat_rz(csd_y[k&1][1]) : RzZero;
+        end else if ((kc[1+:PairW] < row_b_q[1+:PairW]) || (kc[1+:PairW] > pair_last(
+                row_b_q, hdr_q.params.nt
+            ))) begin
+          r_q[row_b_q][k] <= '0;
+        end
       end
     end
     if (z_issue) begin
       for (int unsigned i = 0; i < NT_MAX; i++) begin
         logic in_range;
-        in_range = (i < hdr.params.nt);
+        in_range = (i < hdr_q.params.nt);
         z_q[item_yv][i].re <= in_range ? conv_z(col_words[i].re) : RzZero;
         z_q[item_yv][i].im <= in_range ? conv_z(col_words[i].im) : RzZero;
       end
@@ -336,29 +414,30 @@ module vtm_qr_out_stage
   always_comb begin
     z_all = 1'b1;
     for (int unsigned v = 0; v < Y_PER_TILE; v++) begin
-      if ((v < hdr.nvec) && !z_done_q[v]) begin
+      if ((v < hdr_q.nvec) && !z_done_q[v]) begin
         z_all = 1'b0;
       end
     end
   end
 
   assign qr_dist_valid_o = full_q && r_done && z_all && !vecs_sent_q;
-  assign qr_dist_data_o.hdr = hdr;
+  assign qr_dist_data_o.hdr = hdr_q;
   assign qr_dist_data_o.vec = vec_q;
   assign qr_dist_data_o.last = vec_last;
-  assign qr_dist_data_o.err = meta.err;
+  assign qr_dist_data_o.err = err_q;
   assign qr_dist_data_o.r = r_q;
   assign qr_dist_data_o.z = z_q[vec_q[YIdxW-1:0]];
   // The record is offered with R complete, so never after the tile's first vector.
   assign qr_rep_valid_o = full_q && r_done && rec_needed && !rec_taken_q;
-  assign qr_rep_rec_o = meta.rec;
-  assign qr_rep_hdr_o = hdr;
+  // Record bits no size sets are 0 (qr_rec_mask): no flop is kept for them.
+  assign qr_rep_rec_o = rec_q & RecMask;
+  assign qr_rep_hdr_o = hdr_q;
   assign busy_o = full_q;
   assign tile_out_o = vec_take && (vec_q == '0);
-  assign bank_release_valid_o = done;
+  assign bank_release_valid_o = release_now;
   assign bank_release_slot_o = bslot_q;
 
   logic unused_signals;
-  assign unused_signals = ^{prev_done_slot_i, prev_load_hdr_i, csd_valid};
+  assign unused_signals = ^{prev_done_slot_i, csd_valid, prev_load_hdr_i};
 
 endmodule

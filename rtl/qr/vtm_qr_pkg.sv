@@ -223,7 +223,8 @@ package vtm_qr_pkg;
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned QR_PASS_MAX = 2 * NT_MAX - 1;
   localparam int unsigned QR_PASS_W = $clog2(QR_PASS_MAX + 1);
-  localparam int unsigned QR_TAG_W = $clog2(QR_PASS_MAX + 2);
+  // A word's tag counts the passes applied to it, 0 .. QR_PASS_MAX: as wide as a pass index.
+  localparam int unsigned QR_TAG_W = QR_PASS_W;
 
   typedef enum logic [1:0] {
     QR_S1 = 2'd0,  // 2D processor, IM 0 as the elements stream in
@@ -278,6 +279,36 @@ package vtm_qr_pkg;
     return 1'b0;
   endfunction
 
+  // Bits of the direction record that some size can set (elaboration only): nr, nt; im[j][i]
+  // for i >= j; re[j].dir[n][b] within the processor of a stage that runs RE j for some size
+  // (4D: n < 23, b < 3; Householder 3D: n < 17, b < 2; 2D: n < 16, b = 0). Every other bit is
+  // 0 in every record, so the engine keeps no flop for it.
+  function automatic vtm_dirrec_t qr_rec_mask();
+    vtm_dirrec_t m;
+    m    = '0;
+    m.nr = '1;
+    m.nt = '1;
+    for (int unsigned j = 0; j < NT_MAX; j++) begin
+      for (int unsigned i = j; i < NR_MAX; i++) begin
+        m.im[j][i] = '1;
+      end
+      for (int unsigned n = 0; n < CORDIC_4D_ITER; n++) begin
+        for (int unsigned b = 0; b < QR_RE_DIRS; b++) begin
+          if ((qr_pass_in_stage(
+                  2 * j + 1, QR_S2
+              ) && (b < 3)) || (qr_pass_in_stage(
+                  2 * j + 1, QR_S3
+              ) && (n < CORDIC_H3_ITER) && (b < 2)) || (qr_pass_in_stage(
+                  2 * j + 1, QR_S4
+              ) && (n < CORDIC_2D_ITER) && (b == 0))) begin
+            m.re[j].dir[n][b] = 1'b1;
+          end
+        end
+      end
+    end
+    return m;
+  endfunction
+
   // Operations stage s issues for a tile of NR x NT with nvec y vectors: IM j issues
   // (nr - j) (nt - j + nvec), RE j 1 + 2 (nt - j - 1 + nvec) (specification, "Passes per
   // size"). Elaboration only: it fills the admission table of the global controller.
@@ -307,13 +338,15 @@ package vtm_qr_pkg;
   localparam int unsigned QR_ROW_W = $clog2(NR_MAX);
   // Tile slots: the engine's shared register bank holds QR_BANK_SLOTS tiles; a stage keeps up
   // to QR_SLOT_MAX of them; a slot index (bank or stage slot) has QR_SLOT_W bits.
-  localparam int unsigned QR_BANK_SLOTS = 6;
+  localparam int unsigned QR_BANK_SLOTS = 5;
   localparam int unsigned QR_SLOT_MAX = 8;
   localparam int unsigned QR_SLOT_W = $clog2(QR_SLOT_MAX);
   localparam int unsigned QR_WRITERS = 4;  // result writers of the bank: the processors of S1 .. S4
-  localparam int unsigned QR_SETS = NR_MAX + 1;  // direction sets: one per IM row, one for RE
+  // Direction sets of a stage: one per IM row, and the RE pass's, which shares index 0 with
+  // IM row 0: IM 0 runs only in S1, which has no RE pass (the engine checks it at elaboration).
+  localparam int unsigned QR_SETS = NR_MAX;
   localparam int unsigned QR_SET_W = $clog2(QR_SETS);
-  localparam int unsigned QR_SET_RE = NR_MAX;
+  localparam int unsigned QR_SET_RE = 0;
 
   typedef vtm_qr_cw_t [QR_COLS-1:0][NR_MAX-1:0] vtm_qr_mat_t;
   typedef logic [QR_COLS-1:0][NR_MAX-1:0][1:0][QR_TAG_W-1:0] vtm_qr_tags_t;

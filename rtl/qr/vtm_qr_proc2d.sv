@@ -13,7 +13,8 @@
 module vtm_qr_proc2d
   import vtm_qr_pkg::*;
 #(
-    parameter int unsigned SLOTS = 2
+    parameter int unsigned SLOTS = 2,
+    parameter int unsigned SETS  = QR_SETS
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
@@ -31,6 +32,8 @@ module vtm_qr_proc2d
 );
 
   localparam int unsigned Stages = CORDIC_2D_ITER / 2;
+  localparam int unsigned DirSlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int unsigned DirSetW = (SETS > 1) ? $clog2(SETS) : 1;
   localparam int unsigned CsdOutW = QR_ACC_W - QR_CSD_K2_P;
 
   // Input stage: W to C and the coarse rotation.
@@ -86,6 +89,7 @@ module vtm_qr_proc2d
   for (genvar k = 0; k < Stages; k++) begin : gen_ms
     vtm_qr_ms2d #(
         .SLOTS(SLOTS),
+        .SETS (SETS),
         .SHIFT(2 * k)
     ) u_ms (
         .clk_i      (clk_i),
@@ -165,17 +169,21 @@ module vtm_qr_proc2d
   end
 
   // Output stage: inverse coarse rotation of Im pass rotations, saturation to W.
-  logic           [SLOTS-1:0][QR_SETS-1:0] coarse_q;
+  logic           [   SLOTS-1:0][SETS-1:0] coarse_q;
+  logic           [DirSlotW-1:0]           fin_slot;
+  logic           [ DirSetW-1:0]           fin_set;
   vtm_qr_op_t                              fin_op;
   logic                                    fin_neg;
   vtm_qr_c_t                               fin_x;
   vtm_qr_c_t                               fin_y;
   vtm_qr_re_dir_t                          fin_dir;
 
-  assign fin_op = cd_op_q[1];
+  assign fin_op   = cd_op_q[1];
+  assign fin_slot = (SLOTS > 1) ? fin_op.slot[DirSlotW-1:0] : '0;
+  assign fin_set  = (SETS > 1) ? fin_op.set[DirSetW-1:0] : '0;
 
   always_comb begin
-    fin_neg = (fin_op.kind == QR_OP_IM) && !fin_op.vec && coarse_q[fin_op.slot][fin_op.set];
+    fin_neg = (fin_op.kind == QR_OP_IM) && !fin_op.vec && coarse_q[fin_slot][fin_set];
     fin_x   = vtm_qr_c_t'(cx);
     fin_y   = vtm_qr_c_t'(cy);
     if (fin_neg) begin
@@ -194,7 +202,7 @@ module vtm_qr_proc2d
 
   always_ff @(posedge clk_i) begin
     if (cx_valid && fin_op.vec && (fin_op.kind == QR_OP_IM)) begin
-      coarse_q[fin_op.slot][fin_op.set] <= fin_op.coarse;
+      coarse_q[fin_slot][fin_set] <= fin_op.coarse;
     end
   end
 

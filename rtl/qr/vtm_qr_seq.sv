@@ -125,7 +125,7 @@ module vtm_qr_seq
     op_o.col    = col_q;
     op_o.row    = cur_re ? cur_j : sub_q;
     op_o.part   = cur_re & sub_q[0];
-    op_o.set    = cur_re ? QR_SET_W'(QR_SET_RE) : QR_SET_W'(sub_q);
+    op_o.set    = cur_re ? QR_SET_W'(QR_SET_RE) : sub_q;
     op_o.coarse = 1'b0;
   end
 

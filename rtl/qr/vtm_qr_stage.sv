@@ -23,32 +23,37 @@ module vtm_qr_stage
     parameter int unsigned   SLOTS      = 2,
     parameter int unsigned   BANK_SLOTS = QR_BANK_SLOTS
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // From the previous stage: load (the tile's bank slot and header), done pulse
-    output logic                           prev_load_ready_o,
-    input  logic                           prev_load_valid_i,
-    input  logic          [ QR_SLOT_W-1:0] prev_load_slot_i,
-    input  vtm_tile_hdr_t                  prev_load_hdr_i,
-    input  logic                           prev_load_busy_i,
-    input  logic                           prev_done_valid_i,
-    input  logic          [ QR_SLOT_W-1:0] prev_done_slot_i,
+    output logic                                          prev_load_ready_o,
+    input  logic                                          prev_load_valid_i,
+    input  logic          [ QR_SLOT_W-1:0]                prev_load_slot_i,
+    input  vtm_tile_hdr_t                                 prev_load_hdr_i,
+    input  logic                                          prev_load_busy_i,
+    input  logic                                          prev_done_valid_i,
+    input  logic          [ QR_SLOT_W-1:0]                prev_done_slot_i,
     // To the next stage
-    input  logic                           next_load_ready_i,
-    output logic                           next_load_valid_o,
-    output logic          [ QR_SLOT_W-1:0] next_load_slot_o,
-    output vtm_tile_hdr_t                  next_load_hdr_o,
-    output logic                           next_load_busy_o,
-    output logic                           next_done_valid_o,
-    output logic          [ QR_SLOT_W-1:0] next_done_slot_o,
-    // Shared register bank: contents, and this stage's result writes
-    input  vtm_qr_mat_t   [BANK_SLOTS-1:0] bank_mat_i,
-    input  vtm_qr_tags_t  [BANK_SLOTS-1:0] bank_tags_i,
-    input  vtm_qr_meta_t  [BANK_SLOTS-1:0] bank_meta_i,
-    output vtm_qr_wr_t                     bank_wr_o,
+    input  logic                                          next_load_ready_i,
+    output logic                                          next_load_valid_o,
+    output logic          [ QR_SLOT_W-1:0]                next_load_slot_o,
+    output vtm_tile_hdr_t                                 next_load_hdr_o,
+    output logic                                          next_load_busy_o,
+    output logic                                          next_done_valid_o,
+    output logic          [ QR_SLOT_W-1:0]                next_done_slot_o,
+    // Bank read ports (vtm_qr_bank_rd): each slot's next operation, its readiness, and per bank
+    // slot the column that operation reads
+    output logic          [     SLOTS-1:0]                rdy_valid_o,
+    output logic          [     SLOTS-1:0][QR_SLOT_W-1:0] rdy_slot_o,
+    output vtm_qr_op_t    [     SLOTS-1:0]                rdy_op_o,
+    input  logic          [     SLOTS-1:0]                rdy_ok_i,
+    input  vtm_qr_cw_t    [BANK_SLOTS-1:0][   NR_MAX-1:0] rd_col_i,
+    // Shared register bank: tile headers, and this stage's result writes
+    input  vtm_qr_meta_t  [BANK_SLOTS-1:0]                bank_meta_i,
+    output vtm_qr_wr_t                                    bank_wr_o,
     // Status: stage slots holding a tile; an operation issued
-    output logic          [     SLOTS-1:0] busy_o,
-    output logic                           issue_o
+    output logic          [     SLOTS-1:0]                busy_o,
+    output logic                                          issue_o
 );
 
   localparam int unsigned SlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -153,27 +158,17 @@ module vtm_qr_stage
     );
   end
 
-  // An operation is ready when every word it reads carries its pass's tag.
+  // An operation is ready when every word it reads carries its pass's tag; the check is made
+  // once per bank slot outside the stage (vtm_qr_bank_rd).
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      logic [  NR_MAX-1:0][1:0][QR_TAG_W-1:0] col_tags;
-      logic [QR_TAG_W-1:0]                    want;
-      logic                                   ok;
-      col_tags = bank_tags_i[bslot_q[s]][seq_op[s].col];
-      want     = QR_TAG_W'(seq_op[s].pass);
-      ok       = 1'b1;
-      if (seq_op[s].kind == QR_OP_IM) begin
-        ok = (col_tags[seq_op[s].row][0] == want) && (col_tags[seq_op[s].row][1] == want);
-      end else begin
-        for (int unsigned k = 0; k < Lanes; k++) begin
-          if (col_tags[seq_op[s].row+QR_ROW_W'(k)][seq_op[s].part] != want) begin
-            ok = 1'b0;
-          end
-        end
-      end
-      seq_ready[s] = (state_q[s] == SLOT_ACTIVE) && seq_valid[s] && ok;
+      rdy_valid_o[s] = (state_q[s] == SLOT_ACTIVE) && seq_valid[s];
+      seq_ready[s]   = rdy_valid_o[s] && rdy_ok_i[s];
     end
   end
+
+  assign rdy_slot_o = bslot_q;
+  assign rdy_op_o   = seq_op;
 
   // Issue: the oldest tile (queue head) first, then the lowest slot.
   always_comb begin
@@ -267,8 +262,15 @@ module vtm_qr_stage
 
   assign next_load_valid_o = hand;
   assign next_load_slot_o  = bslot_q[order_head];
-  assign next_load_hdr_o   = bank_meta_i[bslot_q[order_head]].hdr;
-  assign next_load_busy_o  = (inflight_q[order_head] - InflW'(slot_wb[order_head])) != '0;
+  // The next stage takes only the tile's sizes from the load (the output controller reads the
+  // header from the bank itself), so only they are read here.
+  always_comb begin
+    next_load_hdr_o           = '0;
+    next_load_hdr_o.params.nr = bank_meta_i[bslot_q[order_head]].hdr.params.nr;
+    next_load_hdr_o.params.nt = bank_meta_i[bslot_q[order_head]].hdr.params.nt;
+    next_load_hdr_o.nvec      = bank_meta_i[bslot_q[order_head]].hdr.nvec;
+  end
+  assign next_load_busy_o = (inflight_q[order_head] - InflW'(slot_wb[order_head])) != '0;
 
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -277,12 +279,13 @@ module vtm_qr_stage
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Operand multiplexer bank: one column of the issuing tile's bank slot; IM operations take
-  // (Re, Im) of their row, RE operations one part of rows row .. row + Lanes - 1.
+  // Operand multiplexer bank: the column the read port of the issuing tile's bank slot presents
+  // (the column of the issuing operation, vtm_qr_bank_rd); IM operations take (Re, Im) of their
+  // row, RE operations one part of rows row .. row + Lanes - 1.
   // ---------------------------------------------------------------------------------------------
   vtm_qr_w_t [3:0] opnd;
 
-  assign rd_data = bank_mat_i[bslot_q[issue_slot]][issue_op.col];
+  assign rd_data = rd_col_i[bslot_q[issue_slot]];
 
   always_comb begin
     opnd = '0;
@@ -361,7 +364,7 @@ module vtm_qr_stage
     wb.valid    = proc_valid;
     wb.slot     = bslot_q[proc_slot];
     wb.col      = proc_op.col;
-    wb.tag      = QR_TAG_W'(proc_op.pass) + 1'b1;
+    wb.tag      = proc_op.pass + 1'b1;
     wb.rec_we   = proc_op.vec;
     wb.rec_pass = proc_op.pass;
     wb.rec_row  = proc_op.row;
