@@ -1,6 +1,6 @@
 // vtm_qr_bank_rd: the compute stages' read ports of the shared register bank, one per bank slot
 //   (part of the stage controllers and operand multiplexer banks).
-// Function: each requester (a stage slot of S2, S3 or S4) presents the operation its sequencer
+// Function: each requester (a stage slot of S2, S3 or S4, or the output controller) presents the operation its sequencer
 //   offers and the bank slot of its tile. At most one requester is active per bank slot (a tile
 //   issues in one stage at a time: the next stage's slot becomes active in the cycle the
 //   previous one hands the tile over), so each bank slot selects that requester's operation
@@ -8,7 +8,9 @@
 //   takes the column of the bank slot it issues for, and its word tags are compared with the
 //   operation's pass (an IM operation reads (Re, Im) of its row, an RE operation one part of
 //   rows row .. row + LANES[r] - 1); each requester gets its bank slot's answer. A stage thus
-//   selects among BANK_SLOTS columns instead of every column of every slot.
+//   selects among BANK_SLOTS columns instead of every column of every slot. The output
+//   controller is a requester too (its tile's stage requesters are idle by then): it takes the
+//   column and its tags and makes its own check of which words are final.
 // Latency: combinational. Handshakes: none.
 module vtm_qr_bank_rd
   import vtm_pkg::*;
@@ -20,16 +22,17 @@ module vtm_qr_bank_rd
     parameter int unsigned LANES     [REQS] = '{default: 2}
 ) (
     // Requests: the stage slot is active and its sequencer offers an operation
-    input  logic         [      REQS-1:0]                req_valid_i,
-    input  logic         [      REQS-1:0][QR_SLOT_W-1:0] req_slot_i,
-    input  vtm_qr_op_t   [      REQS-1:0]                req_op_i,
+    input  logic         [      REQS-1:0]                                   req_valid_i,
+    input  logic         [      REQS-1:0][QR_SLOT_W-1:0]                    req_slot_i,
+    input  vtm_qr_op_t   [      REQS-1:0]                                   req_op_i,
     // Register bank: words and word tags
-    input  vtm_qr_mat_t  [BANK_SLOTS-1:0]                bank_mat_i,
-    input  vtm_qr_tags_t [BANK_SLOTS-1:0]                bank_tags_i,
+    input  vtm_qr_mat_t  [BANK_SLOTS-1:0]                                   bank_mat_i,
+    input  vtm_qr_tags_t [BANK_SLOTS-1:0]                                   bank_tags_i,
     // The words the operation reads carry its pass's tag
-    output logic         [      REQS-1:0]                req_ok_o,
-    // Per bank slot, the column its active requester's operation reads
-    output vtm_qr_cw_t   [BANK_SLOTS-1:0][   NR_MAX-1:0] col_o
+    output logic         [      REQS-1:0]                                   req_ok_o,
+    // Per bank slot, the column its active requester's operation reads, and its word tags
+    output vtm_qr_cw_t   [BANK_SLOTS-1:0][   NR_MAX-1:0]                    col_o,
+    output logic         [BANK_SLOTS-1:0][   NR_MAX-1:0][1:0][QR_TAG_W-1:0] col_tags_o
 );
 
   if ((REQS < 1) || (BANK_SLOTS > QR_SLOT_MAX)) begin : gen_check
@@ -81,9 +84,10 @@ module vtm_qr_bank_rd
       end
     end
 
-    assign col_tags = bank_tags_i[b][op.col];
-    assign col_o[b] = bank_mat_i[b][op.col];
-    assign want     = op.pass;
+    assign col_tags      = bank_tags_i[b][op.col];
+    assign col_o[b]      = bank_mat_i[b][op.col];
+    assign col_tags_o[b] = col_tags;
+    assign want          = op.pass;
 
     always_comb begin
       slot_ok[b] = 1'b1;

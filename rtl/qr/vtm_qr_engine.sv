@@ -43,11 +43,13 @@ module vtm_qr_engine
   localparam int unsigned S3Slots = 2;
   localparam int unsigned S4Slots = 2;
   localparam int unsigned BusyW = S2Slots + S3Slots + S4Slots + 1;
-  localparam int unsigned RdyReqs = S2Slots + S3Slots + S4Slots;
+  localparam int unsigned RdyReqs = S2Slots + S3Slots + S4Slots + 1;
   localparam int unsigned S3Req = S2Slots;
   localparam int unsigned S4Req = S2Slots + S3Slots;
-  // Processor lanes of each requester's stage: S2 4D 4, S3 Householder 3D 3, S4 2D 2.
-  localparam int unsigned RdyLanes[RdyReqs] = '{4, 4, 4, 4, 3, 3, 2, 2};
+  localparam int unsigned OutReq = S2Slots + S3Slots + S4Slots;
+  // Processor lanes of each requester's stage: S2 4D 4, S3 Householder 3D 3, S4 2D 2; the
+  // output controller reads whole columns and uses none of the port's checks.
+  localparam int unsigned RdyLanes[RdyReqs] = '{4, 4, 4, 4, 3, 3, 2, 2, 2};
   // Tiles admitted at once, counted from the first element taken to the first vector taken: the
   // 40-cycle interval at the 4 x 4 latency (200 / 40). A tile holds a bank slot from its first
   // element until the output controller has converted it and S4 has written its last result;
@@ -63,7 +65,7 @@ module vtm_qr_engine
     $error("vtm_qr_engine: MOD_MAX must be MOD_QAM256 or MOD_QAM64");
   end
   if ((S2Slots != 4) || (S3Slots != 2) || (S4Slots != 2)) begin : gen_rdy_check
-    $error("vtm_qr_engine: RdyLanes is written for 4, 2 and 2 stage slots");
+    $error("vtm_qr_engine: RdyLanes is written for 4, 2 and 2 stage slots and the output");
   end
   if ((NT_MAX != 4) || (NR_MAX != 4) || (Y_PER_TILE != 4)) begin : gen_size_check
     $error("vtm_qr_engine: the pass table and stage mapping are written for 4 x 4, four y");
@@ -88,37 +90,39 @@ module vtm_qr_engine
   end
 
   // Links between neighbouring stages: k = 0 is S1 -> S2, 1 S2 -> S3, 2 S3 -> S4, 3 S4 -> out.
-  logic          [           3:0]                load_ready;
-  logic          [           3:0]                load_valid;
-  logic          [           3:0][QR_SLOT_W-1:0] load_slot;
-  vtm_tile_hdr_t [           3:0]                load_hdr;
-  logic          [           3:0]                load_busy;
-  logic          [           3:0]                done_valid;
-  logic          [           3:0][QR_SLOT_W-1:0] done_slot;
+  logic          [           3:0]                                   load_ready;
+  logic          [           3:0]                                   load_valid;
+  logic          [           3:0][QR_SLOT_W-1:0]                    load_slot;
+  vtm_tile_hdr_t [           3:0]                                   load_hdr;
+  logic          [           3:0]                                   load_busy;
+  logic          [           3:0]                                   done_valid;
+  logic          [           3:0][QR_SLOT_W-1:0]                    done_slot;
   // Register bank
-  logic                                          bank_free_any;
-  logic          [ QR_SLOT_W-1:0]                bank_free_slot;
-  logic                                          bank_claim_valid;
-  vtm_qr_meta_t                                  bank_claim_meta;
-  logic                                          bank_release_valid;
-  logic          [ QR_SLOT_W-1:0]                bank_release_slot;
-  vtm_qr_wr_t    [QR_WRITERS-1:0]                bank_wr;
-  vtm_qr_mat_t   [ BankSlots-1:0]                bank_mat;
-  vtm_qr_tags_t  [ BankSlots-1:0]                bank_tags;
-  vtm_qr_meta_t  [ BankSlots-1:0]                bank_meta;
-  logic          [ BankSlots-1:0]                bank_busy;
-  // Bank read ports: requesters are the stage slots, S2 0 .. 3, S3 4 .. 5, S4 6 .. 7
-  logic          [   RdyReqs-1:0]                rdy_valid;
-  logic          [   RdyReqs-1:0][QR_SLOT_W-1:0] rdy_slot;
-  vtm_qr_op_t    [   RdyReqs-1:0]                rdy_op;
-  logic          [   RdyReqs-1:0]                rdy_ok;
-  vtm_qr_cw_t    [ BankSlots-1:0][   NR_MAX-1:0] rd_col;
+  logic                                                             bank_free_any;
+  logic          [ QR_SLOT_W-1:0]                                   bank_free_slot;
+  logic                                                             bank_claim_valid;
+  vtm_qr_meta_t                                                     bank_claim_meta;
+  logic                                                             bank_release_valid;
+  logic          [ QR_SLOT_W-1:0]                                   bank_release_slot;
+  vtm_qr_wr_t    [QR_WRITERS-1:0]                                   bank_wr;
+  vtm_qr_mat_t   [ BankSlots-1:0]                                   bank_mat;
+  vtm_qr_tags_t  [ BankSlots-1:0]                                   bank_tags;
+  vtm_qr_meta_t  [ BankSlots-1:0]                                   bank_meta;
+  logic          [ BankSlots-1:0]                                   bank_busy;
+  // Bank read ports: requesters are the stage slots, S2 0 .. 3, S3 4 .. 5, S4 6 .. 7, and the
+  // output controller, 8
+  logic          [   RdyReqs-1:0]                                   rdy_valid;
+  logic          [   RdyReqs-1:0][QR_SLOT_W-1:0]                    rdy_slot;
+  vtm_qr_op_t    [   RdyReqs-1:0]                                   rdy_op;
+  logic          [   RdyReqs-1:0]                                   rdy_ok;
+  vtm_qr_cw_t    [ BankSlots-1:0][   NR_MAX-1:0]                    rd_col;
+  logic          [ BankSlots-1:0][   NR_MAX-1:0][1:0][QR_TAG_W-1:0] rd_tags;
   // Global control
-  logic          [     BusyW-1:0]                stage_busy;
-  logic          [           2:0]                stage_issue;
-  logic                                          admit;
-  logic                                          unused_busy;
-  logic                                          tile_out;
+  logic          [     BusyW-1:0]                                   stage_busy;
+  logic          [           2:0]                                   stage_issue;
+  logic                                                             admit;
+  logic                                                             unused_busy;
+  logic                                                             tile_out;
 
   vtm_qr_global_ctrl #(
       .STAGE_SLOTS(BusyW),
@@ -171,7 +175,8 @@ module vtm_qr_engine
       .bank_mat_i (bank_mat),
       .bank_tags_i(bank_tags),
       .req_ok_o   (rdy_ok),
-      .col_o      (rd_col)
+      .col_o      (rd_col),
+      .col_tags_o (rd_tags)
   );
 
   vtm_qr_in_stage #(
@@ -282,10 +287,10 @@ module vtm_qr_engine
       .next_load_busy_o (load_busy[3]),
       .next_done_valid_o(done_valid[3]),
       .next_done_slot_o (done_slot[3]),
-      .rdy_valid_o      (rdy_valid[RdyReqs-1:S4Req]),
-      .rdy_slot_o       (rdy_slot[RdyReqs-1:S4Req]),
-      .rdy_op_o         (rdy_op[RdyReqs-1:S4Req]),
-      .rdy_ok_i         (rdy_ok[RdyReqs-1:S4Req]),
+      .rdy_valid_o      (rdy_valid[OutReq-1:S4Req]),
+      .rdy_slot_o       (rdy_slot[OutReq-1:S4Req]),
+      .rdy_op_o         (rdy_op[OutReq-1:S4Req]),
+      .rdy_ok_i         (rdy_ok[OutReq-1:S4Req]),
       .rd_col_i         (rd_col),
       .bank_meta_i      (bank_meta),
       .bank_wr_o        (bank_wr[3]),
@@ -306,8 +311,11 @@ module vtm_qr_engine
       .prev_load_busy_i    (load_busy[3]),
       .prev_done_valid_i   (done_valid[3]),
       .prev_done_slot_i    (done_slot[3]),
-      .bank_mat_i          (bank_mat),
-      .bank_tags_i         (bank_tags),
+      .rd_valid_o          (rdy_valid[OutReq]),
+      .rd_slot_o           (rdy_slot[OutReq]),
+      .rd_op_o             (rdy_op[OutReq]),
+      .rd_col_i            (rd_col),
+      .rd_tags_i           (rd_tags),
       .bank_meta_i         (bank_meta),
       .bank_release_valid_o(bank_release_valid),
       .bank_release_slot_o (bank_release_slot),
@@ -322,7 +330,8 @@ module vtm_qr_engine
       .busy_o              (stage_busy[BusyW-1])
   );
 
+  // The output controller checks the finality of its words itself.
   logic unused_bank_busy;
-  assign unused_bank_busy = ^bank_busy;
+  assign unused_bank_busy = ^{bank_busy, rdy_ok[OutReq]};
 
 endmodule

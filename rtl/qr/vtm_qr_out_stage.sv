@@ -1,11 +1,13 @@
 // vtm_qr_out_stage: output controller of the QR engine.
 // Function: takes each tile from S4 as the index of its register bank slot (results still in
 //   S4's processor are written to that slot) and converts it as its words become final, which
-//   the word tags tell (row i is final at tag min(2i + 2, passes)): first R row by row, two
-//   columns per cycle, R[i][k] for i <= k < NT multiplied by the constellation's normalisation
+//   the word tags tell (row i is final at tag min(2i + 2, passes)): first R column by column,
+//   two rows per cycle, R[i][k] for i <= k < NT multiplied by the constellation's normalisation
 //   constant (canonical-signed-digit shift-add, vtm_qr_csd, round half up, saturation to Q5.10),
 //   then z vector by vector, z_v[i] for i < NT rounded to Q5.10 (rs(w, 5), saturation); every
-//   other entry, and the imaginary part of the diagonal, is 0. The tile's header and error flag
+//   other entry, and the imaginary part of the diagonal, is 0. It reads one bank column per
+//   cycle through the read port of the tile's bank slot (vtm_qr_bank_rd), whose stage
+//   requesters are idle once S4 has handed the tile over. The tile's header and error flag
 //   are held from the load and its direction record from the cycle R is complete, so the bank
 //   slot is released as soon as every item is converted and S4 has written its last result.
 //   Once R and every z are converted the vectors leave (vtm_qr_vec_t, R repeated) on
@@ -22,34 +24,39 @@ module vtm_qr_out_stage
     parameter vtm_mod_e    MOD_MAX    = MOD_QAM256,
     parameter int unsigned BANK_SLOTS = QR_BANK_SLOTS
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // From S4
-    output logic                           prev_load_ready_o,
-    input  logic                           prev_load_valid_i,
-    input  logic          [ QR_SLOT_W-1:0] prev_load_slot_i,
-    input  vtm_tile_hdr_t                  prev_load_hdr_i,
-    input  logic                           prev_load_busy_i,
-    input  logic                           prev_done_valid_i,
-    input  logic          [ QR_SLOT_W-1:0] prev_done_slot_i,
-    // Shared register bank: contents, release of the tile's slot
-    input  vtm_qr_mat_t   [BANK_SLOTS-1:0] bank_mat_i,
-    input  vtm_qr_tags_t  [BANK_SLOTS-1:0] bank_tags_i,
-    input  vtm_qr_meta_t  [BANK_SLOTS-1:0] bank_meta_i,
-    output logic                           bank_release_valid_o,
-    output logic          [ QR_SLOT_W-1:0] bank_release_slot_o,
+    output logic prev_load_ready_o,
+    input logic prev_load_valid_i,
+    input logic [QR_SLOT_W-1:0] prev_load_slot_i,
+    input vtm_tile_hdr_t prev_load_hdr_i,
+    input logic prev_load_busy_i,
+    input logic prev_done_valid_i,
+    input logic [QR_SLOT_W-1:0] prev_done_slot_i,
+    // Bank read port (vtm_qr_bank_rd): the column this controller reads; per bank slot the
+    // column read and its word tags
+    output logic rd_valid_o,
+    output logic [QR_SLOT_W-1:0] rd_slot_o,
+    output vtm_qr_op_t rd_op_o,
+    input vtm_qr_cw_t [BANK_SLOTS-1:0][NR_MAX-1:0] rd_col_i,
+    input logic [BANK_SLOTS-1:0][NR_MAX-1:0][1:0][QR_TAG_W-1:0] rd_tags_i,
+    // Shared register bank: headers, error flags and records; release of the tile's slot
+    input vtm_qr_meta_t [BANK_SLOTS-1:0] bank_meta_i,
+    output logic bank_release_valid_o,
+    output logic [QR_SLOT_W-1:0] bank_release_slot_o,
     // Vectors to the distributor
-    output logic                           qr_dist_valid_o,
-    input  logic                           qr_dist_ready_i,
-    output vtm_qr_vec_t                    qr_dist_data_o,
+    output logic qr_dist_valid_o,
+    input logic qr_dist_ready_i,
+    output vtm_qr_vec_t qr_dist_data_o,
     // Direction record to the rotation replay
-    output logic                           qr_rep_valid_o,
-    input  logic                           qr_rep_ready_i,
-    output vtm_dirrec_t                    qr_rep_rec_o,
-    output vtm_tile_hdr_t                  qr_rep_hdr_o,          // the record's tile header
+    output logic qr_rep_valid_o,
+    input logic qr_rep_ready_i,
+    output vtm_dirrec_t qr_rep_rec_o,
+    output vtm_tile_hdr_t qr_rep_hdr_o,  // the record's tile header
     // A tile's first vector taken (it no longer counts for admission), and a tile is held
-    output logic                           tile_out_o,
-    output logic                           busy_o
+    output logic tile_out_o,
+    output logic busy_o
 );
 
   localparam int unsigned NSel = int'(MOD_MAX) + 1;
@@ -58,15 +65,15 @@ module vtm_qr_out_stage
   localparam int unsigned NormOutW = QR_ACC_W - NormShift;
   localparam int unsigned SelW = (NSel > 1) ? $clog2(NSel) : 1;
   localparam int unsigned ZW = QR_W - QR_Z_SHIFT + 1;
-  // Conversion items: R rows 0 .. NR_MAX-1, then z vectors 0 .. Y_PER_TILE-1.
-  localparam int unsigned Items = NR_MAX + Y_PER_TILE;
+  // Conversion items: R columns 0 .. NT_MAX-1, then z vectors 0 .. Y_PER_TILE-1.
+  localparam int unsigned Items = NT_MAX + Y_PER_TILE;
   localparam int unsigned ItemW = $clog2(Items + 1);
-  // R is converted two columns per cycle: column pair q holds columns 2q and 2q + 1.
+  // R is converted two rows per cycle: row pair q holds rows 2q and 2q + 1.
   localparam int unsigned Pairs = NT_MAX / 2;
   localparam int unsigned PairW = $clog2(Pairs);
 
   if ((NT_MAX != 4) || (NR_MAX < NT_MAX)) begin : gen_size_check
-    $error("vtm_qr_out_stage: the column pairs are written for NT_MAX = 4");
+    $error("vtm_qr_out_stage: the row pairs are written for NT_MAX = 4");
   end
 
   // Normalisation constants up to MOD_MAX, all aligned to 2^-QR_CSD_NORM_P.
@@ -96,21 +103,19 @@ module vtm_qr_out_stage
   vtm_dirrec_t                                                rec_q;
   logic          [     ItemW-1:0]                             item_q;
   logic          [     PairW-1:0]                             pair_q;
-  logic          [    NR_MAX-1:0]                             r_row_done_q;
+  logic          [    NT_MAX-1:0]                             r_col_done_q;
   logic          [Y_PER_TILE-1:0]                             z_done_q;
   logic          [      YT_W-1:0]                             vec_q;
   logic                                                       vecs_sent_q;
   logic                                                       rec_needed;
   logic                                                       rec_taken_q;
   logic          [ QR_SLOT_W-1:0]                             bslot_q;
-  vtm_qr_cw_t    [           1:0]                             pair_words;
-  logic          [           1:0][         1:0][QR_TAG_W-1:0] pair_tags;
   vtm_qr_cw_t    [    NR_MAX-1:0]                             col_words;
   logic          [    NR_MAX-1:0][         1:0][QR_TAG_W-1:0] col_tags;
   logic          [   QR_PASS_W:0]                             npass;
   logic          [    NR_MAX-1:0][QR_TAG_W-1:0]               row_final;
   logic                                                       item_is_r;
-  logic          [  QR_ROW_W-1:0]                             item_row;
+  logic          [  QR_ROW_W-1:0]                             item_col;
   logic          [     PairW-1:0]                             item_pair_last;
   logic          [      YT_W-1:0]                             item_vec;
   logic          [     YIdxW-1:0]                             item_yv;
@@ -119,19 +124,19 @@ module vtm_qr_out_stage
   logic                                                       item_next;
   logic                                                       z_all;
   logic                                                       r_issue;
-  logic                                                       r_row_end;
+  logic                                                       r_col_end;
   logic                                                       z_issue;
   logic          [           1:0][         1:0]               csd_valid;
   norm_out_t     [           1:0][         1:0]               csd_y;
   logic                                                       conv_a_q;
   logic                                                       conv_b_q;
-  logic          [  QR_ROW_W-1:0]                             row_a_q;
-  logic          [  QR_ROW_W-1:0]                             row_b_q;
+  logic          [  QR_ROW_W-1:0]                             col_a_q;
+  logic          [  QR_ROW_W-1:0]                             col_b_q;
   logic          [     PairW-1:0]                             pair_a_q;
   logic          [     PairW-1:0]                             pair_b_q;
   logic                                                       end_a_q;
   logic                                                       end_b_q;
-  logic          [    NR_MAX-1:0]                             r_row_done_d;
+  logic          [    NT_MAX-1:0]                             r_col_done_d;
   logic                                                       r_done;
   logic                                                       release_now;
   logic                                                       vec_take;
@@ -141,27 +146,27 @@ module vtm_qr_out_stage
   vtm_rmat_t                                                  r_q;
   vtm_rz_cplx_t  [Y_PER_TILE-1:0][  NT_MAX-1:0]               z_q;
 
-  // Last column pair of R row i: the pair of column NT-1, or for a row at or below NT (all
-  // zero) its first pair, i / 2.
-  function automatic logic [PairW-1:0] pair_last(input logic [QR_ROW_W-1:0] row,
+  // Last row pair of R column k: the pair of the diagonal, k / 2; a column at or beyond NT (all
+  // zero) has one item, pair 0.
+  function automatic logic [PairW-1:0] pair_last(input logic [QR_ROW_W-1:0] col,
                                                  input logic [NT_W-1:0] nt);
-    if (NT_W'(row) < nt) begin
-      return PairW'((nt - 1'b1) >> 1);
+    if (NT_W'(col) < nt) begin
+      return col[1+:PairW];
     end
-    return row[1+:PairW];
+    return '0;
   endfunction
 
-  // The tile's words while it holds its bank slot: the column pair pair_q of R row item_row,
-  // and the y column of item_zcol.
+  // The tile's column while it holds its bank slot: R column item_col, or the y column of
+  // item_zcol, read through its bank slot's read port.
   always_comb begin
-    for (int unsigned e = 0; e < 2; e++) begin
-      pair_words[e] = bank_mat_i[bslot_q][{pair_q, 1'(e)}][item_row];
-      pair_tags[e]  = bank_tags_i[bslot_q][{pair_q, 1'(e)}][item_row];
-    end
-    col_words = bank_mat_i[bslot_q][item_zcol];
-    col_tags  = bank_tags_i[bslot_q][item_zcol];
+    rd_op_o     = '0;
+    rd_op_o.col = item_is_r ? QR_COL_W'(item_col) : item_zcol;
   end
 
+  assign rd_valid_o        = full_q && !released_q;
+  assign rd_slot_o         = bslot_q;
+  assign col_words         = rd_col_i[bslot_q];
+  assign col_tags          = rd_tags_i[bslot_q];
   assign prev_load_ready_o = !full_q;
   assign npass             = qr_num_passes(hdr_q.params.nr, hdr_q.params.nt);
 
@@ -172,12 +177,12 @@ module vtm_qr_out_stage
     end
   end
 
-  // The next conversion item and whether its words are final (rows at and above NT are 0 and
-  // need no word).
-  assign item_is_r      = (item_q < ItemW'(NR_MAX));
-  assign item_row       = item_q[QR_ROW_W-1:0];
-  assign item_pair_last = pair_last(item_row, hdr_q.params.nt);
-  assign item_vec       = YT_W'(item_q - ItemW'(NR_MAX));
+  // The next conversion item and whether its words are final (columns at and beyond NT are 0
+  // and need no word).
+  assign item_is_r      = (item_q < ItemW'(NT_MAX));
+  assign item_col       = item_q[QR_ROW_W-1:0];
+  assign item_pair_last = pair_last(item_col, hdr_q.params.nt);
+  assign item_vec       = YT_W'(item_q - ItemW'(NT_MAX));
   assign item_yv        = item_vec[YIdxW-1:0];
   assign item_zcol      = QR_COL_W'(NT_MAX) + QR_COL_W'(item_yv);  // register bank column of z
 
@@ -185,12 +190,12 @@ module vtm_qr_out_stage
     item_ready = 1'b1;
     if (item_is_r) begin
       for (int unsigned e = 0; e < 2; e++) begin
-        if (({pair_q, 1'(e)} >= item_row) && (NT_W'({pair_q, 1'(e)}) < hdr_q.params.nt)
-            && (NT_W'(item_row) < hdr_q.params.nt)) begin
-          if (pair_tags[e][0] != row_final[item_row]) begin
+        if (({pair_q, 1'(e)} <= item_col) && (NT_W'(item_col) < hdr_q.params.nt)) begin
+          if (col_tags[{pair_q, 1'(e)}][0] != row_final[{pair_q, 1'(e)}]) begin
             item_ready = 1'b0;
           end
-          if (({pair_q, 1'(e)} != item_row) && (pair_tags[e][1] != row_final[item_row])) begin
+          if (({pair_q, 1'(e)} != item_col)
+              && (col_tags[{pair_q, 1'(e)}][1] != row_final[{pair_q, 1'(e)}])) begin
             item_ready = 1'b0;
           end
         end
@@ -206,28 +211,28 @@ module vtm_qr_out_stage
     end
   end
 
-  // An R row advances by column pair while its words are final, an item when its last pair (or
+  // An R column advances by row pair while its words are final, an item when its last pair (or
   // its z vector) is issued; z items beyond nvec are skipped.
   assign r_issue = full_q && item_is_r && item_ready;
-  assign r_row_end = r_issue && (pair_q == item_pair_last);
+  assign r_col_end = r_issue && (pair_q == item_pair_last);
   assign z_issue = full_q && !item_is_r && (item_q != ItemW'(Items)) && item_ready
                    && (item_vec < hdr_q.nvec);
-  assign item_next = r_row_end || z_issue || (full_q && !item_is_r
+  assign item_next = r_col_end || z_issue || (full_q && !item_is_r
                      && (item_q != ItemW'(Items)) && (item_vec >= hdr_q.nvec));
   assign vec_take = qr_dist_valid_o & qr_dist_ready_i;
   assign vec_last = (vec_q == hdr_q.nvec - 1'b1);
   assign rec_needed = (hdr_q.kind == TILE_H) && !hdr_q.group_last;
   assign rec_take = qr_rep_valid_o & qr_rep_ready_i;
 
-  // R rows complete: a row is done when the conversion of its last pair leaves the units.
+  // R columns complete: a column is done when the conversion of its last pair leaves the units.
   always_comb begin
-    r_row_done_d = r_row_done_q;
+    r_col_done_d = r_col_done_q;
     if (conv_b_q && end_b_q) begin
-      r_row_done_d[row_b_q] = 1'b1;
+      r_col_done_d[col_b_q] = 1'b1;
     end
   end
 
-  assign r_done = &r_row_done_q;
+  assign r_done = &r_col_done_q;
   // Every item converted and S4's last result written: the bank slot is no longer read.
   assign release_now = full_q && !released_q && (item_q == ItemW'(Items)) && r_done && !prev_busy_q;
   assign done = full_q && (vecs_sent_q || (vec_take && vec_last))
@@ -242,7 +247,7 @@ module vtm_qr_out_stage
       released_q   <= 1'b0;
       item_q       <= '0;
       pair_q       <= '0;
-      r_row_done_q <= '0;
+      r_col_done_q <= '0;
       z_done_q     <= '0;
       vec_q        <= '0;
       vecs_sent_q  <= 1'b0;
@@ -259,7 +264,7 @@ module vtm_qr_out_stage
           released_q   <= 1'b0;
           item_q       <= '0;
           pair_q       <= '0;
-          r_row_done_q <= '0;
+          r_col_done_q <= '0;
           z_done_q     <= '0;
           vec_q        <= '0;
           vecs_sent_q  <= 1'b0;
@@ -270,12 +275,11 @@ module vtm_qr_out_stage
       end else begin
         if (item_next) begin
           item_q <= item_q + 1'b1;
-          // First pair of the next row: (row + 1) / 2.
-          pair_q <= PairW'((item_row + 1'b1) >> 1);
+          pair_q <= '0;
         end else if (r_issue) begin
           pair_q <= pair_q + 1'b1;
         end
-        r_row_done_q <= r_row_done_d;
+        r_col_done_q <= r_col_done_d;
         if (z_issue) begin
           z_done_q[item_yv] <= 1'b1;
         end
@@ -303,16 +307,16 @@ module vtm_qr_out_stage
       hdr_q <= bank_meta_i[prev_load_slot_i].hdr;
       err_q <= bank_meta_i[prev_load_slot_i].err;
     end
-    if (full_q && !r_done && (r_row_done_d == '1)) begin
+    if (full_q && !r_done && (r_col_done_d == '1)) begin
       rec_q <= bank_meta_i[bslot_q].rec;
     end
   end
 
-  // R: one column pair per issue through four canonical-signed-digit units.
-  for (genvar e = 0; e < 2; e++) begin : gen_norm_col
+  // R: one row pair of a column per issue through four canonical-signed-digit units.
+  for (genvar e = 0; e < 2; e++) begin : gen_norm_row
     for (genvar p = 0; p < 2; p++) begin : gen_norm_part
       vtm_qr_w_t w;
-      assign w = (p == 0) ? pair_words[e].re : pair_words[e].im;
+      assign w = (p == 0) ? col_words[{pair_q, 1'(e)}].re : col_words[{pair_q, 1'(e)}].im;
       vtm_qr_csd #(
           .IN_W  (QR_W),
           .NSEL  (NSel),
@@ -331,7 +335,7 @@ module vtm_qr_out_stage
     end
   end
 
-  // Row and pair of each conversion stage (the units' own valid flags run alongside).
+  // Column and pair of each conversion stage (the units' own valid flags run alongside).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       conv_a_q <= 1'b0;
@@ -344,12 +348,12 @@ module vtm_qr_out_stage
 
   always_ff @(posedge clk_i) begin
     if (r_issue) begin
-      row_a_q  <= item_row;
+      col_a_q  <= item_col;
       pair_a_q <= pair_q;
       end_a_q  <= (pair_q == item_pair_last);
     end
     if (conv_a_q) begin
-      row_b_q  <= row_a_q;
+      col_b_q  <= col_a_q;
       pair_b_q <= pair_a_q;
       end_b_q  <= end_a_q;
     end
@@ -377,25 +381,21 @@ module vtm_qr_out_stage
     return signed'(t[RZ_W-1:0]);
   endfunction
 
-  // Output registers: R row i, pair q two cycles after its issue (the row's columns outside its
-  // pairs, which no issue covers, are 0), z vector v in its issue cycle; entries outside the
-  // tile's NT x NT (and vectors beyond nvec) are 0.
+  // Output registers: R column k, pair q two cycles after its issue (the column's rows below
+  // its last pair, which no issue covers, are 0 with it), z vector v in its issue cycle; entries
+  // outside the tile's NT x NT (and vectors beyond nvec) are 0.
   always_ff @(posedge clk_i) begin
     if (conv_b_q) begin
-      for (int unsigned k = 0; k < NT_MAX; k++) begin
-        logic [QR_ROW_W-1:0] kc;
-        logic                in_pair;
+      for (int unsigned i = 0; i < NT_MAX; i++) begin
+        logic [QR_ROW_W-1:0] ic;
         logic                in_range;
-        kc       = QR_ROW_W'(k);
-        in_pair  = (kc[1+:PairW] == pair_b_q);
-        in_range = (kc >= row_b_q) && (k < hdr_q.params.nt);
-        if (in_pair) begin
-          r_q[row_b_q][k].re <= in_range ? sat_rz(csd_y[k&1][0]) : RzZero;
-          r_q[row_b_q][k].im <= (in_range && (kc != row_b_q)) ? sat_rz(csd_y[k&1][1]) : RzZero;
-        end else if ((kc[1+:PairW] < row_b_q[1+:PairW]) || (kc[1+:PairW] > pair_last(
-                row_b_q, hdr_q.params.nt
-            ))) begin
-          r_q[row_b_q][k] <= '0;
+        ic       = QR_ROW_W'(i);
+        in_range = (ic <= col_b_q) && (NT_W'(col_b_q) < hdr_q.params.nt);
+        if (ic[1+:PairW] == pair_b_q) begin
+          r_q[i][col_b_q].re <= in_range ? sat_rz(csd_y[i&1][0]) : RzZero;
+          r_q[i][col_b_q].im <= (in_range && (ic != col_b_q)) ? sat_rz(csd_y[i&1][1]) : RzZero;
+        end else if (end_b_q && (ic[1+:PairW] > pair_b_q)) begin
+          r_q[i][col_b_q] <= '0;
         end
       end
     end
