@@ -2,14 +2,15 @@
 // Function: SLOTS tile slots. Per slot the tile's working matrix (H in columns 0 .. NT_MAX-1, y
 //   vector v in column NT_MAX + v, W words), a tag per real word (the number of passes applied to
 //   it, so an operation of pass p may read a word whose tag is p), and the tile's header, error
-//   flag and direction record. A tile keeps its slot from its first element to its last output:
+//   flag and direction record (flops only for the record bits some size sets, qr_rec_mask). A
+//   tile keeps its slot from its first element until the output controller has converted it:
 //   the stages hand each other the slot index, never the data. The input controller claims the
 //   lowest free slot (tags cleared, header and record set); the output controller releases it.
 //   Writes: per cycle one column from each of the four processors (writer k is stage S(k+1));
 //   they never write the same word in one cycle (the checker asserts it). A vectoring's write
 //   also sets its direction record field; a field is wired only to the processors of the stages
-//   that run its pass for some size (QR_PASS_STAGE). Read: every slot in full; each stage and
-//   the output controller select what they read.
+//   that run its pass for some size (QR_PASS_STAGE). Read: every slot in full, to the read ports
+//   (vtm_qr_bank_rd) and the output controller's header and record copies.
 // Latency: writes, claims and releases are visible in the next cycle. Handshakes: none.
 module vtm_qr_bank
   import vtm_pkg::*;

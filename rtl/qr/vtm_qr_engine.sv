@@ -6,10 +6,12 @@
 //   processor, IM 0 as the elements stream in), S2 (4D/2D configurable processor: RE 0 of
 //   NR = 4, IM 1), S3 (Householder 3D: the RE pass with three rows), S4 (2D: the rest), output
 //   controller (normalisation, vectors, direction record), global controller (admission). The
-//   register bank is shared: a tile keeps one bank slot from its first element to its last
-//   vector, and the stages hand each other its index; each compute stage has its operand
-//   multiplexers and stage controller; a tile moves on when its stage has issued its operations,
-//   its last results following it into the same slot.
+//   register bank is shared: a tile keeps one bank slot from its first element until the output
+//   controller has converted it, and the stages hand each other its index; each bank slot has a
+//   read port (one column, and the tag check of the operation that reads it) used by the stage
+//   or output controller holding its tile; each compute stage has its operand multiplexers and
+//   stage controller; a tile moves on when its stage has issued its operations, its last results
+//   following it into the same slot.
 // Latency: 175 cycles for 4 x 4 with four y from the first element taken to the first vector
 //   valid, in an idle engine (make run-tb_qr_perf); fewer passes and less latency for smaller
 //   NT. Interval: at most 40 cycles for a 4 x 4 tile with four y (make run-tb_qr_perf).

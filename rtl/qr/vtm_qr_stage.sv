@@ -4,9 +4,10 @@
 //   from the previous stage as that index, possibly with the previous stage's operations still
 //   in flight (their results go to the bank as usual, and the previous stage signals when the
 //   last one is written). Each stage slot's sequencer presents the stage's operations for its
-//   tile in order; an operation issues when every word it reads carries the tag of its pass; the
-//   oldest tile goes first, one operation per cycle. The operand multiplexers route one column
-//   of the tile's bank slot to the processor lanes; results are written back in place and
+//   tile in order; an operation issues when every word it reads carries the tag of its pass (the
+//   read port of its bank slot, vtm_qr_bank_rd, checks it); the oldest tile goes first, one
+//   operation per cycle. The operand multiplexers route the column that port reads to the
+//   processor lanes; results are written back in place and
 //   tagged with pass + 1. When a tile has issued all its operations and the previous stage has
 //   finished with it, its bank slot index is handed to the next stage in arrival order; results
 //   still in this stage's processor are written to the same bank slot, and the next stage is
