@@ -1,7 +1,8 @@
 // vtm_qr_bank_rd: the compute stages' read ports of the shared register bank, one per bank slot
 //   (part of the stage controllers and operand multiplexer banks).
 // Function: each requester (a stage slot of S2, S3 or S4, or the output controller) presents the operation its sequencer
-//   offers and the bank slot of its tile. At most one requester is active per bank slot (a tile
+//   offers and the bank slot of its tile, one-hot from a register of its own (so that the
+//   requester's other uses of its slot index add no load to this path). At most one requester is active per bank slot (a tile
 //   issues in one stage at a time: the next stage's slot becomes active in the cycle the
 //   previous one hands the tile over), so each bank slot selects that requester's operation
 //   (one-hot AND-OR) and reads the one column it names: the column goes to every stage, which
@@ -22,17 +23,17 @@ module vtm_qr_bank_rd
     parameter int unsigned LANES     [REQS] = '{default: 2}
 ) (
     // Requests: the stage slot is active and its sequencer offers an operation
-    input  logic         [      REQS-1:0]                                   req_valid_i,
-    input  logic         [      REQS-1:0][QR_SLOT_W-1:0]                    req_slot_i,
-    input  vtm_qr_op_t   [      REQS-1:0]                                   req_op_i,
+    input  logic         [      REQS-1:0]                                    req_valid_i,
+    input  logic         [      REQS-1:0][BANK_SLOTS-1:0]                    req_slot_i,
+    input  vtm_qr_op_t   [      REQS-1:0]                                    req_op_i,
     // Register bank: words and word tags
-    input  vtm_qr_mat_t  [BANK_SLOTS-1:0]                                   bank_mat_i,
-    input  vtm_qr_tags_t [BANK_SLOTS-1:0]                                   bank_tags_i,
+    input  vtm_qr_mat_t  [BANK_SLOTS-1:0]                                    bank_mat_i,
+    input  vtm_qr_tags_t [BANK_SLOTS-1:0]                                    bank_tags_i,
     // The words the operation reads carry its pass's tag
-    output logic         [      REQS-1:0]                                   req_ok_o,
+    output logic         [      REQS-1:0]                                    req_ok_o,
     // Per bank slot, the column its active requester's operation reads, and its word tags
-    output vtm_qr_cw_t   [BANK_SLOTS-1:0][   NR_MAX-1:0]                    col_o,
-    output logic         [BANK_SLOTS-1:0][   NR_MAX-1:0][1:0][QR_TAG_W-1:0] col_tags_o
+    output vtm_qr_cw_t   [BANK_SLOTS-1:0][    NR_MAX-1:0]                    col_o,
+    output logic         [BANK_SLOTS-1:0][    NR_MAX-1:0][1:0][QR_TAG_W-1:0] col_tags_o
 );
 
   if ((REQS < 1) || (BANK_SLOTS > QR_SLOT_MAX)) begin : gen_check
@@ -61,7 +62,7 @@ module vtm_qr_bank_rd
   always_comb begin
     for (int unsigned b = 0; b < BANK_SLOTS; b++) begin
       for (int unsigned r = 0; r < REQS; r++) begin
-        sel[b][r] = req_valid_i[r] && (req_slot_i[r] == QR_SLOT_W'(b));
+        sel[b][r] = req_valid_i[r] && req_slot_i[r][b];
       end
     end
   end
@@ -105,7 +106,7 @@ module vtm_qr_bank_rd
 
   always_comb begin
     for (int unsigned r = 0; r < REQS; r++) begin
-      req_ok_o[r] = slot_ok[req_slot_i[r]];
+      req_ok_o[r] = |(slot_ok & req_slot_i[r]);
     end
   end
 

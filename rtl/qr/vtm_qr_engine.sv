@@ -114,7 +114,7 @@ module vtm_qr_engine
   // Bank read ports: requesters are the stage slots, S2 0 .. 3, S3 4 .. 5, S4 6 .. 7, and the
   // output controller, 8
   logic          [   RdyReqs-1:0]                                   rdy_valid;
-  logic          [   RdyReqs-1:0][QR_SLOT_W-1:0]                    rdy_slot;
+  logic          [   RdyReqs-1:0][BankSlots-1:0]                    rdy_slot;
   vtm_qr_op_t    [   RdyReqs-1:0]                                   rdy_op;
   logic          [   RdyReqs-1:0]                                   rdy_ok;
   vtm_qr_cw_t    [ BankSlots-1:0][   NR_MAX-1:0]                    rd_col;

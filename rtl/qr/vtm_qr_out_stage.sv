@@ -37,7 +37,7 @@ module vtm_qr_out_stage
     // Bank read port (vtm_qr_bank_rd): the column this controller reads; per bank slot the
     // column read and its word tags
     output logic rd_valid_o,
-    output logic [QR_SLOT_W-1:0] rd_slot_o,
+    output logic [BANK_SLOTS-1:0] rd_slot_o,
     output vtm_qr_op_t rd_op_o,
     input vtm_qr_cw_t [BANK_SLOTS-1:0][NR_MAX-1:0] rd_col_i,
     input logic [BANK_SLOTS-1:0][NR_MAX-1:0][1:0][QR_TAG_W-1:0] rd_tags_i,
@@ -110,6 +110,9 @@ module vtm_qr_out_stage
   logic                                                       rec_needed;
   logic                                                       rec_taken_q;
   logic          [ QR_SLOT_W-1:0]                             bslot_q;
+  // The same bank slot one-hot, for the read port request only (a register of its own keeps
+  // the column selects' load off the read port's path).
+  logic          [BANK_SLOTS-1:0]                             rd_slot_q;
   vtm_qr_cw_t    [    NR_MAX-1:0]                             col_words;
   logic          [    NR_MAX-1:0][         1:0][QR_TAG_W-1:0] col_tags;
   logic          [   QR_PASS_W:0]                             npass;
@@ -164,7 +167,7 @@ module vtm_qr_out_stage
   end
 
   assign rd_valid_o        = full_q && !released_q;
-  assign rd_slot_o         = bslot_q;
+  assign rd_slot_o         = rd_slot_q;
   assign col_words         = rd_col_i[bslot_q];
   assign col_tags          = rd_tags_i[bslot_q];
   assign prev_load_ready_o = !full_q;
@@ -243,6 +246,7 @@ module vtm_qr_out_stage
     if (!rst_ni) begin
       full_q       <= 1'b0;
       bslot_q      <= '0;
+      rd_slot_q    <= '0;
       prev_busy_q  <= 1'b0;
       released_q   <= 1'b0;
       item_q       <= '0;
@@ -260,6 +264,7 @@ module vtm_qr_out_stage
         if (prev_load_valid_i) begin
           full_q       <= 1'b1;
           bslot_q      <= prev_load_slot_i;
+          rd_slot_q    <= BANK_SLOTS'(1'b1) << prev_load_slot_i;
           prev_busy_q  <= prev_load_busy_i;
           released_q   <= 1'b0;
           item_q       <= '0;

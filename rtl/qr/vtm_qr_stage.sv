@@ -24,37 +24,37 @@ module vtm_qr_stage
     parameter int unsigned   SLOTS      = 2,
     parameter int unsigned   BANK_SLOTS = QR_BANK_SLOTS
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // From the previous stage: load (the tile's bank slot and header), done pulse
-    output logic                                          prev_load_ready_o,
-    input  logic                                          prev_load_valid_i,
-    input  logic          [ QR_SLOT_W-1:0]                prev_load_slot_i,
-    input  vtm_tile_hdr_t                                 prev_load_hdr_i,
-    input  logic                                          prev_load_busy_i,
-    input  logic                                          prev_done_valid_i,
-    input  logic          [ QR_SLOT_W-1:0]                prev_done_slot_i,
+    output logic                                           prev_load_ready_o,
+    input  logic                                           prev_load_valid_i,
+    input  logic          [ QR_SLOT_W-1:0]                 prev_load_slot_i,
+    input  vtm_tile_hdr_t                                  prev_load_hdr_i,
+    input  logic                                           prev_load_busy_i,
+    input  logic                                           prev_done_valid_i,
+    input  logic          [ QR_SLOT_W-1:0]                 prev_done_slot_i,
     // To the next stage
-    input  logic                                          next_load_ready_i,
-    output logic                                          next_load_valid_o,
-    output logic          [ QR_SLOT_W-1:0]                next_load_slot_o,
-    output vtm_tile_hdr_t                                 next_load_hdr_o,
-    output logic                                          next_load_busy_o,
-    output logic                                          next_done_valid_o,
-    output logic          [ QR_SLOT_W-1:0]                next_done_slot_o,
+    input  logic                                           next_load_ready_i,
+    output logic                                           next_load_valid_o,
+    output logic          [ QR_SLOT_W-1:0]                 next_load_slot_o,
+    output vtm_tile_hdr_t                                  next_load_hdr_o,
+    output logic                                           next_load_busy_o,
+    output logic                                           next_done_valid_o,
+    output logic          [ QR_SLOT_W-1:0]                 next_done_slot_o,
     // Bank read ports (vtm_qr_bank_rd): each slot's next operation, its readiness, and per bank
     // slot the column that operation reads
-    output logic          [     SLOTS-1:0]                rdy_valid_o,
-    output logic          [     SLOTS-1:0][QR_SLOT_W-1:0] rdy_slot_o,
-    output vtm_qr_op_t    [     SLOTS-1:0]                rdy_op_o,
-    input  logic          [     SLOTS-1:0]                rdy_ok_i,
-    input  vtm_qr_cw_t    [BANK_SLOTS-1:0][   NR_MAX-1:0] rd_col_i,
+    output logic          [     SLOTS-1:0]                 rdy_valid_o,
+    output logic          [     SLOTS-1:0][BANK_SLOTS-1:0] rdy_slot_o,
+    output vtm_qr_op_t    [     SLOTS-1:0]                 rdy_op_o,
+    input  logic          [     SLOTS-1:0]                 rdy_ok_i,
+    input  vtm_qr_cw_t    [BANK_SLOTS-1:0][    NR_MAX-1:0] rd_col_i,
     // Shared register bank: tile headers, and this stage's result writes
-    input  vtm_qr_meta_t  [BANK_SLOTS-1:0]                bank_meta_i,
-    output vtm_qr_wr_t                                    bank_wr_o,
+    input  vtm_qr_meta_t  [BANK_SLOTS-1:0]                 bank_meta_i,
+    output vtm_qr_wr_t                                     bank_wr_o,
     // Status: stage slots holding a tile; an operation issued
-    output logic          [     SLOTS-1:0]                busy_o,
-    output logic                                          issue_o
+    output logic          [     SLOTS-1:0]                 busy_o,
+    output logic                                           issue_o
 );
 
   localparam int unsigned SlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -74,37 +74,40 @@ module vtm_qr_stage
   // ---------------------------------------------------------------------------------------------
   // Stage controller: slot states, sequencers, issue arbitration, hand-over.
   // ---------------------------------------------------------------------------------------------
-  vtm_qr_slot_e   [          SLOTS-1:0]                state_q;
-  logic           [          SLOTS-1:0][QR_SLOT_W-1:0] bslot_q;  // bank slot of each stage slot
-  logic           [          SLOTS-1:0]                prev_busy_q;
-  logic           [          SLOTS-1:0][    InflW-1:0] inflight_q;
-  logic           [          SlotW-1:0]                free_slot;  // lowest free stage slot
-  logic           [          SLOTS-1:0]                seq_valid;
-  vtm_qr_op_t     [          SLOTS-1:0]                seq_op;
-  logic           [          SLOTS-1:0]                seq_done;
-  logic           [          SLOTS-1:0]                seq_ready;
-  logic           [          SLOTS-1:0]                seq_take;
-  logic           [          SLOTS-1:0]                slot_load;
-  logic           [          SLOTS-1:0]                slot_wb;
-  logic           [          SLOTS-1:0]                slot_hand;
-  logic           [          SLOTS-1:0]                slot_done;
-  logic                                                order_valid;
-  logic           [          SlotW-1:0]                order_head;
-  logic                                                order_pop;
-  logic                                                order_in_ready;
-  logic           [$clog2(SLOTS+1)-1:0]                unused_order_count;
-  logic                                                free_any;
-  logic                                                issue;
-  logic           [          SlotW-1:0]                issue_slot;
-  vtm_qr_op_t                                          issue_op;
-  logic                                                hand;
-  logic                                                proc_valid;
-  vtm_qr_op_t                                          proc_op;
-  logic           [          SlotW-1:0]                proc_slot;
-  vtm_qr_w_t      [                3:0]                proc_x;
-  vtm_qr_re_dir_t                                      proc_dir;
-  vtm_qr_wr_t                                          wb;
-  vtm_qr_cw_t     [         NR_MAX-1:0]                rd_data;
+  vtm_qr_slot_e   [          SLOTS-1:0]                 state_q;
+  logic           [          SLOTS-1:0][ QR_SLOT_W-1:0] bslot_q;  // bank slot of each stage slot
+  // The same bank slot one-hot, for the read port requests only (a register of its own keeps
+  // the operand and write-back selects' load off the read ports' path).
+  logic           [          SLOTS-1:0][BANK_SLOTS-1:0] rdy_slot_q;
+  logic           [          SLOTS-1:0]                 prev_busy_q;
+  logic           [          SLOTS-1:0][     InflW-1:0] inflight_q;
+  logic           [          SlotW-1:0]                 free_slot;  // lowest free stage slot
+  logic           [          SLOTS-1:0]                 seq_valid;
+  vtm_qr_op_t     [          SLOTS-1:0]                 seq_op;
+  logic           [          SLOTS-1:0]                 seq_done;
+  logic           [          SLOTS-1:0]                 seq_ready;
+  logic           [          SLOTS-1:0]                 seq_take;
+  logic           [          SLOTS-1:0]                 slot_load;
+  logic           [          SLOTS-1:0]                 slot_wb;
+  logic           [          SLOTS-1:0]                 slot_hand;
+  logic           [          SLOTS-1:0]                 slot_done;
+  logic                                                 order_valid;
+  logic           [          SlotW-1:0]                 order_head;
+  logic                                                 order_pop;
+  logic                                                 order_in_ready;
+  logic           [$clog2(SLOTS+1)-1:0]                 unused_order_count;
+  logic                                                 free_any;
+  logic                                                 issue;
+  logic           [          SlotW-1:0]                 issue_slot;
+  vtm_qr_op_t                                           issue_op;
+  logic                                                 hand;
+  logic                                                 proc_valid;
+  vtm_qr_op_t                                           proc_op;
+  logic           [          SlotW-1:0]                 proc_slot;
+  vtm_qr_w_t      [                3:0]                 proc_x;
+  vtm_qr_re_dir_t                                       proc_dir;
+  vtm_qr_wr_t                                           wb;
+  vtm_qr_cw_t     [         NR_MAX-1:0]                 rd_data;
 
   // Lowest free stage slot, offered to the previous stage.
   always_comb begin
@@ -168,7 +171,7 @@ module vtm_qr_stage
     end
   end
 
-  assign rdy_slot_o = bslot_q;
+  assign rdy_slot_o = rdy_slot_q;
   assign rdy_op_o   = seq_op;
 
   // Issue: the oldest tile (queue head) first, then the lowest slot.
@@ -223,6 +226,7 @@ module vtm_qr_stage
         state_q[s] <= SLOT_FREE;
       end
       bslot_q     <= '0;
+      rdy_slot_q  <= '0;
       prev_busy_q <= '0;
       inflight_q  <= '0;
     end else begin
@@ -231,6 +235,7 @@ module vtm_qr_stage
         if (slot_load[s]) begin
           state_q[s]     <= SLOT_ACTIVE;
           bslot_q[s]     <= prev_load_slot_i;
+          rdy_slot_q[s]  <= BANK_SLOTS'(1'b1) << prev_load_slot_i;
           prev_busy_q[s] <= prev_load_busy_i;
         end else if (slot_done[s]) begin
           prev_busy_q[s] <= 1'b0;
