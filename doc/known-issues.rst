@@ -57,22 +57,27 @@ Limits of the design as built
   6 to 13).
 - QR engine latency: the specification's schedule estimate was about 181 cycles from the first
   input element to the first output vector (4 x 4, four y). Measured by ``make run-tb_qr_perf``
-  (seed 205, unit level): 175 cycles for an isolated 4 x 4 tile with four y, up to 196 cycles on
+  (seed 205, unit level, the same before and after the area changes of the RTL as it stands):
+  175 cycles for an isolated 4 x 4 tile with four y, up to 196 cycles on
   a 40-cycle grid of such tiles, up to 192 in a back-to-back stream (mean interval 38.03
   cycles). Both are within the targets (200 cycles, 40 cycles), with 4 cycles of latency margin.
   The engine admits tiles by two rules from its stage schedule (spacing by the previous tile's
   largest stage operation count, and a backlog of at most 100 operations per stage) so that a
   stream does not queue inside it.
 - QR engine size (target not met): the target is at most 130,000 cells for one engine in
-  ``make syn-qr``; the macro-cell configuration has two engines. ``make syn-qr`` counted 389,903
-  cells for the RTL with a register bank per stage. The RTL now has one bank shared by the stages
-  (no whole-slot copies, six tile slots instead of nine): ``make syn-qr`` counts 382,900 cells for
-  it (best figure, one run; WC setup +292.0 ps), because the reads of every stage from six slots
-  cost about what the smaller bank saves. A second run with a further change did not fit in the
-  time. The processors alone are 165,000 cells of the 382,900 (:doc:`units/vtm_qr_engine`,
-  "Area"), and three of them are busy 70 to 90% of each 40-cycle interval, so the target needs
-  more than a bank change:
-  see that section for what would have to change.
+  ``make syn-qr``; the macro-cell configuration has two engines. Best figure: 277,987 cells
+  (``make syn-qr``, one run, on the RTL before its last change; 382,900 before this round,
+  389,903 with a bank per stage). The changes: one read port per bank slot instead of reads of
+  any column of any slot in every stage, five bank slots (the output controller holds what it
+  still sends), four normalisation units, 3-bit tags, no flops for record bits no size sets,
+  direction registers sized per processor. That run misses 2 ns at the slow corner (WC setup
+  -299.1 ps, through the read ports); the last change (one-hot request registers of their own)
+  is the fix, checked on a wrapper of S4, the output controller and the read ports (internal WC
+  setup +177.7 ps, not a make target); ``make syn-qr`` on the RTL as it stands did not get a
+  synthesis slot in the time. The processors alone are 156,725 of the 277,987 cells and three
+  of them are busy 70 to 90% of each 40-cycle interval, so the target needs smaller processors
+  and less storage than this architecture allows by local changes (:doc:`units/vtm_qr_engine`,
+  "Area").
 - Detection lane latency margin: the level pipeline takes exactly K + 6 cycles per level. The
   last-level and LLR unit takes about 3K + 16 cycles, above its share 2K + 25 of the
   specification's lane formula for K above 9, because the 2K - 1 last-level announcements start

@@ -37,31 +37,38 @@ canonical-signed-digit constants, the pass table ``QR_PASS_STAGE`` per (NR, NT),
 hand from ``spec/qr``, and the structs between the stages), ``vtm_qr_engine.sv`` (top),
 ``vtm_qr_global_ctrl.sv``, ``vtm_qr_in_stage.sv`` (input controller and S1),
 ``vtm_qr_stage.sv`` (one compute stage: S2, S3, S4), ``vtm_qr_seq.sv`` (operation sequencer of
-one slot), ``vtm_qr_bank.sv`` (the register bank the stages share), ``vtm_qr_proc2d.sv``, ``vtm_qr_proc4d.sv``,
+one slot), ``vtm_qr_bank.sv`` (the register bank the stages share), ``vtm_qr_bank_rd.sv`` (its
+read ports, one per bank slot), ``vtm_qr_proc2d.sv``, ``vtm_qr_proc4d.sv``,
 ``vtm_qr_proc3d.sv`` (processors), ``vtm_qr_ms2d.sv``, ``vtm_qr_ms4d.sv``, ``vtm_qr_ms3d.sv``
 (micro-rotation register stages), ``vtm_qr_csd.sv`` (shift-add constant multiplication),
 ``vtm_qr_out_stage.sv`` (output controller). Assertions: ``dv/checkers/vtm_qr_engine_chk.sv``
-(engine ports), ``dv/checkers/vtm_qr_engine_stage_chk.sv`` (every compute stage) and
-``dv/checkers/vtm_qr_engine_bank_chk.sv`` (the register bank).
+(engine ports), ``dv/checkers/vtm_qr_engine_stage_chk.sv`` (every compute stage),
+``dv/checkers/vtm_qr_engine_bank_chk.sv`` (the register bank) and
+``dv/checkers/vtm_qr_engine_ready_chk.sv`` (the read ports: one active requester per bank
+slot).
 
 Structure (the thesis, section 5.5)
    Input controller with S1 (2D processor) -> S2 (4D/2D configurable processor) -> S3
    (Householder 3D processor) -> S4 (2D processor) -> output controller; a global controller
    admits tiles. The register bank is one bank shared by the stages (the thesis draws a bank per
-   stage): a tile keeps one bank slot from its first element to its last output vector, and the
-   stages pass each other the slot's index, never its contents. Each compute stage has an
-   operand multiplexer bank, a stage controller and its processor. Pass p of a tile is IM (p/2) for even p and RE (p/2) for odd
+   stage): a tile keeps one bank slot from its first element until the output controller has
+   converted it, and the stages pass each other the slot's index, never its contents. Each
+   compute stage has an operand multiplexer bank, a stage controller and its processor; the
+   stages read the bank through one read port per bank slot (``vtm_qr_bank_rd``). Pass p of a tile is IM (p/2) for even p and RE (p/2) for odd
    p; ``QR_PASS_STAGE`` gives its stage, as in the table of ``spec/qr`` (IM 0 in S1, RE 0 of
    NR = 4 and IM 1 of NR = 4 in S2, every Householder 3D pass in S3, everything else in S4). A
    stage with no pass for a tile's size only passes the tile on, so a smaller NT takes fewer
    passes and less latency.
 
 Register bank (``vtm_qr_bank``)
-   Six tile slots (``QR_BANK_SLOTS``). Per slot: the working matrix in W words (Q6.15), H
-   column c in bank column c, y vector v in bank column NT_MAX + v, rows 0 .. NR_MAX-1; a tag per
-   real word; the tile's header, error flag and direction record. The input controller claims
-   the lowest free slot with a tile's first element (tags cleared, header, error flag, sizes,
-   record cleared); the output controller releases it when the tile is done. Writes: in each
+   Five tile slots (``QR_BANK_SLOTS``). Per slot: the working matrix in W words (Q6.15), H
+   column c in bank column c, y vector v in bank column NT_MAX + v, rows 0 .. NR_MAX-1; a tag of
+   3 bits per real word; the tile's header, error flag and direction record (only the record
+   bits some size can set have flops: ``qr_rec_mask``, see "Direction record"). The input
+   controller claims the lowest free slot with a tile's first element (tags cleared, header,
+   error flag, sizes, record cleared); the output controller releases it as soon as it has
+   converted the tile and S4 has written its last result (it holds what it still sends:
+   header, error flag, record, R and z). Writes: in each
    cycle one column from each of the four processors (S1 .. S4), in place, wherever the tile is
    in the pipeline; two processors never write the same word in one cycle (the bank checker
    asserts it), so a word's input is a one-hot select of four writers. A record field is wired
@@ -70,8 +77,27 @@ Register bank (``vtm_qr_bank``)
    operation of pass p may read a word whose tag is p, and its result is tagged p + 1. Every
    pass reads only words the previous pass wrote (the regions of the passes are nested, and each
    word is written once per pass), so the tags are the whole dependency check: no pending bits,
-   no counters per word. Six slots: at most five tiles are between their first element and
-   their first vector (global controller) and one more is in the output controller.
+   no counters per word. Five slots: at most five tiles are between their first element and
+   their first vector (global controller), and a tile's first vector needs its conversion, so
+   a tile holds its slot beyond that count only when its first vector left while S4 was still
+   writing rows at and below NT (NR > NT, a few cycles); the input controller then waits for a
+   free slot.
+
+Bank read ports (``vtm_qr_bank_rd``)
+   One per bank slot. The requesters are the eight stage slots of S2, S3 and S4 and the output
+   controller; each presents the operation it would issue next (for the output controller: the
+   column it converts next) and its tile's bank slot, one-hot, from a register of its own: the
+   requester's binary slot index also drives its operand or column selects (hundreds of loads),
+   and synthesis, which maps each module on its own, had put a chain of buffers on that index
+   in front of the read ports (see "Timing"). At most one requester is active per bank
+   slot (a tile issues in one stage at a time; the next stage's slot becomes active in the cycle
+   the previous one hands the tile over; the output controller's tile has left S4), which the
+   checker asserts, so each port selects that requester's operation with a one-hot AND-OR, reads
+   the one column it names, and compares the column's word tags with the operation's pass. A
+   stage takes, for the slot it issues, the column of that slot's port (a select of five, after
+   its issue arbitration) and the readiness answer; the output controller takes the column and
+   its tags and checks finality itself. Before, every stage slot read the tags of any column of
+   any bank slot, and every stage and the output controller read any column of any slot.
 
 Stage controller (``vtm_qr_stage``, ``vtm_qr_seq``)
    Stage slots (S2 4, S3 2, S4 2) each hold the bank slot index of one tile and its sequencer;
@@ -80,11 +106,16 @@ Stage controller (``vtm_qr_stage``, ``vtm_qr_seq``)
    vectorings of rows j .. NR-1 (column j), then for each later H column and each y column the
    rotations of those rows; RE j issues the vectoring of the real parts of column j, then for
    each later column the rotation of the real parts and of the imaginary parts. An operation
-   issues when all the words it reads carry its pass's tag; the oldest tile goes first, one
-   operation per cycle. Issue order is what makes the implicit angle transfer safe: a rotation
-   issues after its vectoring, so in the in-order pipeline it reaches every micro-rotation
-   stage after the vectoring has left it; direction registers are kept per (slot, set), set =
-   row for IM passes and one set for the RE pass.
+   issues when all the words it reads carry its pass's tag (checked by its bank slot's read
+   port); the oldest tile goes first, one operation per cycle. Issue order is what makes the
+   implicit angle transfer safe: a rotation issues after its vectoring, so in the in-order
+   pipeline it reaches every micro-rotation stage after the vectoring has left it; direction
+   registers are kept per (slot, set), set = row for IM passes and one set for the RE pass,
+   which shares index 0 with IM row 0 (IM 0 runs only in S1, which has no RE pass; the engine
+   checks this at elaboration). Sizes of the direction registers per micro-rotation stage: 2D
+   (S4) two bits per (slot, set); 4D/2D (S2) three bits per slot for the RE pass and one bit per
+   (slot, row) for the IM passes, none in the stages that 2D mode passes through; Householder 3D
+   (S3, RE passes only) two bits per slot; S1 one register per stage (below).
 
    Hand-over: a tile moves to the next stage (its bank slot index and header, one cycle) in
    arrival order as soon as its stage has issued all its operations, the previous stage has
@@ -95,9 +126,10 @@ Stage controller (``vtm_qr_stage``, ``vtm_qr_seq``)
    does not release the bank slot before S4's. So a stage starts a tile while the previous
    stage's last results are still arriving, and the tags order the reads.
 
-   Operand multiplexer bank: one column of the issuing tile's bank slot is read; an IM operation
-   takes (Re, Im) of its row, an RE operation one part of rows row .. row + lanes - 1.
-   Write-back: the result column goes to the tile's bank slot.
+   Operand multiplexer bank: the column presented by the read port of the issuing tile's bank
+   slot (the column of the issuing operation); an IM operation takes (Re, Im) of its row, an RE
+   operation one part of rows row .. row + lanes - 1. Write-back: the result column goes to the
+   tile's bank slot. The next stage is loaded with the bank slot index and the tile's sizes.
 
 Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    One operation per cycle, no stall. Register stages: input (W to C, input coarse rotation of
@@ -110,8 +142,9 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    one micro-rotation per register stage (each output a four-operand sum: two carry-save levels,
    one carry-propagate add), 23 and 17 stages, 27 and 20 in all: the 4D/2D processor has an
    operand register in front of its input stage, because S2's four-slot operand multiplexers
-   and issue arbitration leave no time for the coarse rotation's negation in the same cycle
-   (see "Timing"). The micro-rotation adders take
+   and issue arbitration left no time for the coarse rotation's negation in the same cycle
+   when each stage read any column of any bank slot (see "Timing"; with the read ports the
+   select after the arbitration is one of five columns, and the register was kept). The micro-rotation adders take
    the round-half-up bit of each shifted term as a carry-in (the carry-save levels' free bit 0 and
    the final adder's carry-in), so rounding costs no adder. In 2D mode the 4D/2D processor runs
    the 2D operation on lanes 1 and 2 with the other terms forced to zero and the stages
@@ -124,23 +157,29 @@ Input controller and S1 (``vtm_qr_in_stage``)
    of row i, the rest of the row its rotations. The first element claims an S2 slot (cleared,
    with the header, error flag and sizes of the tile); the first element also claims the tile's
    bank slot, and S2 is loaded with its index in the same cycle. Results go into the bank slot,
-   tagged 1.
+   tagged 1. The elements of a row come in order, the vectoring first, and rows and tiles one
+   after the other, so every rotation reaches each micro-rotation stage after its own vectoring
+   and before the next: S1's processor keeps one direction register per stage.
 
 Output controller (``vtm_qr_out_stage``)
-   Holds one tile, taken from S4 as its bank slot index; it reads R row by row and z column by
-   column from that slot. It converts the tile as its words become final, which the tags tell
-   (row i is final at tag min(2i + 2, number of passes): the last pass touching row i is RE i,
-   or the tile's last pass), in this order: R rows 0 .. 3, one per cycle through eight shift-add
-   units (the normalisation constants up to MOD_MAX, aligned to 2^-20, one tree per lane with
-   the digits chosen by the tile's constellation, result two cycles later), then z vector by
-   vector (rs(w, 5) and saturation to Q5.10). Entries outside the tile's NT x NT, below the
-   diagonal, the diagonal's imaginary part and z at and above NT are 0. R is converted while the
-   tile's last y rotations are still in S4's processor; once R and every z are converted the
-   vectors leave on consecutive cycles while ``qr_dist_ready_i`` is high (``spec/qr``). The
-   direction record of a ``TILE_H`` tile with ``group_last`` = 0 is offered once R is
-   converted (the tile's last vectoring has then been written). The slot is free when every
-   vector and the record have been taken and S4 has signalled its last result; then the bank
-   slot is released.
+   Holds one tile, taken from S4 as its bank slot index, with the tile's header and error flag
+   read from the bank at the load; it reads one bank column per cycle through the read port of
+   that slot. It converts the tile as its words become final, which the tags tell (row i is
+   final at tag min(2i + 2, number of passes): the last pass touching row i is RE i, or the
+   tile's last pass), in this order: R column by column, two rows per cycle (column k in
+   ceil((k + 1) / 2) cycles, six for NT = 4, the same count as eight units row by row took)
+   through four shift-add units (the normalisation constants up to MOD_MAX, aligned to 2^-20,
+   one tree per lane with the digits chosen by the tile's constellation, result two cycles
+   later), then z vector by vector (rs(w, 5) and saturation to Q5.10). Entries outside the
+   tile's NT x NT, below the diagonal, the diagonal's imaginary part and z at and above NT are
+   0. R is converted while the tile's last y rotations are still in S4's processor; once R and
+   every z are converted the vectors leave on consecutive cycles while ``qr_dist_ready_i`` is
+   high (``spec/qr``). The direction record is copied from the bank in the cycle R is complete
+   (its last vectoring was written before the last R word it feeds became final); the record of
+   a ``TILE_H`` tile with ``group_last`` = 0 is offered from then on. The bank slot is released
+   once every item is converted and S4 has signalled its last result; the controller is free
+   for the next tile when every vector and the record have been taken and the slot has been
+   released.
 
 Global controller (``vtm_qr_global_ctrl``)
    Admission at a tile's first element: not while a direction record waits for
@@ -169,15 +208,17 @@ Global controller (``vtm_qr_global_ctrl``)
 
 Direction record
    Each tile's record (``vtm_dirrec_t``, layout in ``spec/qr``, "Direction record") lives in
-   its slot's metadata and moves with the tile from stage to stage. The claim of the S2 slot
+   its bank slot's metadata until the output controller copies it. The claim of the S2 slot
    clears it and sets ``nr`` and ``nt``. Every vectoring carries its direction bits down the
    processor beside its operands (each micro-rotation register stage sets the bits of its own
    micro-rotations) and its write-back sets one field: IM j row i takes {coarse, dir[15:0]};
    RE j takes dir[n][b] for the pass's processor (4D: n < 23, b < 3; Householder 3D: n < 17,
    b < 2; 2D: n < 16, b = 0), the rest of the field zero. Fields of passes a size does not have
-   are never written and stay zero, as ``spec/qr`` requires. A forwarded vectoring (a result
-   that leaves a processor after its tile has moved on) sets the field in the next stage's
-   slot. The record is offered when R is converted (see "Choices" below).
+   are never written and stay zero, as ``spec/qr`` requires. The package function
+   ``qr_rec_mask`` marks the bits some size can set (``nr``, ``nt``; ``im[j][i]`` for i >= j;
+   ``re[j]`` within the processors of the stages that run RE j for some size): 295 of the
+   record's 554 bits; the bank and the output controller keep flops only for those, and every
+   other bit reads 0.
 
 Flow control and stalls
    - The processors never stall: every operation issued leaves its pipeline a fixed number of
@@ -227,139 +268,141 @@ Latency and interval (make run-tb_qr_perf)
 Area (make syn-qr, and a generic synthesis per module)
    Target: one engine at most 130,000 cells in ``make syn-qr`` (the macro-cell configuration
    has two engines); the reference design needs 36 kGE for the same 40-cycle 4 x 4 schedule
-   (the thesis, section 5.8).
+   (the thesis, section 5.8). Not met: best figure 277,987 cells (``make syn-qr``, see below).
 
-   What was run:
+   History: ``make syn-qr`` counted 389,903 cells with a register bank per stage and 382,900
+   with one shared bank of six slots (earlier runs). The reads of every stage from six slots
+   cost about what the shared bank saved, and the processors were 165,000 cells of the 382,900.
 
-   - ``make syn-qr`` (the flow's synthesis, hierarchical, asap7 cells): 389,903 cells for the
-     RTL before the shared bank (earlier run), 382,900 for the RTL of the shared bank (one run,
-     on a copy of that commit: ``make syn-qr SYN_QR_CONFIG=<copy>/syn/qr/config.mk``, so that
-     edits made while it waited for the machine's build lock could not enter it; the RTL as it
-     stands differs from that copy only in a literal's signedness in the global controller,
-     which slang reported, the same comparison).
-   - A quick generic synthesis of each submodule as its own top, on the RTL before (a copy made
-     with ``git archive`` of the previous commit) and after the change: Yosys ``read_slang`` of
-     the engine's file list with ``--top <module>`` and its parameters, ``synth -top <module>
-     -noabc``, ``stat``. These are Yosys's generic gates, flops included, no cell library; the
-     whole engine before counted 253,508 of them against 389,903 asap7 cells (about 1.5 cells
-     per gate). A module run alone loses the optimisation across its ports, so the parts add up
-     to a little more than the whole.
+   Changes of this round (the arithmetic and the schedule are unchanged: ``tb_qr_perf`` prints
+   the same figures, every test compares bit for bit with the model):
 
-   Before (a bank per stage, whole-slot copies between them), generic gates:
+   - Bank read ports (``vtm_qr_bank_rd``, above): one column read and one tag check per bank
+     slot instead of a read of any column of any slot in each of S2, S3, S4 and the output
+     controller and a tag read of any column of any slot per stage slot.
+   - Five bank slots instead of six: the output controller holds the header, error flag,
+     record, R and z of its tile and releases the bank slot once it is converted.
+   - Four normalisation shift-add units instead of eight (R two rows of a column per cycle, the
+     same six issue cycles for NT = 4).
+   - Tags of 3 bits instead of 4 (a tag counts passes, 0 .. 7).
+   - No flops for the 259 record bits no size sets (``qr_rec_mask``), in the bank and the
+     output controller.
+   - Direction registers sized per processor: S1 one per stage (was one per (bank slot, row));
+     the RE set shares index 0 with IM row 0; the 4D/2D processor keeps one bit per IM row, and
+     none in its 2D pass-through stages (was three); the Householder 3D processor one set per
+     slot (was one per (slot, set)).
+   - S2 and S3 hand on only the sizes of the header (the output controller reads the header
+     from the bank).
+
+   Measured:
+
+   ``make syn-qr`` on the RTL as it stands less the one-hot request registers (commit of the
+   read ports through the output controller; run on a ``git archive`` copy of it): 277,987
+   standard cells, no macros (382,900 before this round, 27.4% fewer), 23,405 flops. Per
+   module, from the flow's hierarchical cell report (``synth_stat.txt``), grouped by part:
+
+   ==============================================  =======  ======  ========================
+   Part                                            cells    flops   before this round
+   ==============================================  =======  ======  ========================
+   register bank (5 slots)                         71,057   10,090  89,604 (6 slots)
+   bank read ports (9 requesters)                  16,793   0       (in the stages)
+   S2 controller (stage, sequencers)               4,964    147     30,064 with its reads
+   S3 controller                                   4,437    318     25,310 with its reads
+   S4 controller                                   4,522    210     26,527 with its reads
+   output controller, 4 shift-add units            18,860   1,883   45,053 (8 units)
+   input controller and S1 2D processor            19,003   1,053   21,120 (processor)
+   S2 4D/2D processor                              78,484   5,573   82,538
+   S3 Householder 3D processor                     40,675   3,092   42,833
+   S4 2D processor                                 18,563   1,004   18,966
+   global controller, top                          629      35      1,245
+   ==============================================  =======  ======  ========================
+
+   The one-hot request registers (RTL as it stands) add 45 flops and their loads; their
+   ``make syn-qr`` run is in "Timing".
+
+   Generic synthesis of each module as its own top (Yosys ``read_slang`` of the engine's file
+   list with ``--top <module>`` and its parameters, ``synth -top <module> -noabc``, ``stat``;
+   Yosys's generic gates, flops included, no cell library; RTL as it stands less the one-hot
+   request registers; a module alone loses the optimisation across its ports). The whole
+   engine (the same script with ``--top vtm_qr_engine``): 265,919 gates for the RTL before
+   this round (``git archive`` of that commit), 209,330 after the first set of changes above
+   (all but the output controller's read through a port).
 
    ==============================================  =======  ======  ========================
    Part                                            gates    flops   note
    ==============================================  =======  ======  ========================
-   S2 bank (4 slots)                               45,702   9,356   35,136 multiplexers
-   S3 bank, S4 bank (2 slots each)                 22,795   4,678   each
-   output bank (1 slot)                            11,345   2,339
-   S2 controller, operand and hand-over muxes      10,625   88      stage minus bank, proc.
-   S3 controller, operand and hand-over muxes      4,608    0
-   S4 controller, operand and hand-over muxes      4,306    39
-   S1 2D processor (in the input controller)       11,928   1,275   32 operations per tile
-   S2 4D/2D processor                              68,999   5,661   36 operations per tile
-   S3 Householder 3D processor                     29,967   2,671   13 operations per tile
-   S4 2D processor                                 11,399   1,105   28 operations per tile
-   output stage: 8 shift-add units, conversion     17,473   1,721   R 4 cycles per tile
-   global controller                               94       10
-   whole engine (flattened)                        253,508  33,411
+   register bank, 5 slots                          47,598   10,090
+   bank read ports, 9 requesters                   8,497    0
+   output controller (4 shift-add units)           17,345   1,875   R, z and record held
+   input controller with S1's 2D processor         11,080   919
+   S4 stage: controller and 2D processor           14,181   1,113   2D processor 11,171
+   4D/2D processor (S2)                            66,960   4,809
+   Householder 3D processor (S3)                   28,879   2,399
    ==============================================  =======  ======  ========================
 
-   The operation counts are ``qr_stage_ops`` for 4 x 4 with four y; a processor takes one
-   operation per cycle, so in each 40-cycle interval S1's processor is busy 80%, S2's 90%,
-   S3's 33% and S4's 70%. A bank slot is 2,275 bits (matrix 1,408, tags 192; header, error
-   flag, sizes and record 675), every bit a flop with about four multiplexers in front (its own
-   stage's write, the forwarded write, the load, hold); nine slots held at most six tiles, and
-   each hand-over copied a whole slot through a slot-wide multiplexer. Banks were 40% of the
-   engine, processors 48%.
+   What the target needs (not done): the four processors are 156,725 of the 277,987 cells
+   (56%; in generic gates about 118,000 of 200,000), already above 130,000 cells on their
+   own, and the bank's 7,040 matrix and 960 tag bits, each a flop with an enable multiplexer
+   and a four-writer select, are most of the rest. The target needs both smaller
+   processors and less storage, which this architecture (one operation per cycle per stage,
+   the schedule the tags order, up to five tiles in flight for 200 cycles of latency at a
+   40-cycle interval) does not allow by local changes:
 
-   After (one shared bank, slot indices handed over), generic gates, same method:
-
-   ==============================================  =======  ======  ========================
-   Part                                            gates    flops   note
-   ==============================================  =======  ======  ========================
-   shared bank, 4 slots (6 in the engine)          41,445   9,360   29,648 multiplexers
-   shared bank, 2 slots                            20,799   4,680   about 10,300 per slot
-   output stage (reads from the shared bank)       35,961   1,852   19,715 multiplexers
-   input controller with its 2D processor          12,583   1,317
-   the four processors                             122,293  10,712  as before (S1: 6 slots)
-   ==============================================  =======  ======  ========================
-
-   These generic counts come from a run made while the change was being written (the bank,
-   output stage and input controller in their new form; the committed RTL differs from them at
-   most in casts and comments); a run of the same script on the committed RTL waited for the
-   build lock and had not run when this page was written.
-
-   ``make syn-qr`` on the committed RTL: 382,900 cells, no macros (1.8% fewer than 389,903).
-   Per module, from the flow's hierarchical cell report (``synth_stat.txt``; the parts below
-   add up to 384,760, the report's own total for the hierarchy is 382,900):
-
-   ==============================================  =======  ===============================
-   Part                                            cells    note
-   ==============================================  =======  ===============================
-   shared bank (6 slots)                           89,604   stage banks: 102,600 gates
-   S2 controller, operand and tag reads            30,064   reads from 6 slots
-   S3 controller, operand and tag reads            25,310
-   S4 controller, operand and tag reads            26,527
-   sequencers (8)                                  1,500
-   S1 2D processor                                 21,120
-   S2 4D/2D processor                              82,538   23 x about 3,200 per stage
-   S3 Householder 3D processor                     42,833
-   S4 2D processor                                 18,966
-   output stage: conversion and bank reads         30,173
-   output stage: 8 shift-add units                 14,880   1,860 each
-   global controller, top                          1,245
-   ==============================================  =======  ===============================
-
-   The four stage banks were 102,600 generic gates (about 154,000 cells at the ratio above), so
-   the bank costs about 64,000 cells less than they did; the stages' and the output stage's
-   reads from six slots (one column of any slot for the operands, and the word
-   tags of any slot for each stage slot's readiness check) cost about as much more, so the
-   engine is almost unchanged. The processors are 165,000 cells, 43% of the engine, already
-   above the target on their own.
-
-   What the target needs (not done): the processors are already half of the engine, so the
-   target cannot be met by storage alone. The reference's figure implies the thesis's fixed
-   schedule: one tile per stage bank, written in place on a 40-cycle timetable, with no tags,
-   no slot pool and no issue arbitration. Steps that would each help, with their cost:
-
-   - S3's Householder 3D processor is busy 13 of 40 cycles: running its 17 micro-rotations on
-     9 register stages twice (one operation every other cycle) halves it (about 15,000 gates)
-     and adds about 13 cycles to S3's share of the latency, which the 4-cycle margin does not
-     cover unless another stage gives cycles back.
-   - The output stage's eight shift-add units work 4 cycles per tile: two units would save
-     about 12,000 gates and make the R conversion 16 cycles instead of 4.
-   - Reads of the shared bank as explicit one-hot selects of (slot, column) instead of
-     variable-index array reads, and the tag checks done once per bank slot instead of once per
-     stage slot (at most one stage slot issues for a bank slot): fewer multiplexers in every
-     stage and in the output stage.
-   - RAM through ``rtl/common``: the access pattern does not allow it as the engine works now.
-     Each stage reads one column per cycle, but four processors write any slot in the same
-     cycle (four write ports), and a row-and-part bank of six slots is 1,056 bits, below the
-     flow's 4,096-bit macro threshold.
+   - The processors cannot be folded where they are busy: S2 90% and S1 80% of each 40-cycle
+     interval. S3 (33%) could run its 17 micro-rotations on 9 stages twice (about 14,000
+     gates less), but RE 1 then issues at half rate and leaves later (by an estimate, not a
+     run, S4's three dependent passes would start 10 to 15 cycles later), and the 40-cycle
+     grid's latency is 196 of 200.
+   - Storage: five slots are the five tiles a 200-cycle latency holds at a 40-cycle interval;
+     fewer slots hold the interval only with less latency.
+   - Flop enables: asap7 has no enable flop, so each of the engine's flops with an enable
+     (most of its 23,405) carries a 2:1 multiplexer; clock gating per register group through
+     ``vtm_clk_gate`` would remove most of them (not tried: it changes every register group
+     and its verification).
+   - The thesis's figure comes from a fixed schedule: one tile per stage bank, written in
+     place on the 40-cycle timetable, no tags, no slot pool, no issue arbitration, and
+     processors and words sized for that schedule. With this engine's processor pipelines (11
+     to 27 cycles, each pass waiting for its predecessor's results) such a timetable would
+     need a stage to hold two tiles at once (S2 runs RE 0 of one tile while IM 1 of the
+     previous waits for its results), which is the slot pool again.
 
 Timing (make syn-qr)
    ``make syn-qr`` (synthesis with the layout flow, platform asap7, hierarchical, then timing
    of the synthesized netlist at both corners with ideal clocks, data pins only, 2.000 ns core
-   clock, ports budgeted 30% of the period outside the engine, ``syn/qr/constraint.sdc``) was
-   run twice on the RTL with a bank per stage, and once on the RTL as it stands.
+   clock, ports budgeted 30% of the period outside the engine, ``syn/qr/constraint.sdc``).
+   Earlier runs: 388,160 cells, WC setup -29.4 ps (S2's operand path; the S2 operand register
+   cut it); 389,903 cells, WC setup +275.6 ps; 382,900 cells (shared bank), WC setup +292.0 ps,
+   worst path from S4's sequencer through the tag check, issue arbitration and operand read to
+   its 2D processor's input register (logic depth 33), WC hold +70.2 ps, BC setup +674.8 ps,
+   BC hold +32.4 ps.
 
-   - First run, on the RTL before the admission change and the S2 operand register above:
-     388,160 cells; slow corner (WC) setup -29.4 ps, from S2's sequencer (``pass_q``) through
-     the tag check, the issue arbitration, the operand multiplexers and the coarse rotation's
-     negation to the 4D/2D processor's input register (logic depth 42). The S2 operand register
-     cuts that path.
-   - Second run, on the RTL as it stands: 389,903 standard cells, no macros (every register
-     bank word is a flop); WC setup +275.6 ps, worst path from S4's sequencer (``pass_q``) to
-     its 2D processor's input register ``p0_y_q`` (logic depth 36); WC hold +70.2 ps; fast
-     corner (BC) setup +722.0 ps (``tb_qr_data_i`` to ``tb_qr_ready_o``), BC hold +32.4 ps.
-     Every path meets 2 ns at both corners before placement (ideal clocks, no wire parasitics).
-   - Run on the RTL as it stands (shared bank, admission from the stage schedule; 39 minutes
-     with the build lock): 382,900 standard cells, no macros; WC setup +292.0 ps, worst path
-     from S4's sequencer (``col_q``) through the tag check, issue arbitration and operand read
-     to its 2D processor's input register ``p0_y_q`` (logic depth 33); WC hold +70.2 ps; BC
-     setup +674.8 ps (``tb_qr_data_i`` to ``tb_qr_ready_o``), BC hold +32.4 ps. Every path
-     meets 2 ns at both corners before placement.
+   This round:
+
+   - ``make syn-qr`` on the RTL less the one-hot request registers (the cells above): WC
+     setup -299.1 ps, worst path from the output controller's bank slot register
+     (``bank_release_slot_o``) through the read ports to S4's ``p0_y_q`` (logic depth 49), the
+     path the timing check below had found; WC hold +70.2 ps; BC setup +686.2 ps
+     (``qr_rep_ready_i`` to ``tb_qr_ready_o``); BC hold +32.4 ps. It misses 2 ns at the slow
+     corner; the one-hot request registers are the fix.
+
+   - A timing check of part of the engine, not a make target: S4, the output controller and
+     the bank read ports (``vtm_qr_bank_rd``, nine requesters, five bank slots) in a wrapper,
+     the bank contents held in a shift chain of flops and the other requesters at ports, run
+     through the same flow steps as ``make syn-qr`` (``synth``, then ``syn/vtm_timing.tcl``
+     on ``1_synth.odb``, ``syn/qr/constraint.sdc``). On the RTL of the first run above:
+     internal WC setup -356.1 ps, from the output controller's bank slot register through a
+     chain of ten buffers (600 ps: the register also drove the controller's column selects,
+     about 1,000 loads, and the flow maps each module on its own, so the chain's place on the
+     read ports' path was not seen), the read port's requester select, column and tag check,
+     S4's issue arbitration and operand select to ``p0_y_q`` of its 2D processor (logic depth
+     48). With the one-hot request registers of their own (RTL as it stands): internal WC
+     setup +177.7 ps (depth 36, from the output controller's ``full_q`` to S4's ``p0_y_q``);
+     the wrapper's own port paths fail and are not the engine's.
+
+   - ``make syn-qr`` on the RTL as it stands: queued for the machine's synthesis slots after
+     the run above and not started when this page was written (both slots held by other
+     runs), so the timing of the RTL as it stands is known only from the check above, and its
+     cell count is the run above plus the 45 request flops and their loads.
 
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or
@@ -370,8 +413,8 @@ Choices where ``spec/qr`` leaves room
    - Record timing: "each no later than the tile's last output vector" is read as offered no
      later than the first vector: the record is valid from the cycle R is converted, the same
      cycle the first vector can be valid. Vectors may leave while the record waits ("the engine
-     may continue the tile"); the output slot, and with it the tile, is freed only when both are
-     taken.
+     may continue the tile"); the output controller, and with it the tile, is freed only when
+     both are taken (the tile's bank slot is released earlier, once it is converted).
    - Admission limits (global controller: five tiles, spacing and backlog from the stage
      schedule): not in ``spec/qr``; they hold the latency of every tile of a back-to-back stream
      within the target instead of letting the tiles queue inside the engine.
@@ -382,22 +425,40 @@ Choices where ``spec/qr`` leaves room
      reference). The bits are unchanged.
 
 What was run
-   - Lint, with ``vtm_qr_engine`` and ``vtm_tile_buf`` as tops: ``verilator --lint-only -Wall
-     lint/verilator.vlt -f rtl/vtm.f --top-module <top>`` and slang with the Makefile's
-     ``SLANG_FLAGS``; slang also with ``vtm_top_testchip`` and ``vtm_top_macro`` as tops (the
-     tops that hold the engine): nothing reported. Verible format check of every file of
-     ``rtl/qr`` and the checkers; Yosys elaboration of ``vtm_qr_engine`` as ``make elab`` does
-     it: clean. ``make lint`` as a whole (every lint top) was not run.
-   - Unit tests (``dv/tests/qr``, ``make run-<test>``), on the RTL as it stands: tb_qr_directed,
-     tb_qr_random, tb_qr_stall, tb_qr_corner, tb_qr_perf, tb_qr_reset, and at MOD_MAX =
-     64-QAM tb_qr_mod64, tb_qr_directed_mod64, tb_qr_stall_mod64, tb_qr_corner_mod64,
-     tb_qr_perf_mod64, tb_qr_reset_mod64 pass (R, z, the vector fields and every direction
-     record bit for bit with ``vtm_model_qr``, the three checkers bound); the six tile-buffer
-     tests (``dv/tests/tilebuf``, AXI_DW 128 and 64) pass.
-   - Planted bug, in a copy of the RTL (``TB_QR_RTL_F`` pointing at it): the bank's claim no
-     longer clears the word tags, so a new tile's operation may read a word whose stale tag
-     happens to match. ``make run-tb_qr_random`` on the copy failed: 3 scoreboard mismatches
-     (R, z and record of one tile).
+   On the RTL as it stands (the unit tests on a copy of it, ``TB_QR_RTL_F`` pointing at the
+   copy's file list, so that edits could go on while they ran; the copy and the committed RTL
+   differ only in comments):
+
+   - Lint: ``make lint-verilator-vtm_qr_engine lint-slang-vtm_qr_engine`` and the same for
+     ``vtm_top_macro`` and ``vtm_top_testchip`` (the tops that hold the engine): nothing
+     reported. ``make lint-format`` (Verible, every file): clean. ``make elab-vtm_qr_engine``
+     (Yosys elaboration): clean. ``make lint`` as a whole (every lint top) was not run.
+   - Unit tests (``dv/tests/qr``, ``make run-<test>``): tb_qr_directed, tb_qr_random,
+     tb_qr_stall, tb_qr_corner, tb_qr_perf, tb_qr_reset, and at MOD_MAX = 64-QAM tb_qr_mod64,
+     tb_qr_directed_mod64, tb_qr_stall_mod64, tb_qr_corner_mod64, tb_qr_perf_mod64,
+     tb_qr_reset_mod64 pass (R, z, the vector fields and every direction record bit for bit
+     with ``vtm_model_qr``, the four checkers bound); the ten tile-buffer tests
+     (``make run-tb_tilebuf*``, AXI_DW 128 and 64) pass. ``tb_qr_perf`` printed the same
+     figures as before the change (above).
+   - Top level, on a build of the RTL before the one-hot request registers (cycle for cycle the
+     same engine; the unit tests print the same figures for both), in a copy of that commit:
+     ``top_e2e_4x4_qam64`` and ``top_replay_random`` pass on both configurations;
+     ``top_qr_interval`` fails as listed in the known failures (8 tiles of 3 x 3, 4 x 3 and
+     4 x 4 taken 42 to 48 cycles after their engine's previous tile, target 40; H-in to R-out
+     at most 195 cycles); ``top_throughput`` fails as listed (3.243 cycles per vector, target
+     2.5, every vector bit-exact). The macro binary ran the two macro-only tests through
+     ``make run-<test>``, and each configuration's binary ran the other two directly with the
+     make target's arguments (the testchip build finished after the macro runs).
+   - Planted bug, in a copy of the RTL (``TB_QR_RTL_F`` pointing at it): in the Householder 3D
+     processor's micro-rotation stage 5 the direction register keeps its first direction bit
+     inverted, so every RE rotation of S3 turns the wrong way in that micro-rotation.
+     ``make run-tb_qr_random`` on the copy failed: 27,344 scoreboard mismatches in 2,582 tiles
+     (R 13,879, z 12,633, record 832). A second planted bug, the output controller releasing
+     the bank slot without waiting for S4's last result, passed ``tb_qr_random`` and
+     ``tb_qr_stall``: it changes nothing, because S4 runs the tile's last pass whenever it runs
+     any, and that pass's last operation writes row NT - 1 of the last y column, a word the
+     controller converts, so the conversion cannot end before S4's last result; the condition
+     is kept as an interlock.
    - Signed casts and bit-selects (Yosys ``read_slang`` sign-extends a bit-select or cast of a
      signed typedef'd vector where Verilator zero-extends): every bit-select of a
      ``vtm_qr_w_t``/``vtm_qr_c_t`` word that enters arithmetic is cast through ``unsigned'``
