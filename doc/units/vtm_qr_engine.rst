@@ -399,10 +399,11 @@ Timing (make syn-qr)
      setup +177.7 ps (depth 36, from the output controller's ``full_q`` to S4's ``p0_y_q``);
      the wrapper's own port paths fail and are not the engine's.
 
-   - ``make syn-qr`` on the RTL as it stands: queued for the machine's synthesis slots after
-     the run above and not started when this page was written (both slots held by other
-     runs), so the timing of the RTL as it stands is known only from the check above, and its
-     cell count is the run above plus the 45 request flops and their loads.
+   - ``make syn-qr`` on the RTL as it stands: not run. It waited an hour for one of the
+     machine's two synthesis slots (both held by other runs) and was withdrawn unstarted,
+     because the run above took 92 minutes on the loaded machine and could not have ended in
+     the time left. The timing of the RTL as it stands is therefore known only from the check
+     above, and its cell count is the run above plus the 45 request flops and their loads.
 
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or
