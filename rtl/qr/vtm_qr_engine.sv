@@ -6,10 +6,12 @@
 //   processor, IM 0 as the elements stream in), S2 (4D/2D configurable processor: RE 0 of
 //   NR = 4, IM 1), S3 (Householder 3D: the RE pass with three rows), S4 (2D: the rest), output
 //   controller (normalisation, vectors, direction record), global controller (admission). The
-//   register bank is shared: a tile keeps one bank slot from its first element to its last
-//   vector, and the stages hand each other its index; each compute stage has its operand
-//   multiplexers and stage controller; a tile moves on when its stage has issued its operations,
-//   its last results following it into the same slot.
+//   register bank is shared: a tile keeps one bank slot from its first element until the output
+//   controller has converted it, and the stages hand each other its index; each bank slot has a
+//   read port (one column, and the tag check of the operation that reads it) used by the stage
+//   or output controller holding its tile; each compute stage has its operand multiplexers and
+//   stage controller; a tile moves on when its stage has issued its operations, its last results
+//   following it into the same slot.
 // Latency: 175 cycles for 4 x 4 with four y from the first element taken to the first vector
 //   valid, in an idle engine (make run-tb_qr_perf); fewer passes and less latency for smaller
 //   NT. Interval: at most 40 cycles for a 4 x 4 tile with four y (make run-tb_qr_perf).
@@ -43,10 +45,19 @@ module vtm_qr_engine
   localparam int unsigned S3Slots = 2;
   localparam int unsigned S4Slots = 2;
   localparam int unsigned BusyW = S2Slots + S3Slots + S4Slots + 1;
+  localparam int unsigned RdyReqs = S2Slots + S3Slots + S4Slots + 1;
+  localparam int unsigned S3Req = S2Slots;
+  localparam int unsigned S4Req = S2Slots + S3Slots;
+  localparam int unsigned OutReq = S2Slots + S3Slots + S4Slots;
+  // Processor lanes of each requester's stage: S2 4D 4, S3 Householder 3D 3, S4 2D 2; the
+  // output controller reads whole columns and uses none of the port's checks.
+  localparam int unsigned RdyLanes[RdyReqs] = '{4, 4, 4, 4, 3, 3, 2, 2, 2};
   // Tiles admitted at once, counted from the first element taken to the first vector taken: the
   // 40-cycle interval at the 4 x 4 latency (200 / 40). A tile holds a bank slot from its first
-  // element to its last vector: at most TilesMax tiles before their first vector and one in the
-  // output controller, so BankSlots = TilesMax + 1 never runs out.
+  // element until the output controller has converted it and S4 has written its last result;
+  // its first vector needs the conversion, so only a tile whose first vector left while S4 was
+  // still writing rows at and below NT (NR > NT) holds a slot beyond the count: the input
+  // controller then waits for a free slot for those few cycles.
   localparam int unsigned TilesMax = 5;
   // Admission backlog: the operations a compute stage may still owe admitted tiles when a new
   // one is admitted, one interval's worth of issue cycles.
@@ -55,39 +66,65 @@ module vtm_qr_engine
   if ((MOD_MAX != MOD_QAM256) && (MOD_MAX != MOD_QAM64)) begin : gen_mod_check
     $error("vtm_qr_engine: MOD_MAX must be MOD_QAM256 or MOD_QAM64");
   end
+  if ((S2Slots != 4) || (S3Slots != 2) || (S4Slots != 2)) begin : gen_rdy_check
+    $error("vtm_qr_engine: RdyLanes is written for 4, 2 and 2 stage slots and the output");
+  end
   if ((NT_MAX != 4) || (NR_MAX != 4) || (Y_PER_TILE != 4)) begin : gen_size_check
     $error("vtm_qr_engine: the pass table and stage mapping are written for 4 x 4, four y");
   end
-  if (BankSlots < TilesMax + 1) begin : gen_slots_check
-    $error("vtm_qr_engine: the register bank needs TilesMax + 1 slots");
+  // The RE pass's direction set shares index 0 with IM row 0 (QR_SET_RE), and the Householder 3D
+  // processor keeps one set per slot: IM 0 must run only in S1 and S3 run no IM pass.
+  for (genvar j = 0; j < NT_MAX; j++) begin : gen_set_check
+    if (((j == 0) && (qr_pass_in_stage(
+            0, QR_S2
+        ) || qr_pass_in_stage(
+            0, QR_S3
+        ) || qr_pass_in_stage(
+            0, QR_S4
+        ))) || qr_pass_in_stage(
+            2 * j, QR_S3
+        )) begin : gen_err
+      $error("vtm_qr_engine: the pass table breaks the direction set assignment");
+    end
+  end
+  if (BankSlots < TilesMax) begin : gen_slots_check
+    $error("vtm_qr_engine: the register bank needs TilesMax slots");
   end
 
   // Links between neighbouring stages: k = 0 is S1 -> S2, 1 S2 -> S3, 2 S3 -> S4, 3 S4 -> out.
-  logic          [           3:0]                load_ready;
-  logic          [           3:0]                load_valid;
-  logic          [           3:0][QR_SLOT_W-1:0] load_slot;
-  vtm_tile_hdr_t [           3:0]                load_hdr;
-  logic          [           3:0]                load_busy;
-  logic          [           3:0]                done_valid;
-  logic          [           3:0][QR_SLOT_W-1:0] done_slot;
+  logic          [           3:0]                                   load_ready;
+  logic          [           3:0]                                   load_valid;
+  logic          [           3:0][QR_SLOT_W-1:0]                    load_slot;
+  vtm_tile_hdr_t [           3:0]                                   load_hdr;
+  logic          [           3:0]                                   load_busy;
+  logic          [           3:0]                                   done_valid;
+  logic          [           3:0][QR_SLOT_W-1:0]                    done_slot;
   // Register bank
-  logic                                          bank_free_any;
-  logic          [ QR_SLOT_W-1:0]                bank_free_slot;
-  logic                                          bank_claim_valid;
-  vtm_qr_meta_t                                  bank_claim_meta;
-  logic                                          bank_release_valid;
-  logic          [ QR_SLOT_W-1:0]                bank_release_slot;
-  vtm_qr_wr_t    [QR_WRITERS-1:0]                bank_wr;
-  vtm_qr_mat_t   [ BankSlots-1:0]                bank_mat;
-  vtm_qr_tags_t  [ BankSlots-1:0]                bank_tags;
-  vtm_qr_meta_t  [ BankSlots-1:0]                bank_meta;
-  logic          [ BankSlots-1:0]                bank_busy;
+  logic                                                             bank_free_any;
+  logic          [ QR_SLOT_W-1:0]                                   bank_free_slot;
+  logic                                                             bank_claim_valid;
+  vtm_qr_meta_t                                                     bank_claim_meta;
+  logic                                                             bank_release_valid;
+  logic          [ QR_SLOT_W-1:0]                                   bank_release_slot;
+  vtm_qr_wr_t    [QR_WRITERS-1:0]                                   bank_wr;
+  vtm_qr_mat_t   [ BankSlots-1:0]                                   bank_mat;
+  vtm_qr_tags_t  [ BankSlots-1:0]                                   bank_tags;
+  vtm_qr_meta_t  [ BankSlots-1:0]                                   bank_meta;
+  logic          [ BankSlots-1:0]                                   bank_busy;
+  // Bank read ports: requesters are the stage slots, S2 0 .. 3, S3 4 .. 5, S4 6 .. 7, and the
+  // output controller, 8
+  logic          [   RdyReqs-1:0]                                   rdy_valid;
+  logic          [   RdyReqs-1:0][BankSlots-1:0]                    rdy_slot;
+  vtm_qr_op_t    [   RdyReqs-1:0]                                   rdy_op;
+  logic          [   RdyReqs-1:0]                                   rdy_ok;
+  vtm_qr_cw_t    [ BankSlots-1:0][   NR_MAX-1:0]                    rd_col;
+  logic          [ BankSlots-1:0][   NR_MAX-1:0][1:0][QR_TAG_W-1:0] rd_tags;
   // Global control
-  logic          [     BusyW-1:0]                stage_busy;
-  logic          [           2:0]                stage_issue;
-  logic                                          admit;
-  logic                                          unused_busy;
-  logic                                          tile_out;
+  logic          [     BusyW-1:0]                                   stage_busy;
+  logic          [           2:0]                                   stage_issue;
+  logic                                                             admit;
+  logic                                                             unused_busy;
+  logic                                                             tile_out;
 
   vtm_qr_global_ctrl #(
       .STAGE_SLOTS(BusyW),
@@ -127,6 +164,21 @@ module vtm_qr_engine
       .tags_o         (bank_tags),
       .meta_o         (bank_meta),
       .busy_o         (bank_busy)
+  );
+
+  vtm_qr_bank_rd #(
+      .REQS      (RdyReqs),
+      .BANK_SLOTS(BankSlots),
+      .LANES     (RdyLanes)
+  ) u_bank_rd (
+      .req_valid_i(rdy_valid),
+      .req_slot_i (rdy_slot),
+      .req_op_i   (rdy_op),
+      .bank_mat_i (bank_mat),
+      .bank_tags_i(bank_tags),
+      .req_ok_o   (rdy_ok),
+      .col_o      (rd_col),
+      .col_tags_o (rd_tags)
   );
 
   vtm_qr_in_stage #(
@@ -173,8 +225,11 @@ module vtm_qr_engine
       .next_load_busy_o (load_busy[1]),
       .next_done_valid_o(done_valid[1]),
       .next_done_slot_o (done_slot[1]),
-      .bank_mat_i       (bank_mat),
-      .bank_tags_i      (bank_tags),
+      .rdy_valid_o      (rdy_valid[S2Slots-1:0]),
+      .rdy_slot_o       (rdy_slot[S2Slots-1:0]),
+      .rdy_op_o         (rdy_op[S2Slots-1:0]),
+      .rdy_ok_i         (rdy_ok[S2Slots-1:0]),
+      .rd_col_i         (rd_col),
       .bank_meta_i      (bank_meta),
       .bank_wr_o        (bank_wr[1]),
       .busy_o           (stage_busy[S2Slots-1:0]),
@@ -202,8 +257,11 @@ module vtm_qr_engine
       .next_load_busy_o (load_busy[2]),
       .next_done_valid_o(done_valid[2]),
       .next_done_slot_o (done_slot[2]),
-      .bank_mat_i       (bank_mat),
-      .bank_tags_i      (bank_tags),
+      .rdy_valid_o      (rdy_valid[S4Req-1:S3Req]),
+      .rdy_slot_o       (rdy_slot[S4Req-1:S3Req]),
+      .rdy_op_o         (rdy_op[S4Req-1:S3Req]),
+      .rdy_ok_i         (rdy_ok[S4Req-1:S3Req]),
+      .rd_col_i         (rd_col),
       .bank_meta_i      (bank_meta),
       .bank_wr_o        (bank_wr[2]),
       .busy_o           (stage_busy[S2Slots+S3Slots-1:S2Slots]),
@@ -231,8 +289,11 @@ module vtm_qr_engine
       .next_load_busy_o (load_busy[3]),
       .next_done_valid_o(done_valid[3]),
       .next_done_slot_o (done_slot[3]),
-      .bank_mat_i       (bank_mat),
-      .bank_tags_i      (bank_tags),
+      .rdy_valid_o      (rdy_valid[OutReq-1:S4Req]),
+      .rdy_slot_o       (rdy_slot[OutReq-1:S4Req]),
+      .rdy_op_o         (rdy_op[OutReq-1:S4Req]),
+      .rdy_ok_i         (rdy_ok[OutReq-1:S4Req]),
+      .rd_col_i         (rd_col),
       .bank_meta_i      (bank_meta),
       .bank_wr_o        (bank_wr[3]),
       .busy_o           (stage_busy[BusyW-2:S2Slots+S3Slots]),
@@ -252,8 +313,11 @@ module vtm_qr_engine
       .prev_load_busy_i    (load_busy[3]),
       .prev_done_valid_i   (done_valid[3]),
       .prev_done_slot_i    (done_slot[3]),
-      .bank_mat_i          (bank_mat),
-      .bank_tags_i         (bank_tags),
+      .rd_valid_o          (rdy_valid[OutReq]),
+      .rd_slot_o           (rdy_slot[OutReq]),
+      .rd_op_o             (rdy_op[OutReq]),
+      .rd_col_i            (rd_col),
+      .rd_tags_i           (rd_tags),
       .bank_meta_i         (bank_meta),
       .bank_release_valid_o(bank_release_valid),
       .bank_release_slot_o (bank_release_slot),
@@ -268,7 +332,8 @@ module vtm_qr_engine
       .busy_o              (stage_busy[BusyW-1])
   );
 
+  // The output controller checks the finality of its words itself.
   logic unused_bank_busy;
-  assign unused_bank_busy = ^bank_busy;
+  assign unused_bank_busy = ^{bank_busy, rdy_ok[OutReq]};
 
 endmodule
