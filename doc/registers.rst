@@ -203,9 +203,32 @@ CTRL (+0x14, RW and W1P)
    and has no effect on the ring state. The effect of
    each write in each state is the transition table of :doc:`descriptor`.
 
-   Single-step: while STEP_MODE is 1, or for a job whose descriptor sets flag 3, the ring's tile
-   generator offers one tile per STEP write; a STEP written while no tile waits is held as one
-   credit. No top-level test exercises it yet (:doc:`known-issues`).
+   Single-step: single-step applies to the ring while STEP_MODE is 1, and to a job whose
+   descriptor sets flag 3 while that job is in the ring's tile generator (from its start, trace
+   event START, until its last tile is dispatched). While it applies, the tile generator offers
+   a tile only when the ring holds a step credit, and the dispatch of that tile uses the credit.
+   A STEP write gives the credit; a write with STEP = 1 and STEP_MODE = 1 gives it in every ring
+   state, a write with STEP = 1 and STEP_MODE = 0 only while a job with flag 3 is in the tile
+   generator (STEP_MODE is in the same byte as STEP: a STEP write also writes STEP_MODE).
+
+   - A STEP written while no tile waits (the next tile is still being formed, no job has started
+     yet, or the ring is IDLE, STOPPED or HALTED with STEP_MODE 1) is held as one credit and
+     lets the next tile go as soon as it is ready.
+   - The ring holds at most one credit. A STEP written while the credit is held and not used
+     in that cycle has no effect (it does not add a second credit); a STEP written in the cycle
+     in which a tile dispatch uses the held credit gives the next credit.
+   - The held credit is dropped, and a STEP write has no effect, while single-step does not
+     apply: STEP_MODE is 0 and no job with flag 3 is in the tile generator. So a CTRL write with
+     STEP_MODE = 0 drops the credit unless such a job is there, and with STEP_MODE 0 the credit
+     is dropped when a flag-3 job's last tile is dispatched.
+   - The held credit is also dropped by the reset, by an ABORT write that the ring accepts
+     (RUNNING or DRAINING, no error pending), and while the ring has a killed job in a job
+     context (abort, or an H or y read, LLR write or status write error, until every killed job
+     has completed or been discarded); a STEP written meanwhile has no effect.
+   - DRAIN does not change the credit: the active jobs still need their STEP writes, and a
+     credit held when the ring reaches STOPPED stays held while STEP_MODE is 1.
+
+   The top-level test of single-step is ``top_dbg_step`` (:doc:`testplan`).
 
 STATE (+0x18, RO)
    [2:0] ``vtm_ring_state_e``: 0 IDLE, 1 RUNNING, 2 DRAINING, 3 ABORTING, 4 STOPPED, 5 HALTED.
@@ -417,7 +440,9 @@ TRACE_DATA0 (0x820, RO)
 TRACE_DATA1 (0x824, RO)
    [3:0] KIND (below); [6:4] RING; [7] ENGINE (QR engine of kinds TILE, QR_DONE and
    REP_DONE, else 0); [15:8] reserved (0); [31:16] TAG: bits 15:0 of the job's descriptor word
-   JOB_TAG (0 for kinds ABORT and STATE).
+   JOB_TAG (0 for kinds ABORT and STATE). For DESC and for the ERROR of a failed descriptor
+   the TAG is the JOB_TAG word as the descriptor read returned it (after ST_DESC_ERR, whatever
+   the failing read returned for that word).
 
 TRACE_DATA2 (0x828, RO)
    [19:0] ARGUMENT (below); [31:20] reserved (0). Reading it advances TRACE_RPTR.
@@ -444,14 +469,22 @@ Kind  Name        Event                                           Argument
 8     STATE       a ring's STATE changed                          [2:0] new state, [6:4] old
 ====  ==========  ==============================================  ==============================
 
+The job events DONE and ERROR come from the completion of a job in ring order (CONS advances):
+a younger job that is killed and discarded without completing (after a failure of the older
+job; it runs again when the ring is re-enabled) has no END event. The ERROR of a failed
+descriptor comes when it fails validation or its read while the ring is RUNNING with no error
+pending; a descriptor that arrives after DRAIN, ABORT or an error is discarded and has no ERROR
+event.
+
 Events that happen in one cycle. The events fall into classes, each with one queue register:
-DESC, START, END (DONE and ERROR), ABORT, TILE, QR_DONE of each engine, REP_DONE of each
-engine, and STATE. A round-robin arbiter writes one queued event per cycle into the RAM, so a
-queue register waits at most one cycle per class. An event whose class register is still full,
-or a second event of the same class in the same cycle (for example two rings changing state
-together: the lowest ring is queued), is dropped and counted in TRACE_DROPPED. Entries are
-written in the order the arbiter takes them; within a cycle's events the timestamps are equal.
-Tracing never holds any unit.
+DESC, START, END (DONE and ERROR of a job that completed), ABORT (ABORT, and ERROR of a
+descriptor that failed: the two never fall in one cycle of one ring), TILE, QR_DONE of each
+engine, REP_DONE of each engine, and STATE. A round-robin arbiter writes one queued event per
+cycle into the RAM, so a queue register waits at most one cycle per class. An event whose class
+register is still full, or a second event of the same class in the same cycle (for example two
+rings changing state together: the lowest ring is queued), is dropped and counted in
+TRACE_DROPPED. Entries are written in the order the arbiter takes them; within a cycle's events
+the timestamps are equal. Tracing never holds any unit.
 
 Capture
 -------
