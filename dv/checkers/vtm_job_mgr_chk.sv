@@ -4,10 +4,13 @@
 //   status requests); one-hot-or-zero grants (ring tile takes, descriptor and status request
 //   takes, engine tile command valids), grants only to requesters, descriptor beats only for a
 //   ring that is loading, command field ranges, and kill mask bits only for built contexts.
+//   Single-step: a shadow of each ring's step credit, kept from the register map's rules, must
+//   match the tile generator's request while single-step applies.
 //   The slot credits, arbiters, the tile-order FIFO and the skid buffer carry the checkers of
 //   rtl/common (dv/common).
 module vtm_job_mgr_chk
   import vtm_pkg::*;
+  import vtm_regs_pkg::*;
   import vtm_jm_pkg::*;
 #(
     parameter int unsigned NUM_RINGS = 8,
@@ -51,7 +54,16 @@ module vtm_job_mgr_chk
     input vtm_jm_tile_t    [NUM_RINGS-1:0] tile,
     input logic            [NUM_RINGS-1:0] sw_req,
     input logic            [NUM_RINGS-1:0] sw_take,
-    input vtm_status_wr_t  [NUM_RINGS-1:0] sw
+    input vtm_status_wr_t  [NUM_RINGS-1:0] sw,
+    // Single-step: ring registers, accepted aborts, tile generator control and requests
+    input vtm_ring_cfg_t   [NUM_RINGS-1:0] regs_jm_ring_cfg_i,
+    input vtm_ring_cmd_t   [NUM_RINGS-1:0] regs_jm_ring_cmd_i,
+    input vtm_jm_dbg_evt_t [NUM_RINGS-1:0] jm_dbg_evt_o,
+    input vtm_jm_desc_t    [NUM_RINGS-1:0] dc_desc,
+    input logic            [NUM_RINGS-1:0] gen_start,
+    input logic            [NUM_RINGS-1:0] gen_stop,
+    input logic            [NUM_RINGS-1:0] gen_busy,
+    input logic            [NUM_RINGS-1:0] tile_req
 );
 
   localparam int unsigned CtxBuilt = NUM_RINGS * CTX_PER_RING;
@@ -291,6 +303,55 @@ module vtm_job_mgr_chk
       (jm_wr_status_o.addr[5:0] == 6'(4 * DW_STATUS)))
   else $error("%m: status write with reserved bits or a wrong word address");
 
+  // ---------------------------------------------------------------------------------------------
+  // Single-step credit (register map, ring CTRL): single-step applies while STEP_MODE is 1 or
+  // a job with descriptor flag 3 is in the tile generator. A STEP gives one credit (at most
+  // one is held), a dispatched tile uses it, a STEP in that cycle gives the next; the credit is
+  // dropped while single-step does not apply, on an accepted abort and while the generator's
+  // job is killed. While single-step applies, the generator requests (has a tile or is forming
+  // one) exactly when the shadow holds a credit, and no tile is taken without one.
+  // ---------------------------------------------------------------------------------------------
+  logic [NUM_RINGS-1:0] sh_step_flag_q;
+  logic [NUM_RINGS-1:0] sh_step_on;
+  logic [NUM_RINGS-1:0] sh_credit_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      sh_step_on[r] = regs_jm_ring_cfg_i[r].single_step | (sh_step_flag_q[r] & gen_busy[r]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sh_step_flag_q <= '0;
+      sh_credit_q    <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+        if (gen_start[r]) begin
+          sh_step_flag_q[r] <= dc_desc[r].flags.step;
+        end
+        if (!sh_step_on[r] || jm_dbg_evt_o[r].abort_acc || gen_stop[r]) begin
+          sh_credit_q[r] <= 1'b0;
+        end else if (regs_jm_ring_cmd_i[r].step_req) begin
+          sh_credit_q[r] <= 1'b1;
+        end else if (tile_take[r]) begin
+          sh_credit_q[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : gen_step
+    a_step_credit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sh_step_on[r] && gen_busy[r] && !gen_stop[r] |-> (tile_req[r] == sh_credit_q[r]) &&
+        (!tile_take[r] || sh_credit_q[r]))
+    else
+      $error(
+          "%m: ring %0d single-step request %0b, shadow credit %0b", r, tile_req[r], sh_credit_q[r]
+      );
+  end
+
   if (CtxBuilt < CTX_LIMIT) begin : gen_kill_range
     a_kill_built :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -340,5 +401,13 @@ bind vtm_job_mgr vtm_job_mgr_chk #(
     .tile                    (tile),
     .sw_req                  (sw_req),
     .sw_take                 (sw_take),
-    .sw                      (sw)
+    .sw                      (sw),
+    .regs_jm_ring_cfg_i      (regs_jm_ring_cfg_i),
+    .regs_jm_ring_cmd_i      (regs_jm_ring_cmd_i),
+    .jm_dbg_evt_o            (jm_dbg_evt_o),
+    .dc_desc                 (dc_desc),
+    .gen_start               (gen_start),
+    .gen_stop                (gen_stop),
+    .gen_busy                (gen_busy),
+    .tile_req                (tile_req)
 );

@@ -235,6 +235,7 @@ module vtm_job_mgr
         .stop_i       (gen_stop[r]),
         .single_step_i(regs_jm_ring_cfg_i[r].single_step),
         .step_i       (regs_jm_ring_cmd_i[r].step_req),
+        .abort_i      (jm_dbg_evt_o[r].abort_acc),
         .tile_req_o   (tile_req[r]),
         .tile_valid_o (tile_valid[r]),
         .tile_o       (tile[r]),

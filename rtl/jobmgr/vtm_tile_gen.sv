@@ -4,8 +4,11 @@
 //   y vectors with the group's H address, the first y address and the LLR address of the tile's
 //   first vector. Addresses advance by accumulation: y by n * Y_STRIDE and LLR by n * NT * m
 //   (1x, 2x, 3x and 4x multiples precomputed per job, shift-add only), H by H_STRIDE at the end
-//   of each group. In single-step mode (the ring's CTRL[3] or the job's step flag) each tile
-//   waits for a step pulse. stop_i (the job was killed) returns the generator to idle.
+//   of each group. Single-step applies while the ring's CTRL[3] is set or a job with the step
+//   flag is in the generator: a tile is then offered only with the step credit, which a step
+//   pulse gives (at most one held, also while idle) and the tile's dispatch uses; it is dropped
+//   outside single-step, on an accepted abort and while the job is killed. stop_i (the job was
+//   killed) returns the generator to idle.
 // Latency: one cycle after start_i or after a taken tile to compute the next tile; a ring offers
 //   at most one tile every two cycles, well above what the QR engines take.
 // Handshakes: tile_valid_o/take_i (the dispatcher takes the tile in the cycle take_i is high;
@@ -29,9 +32,10 @@ module vtm_tile_gen
     // verilator lint_on UNUSEDSIGNAL
     input  logic         llr_inv_i,
     input  logic         stop_i,
-    // Single-step control from the ring's registers
+    // Single-step control from the ring's registers, and the ring's accepted abort (pulse)
     input  logic         single_step_i,
     input  logic         step_i,
+    input  logic         abort_i,
     // Tile offered to the dispatcher; tile_req_o stays high from the job start to its last
     // tile (also while the next tile is computed) so that the ring keeps its weighted turn
     output logic         tile_req_o,
@@ -55,7 +59,7 @@ module vtm_tile_gen
   vtm_gen_state_e                    state_d;
   logic                              step_credit_q;
   logic                              step_credit_d;
-  logic                              step_mode;
+  logic                              step_on;
   logic                              load;
   logic                              advance;
   logic                              calc;
@@ -124,14 +128,22 @@ module vtm_tile_gen
     end
   end
 
-  assign step_mode = single_step_i | flag_step_q;
+  // Single-step applies while the ring's STEP_MODE is set, or while a job with the step flag is
+  // in the generator (flag_step_q keeps the last job's flag once the generator is idle).
+  assign step_on = single_step_i | (flag_step_q & (state_q != GEN_IDLE));
 
-  // A step pulse allows one more tile; the credit is used by the next taken tile.
+  // One step credit. A step pulse gives it, also while no tile waits (a second pulse while it
+  // is held adds nothing); the dispatch of a tile uses it, and a pulse in that same cycle gives
+  // the next one. Outside single-step, on an accepted abort and while the job is killed the
+  // credit is dropped and a pulse has no effect.
   always_comb begin
     step_credit_d = step_credit_q;
     if (step_i) begin
       step_credit_d = 1'b1;
-    end else if (advance || !step_mode || (state_q == GEN_IDLE)) begin
+    end else if (advance) begin
+      step_credit_d = 1'b0;
+    end
+    if (!step_on || abort_i || stop_i) begin
       step_credit_d = 1'b0;
     end
   end
@@ -257,8 +269,8 @@ module vtm_tile_gen
     tile_o.elems          = elems_q;
   end
 
-  assign tile_req_o   = (state_q != GEN_IDLE) & ~stop_i & (~step_mode | step_credit_q);
-  assign tile_valid_o = (state_q == GEN_READY) & ~stop_i & (~step_mode | step_credit_q);
+  assign tile_req_o   = (state_q != GEN_IDLE) & ~stop_i & (~step_on | step_credit_q);
+  assign tile_valid_o = (state_q == GEN_READY) & ~stop_i & (~step_on | step_credit_q);
   assign busy_o       = (state_q != GEN_IDLE);
   assign done_o       = advance & job_last_q;
 
