@@ -27,13 +27,26 @@ Interfaces
      (``dist_dbg_no_credit_o``, ``dist_dbg_no_slot_o``), ``vtm_lane`` (``lane_dbg_starved_o``,
      ``lane_dbg_dp_hold_o`` and the survivor list ``lane_cap_surv_o``). The ring states come
      from the job manager's state outputs to ``vtm_regs``.
-   - The rotation replay's status (``vtm_rep_dbg_t`` per engine) is derived in ``vtm_top`` from
-     the replay's three handshakes: busy while the count of y vectors taken from the tile buffer
-     (``tb_rep_*``) exceeds the count of z vectors taken by the distributor (``rep_dist_*``);
-     starved when the replay is ready and the tile buffer offers no y vector; blocked when an
-     output is offered and the distributor is not ready; QR engine blocked by the direction
-     store when a record is offered (``qr_rep_*``) and not accepted (never, in this design:
-     the replay's record ready is constant 1). Group done (trace kind REP_DONE) is the
+   - The observed handshakes and status levels arrive as one packed struct,
+     ``vtm_dbg_evt_t`` (``vtm_dbg_pkg``), that ``vtm_top`` gathers: the AXI handshakes, the
+     last descriptor beat, the distributor's stall status, per engine a ``vtm_dbg_eng_evt_t``
+     (tile command, tile buffer to QR engine with first and last flags, tile buffer to
+     rotation replay with the last flag, QR engine output with its last flag, QR engine
+     direction record to the replay, replay output with its last flag) and per lane a
+     ``vtm_dbg_lane_evt_t`` (distributor valid, output handshake with ``dp_used`` and
+     ``relaxed_fills``, starved and discarded-path hold). The struct is sized for QR_LIMIT
+     engines and LANES_LIMIT lanes; the entries of engines and lanes that are not built are 0
+     and not read. ``vtm_dbg`` passes it whole to ``vtm_dbg_evt`` and takes the handshakes of
+     the trace sources and the capture from it; the tile headers (tile command, each QR
+     engine's and each replay's output), the descriptor beats, the job events, the ring states
+     and the capture data are ports of their own.
+   - The rotation replay's counter events are formed in ``vtm_dbg_evt`` from the replay's three
+     handshakes: busy while the count of y vectors taken from the tile buffer (``tb_rep_*``)
+     exceeds the count of z vectors taken by the distributor (``rep_dist_*``); starved when the
+     replay is ready and the tile buffer offers no y vector; blocked when an output is offered
+     and the distributor is not ready; QR engine blocked by the direction store when a record
+     is offered (``qr_rep_*``) and not accepted (never, in this design: the replay's record
+     ready is constant 1). Group done (trace kind REP_DONE, formed in ``vtm_dbg``) is the
      transfer out of the replay of the last vector of a group_last tile, with that tile's ring,
      context and first vector index. The register map's wording, "the rotation replay finished
      a group", names the replay's own output; the distributor's record-free pulse comes later
@@ -59,8 +72,8 @@ Microarchitecture
 Files: ``vtm_dbg.sv`` (top: job tag tables, trace event sources, window select),
 ``vtm_dbg_evt.sv`` (counter events), ``vtm_dbg_cnt.sv`` (counter bank and its window),
 ``vtm_dbg_trace.sv`` (event queue, trace RAM and its window), ``vtm_dbg_cap.sv`` (capture and
-its window), ``vtm_dbg_pkg.sv`` (counter map, trace event and entry, event classes, replay
-status). File list ``rtl/dbg/dbg.f``.
+its window), ``vtm_dbg_pkg.sv`` (counter map, trace event and entry, event classes, the
+observed handshakes and status levels). File list ``rtl/dbg/dbg.f``.
 
 Parameters
    NUM_QR, NUM_LANES, NUM_RINGS, K_MAX, AXI_DW, TRACE_DEPTH of the configuration; checked at
@@ -77,14 +90,15 @@ Register access
    Writes honour PSTRB per byte.
 
 Counter events (``vtm_dbg_evt``)
-   Occupancy trackers, each a small up/down counter fed by handshakes: read bursts outstanding
-   (AR taken minus RLAST taken), write bursts outstanding (AW taken minus B taken), tiles held by
-   each tile buffer (tile command taken minus last element taken) and each QR engine (first
-   element taken minus last output vector taken), vectors held by each lane (distributor valid
-   minus output taken). From them and the handshakes of the cycle it forms CNT_NUM increments
-   (1 or 0; the lanes' ``dp_used`` and ``relaxed_fills`` per delivered vector) and registers
-   them. Every counter sees its events with the same delay (one register), so RUN = 0 freezes a
-   consistent snapshot.
+   Occupancy trackers, each a small up/down counter fed by handshakes: read bursts outstanding (AR
+   taken minus RLAST taken), write bursts outstanding (AW taken minus B taken), tiles held by each
+   tile buffer (tile command taken minus last element taken) and each QR engine (first element taken
+   minus last output vector taken), y vectors held by each rotation replay (y vector taken from the
+   tile buffer minus z vector taken by the distributor), vectors held by each lane (distributor
+   valid minus output taken). From them and the handshakes of the cycle it forms CNT_NUM increments
+   (1 or 0; the lanes' ``dp_used`` and ``relaxed_fills`` per delivered vector) and registers them.
+   Every counter sees its events with the same delay (one register), so RUN = 0 freezes a consistent
+   snapshot.
 
 Counter bank (``vtm_dbg_cnt``)
    Only the counters of built engines and lanes have flops (a constant map,
@@ -144,11 +158,11 @@ Timing
 
 Bound checker
    ``dv/checkers/vtm_dbg_chk.sv`` with ``vtm_dbg_bind.sv``: errored answers carry data 0; no
-   delivery without a holding in the occupancy trackers and at most 16 read / 8 write bursts
-   outstanding; counters hold while RUN is 0; the cycle counter counts by one; the trace fill
-   count stays within TRACE_DEPTH and equals the write pointer until it wraps; trace-full is a
-   single-cycle pulse; the queue grant is one-hot or zero; TRACE_DROPPED never decreases except
-   by CLEAR; the capture states are exclusive.
+   delivery without a holding in the occupancy trackers (rotation replays included) and at most 16
+   read / 8 write bursts outstanding; counters hold while RUN is 0; the cycle counter counts by one;
+   the trace fill count stays within TRACE_DEPTH and equals the write pointer until it wraps;
+   trace-full is a single-cycle pulse; the queue grant is one-hot or zero; TRACE_DROPPED never
+   decreases except by CLEAR; the capture states are exclusive.
 
 What was run
    On the tree with the rotation replay: ``make lint`` (Verilator -Wall and slang; ``vtm_dbg``,

@@ -1,12 +1,13 @@
 // vtm_dbg_chk: concurrent assertions on vtm_dbg, bound into every instance (vtm_dbg_bind.sv).
 // Function: an errored register answer carries read data 0; the occupancy trackers of the event
 //   block never count a delivery without a holding (an RLAST without an outstanding read burst,
-//   a B without a write burst, a tile or vector leaving a unit that holds none) and never pass
-//   the number of AXI IDs; the counters hold while RUN is 0 and the cycle counter counts by one
-//   while RUN is 1; the trace fill count stays within DEPTH and equals the write pointer until
-//   the trace wraps, the trace-full event is a single-cycle pulse, the queue grant is one-hot or
-//   zero, the dropped-event count never decreases except by CLEAR; the capture states ARMED,
-//   PENDING and DONE are exclusive.
+//   a B without a write burst, a tile or vector leaving a unit that holds none, a z vector
+//   leaving a rotation replay that holds no y vector) and never pass the number of AXI IDs; the
+//   counters hold while RUN is 0 and the cycle counter counts by one while RUN is 1; the trace
+//   fill count stays within DEPTH and equals the write pointer until the trace wraps, the
+//   trace-full event is a single-cycle pulse, the queue grant is one-hot or zero, the
+//   dropped-event count never decreases except by CLEAR; the capture states ARMED, PENDING and
+//   DONE are exclusive.
 module vtm_dbg_chk
   import vtm_pkg::*;
   import vtm_regs_pkg::*;
@@ -30,11 +31,13 @@ module vtm_dbg_chk
     input logic         [              NUM_QR-1:0]                tb_out_tile,
     input logic         [              NUM_QR-1:0]                tb_y_out_tile,
     input logic         [              NUM_QR-1:0]                qr_out_tile,
+    input logic         [              NUM_QR-1:0]                rep_out_take,
     input logic         [           NUM_LANES-1:0]                lane_out_take,
     input logic         [$clog2(AXI_RD_IDS+1)-1:0]                rd_out_q,
     input logic         [$clog2(AXI_WR_IDS+1)-1:0]                wr_out_q,
     input logic         [              NUM_QR-1:0]                tb_busy,
     input logic         [              NUM_QR-1:0]                qr_busy,
+    input logic         [              NUM_QR-1:0]                rep_busy,
     input logic         [           NUM_LANES-1:0]                lane_busy,
     // Counter bank
     input logic                                                   run_q,
@@ -89,6 +92,10 @@ module vtm_dbg_chk
     a_qr_holds :
     assert property (@(posedge clk_i) disable iff (!rst_ni) qr_out_tile[e] |-> qr_busy[e])
     else $error("%m: engine %0d: tile left a QR engine that holds none", e);
+
+    a_rep_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rep_out_take[e] |-> rep_busy[e])
+    else $error("%m: engine %0d: z vector left a rotation replay that holds no y vector", e);
   end
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane

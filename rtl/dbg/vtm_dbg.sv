@@ -1,6 +1,7 @@
 // vtm_dbg: debug and observability unit: performance counters, trace and capture.
-// Function: observes the handshakes between the units (and the few status outputs that units
-//   drive for it), counts per-unit busy and stall cycles, vectors, discarded paths used,
+// Function: observes the handshakes between the units and the few status outputs that units
+//   drive for it (gathered by vtm_top into dbg_evt_i, with the tile headers, job events and
+//   capture data beside it), counts per-unit busy and stall cycles, vectors, discarded paths used,
 //   relaxed-rule fills, AXI beats and cycles (vtm_dbg_evt, vtm_dbg_cnt), records time-stamped
 //   job and tile events in the trace RAM (vtm_dbg_trace) and freezes one chosen vector
 //   (vtm_dbg_cap). It keeps the job tag of each job context, written when the job starts, for
@@ -33,58 +34,29 @@ module vtm_dbg
     // Interrupt events to vtm_regs
     output logic                            dbg_regs_cnt_ovf_o,
     output logic                            dbg_regs_trace_full_o,
-    // AXI handshakes
-    input  logic                            m_axi_arvalid_i,
-    input  logic                            m_axi_arready_i,
-    input  logic                            m_axi_rvalid_i,
-    input  logic                            m_axi_rready_i,
-    input  logic                            m_axi_rlast_i,
-    input  logic                            m_axi_awvalid_i,
-    input  logic                            m_axi_awready_i,
-    input  logic                            m_axi_wvalid_i,
-    input  logic                            m_axi_wready_i,
-    input  logic                            m_axi_bvalid_i,
-    input  logic                            m_axi_bready_i,
+    // Observed handshakes and status levels (counter events, shared with the trace and the
+    // capture): AXI, descriptor beats, tile commands, tile buffers, QR engines, rotation
+    // replays, distributor and lanes
+    input  vtm_dbg_evt_t                    dbg_evt_i,
     // Job manager: job events and ring states
     input  vtm_jm_dbg_evt_t [NUM_RINGS-1:0] jm_dbg_evt_i,
     input  vtm_ring_state_e [NUM_RINGS-1:0] jm_regs_ring_state_i,
-    // Read DMA to job manager: descriptor beats (always accepted); only the ring, beat index,
-    // last flag and the job tag word are used
+    // Read DMA to job manager: descriptor beats (always accepted); only the ring, beat index
+    // and the job tag word are used
     input  logic                            rd_jm_desc_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     input  vtm_desc_beat_t                  rd_jm_desc_beat_i,
     input  logic            [   AXI_DW-1:0] rd_jm_desc_data_i,
-    // verilator lint_on UNUSEDSIGNAL
-    // Job manager to tile buffers: tile commands
-    input  logic            [   NUM_QR-1:0] jm_tb_cmd_valid_i,
-    input  logic            [   NUM_QR-1:0] jm_tb_cmd_ready_i,
-    // verilator lint_off UNUSEDSIGNAL
-    input  vtm_tile_hdr_t                   jm_tb_cmd_hdr_i,        // ring, ctx, vec_first used
-    // verilator lint_on UNUSEDSIGNAL
-    // Tile buffers to QR engines
-    input  logic            [   NUM_QR-1:0] tb_qr_valid_i,
-    input  logic            [   NUM_QR-1:0] tb_qr_ready_i,
-    input  logic            [   NUM_QR-1:0] tb_qr_first_i,
-    input  logic            [   NUM_QR-1:0] tb_qr_last_i,
-    // QR engines to the distributor (tile header and last flag of each vector)
-    input  logic            [   NUM_QR-1:0] qr_dist_valid_i,
-    input  logic            [   NUM_QR-1:0] qr_dist_ready_i,
-    input  logic            [   NUM_QR-1:0] qr_dist_last_i,
+    // Tile headers: of the tile command (ring, ctx, vec_first used), of each QR engine's and
+    // each rotation replay's output vector (ring, ctx, vec_first, group_last used)
+    input  vtm_tile_hdr_t                   jm_tb_cmd_hdr_i,
     input  vtm_tile_hdr_t   [   NUM_QR-1:0] qr_dist_hdr_i,
-    // Rotation replay status, per engine
-    input  vtm_rep_dbg_t    [   NUM_QR-1:0] rep_dbg_i,
-    // Distributor to lanes, and its stall status
-    input  logic            [NUM_LANES-1:0] dist_lane_valid_i,
+    input  vtm_tile_hdr_t   [   NUM_QR-1:0] rep_dist_hdr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // Distributor to lanes: the vector; lanes to the output reorder: results, survivor lists
     input  vtm_lane_in_t                    dist_lane_data_i,
-    input  logic                            dist_dbg_no_credit_i,
-    input  logic                            dist_dbg_no_slot_i,
-    // Lanes to the output reorder, survivor lists and status
-    input  logic            [NUM_LANES-1:0] lane_rob_valid_i,
-    input  logic            [NUM_LANES-1:0] lane_rob_ready_i,
     input  vtm_lane_out_t   [NUM_LANES-1:0] lane_rob_data_i,
-    input  vtm_llr_surv_t   [NUM_LANES-1:0] lane_cap_surv_i,
-    input  logic            [NUM_LANES-1:0] lane_dbg_starved_i,
-    input  logic            [NUM_LANES-1:0] lane_dbg_dp_hold_i
+    input  vtm_llr_surv_t   [NUM_LANES-1:0] lane_cap_surv_i
 );
 
   if (NUM_QR < 1 || NUM_QR > QR_LIMIT) begin : gen_qr_check
@@ -132,14 +104,34 @@ module vtm_dbg
   vtm_trc_evt_t    [     NCLS-1:0][NUM_RINGS-1:0] te_q;
   vtm_ring_state_e [NUM_RINGS-1:0]                state_q;
   logic            [   NUM_QR-1:0]                cmd_take;
+  logic            [   NUM_QR-1:0]                qr_tile_out;
+  logic            [   NUM_QR-1:0]                rep_group_done;
+  logic            [NUM_LANES-1:0]                dist_lane_valid;
+  logic            [NUM_LANES-1:0]                lane_rob_valid;
+  logic            [NUM_LANES-1:0]                lane_rob_ready;
 
-  assign cmd_take = jm_tb_cmd_valid_i & jm_tb_cmd_ready_i;
+  // Handshakes of the cycle that the trace and the capture use. Group done (REP_DONE) is the
+  // transfer out of the replay of the last vector of a group_last tile.
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_QR; e++) begin
+      cmd_take[e] = dbg_evt_i.eng[e].jm_tb_cmd_valid & dbg_evt_i.eng[e].jm_tb_cmd_ready;
+      qr_tile_out[e] = dbg_evt_i.eng[e].qr_dist_valid & dbg_evt_i.eng[e].qr_dist_ready &
+          dbg_evt_i.eng[e].qr_dist_last;
+      rep_group_done[e] = dbg_evt_i.eng[e].rep_dist_valid & dbg_evt_i.eng[e].rep_dist_ready &
+          dbg_evt_i.eng[e].rep_dist_last & rep_dist_hdr_i[e].group_last;
+    end
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      dist_lane_valid[l] = dbg_evt_i.lane[l].dist_lane_valid;
+      lane_rob_valid[l]  = dbg_evt_i.lane[l].lane_rob_valid;
+      lane_rob_ready[l]  = dbg_evt_i.lane[l].lane_rob_ready;
+    end
+  end
 
   // Descriptor and tile events (one source each).
   always_comb begin
     tv_d = '0;
     te_d = '0;
-    tv_d[TRC_CLS_DESC][0] = rd_jm_desc_valid_i & rd_jm_desc_beat_i.last;
+    tv_d[TRC_CLS_DESC][0] = dbg_evt_i.desc_last;
     te_d[TRC_CLS_DESC][0].kind = TRC_KIND_DESC;
     te_d[TRC_CLS_DESC][0].ring = rd_jm_desc_beat_i.ring;
     te_d[TRC_CLS_DESC][0].tag = desc_tag_q[rd_jm_desc_beat_i.ring];
@@ -176,18 +168,18 @@ module vtm_dbg
     end
     // Engine events (one source each).
     for (int unsigned e = 0; e < NUM_QR; e++) begin
-      tv_d[TRC_CLS_QR0+e][0] = qr_dist_valid_i[e] & qr_dist_ready_i[e] & qr_dist_last_i[e];
+      tv_d[TRC_CLS_QR0+e][0] = qr_tile_out[e];
       te_d[TRC_CLS_QR0+e][0].kind = TRC_KIND_QR_DONE;
       te_d[TRC_CLS_QR0+e][0].ring = qr_dist_hdr_i[e].ring;
       te_d[TRC_CLS_QR0+e][0].engine = e[0];
       te_d[TRC_CLS_QR0+e][0].tag = ctx_tag_q[qr_dist_hdr_i[e].ctx];
       te_d[TRC_CLS_QR0+e][0].arg = qr_dist_hdr_i[e].vec_first;
-      tv_d[ClsRep0+e][0] = rep_dbg_i[e].group_done;
+      tv_d[ClsRep0+e][0] = rep_group_done[e];
       te_d[ClsRep0+e][0].kind = TRC_KIND_REP_DONE;
-      te_d[ClsRep0+e][0].ring = rep_dbg_i[e].ring;
+      te_d[ClsRep0+e][0].ring = rep_dist_hdr_i[e].ring;
       te_d[ClsRep0+e][0].engine = e[0];
-      te_d[ClsRep0+e][0].tag = ctx_tag_q[rep_dbg_i[e].ctx];
-      te_d[ClsRep0+e][0].arg = rep_dbg_i[e].vec_first;
+      te_d[ClsRep0+e][0].tag = ctx_tag_q[rep_dist_hdr_i[e].ctx];
+      te_d[ClsRep0+e][0].arg = rep_dist_hdr_i[e].vec_first;
     end
   end
 
@@ -249,55 +241,16 @@ module vtm_dbg
   // ---------------------------------------------------------------------------------------------
   // Blocks.
   // ---------------------------------------------------------------------------------------------
-  logic [  CNT_NUM-1:0][CNT_INC_W-1:0] cnt_inc;
-  logic [NUM_LANES-1:0][ DP_CNT_W-1:0] lane_dp_used;
-  logic [NUM_LANES-1:0][ DP_CNT_W-1:0] lane_relaxed;
-
-  always_comb begin
-    for (int unsigned l = 0; l < NUM_LANES; l++) begin
-      lane_dp_used[l] = lane_rob_data_i[l].dp_used;
-      lane_relaxed[l] = lane_rob_data_i[l].relaxed_fills;
-    end
-  end
+  logic [CNT_NUM-1:0][CNT_INC_W-1:0] cnt_inc;
 
   vtm_dbg_evt #(
       .NUM_QR   (NUM_QR),
       .NUM_LANES(NUM_LANES)
   ) u_evt (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .m_axi_arvalid_i     (m_axi_arvalid_i),
-      .m_axi_arready_i     (m_axi_arready_i),
-      .m_axi_rvalid_i      (m_axi_rvalid_i),
-      .m_axi_rready_i      (m_axi_rready_i),
-      .m_axi_rlast_i       (m_axi_rlast_i),
-      .m_axi_awvalid_i     (m_axi_awvalid_i),
-      .m_axi_awready_i     (m_axi_awready_i),
-      .m_axi_wvalid_i      (m_axi_wvalid_i),
-      .m_axi_wready_i      (m_axi_wready_i),
-      .m_axi_bvalid_i      (m_axi_bvalid_i),
-      .m_axi_bready_i      (m_axi_bready_i),
-      .desc_last_i         (rd_jm_desc_valid_i & rd_jm_desc_beat_i.last),
-      .jm_tb_cmd_valid_i   (jm_tb_cmd_valid_i),
-      .jm_tb_cmd_ready_i   (jm_tb_cmd_ready_i),
-      .tb_qr_valid_i       (tb_qr_valid_i),
-      .tb_qr_ready_i       (tb_qr_ready_i),
-      .tb_qr_first_i       (tb_qr_first_i),
-      .tb_qr_last_i        (tb_qr_last_i),
-      .qr_dist_valid_i     (qr_dist_valid_i),
-      .qr_dist_ready_i     (qr_dist_ready_i),
-      .qr_dist_last_i      (qr_dist_last_i),
-      .rep_dbg_i           (rep_dbg_i),
-      .dist_lane_valid_i   (dist_lane_valid_i),
-      .dist_dbg_no_credit_i(dist_dbg_no_credit_i),
-      .dist_dbg_no_slot_i  (dist_dbg_no_slot_i),
-      .lane_rob_valid_i    (lane_rob_valid_i),
-      .lane_rob_ready_i    (lane_rob_ready_i),
-      .lane_dp_used_i      (lane_dp_used),
-      .lane_relaxed_i      (lane_relaxed),
-      .lane_dbg_starved_i  (lane_dbg_starved_i),
-      .lane_dbg_dp_hold_i  (lane_dbg_dp_hold_i),
-      .inc_o               (cnt_inc)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .evt_i (dbg_evt_i),
+      .inc_o (cnt_inc)
   );
 
   vtm_dbg_cnt #(
@@ -338,10 +291,10 @@ module vtm_dbg
       .req_i            (cdc_regs_req_i),
       .rsp_o            (cap_rsp),
       .ctx_tag_i        (ctx_tag_q),
-      .dist_lane_valid_i(dist_lane_valid_i),
+      .dist_lane_valid_i(dist_lane_valid),
       .dist_lane_data_i (dist_lane_data_i),
-      .lane_rob_valid_i (lane_rob_valid_i),
-      .lane_rob_ready_i (lane_rob_ready_i),
+      .lane_rob_valid_i (lane_rob_valid),
+      .lane_rob_ready_i (lane_rob_ready),
       .lane_rob_data_i  (lane_rob_data_i),
       .lane_cap_surv_i  (lane_cap_surv_i)
   );

@@ -1,7 +1,7 @@
 // vtm_dbg_pkg: definitions of the debug unit (vtm_dbg and its blocks).
 // Function: counter increment width and the map of built counters, trace event and entry
-//   layouts and the trace event classes, and the rotation replay's status for the counters and
-//   the trace (derived in vtm_top from the replay's handshakes).
+//   layouts and the trace event classes, and the handshakes and status levels that the debug
+//   unit observes (vtm_dbg_evt_t, gathered in vtm_top).
 // Latency: none (package).
 // Handshakes: none; the users document their interfaces.
 // Each user of the package uses only some of the definitions.
@@ -59,20 +59,59 @@ package vtm_dbg_pkg;
   localparam int unsigned TRC_CLS_STATE = 5;
   localparam int unsigned TRC_CLS_QR0 = 6;  // QR_DONE of engine e: TRC_CLS_QR0 + e
 
-  // Rotation replay of one engine: status levels for the counters and the group-done event for
-  // the trace.
+  // Observed handshakes and status of one QR engine's path: tile commands, the tile buffer's
+  // QR and replay ports, the QR engine's output and direction records, the replay's output.
   typedef struct packed {
-    logic                busy;         // the replay holds a y vector
-    logic                y_offered;    // the tile buffer offers a y vector to the replay
-    logic                y_tile_out;   // a TILE_Y tile's last vector left the tile buffer
-    logic                starved;      // ready for a y vector, none offered
-    logic                blocked;      // output offered, distributor not ready
-    logic                dir_blocked;  // the QR engine's direction record waits for the store
-    logic                group_done;   // a group's last vector left the replay (pulse)
-    logic [RING_W-1:0]   ring;         // of the group (with group_done)
-    logic [CTX_W-1:0]    ctx;
-    logic [VCOUNT_W-1:0] vec_first;    // first vector index of the group's last tile
-  } vtm_rep_dbg_t;
+    logic jm_tb_cmd_valid;  // tile command offered to the engine's tile buffer
+    logic jm_tb_cmd_ready;
+    logic tb_qr_valid;      // tile buffer element offered to the QR engine
+    logic tb_qr_ready;
+    logic tb_qr_first;      // first element of a tile
+    logic tb_qr_last;       // last element of a tile
+    logic tb_rep_valid;     // tile buffer y vector offered to the rotation replay
+    logic tb_rep_ready;
+    logic tb_rep_last;      // last y vector of a TILE_Y tile
+    logic qr_dist_valid;    // QR engine output vector offered to the distributor
+    logic qr_dist_ready;
+    logic qr_dist_last;     // last output vector of a tile
+    logic qr_rep_valid;     // QR engine direction record offered to the replay's store
+    logic qr_rep_ready;
+    logic rep_dist_valid;   // replay z vector offered to the distributor
+    logic rep_dist_ready;
+    logic rep_dist_last;    // last vector of a tile
+  } vtm_dbg_eng_evt_t;
+
+  // Observed handshakes and status of one detection lane.
+  typedef struct packed {
+    logic                dist_lane_valid;  // vector sent by the distributor (credit-based)
+    logic                lane_rob_valid;   // result offered to the output reorder
+    logic                lane_rob_ready;
+    logic [DP_CNT_W-1:0] dp_used;          // of the offered result
+    logic [DP_CNT_W-1:0] relaxed_fills;    // of the offered result
+    logic                starved;          // lane_dbg_starved_o
+    logic                dp_hold;          // lane_dbg_dp_hold_o
+  } vtm_dbg_lane_evt_t;
+
+  // Everything the counters count, and the handshakes the trace and the capture share with
+  // them. Entries of engines at or above NUM_QR and lanes at or above NUM_LANES are 0.
+  typedef struct packed {
+    logic                                m_axi_arvalid;   // AXI handshakes at vtm_top's ports
+    logic                                m_axi_arready;
+    logic                                m_axi_rvalid;
+    logic                                m_axi_rready;
+    logic                                m_axi_rlast;
+    logic                                m_axi_awvalid;
+    logic                                m_axi_awready;
+    logic                                m_axi_wvalid;
+    logic                                m_axi_wready;
+    logic                                m_axi_bvalid;
+    logic                                m_axi_bready;
+    logic                                desc_last;       // a descriptor's last beat
+    logic                                dist_no_credit;  // dist_dbg_no_credit_o
+    logic                                dist_no_slot;    // dist_dbg_no_slot_o
+    vtm_dbg_eng_evt_t [QR_LIMIT-1:0]     eng;
+    vtm_dbg_lane_evt_t [LANES_LIMIT-1:0] lane;
+  } vtm_dbg_evt_t;
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */

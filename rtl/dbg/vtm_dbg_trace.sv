@@ -4,10 +4,11 @@
 //   lowest source that passes TRACE_FILTER is loaded, with the timestamp, into the class's
 //   queue register; a further passing source of the class, or an event that finds the
 //   register full, is dropped and counted (TRACE_DROPPED, saturating). A round-robin arbiter
-//   moves one queued event per cycle into the write register, which writes the RAM
-//   (two vtm_ram_1r1w side by side) at TRACE_WPTR: in stop mode only while TRACE_COUNT is below DEPTH, in wrap
-//   mode always. TRACE_RPTR selects the entry read; its RAM read is issued in the cycle after it
-//   changes (register write, TRACE_DATA2 read, CLEAR). Nothing here holds a source.
+//   moves one queued event per cycle into the write register, which writes the RAM (two
+//   vtm_ram_1r1w side by side) at TRACE_WPTR: in stop mode only while TRACE_COUNT is below
+//   DEPTH, in wrap mode always. TRACE_RPTR selects the entry read; its RAM read is issued in
+//   the cycle after it changes (register write, TRACE_DATA2 read, CLEAR). Nothing here holds a
+//   source.
 // Latency: event to RAM write 3 cycles (queue, arbiter, write); trace_full_o one cycle after
 //   TRACE_COUNT reaches DEPTH; register answers registered, one cycle after the request.
 // Handshakes: single-cycle event pulses in; win_valid_i request answered by rsp_o in the next

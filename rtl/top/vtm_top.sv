@@ -239,11 +239,9 @@ module vtm_top
   vtm_llr_pkg::vtm_llr_surv_t  [NUM_LANES-1:0]                lane_cap_surv;
   logic                        [NUM_LANES-1:0]                lane_dbg_starved;
   logic                        [NUM_LANES-1:0]                lane_dbg_dp_hold;
-  logic                        [   NUM_QR-1:0]                tb_qr_first;
-  logic                        [   NUM_QR-1:0]                tb_qr_last;
-  logic                        [   NUM_QR-1:0]                qr_dist_last;
+  vtm_dbg_pkg::vtm_dbg_evt_t                                  dbg_evt;
   vtm_tile_hdr_t               [   NUM_QR-1:0]                qr_dist_hdr;
-  vtm_dbg_pkg::vtm_rep_dbg_t   [   NUM_QR-1:0]                rep_dbg;
+  vtm_tile_hdr_t               [   NUM_QR-1:0]                rep_dist_hdr;
 
   // ---------------------------------------------------------------------------------------------
   // Register access.
@@ -568,59 +566,56 @@ module vtm_top
   // ---------------------------------------------------------------------------------------------
   // Debug unit: observes the interconnect, answers the debug register windows.
   // ---------------------------------------------------------------------------------------------
+  // The observed handshakes and status levels, gathered into one struct; the entries of
+  // engines and lanes that are not built stay 0.
   always_comb begin
     for (int unsigned r = 0; r < NUM_RINGS; r++) begin
       jm_ring_state[r] = jm_regs_ring_stat[r].state;
     end
+    dbg_evt                = '0;
+    dbg_evt.m_axi_arvalid  = m_axi_arvalid_o;
+    dbg_evt.m_axi_arready  = m_axi_arready_i;
+    dbg_evt.m_axi_rvalid   = m_axi_rvalid_i;
+    dbg_evt.m_axi_rready   = m_axi_rready_o;
+    dbg_evt.m_axi_rlast    = m_axi_rlast_i;
+    dbg_evt.m_axi_awvalid  = m_axi_awvalid_o;
+    dbg_evt.m_axi_awready  = m_axi_awready_i;
+    dbg_evt.m_axi_wvalid   = m_axi_wvalid_o;
+    dbg_evt.m_axi_wready   = m_axi_wready_i;
+    dbg_evt.m_axi_bvalid   = m_axi_bvalid_i;
+    dbg_evt.m_axi_bready   = m_axi_bready_o;
+    dbg_evt.desc_last      = rd_jm_desc_valid & rd_jm_desc_beat.last;
+    dbg_evt.dist_no_credit = dist_dbg_no_credit;
+    dbg_evt.dist_no_slot   = dist_dbg_no_slot;
     for (int unsigned e = 0; e < NUM_QR; e++) begin
-      tb_qr_first[e]  = tb_qr_data[e].first;
-      tb_qr_last[e]   = tb_qr_data[e].last;
-      qr_dist_last[e] = qr_dist_data[e].last;
-      qr_dist_hdr[e]  = qr_dist_data[e].hdr;
+      dbg_evt.eng[e].jm_tb_cmd_valid = jm_tb_cmd_valid[e];
+      dbg_evt.eng[e].jm_tb_cmd_ready = jm_tb_cmd_ready[e];
+      dbg_evt.eng[e].tb_qr_valid     = tb_qr_valid[e];
+      dbg_evt.eng[e].tb_qr_ready     = tb_qr_ready[e];
+      dbg_evt.eng[e].tb_qr_first     = tb_qr_data[e].first;
+      dbg_evt.eng[e].tb_qr_last      = tb_qr_data[e].last;
+      dbg_evt.eng[e].tb_rep_valid    = tb_rep_valid[e];
+      dbg_evt.eng[e].tb_rep_ready    = tb_rep_ready[e];
+      dbg_evt.eng[e].tb_rep_last     = tb_rep_data[e].last;
+      dbg_evt.eng[e].qr_dist_valid   = qr_dist_valid[e];
+      dbg_evt.eng[e].qr_dist_ready   = qr_dist_ready[e];
+      dbg_evt.eng[e].qr_dist_last    = qr_dist_data[e].last;
+      dbg_evt.eng[e].qr_rep_valid    = qr_rep_valid[e];
+      dbg_evt.eng[e].qr_rep_ready    = qr_rep_ready[e];
+      dbg_evt.eng[e].rep_dist_valid  = rep_dist_valid[e];
+      dbg_evt.eng[e].rep_dist_ready  = rep_dist_ready[e];
+      dbg_evt.eng[e].rep_dist_last   = rep_dist_data[e].last;
+      qr_dist_hdr[e]                 = qr_dist_data[e].hdr;
+      rep_dist_hdr[e]                = rep_dist_data[e].hdr;
     end
-  end
-
-  // Rotation replay status, from its three handshakes. A y vector is held from its transfer
-  // from the tile buffer to the transfer of its z vector to the distributor; the replay holds
-  // at most its latency plus its input register and output buffer, which RepHeldW covers.
-  // Group done is the transfer of the last vector of a group_last tile out of the replay (the
-  // trace event REP_DONE: "the rotation replay finished a group").
-  localparam int unsigned RepHeldW = $clog2(vtm_rep_pkg::rep_latency() + 8);
-  localparam logic [RepHeldW-1:0] RepHeldOne = 1;
-
-  logic [NUM_QR-1:0][RepHeldW-1:0] rep_dbg_held_q;
-  logic [NUM_QR-1:0]               rep_dbg_in_take;
-  logic [NUM_QR-1:0]               rep_dbg_out_take;
-
-  always_comb begin
-    for (int unsigned e = 0; e < NUM_QR; e++) begin
-      rep_dbg_in_take[e] = tb_rep_valid[e] & tb_rep_ready[e];
-      rep_dbg_out_take[e] = rep_dist_valid[e] & rep_dist_ready[e];
-      rep_dbg[e] = '0;
-      rep_dbg[e].busy = (rep_dbg_held_q[e] != '0);
-      rep_dbg[e].starved = tb_rep_ready[e] & ~tb_rep_valid[e];
-      rep_dbg[e].y_offered = tb_rep_valid[e];
-      rep_dbg[e].y_tile_out = rep_dbg_in_take[e] & tb_rep_data[e].last;
-      rep_dbg[e].blocked = rep_dist_valid[e] & ~rep_dist_ready[e];
-      rep_dbg[e].dir_blocked = qr_rep_valid[e] & ~qr_rep_ready[e];
-      rep_dbg[e].group_done    = rep_dbg_out_take[e] & rep_dist_data[e].last &
-          rep_dist_data[e].hdr.group_last;
-      rep_dbg[e].ring = rep_dist_data[e].hdr.ring;
-      rep_dbg[e].ctx = rep_dist_data[e].hdr.ctx;
-      rep_dbg[e].vec_first = rep_dist_data[e].hdr.vec_first;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      rep_dbg_held_q <= '0;
-    end else begin
-      for (int unsigned e = 0; e < NUM_QR; e++) begin
-        if (rep_dbg_in_take[e] != rep_dbg_out_take[e]) begin
-          rep_dbg_held_q[e] <= rep_dbg_in_take[e] ? rep_dbg_held_q[e] + RepHeldOne :
-              rep_dbg_held_q[e] - RepHeldOne;
-        end
-      end
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      dbg_evt.lane[l].dist_lane_valid = dist_lane_valid[l];
+      dbg_evt.lane[l].lane_rob_valid  = lane_rob_valid[l];
+      dbg_evt.lane[l].lane_rob_ready  = lane_rob_ready[l];
+      dbg_evt.lane[l].dp_used         = lane_rob_data[l].dp_used;
+      dbg_evt.lane[l].relaxed_fills   = lane_rob_data[l].relaxed_fills;
+      dbg_evt.lane[l].starved         = lane_dbg_starved[l];
+      dbg_evt.lane[l].dp_hold         = lane_dbg_dp_hold[l];
     end
   end
 
@@ -639,44 +634,18 @@ module vtm_top
       .dbg_regs_rsp_o       (dbg_regs_rsp),
       .dbg_regs_cnt_ovf_o   (dbg_regs_cnt_ovf),
       .dbg_regs_trace_full_o(dbg_regs_trace_full),
-      .m_axi_arvalid_i      (m_axi_arvalid_o),
-      .m_axi_arready_i      (m_axi_arready_i),
-      .m_axi_rvalid_i       (m_axi_rvalid_i),
-      .m_axi_rready_i       (m_axi_rready_o),
-      .m_axi_rlast_i        (m_axi_rlast_i),
-      .m_axi_awvalid_i      (m_axi_awvalid_o),
-      .m_axi_awready_i      (m_axi_awready_i),
-      .m_axi_wvalid_i       (m_axi_wvalid_o),
-      .m_axi_wready_i       (m_axi_wready_i),
-      .m_axi_bvalid_i       (m_axi_bvalid_i),
-      .m_axi_bready_i       (m_axi_bready_o),
+      .dbg_evt_i            (dbg_evt),
       .jm_dbg_evt_i         (jm_dbg_evt),
       .jm_regs_ring_state_i (jm_ring_state),
       .rd_jm_desc_valid_i   (rd_jm_desc_valid),
       .rd_jm_desc_beat_i    (rd_jm_desc_beat),
       .rd_jm_desc_data_i    (rd_jm_desc_data),
-      .jm_tb_cmd_valid_i    (jm_tb_cmd_valid),
-      .jm_tb_cmd_ready_i    (jm_tb_cmd_ready),
       .jm_tb_cmd_hdr_i      (jm_tb_cmd.hdr),
-      .tb_qr_valid_i        (tb_qr_valid),
-      .tb_qr_ready_i        (tb_qr_ready),
-      .tb_qr_first_i        (tb_qr_first),
-      .tb_qr_last_i         (tb_qr_last),
-      .qr_dist_valid_i      (qr_dist_valid),
-      .qr_dist_ready_i      (qr_dist_ready),
-      .qr_dist_last_i       (qr_dist_last),
       .qr_dist_hdr_i        (qr_dist_hdr),
-      .rep_dbg_i            (rep_dbg),
-      .dist_lane_valid_i    (dist_lane_valid),
+      .rep_dist_hdr_i       (rep_dist_hdr),
       .dist_lane_data_i     (dist_lane_data),
-      .dist_dbg_no_credit_i (dist_dbg_no_credit),
-      .dist_dbg_no_slot_i   (dist_dbg_no_slot),
-      .lane_rob_valid_i     (lane_rob_valid),
-      .lane_rob_ready_i     (lane_rob_ready),
       .lane_rob_data_i      (lane_rob_data),
-      .lane_cap_surv_i      (lane_cap_surv),
-      .lane_dbg_starved_i   (lane_dbg_starved),
-      .lane_dbg_dp_hold_i   (lane_dbg_dp_hold)
+      .lane_cap_surv_i      (lane_cap_surv)
   );
 
 endmodule
