@@ -135,9 +135,12 @@ Trace (``vtm_dbg_trace``)
 
    Event sources: DESC from the last descriptor beat (the tag from the descriptor's tag word,
    kept per ring as its beat passes); START, END, ABORT and descriptor errors from the job
-   manager's ``jm_dbg_evt_o``; TILE from the tile command handshake; QR_DONE from the QR
-   engine's last output vector handshake; STATE from a change of the ring state. The job tag of
-   TILE and QR_DONE comes from the per-context tag table, written by START.
+   manager's ``jm_dbg_evt_o`` (an ABORT is kept only if the ring's state is ABORTING in the
+   next cycle: an abort that the job manager accepts in the cycle in which a DRAINING ring
+   reaches STOPPED has no effect on the ring and is no event); TILE from the tile command
+   handshake; QR_DONE from the QR engine's last output vector handshake; STATE from a change of
+   the ring state. The job tag of TILE and QR_DONE comes from the per-context tag table, written
+   by START.
 
 Capture (``vtm_dbg_cap``)
    In the cycle a distributor valid carries a vector whose tag has the capture flag and whose

@@ -206,6 +206,21 @@ module vtm_dbg
     end
   end
 
+  // An accepted abort takes the ring to ABORTING in the next cycle, except in the one cycle in
+  // which a DRAINING ring reaches STOPPED (nothing of it left in flight): the job manager still
+  // reports that abort as accepted, but it has no effect. A registered ABORT event is therefore
+  // kept only when the ring's state is ABORTING in the cycle after the abort.
+  logic [NCLS-1:0][NUM_RINGS-1:0] tv_trc;
+
+  always_comb begin
+    tv_trc = tv_q;
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      tv_trc[TRC_CLS_ABORT][r] = tv_q[TRC_CLS_ABORT][r] &
+          ~((te_q[TRC_CLS_ABORT][r].kind == TRC_KIND_ABORT) &
+            (jm_regs_ring_state_i[r] != RING_ABORTING));
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Register windows: 0x400 counters, 0x800 trace, 0xC00 capture (address bits 11:10).
   // ---------------------------------------------------------------------------------------------
@@ -276,7 +291,7 @@ module vtm_dbg
       .win_valid_i (cdc_regs_req_valid_i && (win == WinTrace)),
       .req_i       (cdc_regs_req_i),
       .rsp_o       (trace_rsp),
-      .evt_valid_i (tv_q),
+      .evt_valid_i (tv_trc),
       .evt_i       (te_q),
       .trace_full_o(dbg_regs_trace_full_o)
   );
