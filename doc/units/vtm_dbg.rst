@@ -64,7 +64,11 @@ Contract
 Single-step
    Built in the job manager, not here: each ring's tile generator (``vtm_tile_gen``) offers one
    tile per STEP pulse while in step mode (ring CTRL.STEP_MODE or descriptor flag 3);
-   ``vtm_regs`` drives both.
+   ``vtm_regs`` drives both. The generator holds at most one step credit, also while it has no
+   job, and drops it by the rules of the register map (ring CTRL, "Single-step"): outside step
+   mode, on an abort that the ring accepts (the ring controller's accepted-abort pulse) and
+   while the ring's job is killed. The job manager's bound checker keeps a shadow of the credit
+   from those rules and compares it with the generator's request.
 
 Microarchitecture
 -----------------
@@ -168,16 +172,28 @@ Bound checker
    decreases except by CLEAR; the capture states are exclusive.
 
 What was run
-   On the tree with the rotation replay: ``make lint`` (Verilator -Wall and slang; ``vtm_dbg``,
-   ``vtm_top_macro`` and ``vtm_top_testchip`` are among its tops) passes; the Yosys
-   elaboration of every ``make elab`` top except ``vtm_top_macro`` (``elab-<top>`` targets,
-   ``vtm_dbg`` and ``vtm_top_testchip`` among them) and ``elab-selftest`` pass;
-   ``make run-sw_driver`` (the driver's counter, trace and capture sequences against the
-   register model, and the header check) passes.
+   On the tree with the observed-handshake struct and the held step credit: ``make lint``
+   (Verilator -Wall and slang on every lint top, ``vtm_dbg``, ``vtm_job_mgr``,
+   ``vtm_top_macro`` and ``vtm_top_testchip`` among them, and the Verible format check)
+   passes; ``make elab-vtm_dbg``, ``elab-vtm_job_mgr`` and ``elab-vtm_top_testchip`` pass.
+   The top-level tests ``top_dbg_counters``, ``top_dbg_trace``, ``top_dbg_capture``,
+   ``top_dbg_step``, ``top_dbg_pstrb``, ``top_e2e_4x4_qam64``, ``top_replay_random`` and
+   ``top_errors`` pass on both configurations, ``top_dbg_cost`` and ``top_abort_lanes`` on the
+   macro cell (their configurations in ``dv/mk``), with ``vtm_dbg_chk`` and
+   ``vtm_job_mgr_chk`` bound. A copy of the tile generator whose step credit is never used
+   up makes ``top_dbg_step`` fail on the test-chip configuration: the job manager checker's
+   single-step assertion stops it at the first tile formed after a used credit.
 
-   Not run on this tree: ``make elab-vtm_top_macro`` and the top-level tests
-   (``make dv-top-tests``: the ``top_dbg_*`` tests of :doc:`../testplan`, with ``vtm_dbg_chk``
-   now bound through ``DV_TOP_CHK_UNITS`` and listed in ``dv/checkers/checkers.f``). The
+   The move of the replay status into ``vtm_dbg_evt`` and the struct ports were checked for
+   equal behaviour with Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct``) on scratch
+   wrappers, one around the previous ``vtm_dbg`` with the replay logic that ``vtm_top`` had,
+   one around the present ``vtm_dbg``: the counter increments, the trace event sources and
+   the capture's handshake inputs are proven equal in both configurations' parameters (the
+   counter bank, trace and capture blocks, unchanged, were left out). The check is not part
+   of the project's make targets.
+
+   Not run on this tree: ``make elab-vtm_top_macro`` and the other top-level tests. The
    replay status inputs (counters 5 to 8 of each engine, REP_DONE) are checked only with jobs
    that send no TILE_Y tile (``top_dbg_counters``: REP_STARVED equal to CYCLES, the others 0);
-   no test drives replay traffic through them. No synthesis or timing run covers the unit.
+   no test compares them under replay traffic. The trace ABORT and ERROR events are not
+   compared by these tests. No synthesis or timing run covers the unit.
