@@ -27,13 +27,26 @@ Interfaces
      (``dist_dbg_no_credit_o``, ``dist_dbg_no_slot_o``), ``vtm_lane`` (``lane_dbg_starved_o``,
      ``lane_dbg_dp_hold_o`` and the survivor list ``lane_cap_surv_o``). The ring states come
      from the job manager's state outputs to ``vtm_regs``.
-   - The rotation replay's status (``vtm_rep_dbg_t`` per engine) is derived in ``vtm_top`` from
-     the replay's three handshakes: busy while the count of y vectors taken from the tile buffer
-     (``tb_rep_*``) exceeds the count of z vectors taken by the distributor (``rep_dist_*``);
-     starved when the replay is ready and the tile buffer offers no y vector; blocked when an
-     output is offered and the distributor is not ready; QR engine blocked by the direction
-     store when a record is offered (``qr_rep_*``) and not accepted (never, in this design:
-     the replay's record ready is constant 1). Group done (trace kind REP_DONE) is the
+   - The observed handshakes and status levels arrive as one packed struct,
+     ``vtm_dbg_evt_t`` (``vtm_dbg_pkg``), that ``vtm_top`` gathers: the AXI handshakes, the
+     last descriptor beat, the distributor's stall status, per engine a ``vtm_dbg_eng_evt_t``
+     (tile command, tile buffer to QR engine with first and last flags, tile buffer to
+     rotation replay with the last flag, QR engine output with its last flag, QR engine
+     direction record to the replay, replay output with its last flag) and per lane a
+     ``vtm_dbg_lane_evt_t`` (distributor valid, output handshake with ``dp_used`` and
+     ``relaxed_fills``, starved and discarded-path hold). The struct is sized for QR_LIMIT
+     engines and LANES_LIMIT lanes; the entries of engines and lanes that are not built are 0
+     and not read. ``vtm_dbg`` passes it whole to ``vtm_dbg_evt`` and takes the handshakes of
+     the trace sources and the capture from it; the tile headers (tile command, each QR
+     engine's and each replay's output), the descriptor beats, the job events, the ring states
+     and the capture data are ports of their own.
+   - The rotation replay's counter events are formed in ``vtm_dbg_evt`` from the replay's three
+     handshakes: busy while the count of y vectors taken from the tile buffer (``tb_rep_*``)
+     exceeds the count of z vectors taken by the distributor (``rep_dist_*``); starved when the
+     replay is ready and the tile buffer offers no y vector; blocked when an output is offered
+     and the distributor is not ready; QR engine blocked by the direction store when a record
+     is offered (``qr_rep_*``) and not accepted (never, in this design: the replay's record
+     ready is constant 1). Group done (trace kind REP_DONE, formed in ``vtm_dbg``) is the
      transfer out of the replay of the last vector of a group_last tile, with that tile's ring,
      context and first vector index. The register map's wording, "the rotation replay finished
      a group", names the replay's own output; the distributor's record-free pulse comes later
@@ -51,7 +64,11 @@ Contract
 Single-step
    Built in the job manager, not here: each ring's tile generator (``vtm_tile_gen``) offers one
    tile per STEP pulse while in step mode (ring CTRL.STEP_MODE or descriptor flag 3);
-   ``vtm_regs`` drives both.
+   ``vtm_regs`` drives both. The generator holds at most one step credit, also while it has no
+   job, and drops it by the rules of the register map (ring CTRL, "Single-step"): outside step
+   mode, on an abort that the ring accepts (the ring controller's accepted-abort pulse) and
+   while the ring's job is killed. The job manager's bound checker keeps a shadow of the credit
+   from those rules and compares it with the generator's request.
 
 Microarchitecture
 -----------------
@@ -59,8 +76,8 @@ Microarchitecture
 Files: ``vtm_dbg.sv`` (top: job tag tables, trace event sources, window select),
 ``vtm_dbg_evt.sv`` (counter events), ``vtm_dbg_cnt.sv`` (counter bank and its window),
 ``vtm_dbg_trace.sv`` (event queue, trace RAM and its window), ``vtm_dbg_cap.sv`` (capture and
-its window), ``vtm_dbg_pkg.sv`` (counter map, trace event and entry, event classes, replay
-status). File list ``rtl/dbg/dbg.f``.
+its window), ``vtm_dbg_pkg.sv`` (counter map, trace event and entry, event classes, the
+observed handshakes and status levels). File list ``rtl/dbg/dbg.f``.
 
 Parameters
    NUM_QR, NUM_LANES, NUM_RINGS, K_MAX, AXI_DW, TRACE_DEPTH of the configuration; checked at
@@ -77,14 +94,15 @@ Register access
    Writes honour PSTRB per byte.
 
 Counter events (``vtm_dbg_evt``)
-   Occupancy trackers, each a small up/down counter fed by handshakes: read bursts outstanding
-   (AR taken minus RLAST taken), write bursts outstanding (AW taken minus B taken), tiles held by
-   each tile buffer (tile command taken minus last element taken) and each QR engine (first
-   element taken minus last output vector taken), vectors held by each lane (distributor valid
-   minus output taken). From them and the handshakes of the cycle it forms CNT_NUM increments
-   (1 or 0; the lanes' ``dp_used`` and ``relaxed_fills`` per delivered vector) and registers
-   them. Every counter sees its events with the same delay (one register), so RUN = 0 freezes a
-   consistent snapshot.
+   Occupancy trackers, each a small up/down counter fed by handshakes: read bursts outstanding (AR
+   taken minus RLAST taken), write bursts outstanding (AW taken minus B taken), tiles held by each
+   tile buffer (tile command taken minus last element taken) and each QR engine (first element taken
+   minus last output vector taken), y vectors held by each rotation replay (y vector taken from the
+   tile buffer minus z vector taken by the distributor), vectors held by each lane (distributor
+   valid minus output taken). From them and the handshakes of the cycle it forms CNT_NUM increments
+   (1 or 0; the lanes' ``dp_used`` and ``relaxed_fills`` per delivered vector) and registers them.
+   Every counter sees its events with the same delay (one register), so RUN = 0 freezes a consistent
+   snapshot.
 
 Counter bank (``vtm_dbg_cnt``)
    Only the counters of built engines and lanes have flops (a constant map,
@@ -121,9 +139,12 @@ Trace (``vtm_dbg_trace``)
 
    Event sources: DESC from the last descriptor beat (the tag from the descriptor's tag word,
    kept per ring as its beat passes); START, END, ABORT and descriptor errors from the job
-   manager's ``jm_dbg_evt_o``; TILE from the tile command handshake; QR_DONE from the QR
-   engine's last output vector handshake; STATE from a change of the ring state. The job tag of
-   TILE and QR_DONE comes from the per-context tag table, written by START.
+   manager's ``jm_dbg_evt_o`` (an ABORT is kept only if the ring's state is ABORTING in the
+   next cycle: an abort that the job manager accepts in the cycle in which a DRAINING ring
+   reaches STOPPED has no effect on the ring and is no event); TILE from the tile command
+   handshake; QR_DONE from the QR engine's last output vector handshake; STATE from a change of
+   the ring state. The job tag of TILE and QR_DONE comes from the per-context tag table, written
+   by START.
 
 Capture (``vtm_dbg_cap``)
    In the cycle a distributor valid carries a vector whose tag has the capture flag and whose
@@ -144,23 +165,35 @@ Timing
 
 Bound checker
    ``dv/checkers/vtm_dbg_chk.sv`` with ``vtm_dbg_bind.sv``: errored answers carry data 0; no
-   delivery without a holding in the occupancy trackers and at most 16 read / 8 write bursts
-   outstanding; counters hold while RUN is 0; the cycle counter counts by one; the trace fill
-   count stays within TRACE_DEPTH and equals the write pointer until it wraps; trace-full is a
-   single-cycle pulse; the queue grant is one-hot or zero; TRACE_DROPPED never decreases except
-   by CLEAR; the capture states are exclusive.
+   delivery without a holding in the occupancy trackers (rotation replays included) and at most 16
+   read / 8 write bursts outstanding; counters hold while RUN is 0; the cycle counter counts by one;
+   the trace fill count stays within TRACE_DEPTH and equals the write pointer until it wraps;
+   trace-full is a single-cycle pulse; the queue grant is one-hot or zero; TRACE_DROPPED never
+   decreases except by CLEAR; the capture states are exclusive.
 
 What was run
-   On the tree with the rotation replay: ``make lint`` (Verilator -Wall and slang; ``vtm_dbg``,
-   ``vtm_top_macro`` and ``vtm_top_testchip`` are among its tops) passes; the Yosys
-   elaboration of every ``make elab`` top except ``vtm_top_macro`` (``elab-<top>`` targets,
-   ``vtm_dbg`` and ``vtm_top_testchip`` among them) and ``elab-selftest`` pass;
-   ``make run-sw_driver`` (the driver's counter, trace and capture sequences against the
-   register model, and the header check) passes.
+   On the tree with the observed-handshake struct and the held step credit: ``make lint``
+   (Verilator -Wall and slang on every lint top, ``vtm_dbg``, ``vtm_job_mgr``,
+   ``vtm_top_macro`` and ``vtm_top_testchip`` among them, and the Verible format check)
+   passes; ``make elab-vtm_dbg``, ``elab-vtm_job_mgr`` and ``elab-vtm_top_testchip`` pass.
+   The top-level tests ``top_dbg_counters``, ``top_dbg_trace``, ``top_dbg_capture``,
+   ``top_dbg_step``, ``top_dbg_pstrb``, ``top_e2e_4x4_qam64``, ``top_replay_random`` and
+   ``top_errors`` pass on both configurations, ``top_dbg_cost`` and ``top_abort_lanes`` on the
+   macro cell (their configurations in ``dv/mk``), with ``vtm_dbg_chk`` and
+   ``vtm_job_mgr_chk`` bound. A copy of the tile generator whose step credit is never used
+   up makes ``top_dbg_step`` fail on the test-chip configuration: the job manager checker's
+   single-step assertion stops it at the first tile formed after a used credit.
 
-   Not run on this tree: ``make elab-vtm_top_macro`` and the top-level tests
-   (``make dv-top-tests``: the ``top_dbg_*`` tests of :doc:`../testplan`, with ``vtm_dbg_chk``
-   now bound through ``DV_TOP_CHK_UNITS`` and listed in ``dv/checkers/checkers.f``). The
+   The move of the replay status into ``vtm_dbg_evt`` and the struct ports were checked for
+   equal behaviour with Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct``) on scratch
+   wrappers, one around the previous ``vtm_dbg`` with the replay logic that ``vtm_top`` had,
+   one around the present ``vtm_dbg``: the counter increments, the trace event sources and
+   the capture's handshake inputs are proven equal in both configurations' parameters (the
+   counter bank, trace and capture blocks, unchanged, were left out). The check is not part
+   of the project's make targets.
+
+   Not run on this tree: ``make elab-vtm_top_macro`` and the other top-level tests. The
    replay status inputs (counters 5 to 8 of each engine, REP_DONE) are checked only with jobs
    that send no TILE_Y tile (``top_dbg_counters``: REP_STARVED equal to CYCLES, the others 0);
-   no test drives replay traffic through them. No synthesis or timing run covers the unit.
+   no test compares them under replay traffic. The trace ABORT and ERROR events are not
+   compared by these tests. No synthesis or timing run covers the unit.
