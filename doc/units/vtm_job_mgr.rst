@@ -89,8 +89,10 @@ Job start and tile generation
    multiples x1, x2 (shift), x3 (precomputed) and x4 (shift); H by H_STRIDE after the group's last
    tile. No multiplier by a variable and no divide. The first tile of a group is TILE_H (its element
 count includes NR * NT for H), the others TILE_Y. A ring offers at most one tile per two cycles.
-   In single-step mode (ring CTRL.STEP_MODE or the descriptor's step flag) each tile waits for a
-   STEP pulse; the credit of one pulse is held until the next tile is taken.
+   In single-step mode (ring CTRL.STEP_MODE, or a job with the descriptor's step flag in the
+   tile generator) a tile is offered only with the ring's step credit, which a STEP pulse gives
+   (also while no tile waits; at most one is held) and the tile's dispatch uses; the register
+   map (:doc:`../registers`, CTRL, "Single-step") gives when the credit is dropped.
 
 Dispatch
    ``vtm_tile_disp`` arbitrates between the rings with ``vtm_wrr_arb`` (WEIGHT tiles per turn). A
