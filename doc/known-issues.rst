@@ -10,7 +10,10 @@ Features not built
 None: the rotation replay (``vtm_rot_replay``, :doc:`units/vtm_rot_replay`) and the debug unit
 (``vtm_dbg``, :doc:`units/vtm_dbg`: counters, trace, capture; single-step in the job manager)
 are in the design and in both top-level configurations. Single-step is exercised by
-``top_dbg_step`` (:doc:`testplan`).
+``top_dbg_step`` and the held STEP credit by ``top_dbg_step_credit``, which fails (below);
+the trace's ERROR, ABORT and descriptor-error events by ``top_dbg_trace_err``, dropped events
+by ``top_dbg_trace``, the debug throughput cost on the throughput target's job by
+``top_dbg_cost_g12`` (:doc:`testplan`).
 
 Limits of the design as built
 -----------------------------
@@ -128,6 +131,13 @@ reports them without failing. Figures from ``make test`` on a clean clone.
   distributor's per-engine QR queue went from four tiles to six, which did not remove the
   misses. The cause (the engine's admission or its output waiting for the distributor while
   the replay's vectors of the older groups come out) is not established.
+
+- ``top_dbg_step_credit`` (seed 128, both configurations): a STEP written while ring 0 is in
+  single-step mode (CTRL.STEP_MODE = 1) and no tile waits (the ring idle, or the previous
+  job's last tile dispatched) is not held: the next job with descriptor flag 3 dispatches no
+  tile until the next STEP, where the register map (ring CTRL, STEP) holds the STEP as one
+  credit and lets one tile go. The tile generator (``vtm_tile_gen``) clears its credit while it
+  is idle. Every later STEP dispatches one tile, and the jobs complete bit-exact.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 

@@ -137,8 +137,10 @@ Tests that exist
      - in the suite; ``top_throughput`` is listed in :doc:`known-issues` while it fails
    * - ``top_dbg_counters``, ``top_dbg_trace``, ``top_dbg_capture``, ``top_dbg_step``,
        ``top_dbg_pstrb`` (both configurations) and ``top_dbg_cost`` (macro-cell)
-       (``dv/mk/dv_top.mk``, ``dv/tests/top``; register access ``dv/tb/vtm_dbg_regs.svh``, the
-       testbench's AXI counts ``dv/tb/vtm_dbg_axi_ref.svh``)
+       (``dv/mk/dv_top.mk``); ``top_dbg_trace_err``, ``top_dbg_step_credit`` (both
+       configurations) and ``top_dbg_cost_g12`` (macro-cell) (``dv/mk/dv_top_dbg.mk``)
+       (``dv/tests/top``; register access ``dv/tb/vtm_dbg_regs.svh``, the testbench's AXI counts
+       ``dv/tb/vtm_dbg_axi_ref.svh``)
      - the debug unit through its registers: counters 1 - 9 equal to the testbench's counts of
        the AXI handshakes (stalls forced by the memory withholding ARREADY, AWREADY, WREADY),
        CYCLES to the cycles between the CNT_CTRL writes, vectors, descriptors and tiles to what
@@ -147,17 +149,34 @@ Tests that exist
        clear, preload near 2^32, overflow flags, IRQ_STATUS.CNT_OVF
        and ``irq_cnt_ovf_o``; trace entries against the testbench's log of the events it made
        happen (DESC, START, TILE, QR_DONE, DONE, STATE) in stop and wrap mode, with a filter,
-       TRACE_FULL and ``irq_trace_full_o``, recorded plus dropped equal to the events made;
-       capture of random vectors of random jobs against ``vtm_model_qr`` and
-       ``vtm_model_detect`` (R, z, survivor list, counts, LLRs) and descriptor flag 2;
+       TRACE_FULL and ``irq_trace_full_o`` once per fill in stop-when-full and in wrap mode;
+       dropped events: one-vector tiles of every ring at once overflow the event queue, and
+       events made minus entries equal TRACE_DROPPED (exact below the depth, and through
+       TRACE_WPTR in wrap mode; at least TRACE_DROPPED in a full stop-mode trace, whose refused
+       events the register map does not count), TRACE_DROPPED above 0 required; the trace read
+       out with back-to-back APB reads; ERROR with the model's status (H and y read errors, LLR
+       write errors, descriptor read errors, bad descriptors), ABORT and the state changes of an
+       error halt and of an abort (``top_dbg_trace_err``: TILE and QR_DONE logged from the tile
+       command and QR output handshakes through the bound probe, ring, job tag and status
+       through the log, time order against the job's START and TILE entries and the ring's
+       HALTED or STOPPED change, each event's time between its cause on the bus or APB and
+       software seeing the result, the ERROR and ABORT kind bits and a ring bit of the filter
+       each cleared once); capture of random vectors of random jobs against ``vtm_model_qr``
+       and ``vtm_model_detect`` (R, z, survivor list, counts, LLRs) and descriptor flag 2;
        single-step by descriptor flag 3 (one tile's y reads per STEP write, ring registers
-       between steps, another ring running meanwhile, bit-exact results); PSTRB on every
-       writable register class (RW, W1C, W1P, ring CTRL byte 0); the debug throughput cost
-       (everything enabled against everything disabled, 1 % limit) on a G = 4 job (written
-       before the rotation replay was in the design; the specified G = 12 job is not used yet).
-       ERROR, ABORT, descriptor-error and REP_DONE trace events and the rotation replay's
-       counters (engine counters 5 to 8) are not checked
-     - in the suite
+       between steps, another ring running meanwhile, bit-exact results) and the held STEP
+       credit (``top_dbg_step_credit``: a STEP with the ring idle, one between the tiles of two
+       jobs and two with the ring idle each let exactly one tile of the next flag-3 job go,
+       counted at the tile command handshake); PSTRB on every writable register class (RW,
+       W1C, W1P, ring CTRL byte 0); the debug throughput cost (everything enabled against
+       everything disabled, 1 % limit) on the throughput target's job (``top_dbg_cost_g12``:
+       4 x 4 64-QAM, K = 10, 4,096 vectors, G = 12, 40-cycle memory; doorbell to interrupt and
+       the lanes' intake span) and on a G = 4 job with a memory of default latency
+       (``top_dbg_cost``, more QR_DONE events per vector). REP_DONE trace events and the
+       rotation replay's counters (engine counters 5 to 8) are not checked; the tag of the
+       ERROR entry of a descriptor whose read failed is not checked (the register map takes it
+       from a descriptor whose content is not used)
+     - in the suite; ``top_dbg_step_credit`` is listed in :doc:`known-issues` while it fails
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
 ``rtl/vtm.f`` and ``rtl/top/top.f``).

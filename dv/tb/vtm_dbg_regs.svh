@@ -63,11 +63,17 @@ class vtm_dbg_regs;
     regs.wr(REG_CNT_CTRL, {30'b0, clear, run});
   endtask
 
-  // Trace read-out sequence: EN = 0, status and count, entries from the oldest.
+  // Trace read-out sequence: EN = 0, status and count, entries from the oldest. The entries'
+  // TRACE_DATA0 - 2 reads go back to back (one run of APB reads, each checked for PSLVERR 0).
   task trace_readout(output vtm_trc_entry_t e[$], output bit [31:0] status, output bit [31:0] count,
                      output bit [31:0] wptr, output bit [31:0] dropped, input bit [31:0] ctrl_keep);
-    bit [31:0] v;
     vtm_trc_entry_t t;
+    bit [APB_AW-1:0] addr[$];
+    bit [31:0] data[$];
+    bit err[$];
+    bit ok;
+    int unsigned n;
+    int unsigned nerr;
     regs.wr(REG_TRACE_CTRL, ctrl_keep & ~32'h1);
     repeat (40) @(regs.ctl.cb);  // the event queue empties within a few cycles
     regs.rd(REG_TRACE_STATUS, status);
@@ -76,10 +82,26 @@ class vtm_dbg_regs;
     regs.rd(REG_TRACE_DROPPED, dropped);
     e.delete();
     regs.wr(REG_TRACE_RPTR, status[TRC_STATUS_WRAPPED_BIT] ? wptr : 32'h0);
-    for (int unsigned i = 0; i < count && i <= cfg.trace_depth; i++) begin
-      regs.rd(REG_TRACE_DATA0, t.ts);
-      regs.rd(REG_TRACE_DATA1, t.d1);
-      regs.rd(REG_TRACE_DATA2, t.d2);
+    n = (count <= cfg.trace_depth) ? count : cfg.trace_depth + 1;
+    for (int unsigned i = 0; i < n; i++) begin
+      addr.push_back(REG_TRACE_DATA0);
+      addr.push_back(REG_TRACE_DATA1);
+      addr.push_back(REG_TRACE_DATA2);
+    end
+    if (n == 0) return;
+    regs.apb.rd_seq(addr, data, err, ok);
+    nerr = 0;
+    foreach (err[i]) if (err[i]) nerr++;
+    vtm_tb_report::check(ok && data.size() == addr.size() && nerr == 0, $sformatf(
+                         "trace read-out: %0d of %0d TRACE_DATA reads answered, %0d with PSLVERR",
+                         data.size(),
+                         addr.size(),
+                         nerr
+                         ));
+    for (int unsigned i = 0; 3 * i + 2 < data.size(); i++) begin
+      t.ts = data[3*i];
+      t.d1 = data[3*i+1];
+      t.d2 = data[3*i+2];
       t.kind = t.d1[3:0];
       t.ring = t.d1[6:4];
       t.engine = t.d1[7];

@@ -9,6 +9,7 @@ typedef struct {
   bit [15:0] tag;
   bit [19:0] arg;
   bit        arg_any_low;  // START: only arg[19:1] (the ring) is known
+  bit        tag_any;      // the tag is not defined (a descriptor whose read failed)
 } vtm_trc_exp_t;
 
 class top_dbg_base extends vtm_test_base;
@@ -114,7 +115,7 @@ class top_dbg_base extends vtm_test_base;
   endfunction
 
   function bit trc_match(vtm_trc_exp_t e, vtm_trc_entry_t t);
-    if (e.kind != t.kind || e.ring != t.ring || e.tag != t.tag) return 0;
+    if (e.kind != t.kind || e.ring != t.ring || (!e.tag_any && e.tag != t.tag)) return 0;
     if (e.arg_any_low) return e.arg[19:1] == t.arg[19:1];
     return e.arg == t.arg;
   endfunction

@@ -5,8 +5,9 @@
 // enabled in wrap mode with every event kind and ring passing the filter, and the capture armed
 // on one of the job's vectors. The cycles from the doorbell's APB setup to the rise of
 // irq_done_o are compared: enabled at most 1.01 times disabled. The job is 4x4 64-QAM, K = 10,
-// 4,096 vectors, G = 4, not the G = 12 job of the throughput target (two runs of that job would
-// pass the test's time limit); the report line says so. Macro-cell configuration.
+// 4,096 vectors, G = 4: every tile goes through a QR engine, so the trace sees more QR_DONE
+// events per vector than with the G = 12 job of the throughput target, which
+// top_dbg_cost_g12 runs; the report line says which job. Macro-cell configuration.
 class top_dbg_cost extends top_dbg_base;
   function new(vtm_env env_i);
     super.new("top_dbg_cost", env_i);

@@ -7,13 +7,20 @@
 // 1. Stop mode, default filter, jobs on two rings: every event recorded or counted dropped;
 //    TRACE_COUNT, TRACE_WPTR and TRACE_STATUS against the entries read.
 // 2. Filter: kinds TILE, DONE and STATE of ring 1 only: only those entries, all of them.
-// 3. Stop when full: more events than TRACE_DEPTH; COUNT = DEPTH, FULL, not WRAPPED, WPTR 0,
-//    IRQ_STATUS.TRACE_FULL and irq_trace_full_o (enabled); later events write nothing.
-// 4. Wrap: the same traffic; WRAPPED, COUNT = DEPTH, WPTR = events written modulo DEPTH, the
-//    entries from WPTR on are the latest events.
-// 5. A burst: one-vector tiles of every ring at once (both engines busy, TILE, QR_DONE and END
-//    events close together); recorded plus dropped equals the events made.
-// Not covered: ERROR, ABORT and descriptor-error events (this test makes no failing job).
+// 3. Stop when full: more events than TRACE_DEPTH, from one job of one-vector tiles on every
+//    ring at once (a burst that overflows the event queue); COUNT = DEPTH, FULL, not WRAPPED,
+//    WPTR 0, IRQ_STATUS.TRACE_FULL and irq_trace_full_o (enabled) once; later events write
+//    nothing; events made minus entries at least TRACE_DROPPED (the register chapter does not
+//    count the events a full trace refuses).
+// 4. Wrap: the same traffic; WRAPPED, COUNT = DEPTH, WPTR = (events made - TRACE_DROPPED)
+//    modulo DEPTH (exact: in wrap mode every event that passes the filter is written or
+//    dropped), IRQ_STATUS.TRACE_FULL and irq_trace_full_o once.
+// 5. A burst below the depth: one-vector tiles of every ring at once (TILE, QR_DONE, START and
+//    END events close together): recorded plus dropped equals the events made (exact); on the
+//    macro cell the burst must overflow the event queue (TRACE_DROPPED above 0); on the test
+//    chip (one engine, two rings) no run of this burst has dropped an event.
+// The trace is read out with back-to-back APB reads (vtm_dbg_regs). ERROR, ABORT and
+// descriptor-error events are checked by top_dbg_trace_err.
 class top_dbg_trace extends top_dbg_base;
   function new(vtm_env env_i);
     super.new("top_dbg_trace", env_i);
@@ -30,17 +37,28 @@ class top_dbg_trace extends top_dbg_base;
     exp_log.delete();
   endtask
 
-  // Jobs of n_per vectors each (G vectors per tile) on the rings in mask until at least
-  // n_events events are logged; waits for their completion.
+  // One job per ring in mask (G vectors per tile), each as long as the events still missing to
+  // n_events need (at most n_max vectors), in rounds until at least n_events events are
+  // logged; waits for their completion. All rings at once make a burst of events.
   task traffic(bit [RINGS_LIMIT-1:0] mask, int unsigned n_events, int unsigned g,
-               int unsigned n_per, int unsigned jobs_per_ring);
+               int unsigned n_max);
     vtm_job jobs[$];
+    int unsigned nr;
+    int unsigned per;
+    int unsigned tiles;
+    int unsigned v;
+    nr = 0;
+    for (int r = 0; r < int'(cfg.num_rings); r++) if (mask[r]) nr++;
     while (exp_log.size() < n_events) begin
+      // A job of T tiles makes 3 + 2 T events (DESC, START, TILE and QR_DONE per tile, DONE).
+      per   = (n_events - exp_log.size() + nr - 1) / nr;
+      tiles = (per > 5) ? (per - 3 + 1) / 2 : 1;
+      v     = tiles * g;
+      if (v > n_max) v = n_max;
       for (int r = 0; r < int'(cfg.num_rings); r++) begin
         if (!mask[r]) continue;
         jobs.delete();
-        for (int n = 0; n < int'(jobs_per_ring); n++)
-        jobs.push_back(dbg_job(1, 1, MOD_QPSK, 1, g, n_per));
+        jobs.push_back(dbg_job(1, 1, MOD_QPSK, 1, g, v));
         submit_logged(r, jobs);
       end
       env.regs.wait_rings(mask, 0, 1_000_000);
@@ -74,9 +92,11 @@ class top_dbg_trace extends top_dbg_base;
     longint unsigned t_clear;
     longint unsigned rises;
     bit [RINGS_LIMIT-1:0] mask;
+    bit [RINGS_LIMIT-1:0] all;
     depth  = cfg.trace_depth;
     nrings = (cfg.num_rings > 2) ? 2 : cfg.num_rings;
     mask   = RINGS_LIMIT'((1 << nrings) - 1);
+    all    = RINGS_LIMIT'((1 << cfg.num_rings) - 1);
     start_ref();
     env.regs.rd_check(REG_TRACE_FILTER, TRC_FILTER_RESET, "TRACE_FILTER after reset");
     env.regs.rd_check(REG_TRACE_COUNT, 0, "TRACE_COUNT after reset");
@@ -128,7 +148,8 @@ class top_dbg_trace extends top_dbg_base;
     env.regs.set_irq_enable(4'b1000);
     rises = env.irqmon.n_tfull_rise;
     trace_start(0, TRC_FILTER_RESET);
-    traffic(mask, depth + 40, 1, 24, 1);
+    for (int r = int'(nrings); r < int'(cfg.num_rings); r++) ring_logged(r, 4);
+    traffic(all, depth + 40, 1, 4096);
     env.regs.rd(REG_TRACE_COUNT, count);
     env.regs.rd(REG_TRACE_WPTR, wptr);
     env.regs.rd(REG_IRQ_STATUS, st);
@@ -136,7 +157,7 @@ class top_dbg_trace extends top_dbg_base;
     vtm_tb_report::check(
         env.irqmon.n_tfull_rise == rises + 1, $sformatf(
         "irq_trace_full_o rose %0d times, expected once", env.irqmon.n_tfull_rise - rises));
-    traffic(mask, exp_log.size() + 20, 1, 8, 1);
+    traffic(all, exp_log.size() + 20, 1, 8);
     env.regs.rd_check(REG_TRACE_COUNT, count, "TRACE_COUNT after more events when full");
     env.regs.rd_check(REG_TRACE_WPTR, wptr, "TRACE_WPTR after more events when full");
     dbg.trace_readout(ent, status, count, wptr, dropped, 32'h1);
@@ -148,6 +169,10 @@ class top_dbg_trace extends top_dbg_base;
         lost >= dropped && lost == exp_log.size() - ent.size(), $sformatf(
         "stop when full: %0d events, %0d entries, DROPPED %0d", exp_log.size(), ent.size(), dropped
         ));
+    vtm_tb_report::info(
+        $sformatf(
+        "stop when full: %0d events, %0d recorded, %0d dropped", exp_log.size(), ent.size(), dropped
+        ));
     env.regs.wr(REG_IRQ_STATUS, 32'h1 << IRQ_TRACE_FULL);
     env.wait_cycles(8);
     vtm_tb_report::check(!env.irqmon.tfull_q, "irq_trace_full_o high after W1C");
@@ -155,7 +180,7 @@ class top_dbg_trace extends top_dbg_base;
     rises = env.irqmon.n_tfull_rise;
     trace_start(1, TRC_FILTER_RESET);
     t_clear = env.apb.last_setup_cycle;
-    traffic(mask, depth + depth / 2 + 30, 1, 24, 1);
+    traffic(all, depth + depth / 2 + 30, 1, 4096);
     dbg.trace_readout(ent, status, count, wptr, dropped, 32'h3);
     lost = trace_compare(ent, TRC_FILTER_RESET, "wrap");
     ts_bound(ent, t_clear, "wrap");
@@ -176,18 +201,19 @@ class top_dbg_trace extends top_dbg_base;
     vtm_tb_report::check(
         env.irqmon.n_tfull_rise == rises + 1, $sformatf(
         "wrap: irq_trace_full_o rose %0d times, expected once", env.irqmon.n_tfull_rise - rises));
+    vtm_tb_report::info($sformatf(
+                        "wrap: %0d events, WPTR %0d, %0d dropped", exp_log.size(), wptr, dropped));
     env.regs.rd(REG_IRQ_STATUS, st);
     if (st[IRQ_TRACE_FULL]) env.regs.wr(REG_IRQ_STATUS, 32'h1 << IRQ_TRACE_FULL);
     env.regs.set_irq_enable(4'b0000);
     // 5. A burst over every ring (events below the depth, filter open).
     trace_start(0, TRC_FILTER_RESET);
-    for (int r = int'(nrings); r < int'(cfg.num_rings); r++) ring_logged(r, 4);
     for (int r = 0; r < int'(cfg.num_rings); r++) begin
       jobs.delete();
-      jobs.push_back(dbg_job(1, 1, MOD_QPSK, 1, 1, depth > 64 ? 12 : 2));
+      jobs.push_back(dbg_job(1, 1, MOD_QPSK, 1, 1, 12));
       submit_logged(r, jobs);
     end
-    finish_rings('1, 0);
+    finish_rings(all, 0);
     dbg.trace_readout(ent, status, count, wptr, dropped, 32'h1);
     vtm_tb_report::check(exp_log.size() < depth, "test error: the burst overfills the trace");
     lost = trace_compare(ent, TRC_FILTER_RESET, "burst");
@@ -200,6 +226,13 @@ class top_dbg_trace extends top_dbg_base;
                          ));
     vtm_tb_report::info(
         $sformatf("burst: %0d events, %0d recorded, %0d dropped", exp_log.size(), count, dropped));
+    // The test chip's one engine and two rings never overflowed the queue with this burst (no
+    // event dropped in any run); the macro cell's must.
+    if (!cfg.testchip)
+      vtm_tb_report::check(dropped > 0, $sformatf(
+                           "burst: TRACE_DROPPED 0 after %0d events: the burst did not overflow the event queue",
+                           exp_log.size()
+                           ));
     // CLEAR: pointers, count, dropped and status to 0.
     env.regs.wr(REG_TRACE_CTRL, 32'h4);
     env.regs.rd_check(REG_TRACE_COUNT, 0, "TRACE_COUNT after CLEAR");

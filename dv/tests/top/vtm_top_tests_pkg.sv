@@ -29,6 +29,9 @@ package vtm_top_tests_pkg;
   `include "top_dbg_step.svh"
   `include "top_dbg_pstrb.svh"
   `include "top_dbg_cost.svh"
+  `include "top_dbg_cost_g12.svh"
+  `include "top_dbg_trace_err.svh"
+  `include "top_dbg_step_credit.svh"
 
   function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
     case (name)
@@ -126,6 +129,18 @@ package vtm_top_tests_pkg;
       end
       "top_dbg_cost": begin
         top_dbg_cost t = new(env);
+        return t;
+      end
+      "top_dbg_cost_g12": begin
+        top_dbg_cost_g12 t = new(env);
+        return t;
+      end
+      "top_dbg_trace_err": begin
+        top_dbg_trace_err t = new(env);
+        return t;
+      end
+      "top_dbg_step_credit": begin
+        top_dbg_step_credit t = new(env);
         return t;
       end
       default: return null;
