@@ -11,9 +11,11 @@ None: the rotation replay (``vtm_rot_replay``, :doc:`units/vtm_rot_replay`) and 
 (``vtm_dbg``, :doc:`units/vtm_dbg`: counters, trace, capture; single-step in the job manager)
 are in the design and in both top-level configurations. Single-step is exercised by
 ``top_dbg_step`` and the held STEP credit by ``top_dbg_step_credit``, which fails (below);
-the trace's ERROR, ABORT and descriptor-error events by ``top_dbg_trace_err``, dropped events
-by ``top_dbg_trace``, the debug throughput cost on the throughput target's job by
-``top_dbg_cost_g12`` (:doc:`testplan`).
+the trace's ERROR, ABORT and descriptor-error events by ``top_dbg_trace_err``, the debug
+throughput cost on the throughput target's job by ``top_dbg_cost_g12`` (:doc:`testplan`). No
+test has made the trace's event queue overflow: TRACE_DROPPED stayed 0 in every run of
+``top_dbg_trace`` and ``top_dbg_trace_err`` in both configurations, also with one-vector
+tiles on every ring at once, so a fault in the dropped-event count is not caught.
 
 Limits of the design as built
 -----------------------------

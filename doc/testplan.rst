@@ -150,12 +150,12 @@ Tests that exist
        and ``irq_cnt_ovf_o``; trace entries against the testbench's log of the events it made
        happen (DESC, START, TILE, QR_DONE, DONE, STATE) in stop and wrap mode, with a filter,
        TRACE_FULL and ``irq_trace_full_o`` once per fill in stop-when-full and in wrap mode;
-       dropped events: one-vector tiles of every ring at once overflow the event queue, and
-       events made minus entries equal TRACE_DROPPED (exact below the depth, and through
-       TRACE_WPTR in wrap mode; at least TRACE_DROPPED in a full stop-mode trace, whose refused
-       events the register map does not count), TRACE_DROPPED above 0 required; the trace read
-       out with back-to-back APB reads; ERROR with the model's status (H and y read errors, LLR
-       write errors, descriptor read errors, bad descriptors), ABORT and the state changes of an
+       dropped events: events made minus entries equal TRACE_DROPPED (exact below the depth,
+       and through TRACE_WPTR in wrap mode; at least TRACE_DROPPED in a full stop-mode trace,
+       whose refused events the register map does not count), with the fills and a burst made of
+       one-vector tiles on every ring at once; the trace read out with back-to-back APB reads;
+       ERROR with the model's status (H and y read errors, LLR write errors, descriptor read
+       errors, bad descriptors), ABORT and the state changes of an
        error halt and of an abort (``top_dbg_trace_err``: TILE and QR_DONE logged from the tile
        command and QR output handshakes through the bound probe, ring, job tag and status
        through the log, time order against the job's START and TILE entries and the ring's
@@ -165,17 +165,20 @@ Tests that exist
        and ``vtm_model_detect`` (R, z, survivor list, counts, LLRs) and descriptor flag 2;
        single-step by descriptor flag 3 (one tile's y reads per STEP write, ring registers
        between steps, another ring running meanwhile, bit-exact results) and the held STEP
-       credit (``top_dbg_step_credit``: a STEP with the ring idle, one between the tiles of two
-       jobs and two with the ring idle each let exactly one tile of the next flag-3 job go,
-       counted at the tile command handshake); PSTRB on every writable register class (RW,
-       W1C, W1P, ring CTRL byte 0); the debug throughput cost (everything enabled against
-       everything disabled, 1 % limit) on the throughput target's job (``top_dbg_cost_g12``:
-       4 x 4 64-QAM, K = 10, 4,096 vectors, G = 12, 40-cycle memory; doorbell to interrupt and
-       the lanes' intake span) and on a G = 4 job with a memory of default latency
-       (``top_dbg_cost``, more QR_DONE events per vector). REP_DONE trace events and the
-       rotation replay's counters (engine counters 5 to 8) are not checked; the tag of the
-       ERROR entry of a descriptor whose read failed is not checked (the register map takes it
-       from a descriptor whose content is not used)
+       credit (``top_dbg_step_credit``, STEP_MODE 1: a STEP with the ring idle, one between the
+       tiles of two jobs and two with the ring idle each let exactly one tile of the next
+       flag-3 job go, then one more per STEP, counted at the tile command handshake); PSTRB on
+       every writable register class (RW, W1C, W1P, ring CTRL byte 0); the debug throughput
+       cost (everything enabled against everything disabled, 1 % limit) on the throughput
+       target's job (``top_dbg_cost_g12``: 4 x 4 64-QAM, K = 10, 4,096 vectors, G = 12,
+       40-cycle memory; doorbell to interrupt and the lanes' intake span; the enabled run's job
+       also sets descriptor flag 2) and on the same job with G = 4 (``top_dbg_cost``, more
+       QR_DONE events per vector). Not checked: an event queue that overflows (no traffic of
+       these tests has dropped an event in either configuration, so TRACE_DROPPED is compared
+       at 0 only), REP_DONE trace events, the rotation replay's counters (engine counters 5 to
+       8), the tag of the ERROR entry of a descriptor whose read failed (the register map takes
+       it from a descriptor whose content is not used), and a STEP written while STEP_MODE is 0
+       and the ring has no job
      - in the suite; ``top_dbg_step_credit`` is listed in :doc:`known-issues` while it fails
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
