@@ -51,6 +51,40 @@ if [ -n "$internal" ]; then
     "ps, from", $7, "to", $9, "logic depth", $11 }' <<<"$internal"
 fi
 
+# Clock domain crossing, where the report has it (the top level): every path between the
+# clocks bounded, bounded paths met at every corner, no hold check on them.
+cdc=$(awk '$2 == "cdc"' "$rpt")
+if [ -n "$cdc" ]; then
+  for dir in "apb_clk core_clk" "core_clk apb_clk"; do
+    set -- $dir
+    line=$(awk -v f="$1" -v t="$2" '$2 == "cdc" && $3 == f && $4 == t && $5 == "paths"' "$rpt")
+    [ -n "$line" ] || fail "no crossing count from $1 to $2"
+    n=$(awk '{ print $6 }' <<<"$line")
+    unb=$(awk '{ print $8 }' <<<"$line")
+    [[ "$n" =~ ^[0-9]+$ && "$unb" =~ ^[0-9]+$ ]] || fail "unparsed crossing count '$line'"
+    echo "$target: crossing $1 to $2: $n endpoints, $unb not bounded"
+    [ "$unb" -eq 0 ] || bad=1
+    for c in WC BC; do
+      line=$(awk -v f="$1" -v t="$2" -v c="$c" \
+        '$2 == "cdc" && $3 == f && $4 == t && $5 == "corner" && $6 == c && $7 == "setup"' "$rpt")
+      [ -n "$line" ] || fail "no crossing setup line from $1 to $2 at $c"
+      slack=$(awk '{ print $8 }' <<<"$line")
+      [[ "$slack" =~ $num ]] || fail "crossing $1 to $2 at $c: unparsed slack '$slack'"
+      awk -v t="$target" -v c="$c" -v f="$1" -v to="$2" '{ print t ": crossing " f " to " to \
+        ", corner " c " worst slack against the bound", $8, "ps, from", $10, "to", $12 }' <<<"$line"
+      if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+        echo "$target: negative crossing slack at $c"
+        bad=1
+      fi
+    done
+    line=$(awk -v f="$1" -v t="$2" '$2 == "cdc" && $3 == f && $4 == t && $5 == "hold_paths"' \
+      "$rpt")
+    holds=$(awk '{ print $6 }' <<<"$line")
+    [[ "$holds" =~ ^[0-9]+$ ]] || fail "no crossing hold count from $1 to $2"
+    [ "$holds" -eq 0 ] || { echo "$target: $holds hold-checked crossing paths"; bad=1; }
+  done
+fi
+
 if [ "$mode" = signoff ]; then
   unrouted=$(awk '$2 == "unrouted_nets" { print $3 }' "$rpt")
   [[ "$unrouted" =~ ^[0-9]+$ ]] || fail "no unrouted-net count in $rpt"

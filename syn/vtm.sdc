@@ -8,14 +8,6 @@ set apb_period 10000.0
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 create_clock -name apb_clk -period $apb_period [get_ports pclk_i]
 
-# The two clocks are asynchronous. The only logic between them is vtm_apb_cdc: a toggle
-# request/acknowledge handshake whose toggles cross through vtm_sync_2ff (two flops in the
-# receiving domain), and whose payload (APB address, write flag and write data one way; read data
-# and error the other way) is held stable by the sender from before the toggle until the
-# acknowledge returns, so the receiver samples it at least two of its cycles after it settled.
-# No path between the domains is therefore timed; every other signal stays in one domain.
-set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks apb_clk]
-
 # Port budgets: the block sits in a SoC whose interconnect and interrupt controller register
 # these signals on the same clock, so each external path gets 30% of its clock period outside
 # the block and the block keeps 70% (1.400 ns core, 7.000 ns APB) for its side.
@@ -53,3 +45,97 @@ set_output_delay $core_io_delay -clock core_clk $core_outputs
 set_input_delay $core_io_delay -clock core_clk [get_ports rst_ni]
 set_input_delay $apb_io_delay -clock apb_clk [get_ports presetn_i]
 set_false_path -from [get_ports {rst_ni presetn_i}]
+
+# Clock domain crossing. The two clocks are asynchronous. The only logic between them is
+# vtm_apb_cdc: two toggle request/acknowledge handshakes (vtm_cdc_handshake), u_req_cdc from the
+# APB clock to the core clock (APB address, write flag, write data and strobes) and u_rsp_cdc
+# back (read data and error). In each, the sender loads its payload register (src_data_q) and
+# flips its request toggle (src_req_q) on the same edge and holds the payload until the
+# acknowledge returns; the toggle crosses through vtm_sync_2ff (first flop meta_q); the receiver
+# captures the payload (dst_data_q) on the edge after the toggle has left its two synchroniser
+# flops, and on that edge flips the acknowledge toggle (dst_ack_q), which crosses back through a
+# second vtm_sync_2ff. Crossing paths: toggle to meta_q (both directions of both handshakes) and
+# payload register to capture register. Each is a plain wire from a flop to a flop.
+#
+# Bound: each of these paths gets one core clock period (2.000 ns, the faster clock) of data-path
+# delay, clock latencies ignored, and no hold check. Reason: the capture edge comes at least two
+# receiving-clock periods after the launch edge (the toggle must pass both synchroniser flops),
+# so a payload that arrives within one core period is settled a full period before it, whatever
+# the sampling uncertainty of the first synchroniser flop; the toggles, bounded alike, arrive
+# within the receiving cycle they were sent in, so the handshake takes the latency that the
+# design documents give (about three receiving cycles). Hold needs no check: the payload changes
+# only after the acknowledge has passed two sending-clock flops, well after the capture. The
+# first-to-second synchroniser flop path stays timed in its own domain (a full period for
+# metastability to resolve).
+#
+# OpenSTA (sta 3.1.0 in OpenROAD 26Q2) has no set_max_delay -datapath_only; the closest form is
+# set_max_delay -ignore_clock_latency (delay from the launching register's clock pin, no clock
+# latency on either side) with set_false_path -hold. set_clock_groups -asynchronous, and a false
+# path between the two clocks, take precedence over set_max_delay in OpenSTA (the bounded paths
+# would not be timed at all), so the clocks are not grouped: every other path between them is a
+# false path, from each APB-domain startpoint that does not launch a crossing (registers and APB
+# input ports) to the core clock, and from the core clock to each APB-domain endpoint that does
+# not capture one (registers and APB output ports). The APB domain is small, so these lists are
+# short. A crossing path outside the bounded set (none exists in the design) would therefore be
+# timed at the clocks' edge relationship, not hidden. syn/vtm_timing.tcl reports the bounded
+# paths and checks that every path between the clocks ends at a bounded capture register.
+set cdc_bound $core_period
+
+# Crossing registers, by their instance names in the netlist (Yosys names a flop after the
+# signal it drives: dst_data_q drives the handshake's dst_data_o port, so either name is
+# matched; the hierarchy separator is "." or "/" depending on which modules synthesis kept).
+proc vtm_cdc_cells { pattern } {
+  set cells [get_cells -quiet -hierarchical $pattern]
+  if { [llength $cells] == 0 } {
+    error "vtm.sdc: no crossing register matches $pattern"
+  }
+  return $cells
+}
+# Request handshake, APB clock to core clock.
+set cdc_req_launch [concat [vtm_cdc_cells *u_req_cdc*src_req_q*] \
+  [vtm_cdc_cells *u_req_cdc*src_data_q*]]
+set cdc_req_capture [concat [vtm_cdc_cells *u_req_cdc*u_req_sync*meta_q*] \
+  [vtm_cdc_cells *u_req_cdc*dst_data_*]]
+set cdc_req_ack_launch [vtm_cdc_cells *u_req_cdc*dst_ack_q*]
+set cdc_req_ack_capture [vtm_cdc_cells *u_req_cdc*u_ack_sync*meta_q*]
+# Response handshake, core clock to APB clock.
+set cdc_rsp_launch [concat [vtm_cdc_cells *u_rsp_cdc*src_req_q*] \
+  [vtm_cdc_cells *u_rsp_cdc*src_data_q*]]
+set cdc_rsp_capture [concat [vtm_cdc_cells *u_rsp_cdc*u_req_sync*meta_q*] \
+  [vtm_cdc_cells *u_rsp_cdc*dst_data_*]]
+set cdc_rsp_ack_launch [vtm_cdc_cells *u_rsp_cdc*dst_ack_q*]
+set cdc_rsp_ack_capture [vtm_cdc_cells *u_rsp_cdc*u_ack_sync*meta_q*]
+
+# APB clock to core clock: request toggle and payload, response acknowledge.
+set cdc_a2c_from [concat $cdc_req_launch $cdc_rsp_ack_launch]
+set cdc_a2c_to [concat $cdc_req_capture $cdc_rsp_ack_capture]
+# Core clock to APB clock: response toggle and payload, request acknowledge.
+set cdc_c2a_from [concat $cdc_rsp_launch $cdc_req_ack_launch]
+set cdc_c2a_to [concat $cdc_rsp_capture $cdc_req_ack_capture]
+
+set_max_delay $cdc_bound -ignore_clock_latency -from $cdc_a2c_from -to $cdc_a2c_to
+set_max_delay $cdc_bound -ignore_clock_latency -from $cdc_c2a_from -to $cdc_c2a_to
+set_false_path -hold -from $cdc_a2c_from -to $cdc_a2c_to
+set_false_path -hold -from $cdc_c2a_from -to $cdc_c2a_to
+
+# Every other path between the clocks: false, as asynchronous clock groups would make it.
+proc vtm_cdc_minus { cells remove } {
+  set drop [dict create]
+  foreach c $remove {
+    dict set drop [get_full_name $c] 1
+  }
+  set keep {}
+  foreach c $cells {
+    if { ![dict exists $drop [get_full_name $c]] } {
+      lappend keep $c
+    }
+  }
+  return $keep
+}
+set apb_regs [all_registers -cells -clock apb_clk]
+set cdc_apb_other_start [concat [vtm_cdc_minus $apb_regs $cdc_a2c_from] \
+  $apb_inputs]
+set cdc_apb_other_end [concat [vtm_cdc_minus $apb_regs $cdc_c2a_to] \
+  $apb_outputs]
+set_false_path -from $cdc_apb_other_start -to [get_clocks core_clk]
+set_false_path -from [get_clocks core_clk] -to $cdc_apb_other_end

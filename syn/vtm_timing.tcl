@@ -102,6 +102,41 @@ if { [llength $regs] > 0 } {
   out "internal WC setup [worst_path setup WC -from $regs -to $regs]"
 }
 
+# Clock domain crossing (the top level, which has both clocks; see syn/vtm.sdc): every path
+# between the clocks must be one of the bounded crossing paths (set_max_delay), none may be
+# left unbounded or unconstrained, and none has a hold check. For each direction: the number of
+# crossing endpoints, how many are not bounded (must be 0), the worst setup path at each corner
+# and the number of hold-checked crossing paths (must be 0); the log gets report_checks of the
+# worst path (its required time shows the bound) and of every crossing endpoint.
+if { [llength [get_clocks -quiet core_clk]] == 1 && [llength [get_clocks -quiet apb_clk]] == 1 } {
+  foreach { from to } { apb_clk core_clk core_clk apb_clk } {
+    set clk_args [list -from [get_clocks $from] -to [get_clocks $to]]
+    set pes [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
+      -endpoint_path_count 1 -unconstrained {*}$clk_args]
+    set unbounded 0
+    foreach pe $pes {
+      if { ![$pe is_path_delay] } {
+        incr unbounded
+      }
+    }
+    if { [llength $pes] == 0 } {
+      error "vtm_timing: no path from $from to $to: the crossing is not timed"
+    }
+    out "cdc $from $to paths [llength $pes] unbounded $unbounded"
+    foreach corner $::env(CORNERS) {
+      out "cdc $from $to corner $corner setup [worst_path setup $corner {*}$clk_args]"
+    }
+    set holds [find_timing_paths -path_delay min -corner WC -group_path_count 100000 \
+      -endpoint_path_count 1 {*}$clk_args]
+    out "cdc $from $to hold_paths [llength $holds]"
+    puts "vtm_timing: report_checks of the crossing from $from to $to, worst path at WC"
+    report_checks -path_delay max -corner WC {*}$clk_args
+    puts "vtm_timing: report_checks of the crossing from $from to $to, every endpoint at WC"
+    report_checks -path_delay max -corner WC -group_path_count 100000 -endpoint_path_count 1 \
+      -unconstrained -format end {*}$clk_args
+  }
+}
+
 if { $stage == "routed" } {
   # Signal nets with more than one connected terminal and no wire.
   set unrouted 0

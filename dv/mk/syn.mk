@@ -9,10 +9,11 @@
 #                           corners with the extracted parasitics; fails on a negative setup or
 #                           hold slack, an unrouted net or a detailed-router violation. Not part
 #                           of the per-landing CI (hours, not minutes).
-#   make syn-unit UNIT=<module>
+#   make syn-unit UNIT=<module> [SYN_UNIT_HIER=1]
 #                           one unit alone, default parameters (the macro-cell configuration's),
-#                           synthesis and floorplan, timing at 2 ns at both corners; reports the
-#                           cell count and the worst setup path; fails on negative setup slack
+#                           synthesis (flat, or hierarchical with SYN_UNIT_HIER=1) and floorplan,
+#                           timing at 2 ns at both corners; reports the cell count and the worst
+#                           setup path; fails on negative setup slack
 # Each run starts from an empty folder and fails when a tool is missing, the flow or the timing
 # script exits non-zero, or a report section that the check reads is missing.
 FLOW_HOME ?= /opt/orfs/flow
@@ -63,7 +64,11 @@ endef
 .PHONY: synth pnr syn-unit
 
 SYN_UNIT_DIR = $(SYN_BUILD)/unit/$(UNIT)
-SYN_UNIT_VARS = VTM_UNIT=$(UNIT)
+# SYN_UNIT_HIER=1: hierarchical synthesis (the flow's SYNTH_HIERARCHICAL), so that the flow's cell
+# report (reports/.../synth_stat.txt) gives the cells of each submodule above the platform's keep
+# size; the cell count and timing are those of the same netlist.
+SYN_UNIT_HIER ?=
+SYN_UNIT_VARS = VTM_UNIT=$(UNIT) $(if $(SYN_UNIT_HIER),SYNTH_HIERARCHICAL=1)
 SYN_FP_DB = 2_floorplan.odb 2_floorplan.sdc unplaced
 syn-unit:
 	@test -n "$(UNIT)" || { echo "syn-unit: UNIT=<module> is required"; exit 1; }
