@@ -9,9 +9,15 @@ include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
 
 export SDC_FILE = $(VTM_ROOT)/syn/vtm.sdc
 
-# Hierarchical synthesis: modules above the platform's keep size (SYNTH_MINIMUM_KEEP_SIZE, 1,000
-# NAND2 equivalents on asap7) keep their boundaries, so each distinct module is mapped once
-# however often it is instantiated (two QR engines, four lanes, their repeated stages), ABC works
-# on module-sized netlists, and the flow's cell report (synth_stat.txt) gives the cells of each
-# unit. The netlist is flattened when OpenROAD reads it, so timing sees the whole design.
+# Hierarchical synthesis: modules above SYNTH_MINIMUM_KEEP_SIZE (in NAND2 equivalents) keep
+# their boundaries, so ABC works on module-sized netlists instead of the whole block (a flat QR
+# engine alone takes ABC well over half an hour), and the flow's cell report (synth_stat.txt)
+# gives the cells of each kept module. The slang front end makes one module per instance, so
+# repeated units are still mapped once per instance. Logic is not optimised across a kept
+# boundary (constants and unused outputs do not propagate through it; in vtm_job_mgr the
+# platform's default keep size of 1,000 costs 16% more cells and 260 ps of slack against a
+# flat run), so the keep size is 10,000: the units and their large stages keep their
+# boundaries, their small submodules are merged into them. The netlist is flattened when
+# OpenROAD reads it, so timing sees the whole design.
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
