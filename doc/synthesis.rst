@@ -16,9 +16,17 @@ Make targets
    setup and hold path of each corner (slack, start, end, logic depth) and the worst
    register-to-register setup path, and fails on a negative setup slack. Build folder
    ``build/syn/unit/<module>``.
+``make syn-unit UNIT=<module> SYN_UNIT_HIER=1``
+   The same with the flow's hierarchical synthesis: the flow's cell report
+   (``reports/asap7/<module>/base/synth_stat.txt``) then gives the cells of each submodule above
+   the platform's keep size (1,000 NAND2 equivalents). Logic is not optimised across a kept
+   boundary, so the cell count is higher and the slack lower than in the flat run; it is used
+   for the breakdown only.
 ``make synth``
-   The macro-cell top ``vtm_top_macro``: synthesis, then static timing of the netlist at both
-   corners with ``syn/vtm.sdc``; fails on a negative setup slack. Build folder
+   The macro-cell top ``vtm_top_macro``: hierarchical synthesis (modules above 10,000 NAND2
+   equivalents keep their boundaries, see Flow settings), then static timing of the netlist at
+   both corners with ``syn/vtm.sdc``, including the bounded clock domain crossing; fails on a
+   negative setup slack or an unbounded or failing crossing path. Build folder
    ``build/syn/macro``.
 ``make pnr``
    The test-chip top ``vtm_top_testchip`` through the whole stock flow (synthesis, floorplan,
@@ -45,26 +53,101 @@ Flow settings
 ``syn/config/`` holds one flow configuration per target (``unit.mk``, ``macro.mk``,
 ``testchip.mk``) and the settings they share (``common.mk``): the slang front end, Yosys
 synthesis without ABC's restructuring of arithmetic (``SYNTH_ARGS = -noabc``, empty
-``ADDER_MAP_FILE``), the corners WC and BC, and the RAM macros.
+``ADDER_MAP_FILE``), the corners WC and BC, the RAM macros, and the flow's memory check raised
+to 16,384 bits (``SYNTH_MEMORY_MAX_BITS``; the flow refuses an inferred memory above it). Every
+RAM of the block goes through the RAM wrappers, which map arrays over 4,096 bits to macros; what
+Yosys still infers as a memory is the storage of a flop FIFO (``vtm_fifo``), mapped to flops.
+The largest is the distributor's QR queue in ``vtm_rz_dist``, 24 entries of 254 bits (5,842
+bits behind the output register), over the flow's default of 4,096.
+
+A unit run (``unit.mk``) reads the block's whole file list ``rtl/vtm.f`` (several units import
+other units' packages or instantiate their cells); the front end elaborates only the unit's
+hierarchy.
+
+``make synth`` (``macro.mk``) synthesizes hierarchically (``SYNTH_HIERARCHICAL = 1``,
+``SYNTH_MINIMUM_KEEP_SIZE = 10000``): ABC maps module-sized netlists instead of the whole
+block, and the cell report lists each kept module. The slang front end makes one module per
+instance (each lane and each QR engine is its own module), so a repeated unit is still mapped
+once per instance. Across a kept boundary nothing is optimised (constant inputs and unused
+outputs do not propagate into or out of the module): ``vtm_job_mgr`` synthesized with the
+platform's default keep size of 1,000 has 66,062 cells and -115.6 ps WC setup slack against
+56,846 cells and +145.3 ps flat (``make syn-unit UNIT=vtm_job_mgr`` with and without
+``SYN_UNIT_HIER=1``), which is why the macro-cell top keeps only modules above 10,000. The
+netlist is flattened when OpenROAD reads it, so its timing covers the whole design.
 
 RAM wrappers: in the flow, ``syn/ram/vtm_ram_1p.sv`` and ``syn/ram/vtm_ram_1r1w.sv`` replace the
 behavioural wrappers of ``rtl/common``. An array of up to 4,096 bits stays in flops; a larger one
 becomes columns of the platform's macros: 1R1W arrays use the register-file macros
 (fakeregfile_32x46, _64x64, _128x64), single-port arrays the single-port RAM macros
-(fakeram7_256x32, fakeram7_2048x39). ``syn/ram`` also holds a simulation model of each macro, so
+(fakeram7_256x32, fakeram7_2048x39). A 1R1W array deeper than 128 words (the debug trace,
+2,048 entries) is split by depth into banks of fakeregfile_128x64: the address bits above the
+low seven enable one bank for a write or a read, and the bank of the last read, registered with
+it, selects that bank's read data (one cycle read as before; the 16:1 bank multiplexer follows
+the macros' clock-to-output delay). ``syn/ram`` also holds a simulation model of each macro, so
 that a netlist with macros simulates.
 
 Constraints
 -----------
 
-``syn/vtm.sdc`` (top level): the two clocks; asynchronous clock groups between them, because the
-only logic between the domains is the toggle handshake of ``vtm_apb_cdc``, whose payload is held
-stable while the toggles pass their two-flop synchronisers; input and output delays of 30% of the
-clock period on every port, relative to the port's clock (APB ports to the APB clock, AXI,
-interrupt and test-mode ports to the core clock); and one exception, a false path from the two
-reset ports, which reach only the asynchronous clear of their reset synchronisers (whose outputs
-reset the block and stay timed). ``syn/unit.sdc`` (one unit): the core clock on ``clk_i`` and
-delays of 30% of the period on every other port, the reset included, with no exception.
+``syn/vtm.sdc`` (top level): the two clocks; input and output delays of 30% of the clock period
+on every port, relative to the port's clock (APB ports to the APB clock, AXI, interrupt and
+test-mode ports to the core clock); a false path from the two reset ports, which reach only the
+asynchronous clear of their reset synchronisers (whose outputs reset the block and stay timed);
+and the clock domain crossing below. ``syn/unit.sdc`` (one unit): the core clock on ``clk_i``
+and delays of 30% of the period on every other port, the reset included, with no exception.
+
+Clock domain crossing. The only logic between the two clocks is ``vtm_apb_cdc``: two toggle
+handshakes (``vtm_cdc_handshake``), the request from the APB clock to the core clock (address,
+write flag, write data, strobes) and the response back (read data, error). In each, the sender
+loads its payload register and flips its request toggle on the same edge and holds the payload
+until the acknowledge returns; the toggle passes a two-flop synchroniser (``vtm_sync_2ff``); the
+receiver captures the payload on the edge after the toggle has left the synchroniser, and on that
+edge flips the acknowledge toggle, which returns through a second synchroniser. The crossing
+paths are the two toggles into their first synchroniser flop and the payload register into the
+capture register, in each handshake; each is a flop-to-flop wire.
+
+These paths are bounded at one core clock period (2.000 ns) of data-path delay, with no hold
+check; every other path between the clocks is a false path. The reason for the bound: the capture
+edge comes at least two receiving-clock periods after the launch edge, so a payload that arrives
+within one core period has settled a full period before it, whatever the sampling uncertainty of
+the first synchroniser flop, and the toggles arrive within the receiving cycle they were sent in,
+which gives the handshake the latency that :doc:`units/vtm_apb_cdc` states. Hold needs no check:
+the payload changes only after the acknowledge has passed two flops of the sending clock, long
+after the capture. The first-to-second synchroniser flop path stays timed in its own domain.
+
+How it is written. The installed OpenSTA (sta 3.1.0 in OpenROAD 26Q2) has no ``set_max_delay
+-datapath_only``: its ``help set_max_delay`` lists ``-rise``, ``-fall``, ``-ignore_clock_latency``,
+``-reset_path``, ``-probe``, ``-comment`` and the from/through/to lists. The constraint is
+therefore ``set_max_delay 2000 -ignore_clock_latency`` (data-path delay from the launching
+register's clock pin, no clock latency on either side) from the launching to the capturing
+crossing registers, in each direction, with ``set_false_path -hold`` on the same paths. The
+registers are found by instance name (``*u_req_cdc*src_data_q*`` and so on; the SDC stops with an
+error when a pattern matches nothing). The clocks are not declared asynchronous clock groups: in
+OpenSTA, clock groups and a false path between the two clocks take precedence over
+``set_max_delay``, and with ``set_clock_groups -asynchronous`` no crossing path is timed at all
+(checked on a two-flop test netlist and on ``vtm_apb_cdc``'s netlist: ``report_checks`` finds no
+path), while ``-allow_paths`` times every crossing path at the clocks' edge relationship.
+Instead, every other path between the clocks is a false path: from each APB-domain startpoint
+that does not launch a crossing path (registers and APB input ports) to the core clock, and from
+the core clock to each APB-domain endpoint that does not capture one (registers and APB output
+ports). The APB domain holds about 130 flops, so these lists are short.
+
+``syn/vtm_timing.tcl`` reports the crossing when the design has both clocks: for each direction
+the number of crossing endpoints, how many of them are not bounded, the worst setup path against
+the bound at each corner, the number of hold-checked crossing paths, and ``report_checks`` of the
+worst path (its required time is the 2,000 ps bound less the capture flop's setup time) and of
+every crossing endpoint, in ``timing.log``. ``make synth`` and ``make pnr`` fail when a crossing
+path is unbounded or fails the bound, when a crossing path has a hold check, or when no crossing
+path is found (as with asynchronous clock groups). On ``vtm_apb_cdc``'s netlist from ``make
+syn-unit UNIT=vtm_apb_cdc`` (flat, and hierarchical with ``SYN_UNIT_HIER=1``), timed with the
+clock, port and crossing constraints of ``syn/vtm.sdc``: 51 crossing endpoints from the APB
+clock to the core clock (49 payload bits, the request toggle, the response's acknowledge toggle)
+and 35 back (33 payload bits, the response toggle, the request's acknowledge toggle), all
+bounded, worst WC slack against the bound 1,843.0 ps and 1,850.8 ps (a toggle into its first
+synchroniser flop, one inverter), no hold-checked crossing path. The same report with the old
+asynchronous clock groups stops with "no path from apb_clk to core_clk: the crossing is not
+timed", and with the bound set to 100 ps it fails with -57.0 ps and -49.2 ps at WC. On the
+macro-cell top the crossing report has not run yet (``make synth`` did not finish, see Results).
 
 Before placement, reset nets are not buffered, so the timing report of ``make syn-unit`` and
 ``make synth`` times data pins only (recovery and removal checks are left out); ``make pnr``
@@ -73,35 +156,130 @@ times them.
 Results
 -------
 
+Unit runs
+~~~~~~~~~
+
 Measured by ``make syn-unit UNIT=<module>`` for each unit below, default parameters (macro-cell
 configuration), at the floorplan, before placement (no wire parasitics). Cells: standard cells
 without physical-only cells. Slack: worst setup slack at 2 ns at the slow corner (WC), over all
 paths including those to and from ports; depth: cells on that path between its start and end.
+Run: the commit of this branch that the run used; the RTL at each of them is that of main at
+``bf3b561`` (the branch changed only flow files, none that alters these units' netlists). Rows
+marked "earlier" were measured before that RTL (commit not recorded) and were not run again.
 
-=================== ======= ====== ========== ====================================================
-unit                cells   RAM    WC setup   worst WC setup path (logic depth)
+=================== ======= ====== ========== ======= ============================================
+unit                cells   RAM    WC setup   run     worst WC setup path (logic depth)
                             macros slack (ps)
-=================== ======= ====== ========== ====================================================
-vtm_job_mgr         57,477  0      310.5      input regs_jm_ring_cfg_i[217] to ring 5's
-                                              ``u_ring_ctrl.ctx_out_q[19]`` (20)
-vtm_rd_dma          9,500   0      849.5      ``u_split.baddr_q[4]`` to output
-                                              jm_rd_fetch_ready_o (9)
-vtm_wr_dma          16,233  4      914.8      input kill_mask_i[3] to
-                                              ``u_align.u_vec_skid.skid_data_q[301]`` (12)
-vtm_rz_dist         3,682   0      392.8      input jm_dist_order_engine_i to output
-                                              jm_dist_order_ready_o (9)
-vtm_out_reorder     7,925   6      446.8      input lane_rob_valid_i[2] to output
-                                              lane_rob_ready_o[2] (7)
-=================== ======= ====== ========== ====================================================
+=================== ======= ====== ========== ======= ============================================
+vtm_job_mgr         56,846  0      145.3      130ae03 input regs_jm_ring_cfg_i[4] to ring 6's
+                                                      ``u_ring_ctrl.ctx_out_q[20]`` (25)
+vtm_wr_dma          15,422  4      849.1      130ae03 input kill_mask_i[13] to
+                                                      ``u_align.u_vec_skid`` data register
+                                                      (12)
+vtm_tile_buf        17,772  0      678.9      ed5ef8a input jm_tb_cmd_i[6] to output
+                                                      jm_tb_cmd_ready_o (3)
+vtm_rz_dist         122,762 12     **-78.0**  c5834d6 input jm_dist_order_i[1] to output
+                                                      jm_dist_order_ready_o (9)
+vtm_rot_replay      240,409 0      467.9      efd8cb0 column 1's Re-pass rotation: micro-rotation
+                                                      stage 11's mode register to stage 12's
+                                                      x register (30)
+vtm_dbg             62,256  32     274.9      efd8cb0 trace write pointer ``u_trace.wptr_q[0]`` to
+                                                      ``wptr_q[10]`` (8)
+vtm_regs            6,693   0      475.0      130ae03 input cdc_regs_req_i[44] to
+                                                      ``regs_jm_ring_cfg_o[511]`` (19)
+vtm_apb_cdc         747     0      1,279.1    130ae03 ``u_req_cdc`` valid register to output
+                                                      cdc_regs_req_valid_o (1)
+vtm_rd_dma          9,500   0      849.5      earlier ``u_split.baddr_q[4]`` to output
+                                                      jm_rd_fetch_ready_o (9)
+vtm_out_reorder     7,925   6      446.8      earlier input lane_rob_valid_i[2] to output
+                                                      lane_rob_ready_o[2] (7)
+=================== ======= ====== ========== ======= ============================================
 
-Every one of these units meets setup at 2 ns at both corners before placement. Hold is reported
-but not checked before the clock tree: the one negative figure, -1.9 ps at the fast corner in
-vtm_out_reorder (a register to a RAM macro's write-data pin), is the kind of path that the flow's
-hold repair after the clock tree fixes, and only ``make pnr`` checks hold. The figures above
-were measured before the latest changes of the job manager (``vtm_job_mgr``) and of the write
-DMA's burst table (``vtm_wr_burst_tab``); those two units have not been synthesized again since.
+Slow-corner (WC) setup fails in one unit, ``vtm_rz_dist``: six endpoints, all fed by the engine
+field of the tile order input (``jm_dist_order_i``), whose net has a fanout of 27 (123 fF) behind
+the port's BUFx2 driver before placement buffers it (396.5 ps on the input net alone): the order
+selects the engine's 254-bit queue heads in the cycle it arrives, and the order's ready and two
+debug outputs are combinational functions of it (port-to-port paths, 800 ps with the port
+budgets). Worst endpoints: jm_dist_order_ready_o -78.0 ps, dist_dbg_no_slot_o -68.0 ps,
+dist_dbg_no_credit_o -65.9 ps, the record-free register (``dist_jm_rec_free_o[0..2]``) -33.6 to
+-17.1 ps. Not fixed: the change this calls for is to register the tile order at the
+distributor's input and to register the two debug pulses (the order is pushed at dispatch and
+the tile's vectors reach the distributor only after the QR engine or the rotation replay, so the
+extra cycle should cost no throughput; not measured). The unit has grown from 3,682 cells to
+122,762 (23,810 flops): its QR queues (``vtm_fifo`` of 24 entries of 254 bits per engine), R-word
+queues (6 entries of 512 bits per engine) and replay y queues are flop FIFOs, and its R store
+uses 12 register-file macros.
 
-``make synth`` and ``make pnr`` have not been run. The detection lane is built now and
-``vtm_top_macro`` passes ``verilator --lint-only -Wall lint/verilator.vlt -f rtl/vtm.f -f
-rtl/top/top.f``, but neither top is yet a lint or elaboration top of ``make lint`` and
-``make elab``.
+Every other unit meets setup at 2 ns at both corners before placement. Hold is reported but not
+checked before the clock tree (only ``make pnr`` checks it); the fast-corner hold figures of the
+runs above are all positive (lowest: 18.2 ps in ``vtm_wr_dma``, a register to a RAM macro's
+write-data pin).
+
+``vtm_dbg`` holds 32 of the RAM macros: the 2,048-entry trace, two RAMs side by side, each split
+into 16 banks of fakeregfile_128x64.
+
+``vtm_job_mgr``: 56,846 cells flat (57,477 before its last changes). By submodule, from the
+hierarchical run (``make syn-unit UNIT=vtm_job_mgr SYN_UNIT_HIER=1``, run ``ed5ef8a``, 64,232
+cells in the flow's report, 66,062 after the floorplan; more than flat because nothing is
+optimised across the kept boundaries):
+
+=================================== ====== ======= ====== ========================================
+submodule                           count  cells   flops  what it holds
+=================================== ====== ======= ====== ========================================
+``vtm_tile_gen`` (per ring)         8      20,596  2,928  the loaded descriptor, tile and vector
+                                                          counts, H/y/LLR address accumulators
+                                                          and their precomputed multiples
+``vtm_ring_ctrl`` (per ring)        8      20,372  2,784  ring state machine, the job contexts
+                                                          and their vector counts, completion
+``vtm_desc_check`` (per ring)       8      13,061  2,648  the one-descriptor buffer, its checks
+                                                          and derived values
+``vtm_tile_disp``                   1      5,794   342    weighted round-robin dispatch, engine
+                                                          choice, issue register
+``vtm_jm_rec_alloc``                1      1,042   128    record entries per engine, open group
+                                                          per context
+``vtm_job_mgr`` itself              1      3,367   533    its own logic and the small submodules
+                                                          merged into it: descriptor fetch
+                                                          (command and beat registers), status
+                                                          arbiter, skid buffers, retire and kill
+                                                          registers
+=================================== ====== ======= ====== ========================================
+
+Eight rings account for 54,029 of the 64,232 cells (84%); each ring costs about 6,750 cells, of
+which the tile generator and the ring controller take about 2,550 each and the descriptor check
+about 1,630. The hierarchical run's WC setup slack is -115.6 ps (input regs_jm_ring_cfg_i[430]
+to ring 6's ``ctx_out_q[36]``, depth 33) against +145.3 ps flat; only the flat figure is the
+unit's result.
+
+Macro-cell top (make synth)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` runs on the RTL of main at ``bf3b561``, so on that commit's QR engine (two
+engines of about 383,000 cells each in ``make syn-qr``), with this branch's flow files, under a
+virtual-memory cap of 14,000,000 KB (``ulimit -v``) and four flow cores. Runs so far:
+
+- Run 1 (flow files ``2a9b532``): stopped at elaboration after 2.5 s. The layout-flow view of
+  the 1R1W RAM wrapper had no mapping for an array deeper than 128 words, and the debug trace is
+  2,048 entries deep ("vtm_ram_1r1w: no 1R1W macro mapping for more than 128 words"). Fixed by
+  the depth split described under Flow settings (``130ae03``).
+- Run 2 (``130ae03``, keep size 1,000): elaboration and canonicalisation 8 min 14 s, peak
+  1.53 GB; stopped 29 minutes into synthesis (peak 1.13 GB by then) because the flow's memory
+  check, which follows the coarse synthesis, refuses the 5,842-bit flop FIFO of ``vtm_rz_dist``
+  (the unit run had just stopped on it: "Synthesized memory size 4096 exceeds
+  SYNTH_MEMORY_MAX_BITS"). Fixed by raising the limit to 16,384 bits; the keep size was raised
+  to 10,000 at the same time (``c5834d6``).
+- Run 3 (``c5834d6``): elaboration and canonicalisation 12 min 32 s, peak 1.51 GB; synthesis
+  from 09:24 UTC. The first coarse pass over the whole design (every lane and engine its own
+  module) took until about 10:50; the flow then kept the modules above 10,000 NAND2 equivalents
+  and started the second coarse pass, which was at its seventh optimisation step when the run
+  was stopped at 11:11 UTC; peak resident memory 1.78 GB. On the shared machine (load average
+  20 to 28 on eight cores) the Yosys process got 40% to 55% of one core. The fine synthesis, the
+  technology mapping (ABC), the netlist database and the timing were still to run; at that pace
+  they would have needed several more hours.
+
+So ``make synth`` has produced no result yet: no cell count per unit, no RAM macro count and no
+worst paths of the macro-cell top; no failing top-level path is known. Up to where it was
+stopped, memory was no limit (14 GB cap, 1.78 GB used); what memory the mapping needs is not
+known. What would make it finish: synthesize each repeated unit once. The two QR engines and the
+four lanes are most of the design and have their own synthesis targets (``make syn-qr``,
+``make syn-unit UNIT=vtm_lane``); ``make synth`` could black-box them in the top (the flow's
+``SYNTH_BLACKBOXES``) and time the top's netlist linked with one netlist of each. Not done.

@@ -1,9 +1,11 @@
 # Synthesis and layout (OpenROAD flow scripts in $(FLOW_HOME), platform asap7), build folder
 # $(BUILD)/syn. Configurations in syn/config/, constraints syn/vtm.sdc (top) and syn/unit.sdc
 # (one unit), timing report syn/vtm_timing.tcl, checked by syn/check_timing.sh.
-#   make synth              macro-cell top (vtm_top_macro): synthesis, then static timing of the
-#                           netlist at the slow (WC) and fast (BC) corners; reports the worst
-#                           setup slack and fails when it is negative
+#   make synth              macro-cell top (vtm_top_macro): hierarchical synthesis (syn/config/
+#                           macro.mk), then static timing of the netlist at the slow (WC) and
+#                           fast (BC) corners; reports the worst setup slack and the bounded
+#                           clock domain crossing, and fails when a setup slack is negative or a
+#                           crossing path is unbounded or fails its bound
 #   make pnr                test-chip top (vtm_top_testchip) through the whole stock flow
 #                           (synthesis to routed and finished layout), then timing at both
 #                           corners with the extracted parasitics; fails on a negative setup or
