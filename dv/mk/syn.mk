@@ -1,18 +1,21 @@
 # Synthesis and layout (OpenROAD flow scripts in $(FLOW_HOME), platform asap7), build folder
 # $(BUILD)/syn. Configurations in syn/config/, constraints syn/vtm.sdc (top) and syn/unit.sdc
 # (one unit), timing report syn/vtm_timing.tcl, checked by syn/check_timing.sh.
-#   make synth              macro-cell top (vtm_top_macro): synthesis, then static timing of the
-#                           netlist at the slow (WC) and fast (BC) corners; reports the worst
-#                           setup slack and fails when it is negative
+#   make synth              macro-cell top (vtm_top_macro): hierarchical synthesis (syn/config/
+#                           macro.mk), then static timing of the netlist at the slow (WC) and
+#                           fast (BC) corners; reports the worst setup slack and the bounded
+#                           clock domain crossing, and fails when a setup slack is negative or a
+#                           crossing path is unbounded or fails its bound
 #   make pnr                test-chip top (vtm_top_testchip) through the whole stock flow
 #                           (synthesis to routed and finished layout), then timing at both
 #                           corners with the extracted parasitics; fails on a negative setup or
 #                           hold slack, an unrouted net or a detailed-router violation. Not part
 #                           of the per-landing CI (hours, not minutes).
-#   make syn-unit UNIT=<module>
+#   make syn-unit UNIT=<module> [SYN_UNIT_HIER=1]
 #                           one unit alone, default parameters (the macro-cell configuration's),
-#                           synthesis and floorplan, timing at 2 ns at both corners; reports the
-#                           cell count and the worst setup path; fails on negative setup slack
+#                           synthesis (flat, or hierarchical with SYN_UNIT_HIER=1) and floorplan,
+#                           timing at 2 ns at both corners; reports the cell count and the worst
+#                           setup path; fails on negative setup slack
 # Each run starts from an empty folder and fails when a tool is missing, the flow or the timing
 # script exits non-zero, or a report section that the check reads is missing.
 FLOW_HOME ?= /opt/orfs/flow
@@ -63,7 +66,11 @@ endef
 .PHONY: synth pnr syn-unit
 
 SYN_UNIT_DIR = $(SYN_BUILD)/unit/$(UNIT)
-SYN_UNIT_VARS = VTM_UNIT=$(UNIT)
+# SYN_UNIT_HIER=1: hierarchical synthesis (the flow's SYNTH_HIERARCHICAL), so that the flow's cell
+# report (reports/.../synth_stat.txt) gives the cells of each submodule above the platform's keep
+# size; the cell count and timing are those of the same netlist.
+SYN_UNIT_HIER ?=
+SYN_UNIT_VARS = VTM_UNIT=$(UNIT) $(if $(SYN_UNIT_HIER),SYNTH_HIERARCHICAL=1)
 SYN_FP_DB = 2_floorplan.odb 2_floorplan.sdc unplaced
 syn-unit:
 	@test -n "$(UNIT)" || { echo "syn-unit: UNIT=<module> is required"; exit 1; }
