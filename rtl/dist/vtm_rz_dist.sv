@@ -6,9 +6,10 @@
 //   record entry) in a vtm_ram_1r1w, written by vector 0 of a TILE_H tile that opens a group and
 //   read for each TILE_Y vector; a group's last vector pulses the entry's free report. Each
 //   vector takes the next sequence number, a reorder credit (REORDER_DEPTH) and a lane credit
-//   (lowest-index lane with one; credits = lane FIFO depth); its tag: LLR address from the tile
-//   header then accumulated, vec_index = vec_first + vec, job_last on the job's last vector,
-//   killed from the kill mask or the tile's read error.
+//   (credits = lane FIFO depth; round robin among the lanes holding all their credits, else
+//   among the lanes holding one); its tag: LLR address from the tile header then accumulated,
+//   vec_index = vec_first + vec, job_last on the job's last vector, killed from the kill mask or
+//   the tile's read error.
 // Latency: three cycles (input queue, R store read stage, output register).
 // Throughput: one vector per cycle, also across tiles and from TILE_H to TILE_Y tiles.
 // Handshakes: jm_dist_order valid/ready (popped with the tile's last vector); qr_dist and
@@ -56,8 +57,8 @@ module vtm_rz_dist
 );
 
   localparam logic [SEQ_W-1:0] SeqOne = 1;
-  localparam logic [NUM_LANES-1:0] LaneOne = 1;
   localparam int unsigned LaneCntW = unsigned'($clog2(LANE_DEPTH + 1));
+  localparam int unsigned LaneIdxW = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
   localparam int unsigned RobCntW = unsigned'($clog2(REORDER_DEPTH + 1));
   localparam int unsigned EngIdxW = (NUM_QR > 1) ? $clog2(NUM_QR) : 1;
   localparam int unsigned RecIdxW = $clog2(REC_DEPTH);
@@ -116,10 +117,14 @@ module vtm_rz_dist
   vtm_rmat_t                                     sel_r;
   // Credits.
   logic            [NUM_LANES-1:0]               lane_avail;
+  logic            [NUM_LANES-1:0]               lane_empty;
+  logic            [NUM_LANES-1:0]               lane_cand;
   logic            [NUM_LANES-1:0]               lane_pick;
-  // Credit levels are observed by the bound checker only.
-  // verilator lint_off UNUSEDSIGNAL
   logic            [NUM_LANES-1:0][LaneCntW-1:0] lane_count;
+  // The lane arbiter's one-hot grant is used, its index is not; the reorder credit level is
+  // observed by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic            [ LaneIdxW-1:0]               lane_pick_idx;
   logic            [  RobCntW-1:0]               rob_count;
   // verilator lint_on UNUSEDSIGNAL
   logic                                          rob_avail;
@@ -255,11 +260,31 @@ module vtm_rz_dist
     sel_r = hr_data[sel_engine].r;
   end
 
-  // Lowest-index lane with a credit: x & -x.
+  // Lane choice: round robin among the lanes that hold all their credits (nothing queued or on
+  // the way, so the vector starts at the lane's next intake), else among the lanes that hold
+  // one. A fixed lowest-index choice sends each vector to lane 0 whenever it has a credit: when
+  // the reorder credits are the limit (each freed slot lets one vector go), lane 0 regains its
+  // credit first and takes the next vector every time, consecutive sequence numbers queue in
+  // one lane, the other lanes starve, and the in-order release advances at one lane's rate
+  // (measured: runs of ten vectors, one per 10 cycles, in make run-top_throughput).
   always_comb begin
-    lane_pick = lane_avail & (~lane_avail + LaneOne);
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      lane_empty[l] = (lane_count[l] == LaneCntW'(LANE_DEPTH));
+    end
+    lane_cand = (lane_empty != '0) ? lane_empty : lane_avail;
     send      = sel_valid & rob_avail & (lane_avail != '0);
   end
+
+  vtm_rr_arb #(
+      .N(NUM_LANES)
+  ) u_lane_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (lane_cand),
+      .grant_o    (lane_pick),
+      .grant_idx_o(lane_pick_idx),
+      .advance_i  (send)
+  );
 
   always_comb begin
     for (int unsigned e = 0; e < NUM_QR; e++) begin

@@ -151,17 +151,8 @@ module vtm_tile_disp
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned r = 0; r < NUM_RINGS; r++) begin
-      logic [EngIdxW-1:0] g_eng;
-      logic               g_ok;
-      g_eng = grp_eng[tile_i[r].hdr.ctx];
-      g_ok  = slot_avail[0];
-      for (int unsigned e = 1; e < NUM_QR; e++) begin
-        if (32'(g_eng) == e) begin
-          g_ok = slot_avail[e];
-        end
-      end
       if (tile_i[r].hdr.kind == TILE_Y) begin
-        ring_ok[r] = g_ok;
+        ring_ok[r] = slot_avail[grp_eng[tile_i[r].hdr.ctx]];
       end else if (tile_i[r].hdr.group_last) begin
         ring_ok[r] = (slot_avail != '0);
       end else begin
@@ -275,18 +266,9 @@ module vtm_tile_disp
   end
 
   // Slot and record entry of the taken tile.
-  always_comb begin
-    slot_sel = slot_pick_idx[0];
-    sel_rec  = rec_idx[0];
-    sel_gen  = rec_gen[0];
-    for (int unsigned e = 1; e < NUM_QR; e++) begin
-      if (32'(eng_idx) == e) begin
-        slot_sel = slot_pick_idx[e];
-        sel_rec  = rec_idx[e];
-        sel_gen  = rec_gen[e];
-      end
-    end
-  end
+  assign slot_sel = slot_pick_idx[eng_idx];
+  assign sel_rec  = rec_idx[eng_idx];
+  assign sel_gen  = rec_gen[eng_idx];
 
   always_comb begin
     order_in                     = '0;
