@@ -104,7 +104,7 @@ CONFIG (0x008, RO)
    The TRACE field gives the parameter value whether or not the trace is built.
 
 CONFIG2 (0x00C, RO)
-   [7:0] REORDER_DEPTH (macro-cell 64: 0x0000_0040; test-chip 16: 0x0000_0010); [31:8] reserved.
+   [7:0] REORDER_DEPTH (macro-cell 128: 0x0000_0080; test-chip 16: 0x0000_0010); [31:8] reserved.
 
 CTRL (0x010, RW)
    [0] LLR_INV: 0 = a positive LLR means bit 0 is more likely; 1 = the sign is inverted. The value

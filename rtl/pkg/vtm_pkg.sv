@@ -490,7 +490,7 @@ package vtm_pkg;
   // Distributor -> lanes -> output reorder -> write DMA.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned SEQ_W = 16;  // global sequence number, wraps
-  localparam int unsigned REORDER_LIMIT = 64;
+  localparam int unsigned REORDER_LIMIT = 128;
   localparam int unsigned ROB_W = $clog2(REORDER_LIMIT);
 
   typedef struct packed {
