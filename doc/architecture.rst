@@ -142,7 +142,7 @@ Global sequence numbers
    The distributor gives every vector a 16-bit sequence number from one global counter, in tile
    dispatch order and, within a tile, in vector order. The counter wraps. The output reorder
    buffer releases vectors strictly in sequence order. REORDER_DEPTH is a power of two and at most
-   64, so the slot of a vector is the low log2(REORDER_DEPTH) bits of its sequence number and no
+   128, so the slot of a vector is the low log2(REORDER_DEPTH) bits of its sequence number and no
    two vectors in flight share a slot.
 Reorder slot reserved before dispatch
    The distributor sends a vector to a lane only when the reorder buffer has a free slot for it

@@ -17,7 +17,7 @@ MOD_MAX         largest constellation (vtm_mod_e)       MOD_QAM256          MOD_
 NUM_RINGS       descriptor rings                        8                   2
 AXI_DW          AXI data width, bits                    128                 64
 TRACE_DEPTH     trace entries                           2048                64
-REORDER_DEPTH   output reorder entries                  64                  16
+REORDER_DEPTH   output reorder entries                  128                 16
 LANE_DEPTH      input FIFO entries per lane             2                   2
 SLOTS           tile slots per engine                   12                  14
 REC_DEPTH       record entries per engine               8                   8
@@ -25,7 +25,7 @@ REC_DEPTH       record entries per engine               8                   8
 
 NT_MAX and NR_MAX are 4 in both. Legal parameter values: NUM_QR 1 or 2, NUM_LANES 1 to 4,
 K_MAX 2 to 16, MOD_MAX MOD_QAM64 or MOD_QAM256, NUM_RINGS 1 to 8, AXI_DW 64 or 128,
-REORDER_DEPTH a power of two from 2 to 64, TRACE_DEPTH a power of two of at least 2 (the trace
+REORDER_DEPTH a power of two from 2 to 128, TRACE_DEPTH a power of two of at least 2 (the trace
 RAM's entries), LANE_DEPTH at least 1, SLOTS 2 to 16 (TB_SLOTS_MAX),
 REC_DEPTH a power of two from 2 to 8 (REC_DEPTH_MAX); their sizing is in :doc:`performance`
 ("Replay path: design figures"). Elaboration stops with an

@@ -50,7 +50,7 @@ class vtm_tb_cfg;
       num_rings = 8;
       axi_dw = 128;
       trace_depth = 2048;
-      reorder_depth = 64;
+      reorder_depth = 128;
     end
   endfunction
 

@@ -1,5 +1,5 @@
 // vtm_top_macro: the macro-cell configuration: two QR engines, four lanes, K up to 16, up to
-//   256-QAM, eight rings, 128-bit AXI, 2048-entry trace, 64-entry output reorder.
+//   256-QAM, eight rings, 128-bit AXI, 2048-entry trace, 128-entry output reorder.
 // Function: sets the parameters of vtm_top; ports as vtm_top.
 // Latency, handshakes: as vtm_top.
 module vtm_top_macro
@@ -77,7 +77,7 @@ module vtm_top_macro
       .NUM_RINGS    (8),
       .AXI_DW       (128),
       .TRACE_DEPTH  (2048),
-      .REORDER_DEPTH(64),
+      .REORDER_DEPTH(128),
       .LANE_DEPTH   (2),
       .SLOTS        (12),
       .REC_DEPTH    (8)

@@ -67,7 +67,7 @@ listed in `doc/known-issues.rst`.
 | largest constellation | 256-QAM | 64-QAM |
 | descriptor rings | 8 | 2 |
 | AXI data width | 128 | 64 |
-| output reorder entries | 64 | 16 |
+| output reorder entries | 128 | 16 |
 | trace entries | 2048 | 64 |
 | tile slots per QR engine | 12 | 14 |
 | record entries per QR engine | 8 | 8 |
