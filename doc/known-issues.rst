@@ -88,9 +88,13 @@ Limits of the design as built
   leave through the distributor in dispatch order). ``top_replay_store_full`` checks the held
   TILE_H tiles.
 - Tile slots: SLOTS = 12 (macro cell) and 14 (test chip) are sized by estimate
-  (:doc:`performance`); the increase from 8 did not change the measured throughput, and no
+  (:doc:`performance`); the increase from 8 did not change the measured throughput (the reorder
+  slots were the limit then), SLOTS = 8 has not been measured with 128 reorder entries, and no
   test measures the test chip's rate with groups above four vectors, so the test chip's 14
   slots are not shown to be the smallest that sustain its lane.
+- Output reorder entries: 128 in the macro cell (was 64) so that a K = 10 stream at the target
+  rate fits (:doc:`performance`); this doubles the reorder RAM. The test chip keeps 16 for its
+  one lane; no test measures whether 16 sustain that lane's rate.
 
 Specification and package
 -------------------------
@@ -103,31 +107,45 @@ Tests that fail
 ---------------
 
 These tests are in ``make test`` and fail; ``dv/known_failures.txt`` lists the same, so CI
-reports them without failing. Figures from ``make test`` on a clean clone.
+reports them without failing. Figures from each test's make target (``make run-<test>``) on
+the design as it is now.
 
 - ``top_throughput`` (seed 111): the specified job (4 x 4 64-QAM K = 10, 4,096 vectors, 12
-  subcarriers per H) completes bit-exact, but the lanes take one vector every 3.242 cycles
-  (target 2.5; best figure, SLOTS = 12 and a six-tile QR queue in the distributor: 4,096
-  vectors in 13,278 cycles from the first one a lane took). Read utilisation 53.4 % and write
-  60.0 % at the target rate are below their targets (60 %, 75 %). Two attempts: with SLOTS = 8
-  and a four-tile queue the figure was 3.244 to 3.257, so more tile slots and a deeper queue
-  did not move it, and the estimate of :doc:`performance` that the slots were the limit is
-  wrong. The 341 groups take 13,278 cycles, about 78 cycles per group per engine, twice the QR
-  engine's interval; at most 7 of the 8 record entries of an engine were in use and the entries
-  were never all taken. The bubble that halves the engines' rate is not found. Even with no
-  stall after the first group the lanes wait about 120 cycles for the first group's TILE_Y
-  vectors (the replay's latency after the record), which by the estimate of :doc:`performance`
-  ("Start of a job") leaves about 2.53 cycles per vector over this job, so the target as
-  measured (from the first vector taken) needs the start-up wait hidden as well.
+  subcarriers per H) completes bit-exact, and the lanes take one vector every 2.516 cycles
+  (target 2.5: 4,096 vectors in 10,302 cycles from the first one a lane took; four lanes that
+  never wait need 10,233, and the target allows 10,237). Read utilisation 53.4 % and write
+  60.0 % at the target rate are below their targets (60 %, 75 %). It was 3.242 cycles per
+  vector: a per-cycle trace showed the distributor waiting for a reorder slot in 8,987 of the
+  13,278 cycles, because the vectors of a K = 10 stream hold their slot about 190 cycles (64
+  slots allow one vector per 3 cycles) and because the lowest-index lane choice queued runs of
+  consecutive vectors in lane 0 while the other lanes were idle (:doc:`performance`, "Output
+  reorder entries and the lane choice"); the macro cell now has 128 reorder entries and the
+  distributor chooses lanes round robin, preferring a lane with all its credits. What is left:
+  the lanes wait at the start of the job for the first group's TILE_Y vectors, which leave the
+  replay about 129 cycles after the group's record (estimate of :doc:`performance`, "Start of
+  a job"; the 69 cycles were not traced on this design). Meeting 2.5 as measured (from the
+  first vector a lane takes) would need that wait hidden, which the tile order of the
+  distributor does not allow.
 
 - ``top_qr_interval`` (seed 112): it passed before the rotation replay was in the design. With
   the replay, tiles of G = 4 jobs that follow the G = 12 job are kept waiting by their QR engine
   (first element valid, engine not ready) and taken 42 to 48 cycles after the engine's previous
-  tile (target 40), 3 x 3, 4 x 3 and 4 x 4 sizes alike. Every H-in to R-out latency is within
-  200 cycles, and the G = 12 job's TILE_H tiles meet the interval. Two attempts: the
-  distributor's per-engine QR queue went from four tiles to six, which did not remove the
-  misses. The cause (the engine's admission or its output waiting for the distributor while
-  the replay's vectors of the older groups come out) is not established.
+  tile (target 40): six tiles in the run on the present design (3 x 3: 46 and 42 cycles; 4 x 3:
+  46 and 48; 4 x 4: 43 and 43). Every H-in to R-out latency is within 200 cycles, and the G = 12
+  job's TILE_H tiles meet the interval. Cause (per-cycle trace of the engines' admission terms,
+  their ports and the distributor's queues in that run): the engine's own admission rules,
+  not its output and not the replay. In every wait the engine had no output vector to give
+  (``qr_dist_valid`` low, ``qr_dist_ready`` high; the test counts 0 cycles of an output vector
+  waiting for the distributor) and the record port never waits. The 3 x 3 and 4 x 3 tiles wait
+  for the tile count (at most five tiles between the first element taken and the first vector
+  out): smaller tiles admitted every 27 to 35 cycles behind a 4 x 4 TILE_H tile of about 175
+  cycles latency fill the count before that tile's first vector comes out (engine 0: tiles at
+  3069, 3108, 3136, 3164, 3199; the next waits for the 3069 tile's first vector at 3244 and
+  starts at 3245). The 4 x 4 tiles wait for the third compute stage's backlog (at its limit of
+  100 operations, draining at about 0.7 operations per cycle, 27 operations per 4 x 4 tile),
+  because the spacing rule admits at the largest operation count (35 cycles) while that stage
+  passes one such tile per 38 to 43 cycles. The fix is in the QR engine's admission
+  (``vtm_qr_global_ctrl``), outside the units changed with this finding.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 

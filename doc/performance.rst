@@ -22,23 +22,24 @@ engine and of the lane are in the next section.
        sustained over a 4,096-vector job with 12 subcarriers per H, with read utilization below
        60% and write utilization below 75% against a 40-cycle memory model."
      - ``make run-top_throughput``
-     - **not met** (seed 111): the lanes take the 4,096 vectors in 13,278 cycles from the first
-       to the last, 3.242 cycles per vector (target 2.5); doorbell to interrupt 13,921 cycles.
-       Read 1.335 beats per vector, 53.4 % at the target rate (39.2 % of the cycles measured):
-       met. Write 1.500 beats per vector, 60.0 % at the target rate (44.0 % measured): met. At
-       most 7 of the 8 record entries of an engine are in use. SLOTS = 12 and a six-tile QR
-       queue in the distributor; with SLOTS = 8 and four tiles the figure was 3.244 to 3.257, so
-       the slots are not what limits the rate (below). The test fails (:doc:`known-issues`).
+     - **not met** (seed 111): the lanes take the 4,096 vectors in 10,302 cycles from the first
+       to the last, 2.516 cycles per vector (target 2.5); doorbell to interrupt 10,941 cycles.
+       Read 1.335 beats per vector, 53.4 % at the target rate (49.8 % of the cycles measured):
+       met. Write 1.500 beats per vector, 60.0 % at the target rate (56.0 % measured): met.
+       Before the lane choice and the 128 reorder entries (below): 3.242 cycles per vector. What
+       is left is the start of the job ("Start of a job" below). The test fails
+       (:doc:`known-issues`).
    * - "Each QR engine keeps its 40-cycle interval, with H-in to R-out latency within 200
        cycles."
      - ``make run-top_qr_interval``
      - **not met** (seed 112), with a G = 12 job whose TILE_Y tiles run through the replay among
-       ten G = 4 jobs: 180 tiles on the two engines, 4 of them (4 x 3 tiles of a G = 4 job) kept
-       waiting by their engine and taken 42, 42, 47 and 47 cycles after the engine's previous
-       tile (target 40); H-in to R-out at most 195 cycles (4 x 4), met; the G = 12 job's TILE_H
-       tiles: 39 cycles at most for a tile kept waiting, H-in to R-out 175 to 195 cycles.
-       Those figures are with the four-tile QR queue; with six tiles the test still fails, with
-       eight tiles (3 x 3, 4 x 3, 4 x 4) taken 42 to 48 cycles after the previous tile
+       ten G = 4 jobs: 180 tiles on the two engines, 9 of them kept waiting by their engine and
+       taken 41 to 48 cycles after the engine's previous tile (target 40): 3 x 3 (47, 47, 42,
+       42), 4 x 3 (48, 48), 4 x 4 (43, 43) and one TILE_H tile of the G = 12 job (41); H-in to
+       R-out at most 195 cycles, met. No engine output waited for the distributor. Before the
+       distributor's lane choice and the 128 reorder entries the run had six such tiles (42 to
+       48 cycles), and a per-cycle trace of that run found the QR engine's own admission as the
+       cause (:doc:`known-issues`); the run after the changes was not traced
    * - "A single-vector job finishes within 700 cycles from doorbell to interrupt."
      - ``make run-top_latency``
      - met (seed 107): worst 596 cycles, at 4 x 4 256-QAM K = 16; no size above 700
@@ -128,8 +129,9 @@ Tile slots per engine
    64-bit bus lengthens each fetch, so SLOTS = 14 there (the smallest depth by this estimate;
    no test-chip throughput test exists). With G of 4 or less its QR engine (one tile per 39
    cycles) bounds it before the slots do. With SLOTS = 12 ``make run-top_throughput`` measured
-   3.242 cycles per vector, against 3.244 to 3.257 with 8: the estimate above is wrong about
-   what limits the rate, and the test chip's 14 slots are not measured at all.
+   3.242 cycles per vector, against 3.244 to 3.257 with 8: the slots did not limit the rate;
+   the reorder slots did ("Output reorder entries and the lane choice" below). The test chip's
+   14 slots are not measured at all.
 
 Record entries per engine
    An entry is held from the TILE_H tile's dispatch to the group's last vector at the
@@ -154,7 +156,41 @@ Distributor queues
    two more tiles give the engine 58 to 78 cycles more, against 37 cycles that engine 0's
    output waited for the distributor in that run. Measured with six tiles,
    ``make run-top_qr_interval`` still fails (42 to 48 cycles for eight tiles), so this estimate
-   does not explain the misses either.
+   does not explain the misses either: in the per-cycle trace of that run no engine output
+   waited for the distributor at all, and the kept-waiting tiles waited for the engine's own
+   admission rules (:doc:`known-issues`, ``top_qr_interval``).
+
+Output reorder entries and the lane choice
+   What held ``make run-top_throughput`` at 3.242 cycles per vector (seed 111, the design with
+   64 reorder entries and the lowest-index lane choice), from a per-cycle trace of the
+   distributor (source queues, order head, send, reorder and lane credits), the lane strobes
+   and credit pulses and the reorder buffer's free pulses: of the 13,278 cycles from the first
+   vector a lane took to the last, the distributor sent in 4,094, waited for a reorder slot in
+   8,987, waited for a replay's vectors in 192 (most of them at the start of the job), for a
+   lane credit in 4 and for a tile-order entry in 2. The QR engines, replays, tile slots and record entries were never what the
+   distributor waited for. Two things made the reorder slots the limit:
+
+   - A vector holds its slot from the distributor to its release, and at K = 10 the lanes, when
+     they take one vector every 10 cycles, hold a vector about 186 cycles from the input FIFO
+     pop to the output (the first vector of the job: 144 cycles; vectors of a stream: 189 from
+     the pop to the reorder's release). From the distributor to the release that is about 190
+     cycles plus the wait in the lane FIFO: 64 slots then allow one vector per 3 cycles at
+     best, and the target rate (0.4 vectors per cycle) needs about 0.4 x 195 = 78 slots.
+     REORDER_DEPTH is now 128 in the macro cell (REORDER_LIMIT 128).
+   - The distributor sent each vector to the lowest-index lane with a credit. With every slot
+     in use, each freed slot let one vector go; lane 0, which pops every 10 cycles, had its
+     credit back first and took it, so runs of about ten consecutive sequence numbers queued in
+     lane 0 while lanes 1 to 3 were idle, the release in sequence order advanced one vector
+     per 10 cycles, and the runs repeated (trace: cycles 5,971 to 6,051 only lane 0 took
+     vectors, its vectors released 189 cycles after their pop). The distributor now chooses,
+     round robin, a lane that holds all its credits, else one that holds a credit
+     (:doc:`units/vtm_rz_dist`, "Lane choice").
+
+   A cycle model of this loop (four lanes of one vector per 10 cycles, latency as measured,
+   in-order release, the credit delays of the RTL; estimate, not a measurement of the RTL)
+   gives 3.19 cycles per vector for 64 slots with the lowest-index choice, 2.99 with the new
+   choice, and 2.50 for 96 or 128 slots with either choice. Measured with both changes, ``make
+   run-top_throughput``: 2.516 cycles per vector (10,302 cycles for 4,096 vectors).
 
 Start of a job
    The lanes' rate in ``make run-top_throughput`` is measured from the first vector a lane
@@ -165,7 +201,10 @@ Start of a job
    inside 2.5 x 4,095; with that wait the figure is about (10,233 + 120) / 4,095 = 2.53 even if
    nothing else stalls (estimate). Only a distributor that could send later groups' TILE_H
    vectors ahead of the first group's TILE_Y vectors would shorten this, and the two QR engines
-   alone give one vector per 4.9 cycles, so part of the wait would remain.
+   alone give one vector per 4.9 cycles, so part of the wait would remain. Measured after the
+   lane choice and the 128 reorder entries: 10,302 cycles, 69 above the 10,233 of four lanes
+   that never wait, so the wait at the start is shorter than this estimate (where the 69 cycles
+   go was not traced); 2.5 cycles per vector as measured allows 4.5.
 
 Lane FIFO depth
    LANE_DEPTH 2: a lane's next vector arrives 5 cycles after its pop (credit pulse, credit

@@ -31,8 +31,8 @@ Contract
      cycle with the engine and entry.
    - Sequence number from one 16-bit counter, incremented per vector; reorder slot = low
      log2(REORDER_DEPTH) bits; a vector is sent only when a reorder slot is free.
-   - Sends to the lowest-numbered lane that holds a credit; credits initialised to the lanes'
-     input FIFO depth.
+   - Sends to a lane that holds all its credits (round robin among such lanes), else to one that
+     holds a credit (round robin); credits initialised to the lanes' input FIFO depth.
    - ``tag.killed`` set when the context's kill mask bit is set or the tile carries a read error.
 
 Microarchitecture
@@ -85,12 +85,26 @@ Operation
    tiles leave in dispatch order and the next tile's first vector follows in the next cycle. A
    vector is sent when a reorder slot is free (a ``vtm_credit_cnt`` of REORDER_DEPTH, taken per
    vector, returned by ``rob_dist_free_i``) and some lane holds a credit (one ``vtm_credit_cnt``
-   of LANE_DEPTH per lane, returned by its credit pulse); it goes to the lowest-index lane with a
-   credit (``x & -x`` on the credit flags). The tag is built in the same cycle: ``seq`` from a
-   16-bit counter (the reorder slot is its low bits), ``llr_addr`` = the header's ``llr_addr``
-   for vector 0 and the previous vector's address + ``llr_bytes`` after it (an accumulator, no
-   multiply), ``vec_index`` = ``vec_first + vec``, ``job_last`` = header ``job_last`` and
-   ``last``, ``killed`` = kill-mask bit of the context or the tile's read error.
+   of LANE_DEPTH per lane, returned by its credit pulse). The lane: a ``vtm_rr_arb`` over the
+   lanes whose count is LANE_DEPTH (nothing queued for them or on the way), or over the lanes
+   with a credit when there is none such; the arbiter advances with every vector sent. The tag
+   is built in the same cycle: ``seq`` from a 16-bit counter (the reorder slot is its low bits),
+   ``llr_addr`` = the header's ``llr_addr`` for vector 0 and the previous vector's address +
+   ``llr_bytes`` after it (an accumulator, no multiply), ``vec_index`` = ``vec_first + vec``,
+   ``job_last`` = header ``job_last`` and ``last``, ``killed`` = kill-mask bit of the context or
+   the tile's read error.
+
+Lane choice
+   The lowest-index lane with a credit, the earlier rule, starved three of the four lanes in
+   ``make run-top_throughput``: with the 64 reorder credits all in use, each freed slot let one
+   vector go, lane 0 had its credit back first (it pops every 10 cycles at K = 10) and took it,
+   so runs of about ten consecutive sequence numbers queued in lane 0 while lanes 1 to 3 were
+   idle, and the in-order release of the reorder buffer then advanced one vector per 10 cycles;
+   the lanes took 4,096 vectors in 13,278 cycles (3.242 per vector), and the distributor
+   waited for a reorder slot in 8,987 of those cycles (per-cycle trace of the distributor, the
+   lane strobes and credits, and the reorder frees). A lane that holds all its credits starts
+   the vector at its next intake, and the round robin spreads consecutive sequence numbers over
+   the lanes instead of queueing them behind one another in one lane.
 
 R store
    One ``vtm_ram_1r1w`` of NUM_QR * REC_DEPTH entries of ``vtm_rmat_t`` (16 x 512 bits in the
@@ -125,13 +139,17 @@ Checked
    record-free report (one cycle after a group's last vector, with its entry), one-hot lane
    strobes and consecutive sequence numbers. Verilator -Wall, slang and the Yosys elaboration
    with ``vtm_rz_dist`` as the top: clean.
-   Top-level tests at the previous sizes (SLOTS 8 in both configurations, a QR queue of four
-   tiles), fixed seeds of ``dv/mk/dv_top.mk``: ``make
-   run-top_e2e_4x4_qam64``, ``run-top_replay_random``, ``run-top_replay_abort``,
-   ``run-top_replay_rd_err``, ``run-top_replay_store_full``, ``run-top_random_jobs``,
-   ``run-top_errors``, ``run-top_backpressure``, ``run-top_unaligned``, ``run-top_reset_traffic``
-   and ``run-top_rand_init`` pass on both configurations; ``run-top_latency`` passes. ``run-top_throughput`` compares all
-   4,096 vectors and fails on its rate (3.257 cycles per vector, :doc:`../performance`);
-   ``run-top_qr_interval`` fails on four tiles taken 42 to 47 cycles after the previous one.
-   At the present sizes (SLOTS 12 macro-cell, 14 test chip, six-tile QR queue) Verilator
-   -Wall and slang are clean; the top-level tests have not been run at them yet.
+   With the lane choice above and 128 reorder entries in the macro cell (SLOTS 12 macro cell,
+   14 test chip, six-tile QR queue), fixed seeds of ``dv/mk/dv_top.mk``: ``make
+   run-top_e2e_4x4_qam64``, ``run-top_replay_random``, ``run-top_replay_store_full``,
+   ``run-top_replay_rd_err``, ``run-top_replay_abort``, ``run-top_random_jobs``,
+   ``run-top_ring_wrr``, ``run-top_ring_drain``, ``run-top_backpressure`` and
+   ``run-top_dbg_counters`` pass on both configurations, ``run-top_desc_err_rob_full``
+   and ``run-top_latency`` pass (macro cell); ``run-top_throughput`` compares all 4,096 vectors and fails on its rate (2.516
+   cycles per vector, :doc:`../performance`); ``run-top_qr_interval`` fails on nine tiles kept
+   waiting by their QR engine (41 to 48 cycles). Not run on this design: ``run-top_errors``,
+   ``run-top_unaligned``, ``run-top_reset_traffic``, ``run-top_rand_init`` and the debug tests
+   other than ``run-top_dbg_counters``. Planted bug: a copy whose lane choice drops the
+   fall-back to the lanes with one credit (a vector is sent with no lane strobe when no lane
+   holds all its credits) fails ``top_e2e_4x4_qam64`` on the test chip (cycle 1,158 of the
+   run; checker: sequence numbers not consecutive).
