@@ -167,8 +167,9 @@ Output reorder entries and the lane choice
    and credit pulses and the reorder buffer's free pulses: of the 13,278 cycles from the first
    vector a lane took to the last, the distributor sent in 4,094, waited for a reorder slot in
    8,987, waited for a replay's vectors in 192 (most of them at the start of the job), for a
-   lane credit in 4 and for a tile-order entry in 2. The QR engines, replays, tile slots and record entries were never what the
-   distributor waited for. Two things made the reorder slots the limit:
+   lane credit in 4 and for a tile-order entry in 2. The QR engines, replays, tile slots and
+   record entries were never what the distributor waited for. Two things made the reorder
+   slots the limit:
 
    - A vector holds its slot from the distributor to its release, and at K = 10 the lanes, when
      they take one vector every 10 cycles, hold a vector about 186 cycles from the input FIFO
