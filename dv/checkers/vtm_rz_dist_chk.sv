@@ -1,13 +1,13 @@
 // vtm_rz_dist_chk: concurrent assertions on vtm_rz_dist, bound into every instance.
 // Function: handshake rules on the tile-order input and each QR engine and replay output (both
-//   are queued per engine, so they are taken whatever the head of the tile order is); an order
-//   entry is popped only while valid and with a vector sent; each sent vector comes from the
-//   source (kind, engine) of the order head; the record-free report follows the sending of the
-//   last vector of a group's last TILE_Y tile by one cycle, naming its entry; the lane valid is
-//   one-hot or zero; an independent model of every lane's credits (LANE_DEPTH after reset, one
-//   per send, one back per credit pulse) never goes below zero or above LANE_DEPTH; at most
-//   REORDER_DEPTH vectors are sent and not yet freed by the reorder; sequence numbers count up
-//   by one from 0.
+//   are queued per engine, so they are taken whatever the head of the tile order is); the order
+//   queue's head (inside the unit) is popped only while valid, with its tile's last vector sent;
+//   each sent vector comes from the source (kind, engine) of the order queue's head; the
+//   record-free report follows the sending of the last vector of a group's last TILE_Y tile by
+//   one cycle, naming its entry; the lane valid is one-hot or zero; an independent model of
+//   every lane's credits (LANE_DEPTH after reset, one per send, one back per credit pulse) never
+//   goes below zero or above LANE_DEPTH; at most REORDER_DEPTH vectors are sent and not yet
+//   freed by the reorder; sequence numbers count up by one from 0.
 module vtm_rz_dist_chk
   import vtm_pkg::*;
 #(
@@ -36,6 +36,10 @@ module vtm_rz_dist_chk
     input logic            [NUM_LANES-1:0] lane_dist_credit_i,
     // Internal: a vector is sent in this cycle (it reaches the lanes two cycles later), with its
     // source kind, engine and header
+    // Internal: the order queue's head and its pop
+    input logic                            ord_valid,
+    input vtm_dist_order_t                 ord,
+    input logic                            ord_pop,
     input logic                            sent_now,
     input logic                            sent_is_y,
     input logic            [ QR_IDX_W-1:0] sent_engine,
@@ -98,9 +102,9 @@ module vtm_rz_dist_chk
   // A sent vector's kind is that of the order entry it belongs to.
   a_sent_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sent_now |->
-      jm_dist_order_valid_i && (sent_is_y == (jm_dist_order_i.kind == TILE_Y))
-      && (sent_hdr.kind == jm_dist_order_i.kind)
-      && ((NUM_QR == 1) || (sent_engine == jm_dist_order_i.engine)))
+      ord_valid && (sent_is_y == (ord.kind == TILE_Y))
+      && (sent_hdr.kind == ord.kind)
+      && ((NUM_QR == 1) || (sent_engine == ord.engine)))
   else $error("%m: vector sent from a source other than the head of the tile order");
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -162,8 +166,8 @@ module vtm_rz_dist_chk
   end
 
   a_order_pop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) jm_dist_order_ready_o |->
-      jm_dist_order_valid_i && sent_now)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ord_pop |->
+      ord_valid && sent_now && sent_last)
   else $error("%m: order entry popped without a vector sent");
 
   a_lane_onehot :

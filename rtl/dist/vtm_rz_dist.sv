@@ -10,12 +10,12 @@
 //   among the lanes holding one); its tag: LLR address from the tile header then accumulated,
 //   vec_index = vec_first + vec, job_last on the job's last vector, killed from the kill mask or
 //   the tile's read error.
-// Latency: three cycles (input queue, R store read stage, output register).
-// Throughput: one vector per cycle, also across tiles and from TILE_H to TILE_Y tiles.
-// Handshakes: jm_dist_order valid/ready (popped with the tile's last vector); qr_dist and
-//   rep_dist valid/ready into the queues (ready while there is room); dist_lane
-//   credit-based, one-hot valid per lane, shared data; lane_dist_credit_i, rob_dist_free_i and
-//   dist_jm_rec_free_valid_o single-cycle pulses.
+// Latency: three cycles (input queue, R store read stage, output register); the tile order
+//   passes a two-entry queue first. Throughput: one vector per cycle, also across tiles.
+// Handshakes: jm_dist_order valid/ready into the order queue (its head popped with the tile's
+//   last vector); qr_dist and rep_dist valid/ready into the queues (ready while there is room);
+//   dist_lane credit-based, one-hot valid per lane, shared data; lane_dist_credit_i,
+//   rob_dist_free_i and dist_jm_rec_free_valid_o single-cycle pulses.
 module vtm_rz_dist
   import vtm_pkg::*;
 #(
@@ -110,6 +110,13 @@ module vtm_rz_dist
   logic            [   NUM_QR-1:0]               yq_ready;
   vtm_rep_vec_t    [   NUM_QR-1:0]               yq_data;
   // Selected source.
+  // Tile order queue head.
+  logic                                          ord_valid;
+  vtm_dist_order_t                               ord;
+  logic                                          ord_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  logic            [          1:0]               ord_count;  // fill level, unused
+  // verilator lint_on UNUSEDSIGNAL
   logic            [ QR_IDX_W-1:0]               sel_engine;
   logic                                          sel_is_y;
   logic                                          sel_valid;
@@ -237,12 +244,32 @@ module vtm_rz_dist
     );
   end
 
-  // The FIFO head selects the engine (a single engine ignores the index) and the source.
+  // The tile order enters a two-entry queue, so that the engine and kind that select the queue
+  // heads come from local flops and no path runs from the order input to the order ready (the
+  // job manager pushes an entry when it dispatches the tile, long before the tile's first vector
+  // comes here, so the queue's cycle costs no throughput).
+  vtm_fifo #(
+      .WIDTH($bits(vtm_dist_order_t)),
+      .DEPTH(2)
+  ) u_order_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (jm_dist_order_valid_i),
+      .in_ready_o (jm_dist_order_ready_o),
+      .in_data_i  (jm_dist_order_i),
+      .out_valid_o(ord_valid),
+      .out_ready_i(ord_pop),
+      .out_data_o (ord),
+      .count_o    (ord_count)
+  );
+
+  // The order queue's head selects the engine (a single engine ignores the index) and the
+  // source.
   always_comb begin
-    sel_engine = (NUM_QR > 1) ? jm_dist_order_i.engine : '0;
-    sel_is_y   = (jm_dist_order_i.kind == TILE_Y);
+    sel_engine = (NUM_QR > 1) ? ord.engine : '0;
+    sel_is_y   = (ord.kind == TILE_Y);
     if (sel_is_y) begin
-      sel_valid = jm_dist_order_valid_i & yq_valid[sel_engine];
+      sel_valid = ord_valid & yq_valid[sel_engine];
       sel.hdr   = yq_data[sel_engine].hdr;
       sel.vec   = yq_data[sel_engine].vec;
       sel.last  = yq_data[sel_engine].last;
@@ -250,7 +277,7 @@ module vtm_rz_dist
       sel.z     = yq_data[sel_engine].z;
     end else begin
       // A queued vector's R entry was pushed with the tile's vector 0, so it is there.
-      sel_valid = jm_dist_order_valid_i & hq_valid[sel_engine] & hr_valid[sel_engine];
+      sel_valid = ord_valid & hq_valid[sel_engine] & hr_valid[sel_engine];
       sel.hdr   = hq_data[sel_engine].hdr;
       sel.vec   = hq_data[sel_engine].vec;
       sel.last  = hq_data[sel_engine].last;
@@ -292,7 +319,7 @@ module vtm_rz_dist
       hr_ready[e] = send && !sel_is_y && sel.last && (sel_engine == QR_IDX_W'(e));
       yq_ready[e] = send && sel_is_y && (sel_engine == QR_IDX_W'(e));
     end
-    jm_dist_order_ready_o = send & sel.last;
+    ord_pop = send & sel.last;
   end
 
   // R store: entry (engine, rec). A group's R is written with vector 0 of its TILE_H tile and
