@@ -210,10 +210,12 @@ selects the engine's 254-bit queue heads in the cycle it arrives, and the order'
 debug outputs are combinational functions of it (port-to-port paths, 800 ps with the port
 budgets). Worst endpoints: jm_dist_order_ready_o -78.0 ps, dist_dbg_no_slot_o -68.0 ps,
 dist_dbg_no_credit_o -65.9 ps, the record-free register (``dist_jm_rec_free_o[0..2]``) -33.6 to
--17.1 ps. Not fixed: the change this calls for is to register the tile order at the
-distributor's input and to register the two debug pulses (the order is pushed at dispatch and
-the tile's vectors reach the distributor only after the QR engine or the rotation replay, so the
-extra cycle should cost no throughput; not measured). The unit has grown from 3,682 cells to
+-17.1 ps. Changed in the RTL since (after this run): the tile order now passes a two-entry
+``vtm_fifo`` at the distributor's input, so the engine and kind that select the queue heads come
+from flops, the order's ready is the queue's registered ready, and the two debug outputs are
+functions of flops (the order is pushed at dispatch and the tile's vectors reach the distributor
+only after the QR engine or the rotation replay, so the extra cycle costs no throughput).
+``make syn-unit UNIT=vtm_rz_dist`` has not been run on that RTL. The unit has grown from 3,682 cells to
 122,762 (23,810 flops): its QR queues (``vtm_fifo`` of 24 entries of 254 bits per engine), R-word
 queues (6 entries of 512 bits per engine) and replay y queues are flop FIFOs, and its R store
 uses 12 register-file macros.
