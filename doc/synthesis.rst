@@ -105,3 +105,29 @@ DMA's burst table (``vtm_wr_burst_tab``); those two units have not been synthesi
 ``vtm_top_macro`` passes ``verilator --lint-only -Wall lint/verilator.vlt -f rtl/vtm.f -f
 rtl/top/top.f``, but neither top is yet a lint or elaboration top of ``make lint`` and
 ``make elab``.
+
+Netlist simulation
+------------------
+
+``make netlist-qr``, ``make netlist-qr-mod64`` and ``make netlist-lane`` (``dv/mk/netlist.mk``;
+:doc:`testplan`, "Netlist simulation") run unit tests on a Yosys netlist of the unit, read with
+the layout flow's front end (``syn/flist.sh`` on the unit's file lists, ``read_slang -D
+SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions`` with the test build's parameters),
+so that a construct which ``read_slang`` and Verilator read differently fails a test instead of
+reaching the chip. Two netlist levels (``NETLIST_QR_LEVEL``, ``NETLIST_LANE_LEVEL``): ``gates``,
+``synth -flatten -noabc`` to Yosys's generic gates (no ABC: as the flow's ``SYNTH_ARGS``, and
+ABC's restructuring adds run time on the flat unit but nothing that the front end decides), and
+``words``, the same front end and synth's coarse passes (``opt``, ``fsm``, ``wreduce``,
+``peepopt``, ``share``, ``memory -nomap``; not ``alumacc``, whose cells ``write_verilog`` cannot
+write), flattened, without the mapping to gates. A ``words`` netlist keeps every decision of the
+front end (the extension of each operand is explicit in it), but not the gate mapping.
+``make netlist-selftest`` shows the known disagreement on a small module (a bit-select and a
+part-select of a signed typedef'd vector, widened: the RTL test passes, the netlist test reports
+16 mismatches) at both levels.
+
+Measured on the shared machine (load about 20 on 8 cores), test-chip lane set: ``gates``
+netlist 745,523 generic gates, Yosys 1,559 s; its Verilator build was killed (out of memory,
+above 11 GB) after 922 s, so ``make netlist-lane`` uses ``words``: 148,272 word-level cells,
+Yosys 678 s (2.1 GB), then the lane testbench's build and ``tb_lane_tc_streams`` (192 vectors,
+every NT x constellation x K of the set, 0 scoreboard errors) in 752 s, 1,434 s in all: passed
+on the netlist.

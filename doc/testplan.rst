@@ -229,6 +229,53 @@ A read error on a descriptor in the middle of a ring while the reorder buffer is
    complete ST_OK, the ring halts with ST_DESC_ERR, ERR_ADDR descriptor 3, CONS 2; descriptors 4
    and 5 are not read; after re-enabling, jobs 3 to 5 complete ST_OK.
 
+Netlist simulation
+------------------
+
+Unit tests run on the Yosys netlist of their unit instead of its RTL (``dv/mk/netlist.mk``), so
+that a construct that the synthesis front end (``read_slang``) and the simulator (Verilator)
+read differently fails a test; such a construct is known: a bit-select, part-select or cast of a
+signed typedef'd vector, which ``read_slang`` sign-extends where SystemVerilog (and Verilator)
+zero-extends. ``dv/scripts/vtm_netlist.py`` reads the unit's file lists as the layout flow does
+(``syn/flist.sh``; ``read_slang`` with the flow's options), with the parameters of the test's
+RTL build, and writes a flat netlist (``write_verilog -noattr``) of Yosys's generic gates
+(level ``gates``: ``synth -flatten -noabc``) or of word-level cells (level ``words``: the same
+front end and synth's coarse passes, no gate mapping; :doc:`synthesis`, "Netlist simulation",
+says why and what each level covers); the RAM wrappers of ``rtl/common`` are black boxes there
+and are simulated from their RTL (neither unit has one today). A wrapper in ``dv/netlist`` gives the netlist the unit's name,
+parameters (compared with those the netlist was synthesized with: another value stops the
+build) and ports, so that the testbench, its scoreboard and the reference model are the unit
+test's own. The tests run through the unit's own make rules, with the design list pointed at
+the netlist and the checker list cut to the checkers of the unit's ports.
+
+``netlist-qr``
+   ``vtm_qr_engine`` at MOD_MAX 256-QAM: ``tb_qr_directed``, ``tb_qr_random``, ``tb_qr_stall``,
+   ``tb_qr_corner``, ``tb_qr_perf``, ``tb_qr_reset`` on their seeds. Bound: ``vtm_qr_engine_chk``
+   (all three ports) and the handshake checkers of the testbench top. Left out:
+   ``vtm_qr_engine_stage_chk`` and ``vtm_qr_engine_bank_chk``, which bind to ``vtm_qr_stage`` and
+   ``vtm_qr_bank`` and read their internal signals; the flat netlist has neither module.
+``netlist-qr-mod64``
+   The same at MOD_MAX 64-QAM with the ``_mod64`` tests.
+``netlist-lane``
+   ``vtm_lane`` in the test-chip set (K_MAX 4, MOD_MAX 64-QAM, IN_DEPTH 1), level ``words``:
+   ``tb_lane_tc_streams`` (every NT x constellation x K of the set, four SNRs each). The points
+   that ``tb_lane`` and ``vtm_lane_chk`` observe inside the lane (FIFO pop, vector number, first
+   stage ready, survivor list and chosen-DP port of the LLR unit) are made output ports of the
+   netlist before optimisation and appear in the wrapper under their RTL names. Bound:
+   ``vtm_lane_chk`` and the testbench top's handshake checker. Left out: the checkers of the
+   level stages (``vtm_kb_level_chk``), of the DP unit and of the LLR unit, and the testbench's
+   tie counter in the sorters (read only by the ``ties`` test), which bind inside the lane.
+``netlist-selftest``
+   ``dv/netlist/selftest``: a module that widens a bit-select and a part-select of a signed
+   typedef'd vector. Its test (every input, against the zero-extended value) must pass on the RTL
+   and fail on the netlist at both levels; then the netlist script must fail, and leave no netlist, when Yosys
+   fails or exits without writing one.
+
+A Yosys error, a finding of ``check -assert`` on the netlist, a missing netlist, a failed test or
+a port checker that is not in the simulator build fails the target. None of these targets is in
+``make test``: the QR engine's netlist and its simulator are large builds, and the suite is
+already over its time target.
+
 Planned
 -------
 

@@ -149,28 +149,35 @@ NETLIST_ST_NL = $(NETLIST_PY) --top vtm_nl_sx --name vtm_nl_sx --lists dv/netlis
 .PHONY: netlist-selftest
 netlist-selftest:
 	@rm -rf $(NETLIST_ST_DIR) && mkdir -p $(NETLIST_ST_DIR)
-	@$(NETLIST_ST_NL) --out $(NETLIST_ST_DIR)/nl --tb-list $(NETLIST_ST_DIR)/nl/design.f \
-	  --tb-pkgs dv/netlist/selftest/sx.f || { echo "netlist-selftest: FAILED (synthesis)"; exit 1; }
-	@for v in rtl nl; do \
+	@for lv in gates words; do \
+	  $(NETLIST_ST_NL) --level $$lv --out $(NETLIST_ST_DIR)/nl_$$lv \
+	    --tb-list $(NETLIST_ST_DIR)/nl_$$lv/design.f --tb-pkgs dv/netlist/selftest/sx.f \
+	    || { echo "netlist-selftest: FAILED (synthesis, $$lv)"; exit 1; }; \
+	done
+	@for v in rtl nl_gates nl_words; do \
 	  if [ $$v = rtl ]; then src="-f dv/netlist/selftest/sx.f"; \
-	  else src="-f $(NETLIST_ST_DIR)/nl/design.f"; fi; \
-	  $(VERILATOR) $(VL_SIM_FLAGS) $$src $(NETLIST_ST_TB) -Mdir $(NETLIST_ST_DIR)/$$v \
+	  else src="-f $(NETLIST_ST_DIR)/$$v/design.f"; fi; \
+	  mkdir -p $(NETLIST_ST_DIR)/$$v; \
+	  $(VERILATOR) $(VL_SIM_FLAGS) $$src $(NETLIST_ST_TB) -Mdir $(NETLIST_ST_DIR)/$$v/obj \
 	    >$(NETLIST_ST_DIR)/$$v.build.log 2>&1 \
 	    || { tail -n 20 $(NETLIST_ST_DIR)/$$v.build.log; \
 	         echo "netlist-selftest: FAILED (build of the $$v simulation)"; exit 1; }; \
-	  $(NETLIST_ST_DIR)/$$v/Vtb_vtm_nl_sx >$(NETLIST_ST_DIR)/$$v.log 2>&1; \
+	  $(NETLIST_ST_DIR)/$$v/obj/Vtb_vtm_nl_sx >$(NETLIST_ST_DIR)/$$v.log 2>&1; \
 	  echo $$? >$(NETLIST_ST_DIR)/$$v.rc; \
 	done
 	@test "$$(cat $(NETLIST_ST_DIR)/rtl.rc)" = 0 && grep -q "^TEST PASSED" $(NETLIST_ST_DIR)/rtl.log \
 	  || { cat $(NETLIST_ST_DIR)/rtl.log; echo "netlist-selftest: FAILED (RTL test)"; exit 1; }
-	@test "$$(cat $(NETLIST_ST_DIR)/nl.rc)" != 0 && grep -q "^TEST FAILED" $(NETLIST_ST_DIR)/nl.log \
-	  && grep -q "^mismatch" $(NETLIST_ST_DIR)/nl.log \
-	  || { cat $(NETLIST_ST_DIR)/nl.log; \
-	       echo "netlist-selftest: FAILED (the netlist test did not see the sign extension)"; exit 1; }
-	@echo "netlist-selftest: RTL test passed, netlist test failed with" \
-	  "$$(grep -c '^mismatch' $(NETLIST_ST_DIR)/nl.log) mismatches (read_slang sign-extends)"
+	@echo "netlist-selftest: RTL test passed"
+	@for v in nl_gates nl_words; do \
+	  test "$$(cat $(NETLIST_ST_DIR)/$$v.rc)" != 0 && grep -q "^TEST FAILED" $(NETLIST_ST_DIR)/$$v.log \
+	    && grep -q "^mismatch" $(NETLIST_ST_DIR)/$$v.log \
+	    || { cat $(NETLIST_ST_DIR)/$$v.log; \
+	         echo "netlist-selftest: FAILED ($$v: the test did not see the sign extension)"; exit 1; }; \
+	  echo "netlist-selftest: $$v netlist test failed as it must, with" \
+	    "$$(grep -c '^mismatch' $(NETLIST_ST_DIR)/$$v.log) mismatches (read_slang sign-extends)"; \
+	done
 	@for y in false true; do \
-	  mkdir -p $(NETLIST_ST_DIR)/$$y && cp $(NETLIST_ST_DIR)/nl/vtm_nl_sx.sv $(NETLIST_ST_DIR)/$$y/; \
+	  mkdir -p $(NETLIST_ST_DIR)/$$y && cp $(NETLIST_ST_DIR)/nl_gates/vtm_nl_sx.sv $(NETLIST_ST_DIR)/$$y/; \
 	  if $(NETLIST_ST_NL) --out $(NETLIST_ST_DIR)/$$y --yosys $$y >$(NETLIST_ST_DIR)/$$y.log 2>&1; \
 	  then echo "netlist-selftest: FAILED (Yosys '$$y': the script passed)"; exit 1; fi; \
 	  test ! -e $(NETLIST_ST_DIR)/$$y/vtm_nl_sx.sv \

@@ -44,12 +44,23 @@ module vtm_lane
 
   if ((K_MAX != NetlistKMax) || (MOD_MAX != NetlistModMax) || (IN_DEPTH != NetlistInDepth))
   begin : gen_param_check
-    $error(
+    // At elaboration (a warning only under -Wno-fatal) and again at time 0, which stops
+    // the run: a test never passes on a netlist of other parameters.
+    $fatal(
+        1,
         "vtm_lane: netlist synthesized for K_MAX %0d, MOD_MAX %0d, IN_DEPTH %0d",
         NetlistKMax,
         int'(NetlistModMax),
         NetlistInDepth
     );
+    initial
+      $fatal(
+          1,
+          "vtm_lane: netlist synthesized for K_MAX %0d, MOD_MAX %0d, IN_DEPTH %0d",
+          NetlistKMax,
+          int'(NetlistModMax),
+          NetlistInDepth
+      );
   end
 
   // Observation points, under their names in the RTL.

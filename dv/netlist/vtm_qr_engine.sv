@@ -33,11 +33,21 @@ module vtm_qr_engine
   localparam vtm_mod_e NetlistModMax = vtm_mod_e'(`VTM_NETLIST_QR_MOD_MAX);
 
   if (MOD_MAX != NetlistModMax) begin : gen_param_check
-    $error(
+    // At elaboration (a warning only under -Wno-fatal) and again at time 0, which stops
+    // the run: a test never passes on a netlist of other parameters.
+    $fatal(
+        1,
         "vtm_qr_engine: netlist synthesized for MOD_MAX %0d, instance asks for %0d",
         int'(NetlistModMax),
         int'(MOD_MAX)
     );
+    initial
+      $fatal(
+          1,
+          "vtm_qr_engine: netlist synthesized for MOD_MAX %0d, instance asks for %0d",
+          int'(NetlistModMax),
+          int'(MOD_MAX)
+      );
   end
 
   vtm_qr_engine_gates u_gates (
