@@ -63,7 +63,8 @@ NETLIST_NL_$(1) := $(NETLIST_BUILD)/$(1)/vtm_qr_engine_gates.sv
 $$(NETLIST_NL_$(1)): $$(call netlist_deps,$(NETLIST_QR_LISTS))
 	@echo "$(4): synthesis of vtm_qr_engine (MOD_MAX $(2)), log $(NETLIST_BUILD)/$(1)/yosys.log"
 	@$$(NETLIST_PY) --top vtm_qr_engine --lists $(NETLIST_QR_LISTS) --out $(NETLIST_BUILD)/$(1) \
-	  --param MOD_MAX=$(2) --level $(NETLIST_QR_LEVEL) $(NETLIST_ABC) --tb-list $(NETLIST_BUILD)/$(1)/design.f \
+	  --param MOD_MAX=$(2) --level $(NETLIST_QR_LEVEL) $(NETLIST_ABC) \
+	  --tb-list $(NETLIST_BUILD)/$(1)/design.f \
 	  --tb-head "-f $(PKG_F)" --tb-head "-f rtl/common/common.f" --tb-pkgs $(NETLIST_QR_F) \
 	  --tb-add dv/netlist/vtm_qr_engine.sv \
 	  || { echo "$(4): FAILED (no netlist)"; exit 1; }
@@ -81,7 +82,8 @@ $(4): $$(NETLIST_NL_$(1))
 	    pass=$$$$((pass + 1)); echo "$(4): $$$$t passed on the netlist ($$$$((t1 - t0)) s)"; \
 	  else \
 	    fail=$$$$((fail + 1)); tail -n 20 $(NETLIST_BUILD)/$(1)/$$$$t.log; \
-	    echo "$(4): $$$$t FAILED on the netlist ($$$$((t1 - t0)) s), log $(NETLIST_BUILD)/$(1)/$$$$t.log"; \
+	    echo "$(4): $$$$t FAILED on the netlist ($$$$((t1 - t0)) s)," \
+	      "log $(NETLIST_BUILD)/$(1)/$$$$t.log"; \
 	  fi; \
 	done; \
 	grep -qs u_vtm_qr_engine_chk $(NETLIST_BUILD)/$(1)/tb/$(5)/*.h \
@@ -90,8 +92,10 @@ $(4): $$(NETLIST_NL_$(1))
 	echo "$(4): $$$$pass passed, $$$$fail failed"; test $$$$fail -eq 0
 endef
 
-$(eval $(call netlist_qr,qr_mod256_$(NETLIST_QR_LEVEL),3,$(NETLIST_QR_TESTS),netlist-qr,qr_mod256))
-$(eval $(call netlist_qr,qr_mod64_$(NETLIST_QR_LEVEL),2,$(NETLIST_QR64_TESTS),netlist-qr-mod64,qr_mod64))
+NETLIST_QR256_DIR = qr_mod256_$(NETLIST_QR_LEVEL)
+NETLIST_QR64_DIR = qr_mod64_$(NETLIST_QR_LEVEL)
+$(eval $(call netlist_qr,$(NETLIST_QR256_DIR),3,$(NETLIST_QR_TESTS),netlist-qr,qr_mod256))
+$(eval $(call netlist_qr,$(NETLIST_QR64_DIR),2,$(NETLIST_QR64_TESTS),netlist-qr-mod64,qr_mod64))
 
 # ----------------------------------------------------------------------------------------------
 # Lane, test-chip set (tb_lane.mk's set tc). The points that tb_lane and vtm_lane_chk observe
@@ -109,16 +113,22 @@ NETLIST_LANE_DEFS := +define+VTM_NETLIST_LANE_K_MAX=4 +define+VTM_NETLIST_LANE_M
   +define+VTM_NETLIST_LANE_IN_DEPTH=1
 
 $(NETLIST_LANE_NL): $(call netlist_deps,$(NETLIST_LANE_LISTS))
-	@echo "netlist-lane: synthesis of vtm_lane ($(NETLIST_LANE_PARAMS)), log $(NETLIST_LANE_DIR)/yosys.log"
+	@echo "netlist-lane: synthesis of vtm_lane ($(NETLIST_LANE_PARAMS))," \
+	  "log $(NETLIST_LANE_DIR)/yosys.log"
 	@$(NETLIST_PY) --top vtm_lane --lists $(NETLIST_LANE_LISTS) --out $(NETLIST_LANE_DIR) \
 	  $(addprefix --param ,$(NETLIST_LANE_PARAMS)) $(addprefix --probe ,$(NETLIST_LANE_PROBES)) \
-	  --level $(NETLIST_LANE_LEVEL) $(NETLIST_ABC) --tb-list $(NETLIST_LANE_DIR)/design.f --tb-pkgs $(NETLIST_LANE_F) \
+	  --level $(NETLIST_LANE_LEVEL) $(NETLIST_ABC) --tb-list $(NETLIST_LANE_DIR)/design.f \
+	  --tb-pkgs $(NETLIST_LANE_F) \
 	  --tb-add dv/netlist/vtm_lane_nl_llr_probe.sv dv/netlist/vtm_lane.sv \
 	  || { echo "netlist-lane: FAILED (no netlist)"; exit 1; }
 
+# tb_lane.mk's simulator build does not depend on the wrappers in dv/netlist: the simulator is
+# deleted here when one of them is newer.
 .PHONY: netlist-lane
 netlist-lane: $(NETLIST_LANE_NL)
 	@test -s $(NETLIST_LANE_DIR)/design.f || { echo "netlist-lane: FAILED (no design list)"; exit 1; }
+	@bin=$(NETLIST_LANE_DIR)/tb/tc/Vtb_lane; test ! -e $$bin \
+	  || test -z "$$(find dv/netlist -name '*.sv' -newer $$bin)" || rm -f $$bin
 	@pass=0; fail=0; for t in $(NETLIST_LANE_TESTS); do \
 	  t0=$$(date +%s); \
 	  $(MAKE) --no-print-directory run-$$t TB_LANE_RTL_F=$(NETLIST_LANE_DIR)/design.f \
@@ -129,7 +139,8 @@ netlist-lane: $(NETLIST_LANE_NL)
 	    pass=$$((pass + 1)); echo "netlist-lane: $$t passed on the netlist ($$((t1 - t0)) s)"; \
 	  else \
 	    fail=$$((fail + 1)); tail -n 20 $(NETLIST_LANE_DIR)/$$t.log; \
-	    echo "netlist-lane: $$t FAILED on the netlist ($$((t1 - t0)) s), log $(NETLIST_LANE_DIR)/$$t.log"; \
+	    echo "netlist-lane: $$t FAILED on the netlist ($$((t1 - t0)) s)," \
+	      "log $(NETLIST_LANE_DIR)/$$t.log"; \
 	  fi; \
 	done; \
 	grep -qs u_vtm_lane_chk $(NETLIST_LANE_DIR)/tb/tc/*.h \
@@ -169,15 +180,18 @@ netlist-selftest:
 	  || { cat $(NETLIST_ST_DIR)/rtl.log; echo "netlist-selftest: FAILED (RTL test)"; exit 1; }
 	@echo "netlist-selftest: RTL test passed"
 	@for v in nl_gates nl_words; do \
-	  test "$$(cat $(NETLIST_ST_DIR)/$$v.rc)" != 0 && grep -q "^TEST FAILED" $(NETLIST_ST_DIR)/$$v.log \
+	  test "$$(cat $(NETLIST_ST_DIR)/$$v.rc)" != 0 \
+	    && grep -q "^TEST FAILED" $(NETLIST_ST_DIR)/$$v.log \
 	    && grep -q "^mismatch" $(NETLIST_ST_DIR)/$$v.log \
 	    || { cat $(NETLIST_ST_DIR)/$$v.log; \
-	         echo "netlist-selftest: FAILED ($$v: the test did not see the sign extension)"; exit 1; }; \
+	         echo "netlist-selftest: FAILED ($$v: the test did not see the sign extension)"; \
+	         exit 1; }; \
 	  echo "netlist-selftest: $$v netlist test failed as it must, with" \
 	    "$$(grep -c '^mismatch' $(NETLIST_ST_DIR)/$$v.log) mismatches (read_slang sign-extends)"; \
 	done
 	@for y in false true; do \
-	  mkdir -p $(NETLIST_ST_DIR)/$$y && cp $(NETLIST_ST_DIR)/nl_gates/vtm_nl_sx.sv $(NETLIST_ST_DIR)/$$y/; \
+	  mkdir -p $(NETLIST_ST_DIR)/$$y; \
+	  cp $(NETLIST_ST_DIR)/nl_gates/vtm_nl_sx.sv $(NETLIST_ST_DIR)/$$y/; \
 	  if $(NETLIST_ST_NL) --out $(NETLIST_ST_DIR)/$$y --yosys $$y >$(NETLIST_ST_DIR)/$$y.log 2>&1; \
 	  then echo "netlist-selftest: FAILED (Yosys '$$y': the script passed)"; exit 1; fi; \
 	  test ! -e $(NETLIST_ST_DIR)/$$y/vtm_nl_sx.sv \
