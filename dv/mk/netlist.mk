@@ -1,6 +1,6 @@
-# Netlist simulation: unit tests run on the Yosys gate-level netlist of the unit instead of its
-# RTL, so that a disagreement between the synthesis front end (read_slang) and the simulator
-# (Verilator) fails a test. Build folder $(NETLIST_BUILD).
+# Netlist simulation: unit tests run on a Yosys netlist of the unit (word-level cells or generic
+# gates) instead of its RTL, so that a disagreement between the synthesis front end (read_slang)
+# and the simulator (Verilator) fails a test. Build folder $(NETLIST_BUILD).
 #   make netlist-qr         vtm_qr_engine at MOD_MAX = MOD_QAM256 (the default): netlist, then
 #                           tb_qr_directed, tb_qr_random, tb_qr_stall, tb_qr_corner, tb_qr_perf,
 #                           tb_qr_reset on it
@@ -12,8 +12,10 @@
 #                           on the netlist
 # dv/scripts/vtm_netlist.py writes the netlist: read_slang with the layout flow's options on the
 # unit's file lists (expanded by syn/flist.sh), the test build's parameters (-G), the rtl/common
-# RAM wrappers as black boxes (their RTL is simulated beside the netlist), synth -flatten to
-# Yosys's generic gates without ABC (NETLIST_ABC=--abc maps with ABC), write_verilog -noattr.
+# RAM wrappers as black boxes (their RTL is simulated beside the netlist), then either synth's
+# coarse passes (word-level cells, the default) or synth -flatten to Yosys's generic gates
+# without ABC (NETLIST_<unit>_LEVEL=gates; NETLIST_ABC=--abc maps with ABC), write_verilog
+# -noattr.
 # The module is renamed <unit>_gates; dv/netlist/<unit>.sv gives it the unit's name, parameters
 # (checked against those of the netlist) and ports, so that the testbench is unchanged. The
 # tests run through the unit's own test rules (tb_qr.mk, tb_lane.mk) with the design list
@@ -23,14 +25,16 @@
 # netlist and are left out. A Yosys error or a missing netlist fails the target, as does a
 # failed test or a port checker that is not in the build.
 # The QR engine's netlist and its simulator are large builds: run make netlist-qr with JOBS=4 in
-# a large-build slot. None of these targets is in make test (CI time).
+# a large-build slot. None of these targets is in make test: the suite is already over its CI
+# time target (the QR run takes about 17 minutes, the lane's about 24).
 NETLIST_BUILD ?= $(BUILD)/netlist
 NETLIST_ABC ?=
 # Netlist level of each unit: gates (generic gates, synth -flatten) or words (word-level cells:
-# synth's coarse passes, no gate mapping). The lane's gate netlist (745,523 generic gates in
-# the test-chip set) is more than Verilator builds here: killed at about 11 GB after 15
-# minutes; its word-level netlist runs.
-NETLIST_QR_LEVEL ?= gates
+# synth's coarse passes, flattened, no gate mapping; doc/synthesis.rst, "Netlist simulation").
+# The lane's gate netlist (745,523 generic gates in the test-chip set) is more than Verilator
+# builds on the shared machine (killed, out of memory, after 15 minutes); the word-level
+# netlists of both units build and run. The QR engine's gate level has not been run.
+NETLIST_QR_LEVEL ?= words
 NETLIST_LANE_LEVEL ?= words
 # Memory cap of a synthesis (kB, ulimit -v): it fails instead of starving the machine.
 NETLIST_VMEM ?= 12000000

@@ -94,7 +94,7 @@ make elab    # Yosys read_slang: no latch, combinational loop, undriven or multi
 make test    # every self-checking test in TESTS, fixed seeds, one summary line
 make formal  # SymbiYosys proofs of the FIFO, round-robin arbiter and credit counter
 make run-<test>   # one test, e.g. make run-tb_qr_perf; doc/testplan.rst lists them
-make netlist-qr   # QR engine tests on its Yosys gate-level netlist (large build, not in make test)
+make netlist-qr   # the six QR engine tests on its Yosys netlist (large build; not in make test)
 make netlist-lane # tb_lane_tc_streams on the lane's Yosys netlist (not in make test)
 ```
 
