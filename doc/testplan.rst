@@ -249,7 +249,7 @@ test's own. The tests run through the unit's own make rules, with the design lis
 the netlist and the checker list cut to the checkers of the unit's ports.
 
 ``netlist-qr``
-   ``vtm_qr_engine`` at MOD_MAX 256-QAM, level ``words``: ``tb_qr_directed``, ``tb_qr_random``, ``tb_qr_stall``,
+   ``vtm_qr_engine`` at MOD_MAX 256-QAM, level ``gates``: ``tb_qr_directed``, ``tb_qr_random``, ``tb_qr_stall``,
    ``tb_qr_corner``, ``tb_qr_perf``, ``tb_qr_reset`` on their seeds. Bound: ``vtm_qr_engine_chk``
    (all three ports) and the handshake checkers of the testbench top. Left out:
    ``vtm_qr_engine_stage_chk`` and ``vtm_qr_engine_bank_chk``, which bind to ``vtm_qr_stage`` and

@@ -12,9 +12,9 @@
 #                           on the netlist
 # dv/scripts/vtm_netlist.py writes the netlist: read_slang with the layout flow's options on the
 # unit's file lists (expanded by syn/flist.sh), the test build's parameters (-G), the rtl/common
-# RAM wrappers as black boxes (their RTL is simulated beside the netlist), then either synth's
-# coarse passes (word-level cells, the default) or synth -flatten to Yosys's generic gates
-# without ABC (NETLIST_<unit>_LEVEL=gates; NETLIST_ABC=--abc maps with ABC), write_verilog
+# RAM wrappers as black boxes (their RTL is simulated beside the netlist), then synth -flatten
+# to Yosys's generic gates without ABC (NETLIST_ABC=--abc maps with ABC) or only synth's coarse
+# passes (word-level cells), as NETLIST_QR_LEVEL and NETLIST_LANE_LEVEL say, write_verilog
 # -noattr.
 # The module is renamed <unit>_gates; dv/netlist/<unit>.sv gives it the unit's name, parameters
 # (checked against those of the netlist) and ports, so that the testbench is unchanged. The
@@ -26,15 +26,15 @@
 # failed test or a port checker that is not in the build.
 # The QR engine's netlist and its simulator are large builds: run make netlist-qr with JOBS=4 in
 # a large-build slot. None of these targets is in make test: the suite is already over its CI
-# time target (the QR run takes about 17 minutes, the lane's about 24).
+# time target (the QR run takes about 24 minutes, the lane's about 24).
 NETLIST_BUILD ?= $(BUILD)/netlist
 NETLIST_ABC ?=
 # Netlist level of each unit: gates (generic gates, synth -flatten) or words (word-level cells:
 # synth's coarse passes, flattened, no gate mapping; doc/synthesis.rst, "Netlist simulation").
-# The lane's gate netlist (745,523 generic gates in the test-chip set) is more than Verilator
-# builds on the shared machine (killed, out of memory, after 15 minutes); the word-level
-# netlists of both units build and run. The QR engine's gate level has not been run.
-NETLIST_QR_LEVEL ?= words
+# The QR engine's gate netlist (265,933 generic gates) builds and runs; the lane's (745,523 in
+# the test-chip set) is more than Verilator builds on the shared machine (killed, out of
+# memory, after 15 minutes), so the lane runs at the word level.
+NETLIST_QR_LEVEL ?= gates
 NETLIST_LANE_LEVEL ?= words
 # Memory cap of a synthesis (kB, ulimit -v): it fails instead of starving the machine.
 NETLIST_VMEM ?= 12000000
