@@ -215,8 +215,8 @@ dist_dbg_no_credit_o -65.9 ps, the record-free register (``dist_jm_rec_free_o[0.
 from flops, the order's ready is the queue's registered ready, and the two debug outputs are
 functions of flops (the order is pushed at dispatch and the tile's vectors reach the distributor
 only after the QR engine or the rotation replay, so the extra cycle costs no throughput).
-``make syn-unit UNIT=vtm_rz_dist`` has not been run on that RTL. The unit has grown from 3,682 cells to
-122,762 (23,810 flops): its QR queues (``vtm_fifo`` of 24 entries of 254 bits per engine), R-word
+``make syn-unit UNIT=vtm_rz_dist`` has not been run on that RTL. The unit has grown from 3,682
+cells to 122,762 (23,810 flops): its QR queues (``vtm_fifo`` of 24 entries of 254 bits per engine), R-word
 queues (6 entries of 512 bits per engine) and replay y queues are flop FIFOs, and its R store
 uses 12 register-file macros.
 
@@ -293,3 +293,53 @@ known. What would make it finish: synthesize each repeated unit once. The two QR
 four lanes are most of the design and have their own synthesis targets (``make syn-qr``,
 ``make syn-unit UNIT=vtm_lane``); ``make synth`` could black-box them in the top (the flow's
 ``SYNTH_BLACKBOXES``) and time the top's netlist linked with one netlist of each. Not done.
+
+Netlist simulation
+------------------
+
+``make netlist-qr``, ``make netlist-qr-mod64`` and ``make netlist-lane`` (``dv/mk/netlist.mk``;
+:doc:`testplan`, "Netlist simulation") run unit tests on a Yosys netlist of the unit, read with
+the layout flow's front end (``syn/flist.sh`` on the unit's file lists, ``read_slang -D
+SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions`` with the test build's parameters),
+so that a construct which ``read_slang`` and Verilator read differently fails a test instead of
+reaching the chip. Two netlist levels (``NETLIST_QR_LEVEL``, ``NETLIST_LANE_LEVEL``):
+``words`` (the lane's default), the front end, ``flatten`` and synth's coarse passes
+(``opt``, ``fsm``, ``wreduce``, ``peepopt``, ``share``, ``memory -nomap``; not ``alumacc``,
+whose cells ``write_verilog`` cannot write as expressions), without the mapping to gates; and
+``gates`` (the engine's default), ``synth -flatten -noabc`` to Yosys's generic gates (no ABC:
+as the flow's ``SYNTH_ARGS``; ABC's restructuring adds run time on the flat unit and nothing that the front end
+decides). A ``words`` netlist keeps every decision of the front end (the extension of each
+operand is explicit in it) but not Yosys's mapping of arithmetic to gates. ``make
+netlist-selftest`` shows the known disagreement on a small module (a bit-select and a
+part-select of a signed typedef'd vector, widened): its test passes on the RTL and reports 16
+mismatches on the netlist, at both levels.
+
+Measured on the shared machine (load about 20 on 8 cores), each run from an empty folder:
+
+- ``make netlist-qr`` (``gates``, MOD_MAX 256-QAM, ``JOBS=4``): 265,933 generic gates, Yosys
+  517 s (988 MB); the Verilator build (model written in about 4 minutes, 1.8 GB; 153 C++
+  files, 370 MB) and ``tb_qr_directed`` 835 s; the other five tests 6 to 35 s each (about nine
+  times the RTL's run time); 1,460 s in all. All six pass on the netlist.
+- ``make netlist-qr NETLIST_QR_LEVEL=words``: 18,605 word-level cells, Yosys
+  437 s (517 MB); the Verilator build and ``tb_qr_directed`` 512 s; ``tb_qr_random``,
+  ``tb_qr_stall``, ``tb_qr_corner``, ``tb_qr_perf``, ``tb_qr_reset`` 4 to 16 s each (about four
+  times the RTL's run time); 1,003 s in all. All six pass on the netlist, with the RTL's figures
+  (4 x 4 latency 175 cycles). ``make netlist-qr-mod64`` has not been run.
+- ``make netlist-lane`` (``words``, test-chip set): 148,272 word-level cells, Yosys 678 s
+  (2.1 GB); the lane testbench's build and ``tb_lane_tc_streams`` (192 vectors, every NT x
+  constellation x K of the set) 752 s, 1,434 s in all: passes on the netlist (and again after
+  the last change of its wrapper: rebuild and run 865 s). The lane's
+  ``gates`` netlist has 745,523 generic gates (Yosys 1,559 s); its Verilator build was killed by
+  the kernel for lack of memory (5.1 GB resident, the machine full) after 922 s, which is why the
+  lane defaults to ``words``. ``-O0``, ``--output-split`` and ``-Os`` were not tried.
+
+Planted bugs, each in a copy of the unit's RTL: the rounding bit of z in the QR output stage
+(``conv_z``) written as ``ZW'(w[QR_Z_SHIFT-1])`` instead of through ``unsigned'``, a select of
+the signed typedef ``vtm_qr_w_t`` that Verilator zero-extends and ``read_slang`` sign-extends:
+``tb_qr_directed`` and ``tb_qr_random`` pass on the RTL of the copy (``make run-<test>`` with
+``TB_QR_RTL_F`` at the copy), and ``make netlist-qr NETLIST_QR_LEVEL=words`` on the copy fails
+(``tb_qr_directed``: 2,490 z values 2 below the model's, the rounding bit added as -1; the copy
+was not run at the ``gates`` level); and in the lane, one of the
+first-child block's two candidate distances (``ne`` in ``vtm_kb_fc``) one too large: ``make
+netlist-lane`` on the copy fails with 289 scoreboard errors. A Yosys failure and a Yosys run
+that writes no netlist fail the netlist script, with no netlist left (``make netlist-selftest``).
