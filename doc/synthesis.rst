@@ -207,18 +207,17 @@ Slow-corner (WC) setup fails in one unit, ``vtm_rz_dist``: six endpoints, all fe
 field of the tile order input (``jm_dist_order_i``), whose net has a fanout of 27 (123 fF) behind
 the port's BUFx2 driver before placement buffers it (396.5 ps on the input net alone): the order
 selects the engine's 254-bit queue heads in the cycle it arrives, and the order's ready and two
-debug outputs are combinational functions of it (port-to-port paths, 800 ps with the port
-budgets). Worst endpoints: jm_dist_order_ready_o -78.0 ps, dist_dbg_no_slot_o -68.0 ps,
-dist_dbg_no_credit_o -65.9 ps, the record-free register (``dist_jm_rec_free_o[0..2]``) -33.6 to
--17.1 ps. Changed in the RTL since (after this run): the tile order now passes a two-entry
-``vtm_fifo`` at the distributor's input, so the engine and kind that select the queue heads come
-from flops, the order's ready is the queue's registered ready, and the two debug outputs are
-functions of flops (the order is pushed at dispatch and the tile's vectors reach the distributor
-only after the QR engine or the rotation replay, so the extra cycle costs no throughput).
-``make syn-unit UNIT=vtm_rz_dist`` has not been run on that RTL. The unit has grown from 3,682
-cells to 122,762 (23,810 flops): its QR queues (``vtm_fifo`` of 24 entries of 254 bits per engine), R-word
-queues (6 entries of 512 bits per engine) and replay y queues are flop FIFOs, and its R store
-uses 12 register-file macros.
+debug outputs are combinational functions of it (port-to-port paths, 800 ps with the port budgets).
+Worst endpoints: jm_dist_order_ready_o -78.0 ps, dist_dbg_no_slot_o -68.0 ps, dist_dbg_no_credit_o
+-65.9 ps, the record-free register (``dist_jm_rec_free_o[0..2]``) -33.6 to -17.1 ps. Changed in the
+RTL since (after this run): the tile order now passes a two-entry ``vtm_fifo`` at the distributor's
+input, so the engine and kind that select the queue heads come from flops, the order's ready is the
+queue's registered ready, and the two debug outputs are functions of flops (the order is pushed at
+dispatch and the tile's vectors reach the distributor only after the QR engine or the rotation
+replay, so the extra cycle costs no throughput). ``make syn-unit UNIT=vtm_rz_dist`` has not been run
+on that RTL. The unit has grown from 3,682 cells to 122,762 (23,810 flops): its QR queues
+(``vtm_fifo`` of 24 entries of 254 bits per engine), R-word queues (6 entries of 512 bits per
+engine) and replay y queues are flop FIFOs, and its R store uses 12 register-file macros.
 
 Every other unit meets setup at 2 ns at both corners before placement. Hold is reported but not
 checked before the clock tree (only ``make pnr`` checks it); the fast-corner hold figures of the
@@ -298,21 +297,20 @@ Netlist simulation
 ------------------
 
 ``make netlist-qr``, ``make netlist-qr-mod64`` and ``make netlist-lane`` (``dv/mk/netlist.mk``;
-:doc:`testplan`, "Netlist simulation") run unit tests on a Yosys netlist of the unit, read with
-the layout flow's front end (``syn/flist.sh`` on the unit's file lists, ``read_slang -D
-SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions`` with the test build's parameters),
-so that a construct which ``read_slang`` and Verilator read differently fails a test instead of
-reaching the chip. Two netlist levels (``NETLIST_QR_LEVEL``, ``NETLIST_LANE_LEVEL``):
-``words`` (the lane's default), the front end, ``flatten`` and synth's coarse passes
-(``opt``, ``fsm``, ``wreduce``, ``peepopt``, ``share``, ``memory -nomap``; not ``alumacc``,
-whose cells ``write_verilog`` cannot write as expressions), without the mapping to gates; and
-``gates`` (the engine's default), ``synth -flatten -noabc`` to Yosys's generic gates (no ABC:
-as the flow's ``SYNTH_ARGS``; ABC's restructuring adds run time on the flat unit and nothing that the front end
-decides). A ``words`` netlist keeps every decision of the front end (the extension of each
-operand is explicit in it) but not Yosys's mapping of arithmetic to gates. ``make
-netlist-selftest`` shows the known disagreement on a small module (a bit-select and a
-part-select of a signed typedef'd vector, widened): its test passes on the RTL and reports 16
-mismatches on the netlist, at both levels.
+:doc:`testplan`, "Netlist simulation") run unit tests on a Yosys netlist of the unit, read with the
+layout flow's front end (``syn/flist.sh`` on the unit's file lists, ``read_slang -D SYNTHESIS
+--keep-hierarchy --compat=vcs --ignore-assertions`` with the test build's parameters), so that a
+construct which ``read_slang`` and Verilator read differently fails a test instead of reaching the
+chip. Two netlist levels (``NETLIST_QR_LEVEL``, ``NETLIST_LANE_LEVEL``): ``words`` (the lane's
+default), the front end, ``flatten`` and synth's coarse passes (``opt``, ``fsm``, ``wreduce``,
+``peepopt``, ``share``, ``memory -nomap``; not ``alumacc``, whose cells ``write_verilog`` cannot
+write as expressions), without the mapping to gates; and ``gates`` (the engine's default), ``synth
+-flatten -noabc`` to Yosys's generic gates (no ABC: as the flow's ``SYNTH_ARGS``; ABC's
+restructuring adds run time on the flat unit and nothing that the front end decides). A ``words``
+netlist keeps every decision of the front end (the extension of each operand is explicit in it) but
+not Yosys's mapping of arithmetic to gates. ``make netlist-selftest`` shows the known disagreement
+on a small module (a bit-select and a part-select of a signed typedef'd vector, widened): its test
+passes on the RTL and reports 16 mismatches on the netlist, at both levels.
 
 Measured on the shared machine (load about 20 on 8 cores), each run from an empty folder:
 
