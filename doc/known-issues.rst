@@ -179,10 +179,24 @@ Targets not met and checks not run
   other builds had used up (:doc:`units/vtm_lane`, section "Synthesis of the whole lane"); a
   second run with the test-chip lane parameters found no free large-build slot in time and was
   not made.
-- ``make syn-unit`` figures of ``doc/synthesis.rst`` predate the last changes of the job manager
-  and the write DMA; the DP unit and the whole lane were not synthesized.
-- ``make synth`` (macro-cell top) and ``make pnr`` (test-chip top through the layout flow) have
-  not been run; the gate-level simulation of a synthesized netlist has not been run.
+- Unit synthesis (``make syn-unit``, :doc:`synthesis`, "Results"): the job manager, write DMA,
+  tile buffer, distributor, rotation replay, debug unit, register file and APB crossing were
+  synthesized again on the RTL of the start of this release's work; the read DMA and the output
+  reorder rows are earlier figures. ``vtm_rz_dist`` failed at the slow corner (-78.0 ps, a
+  port-to-port path from its tile-order input); the RTL is changed (a two-entry order queue)
+  but not synthesized again. The RTL of the QR engine, the distributor, the job manager's
+  dispatcher and the debug unit changed after those runs. The DP unit alone was not
+  synthesized.
+- ``make synth`` (macro-cell top): run three times, never finished. The third run (hierarchical
+  synthesis, 14 GB cap, peak 1.8 GB) was still in Yosys's coarse synthesis after 107 minutes on
+  the shared machine and was stopped; no cell count, RAM macro count or top-level path exists.
+  ``make pnr`` (test-chip top through the layout flow) has not been run. The APB crossing's
+  bounded constraints (``syn/vtm.sdc``) were checked on ``vtm_apb_cdc``'s netlist only.
+- Gate-level simulation: ``make netlist-qr`` (the QR unit tests on a Yosys gate netlist of the
+  engine) and ``make netlist-lane`` (one lane test on a word-level netlist of the test-chip lane)
+  pass (:doc:`synthesis`, "Netlist simulation"); the lane's gate netlist does not build in
+  Verilator within the machine's memory, ``make netlist-qr-mod64`` has not been run, and none of
+  these targets is part of ``make test``.
 - The detection lane is not verilated as a hierarchical block (Verilator ``hier_block`` on
   ``vtm_lane``) in the top-level testbench: Verilator 5.052 verilates a hierarchical block
   with ``--lib-create`` and every source file of the build, keeps the testbench packages in that
