@@ -72,9 +72,11 @@ and passes a toggle request to the core domain through a two-flop synchroniser
 (``vtm_cdc_handshake``). The core-domain register file answers in one cycle; the response (read
 data, PSLVERR) returns by the same mechanism. PREADY is low until the response has arrived, so
 every access has wait states; a register access takes about 10 core cycles plus a few APB
-cycles. One transfer is in flight at a time. ``syn/vtm.sdc`` declares the two clocks
-asynchronous clock groups, so no path between the domains is timed; this relies on the payload
-being held stable while the toggles pass their two-flop synchronisers (:doc:`synthesis`).
+cycles. One transfer is in flight at a time. ``syn/vtm.sdc`` bounds the crossing's toggle and
+held-payload paths at one core clock period of data-path delay with no hold check, and declares
+every other path between the domains false; this relies on the payload being held stable while
+the toggles pass their two-flop synchronisers (:doc:`synthesis`, "Constraints"). An integrator's
+SDC needs the same bound on these paths.
 
 Interrupts
 ----------
