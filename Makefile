@@ -14,24 +14,40 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-# Shared compile flags for Verilator simulations (no -march=native anywhere).
-VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -CFLAGS -O1 -CFLAGS -std=c++17
+# Shared compile flags for Verilator simulations (no -march=native anywhere). The C++ optimisation
+# is set per file class through the variables of Verilator's makefile: the code that runs every
+# cycle (OPT_FAST) and Verilator's run-time library (OPT_GLOBAL) at -O1; the code that runs once
+# (OPT_SLOW: constructors, the random initial state, the settle at time 0) at -O0, which
+# compiles in about 40 % of the -O1 time. -Og for the per-cycle code compiled a lane testbench
+# 25 % faster but ran its tests 27 to 30 % slower; -Os took twice the -O1 time.
+VL_OPT_FAST ?= -O1
+VL_OPT_SLOW ?= -O0
+VL_OPT_GLOBAL ?= -O1
+VL_SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -CFLAGS -std=c++17 \
+  -MAKEFLAGS OPT_FAST=$(VL_OPT_FAST) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) \
+  -MAKEFLAGS OPT_GLOBAL=$(VL_OPT_GLOBAL)
 
 PKG_F := rtl/pkg/pkg.f
 
 # Filled by the fragments.
 TESTS :=
 # make test first builds the simulators that several tests share (TEST_BUILDS: the top level in
-# both configurations, the lane testbench in both parameter sets; each fragment adds its own),
-# TEST_BUILD_PAR of them at a time, each with its own compile jobs, then runs the suite. Each
-# simulator is built once: the tests' own build steps find it up to date. Without this stage the
-# suite's workers would all wait on the lock of the first build while the others had not started.
-# TEST_BUILD_JOBS: compile jobs of each top-level build in that stage (half of JOBS: the two
-# configurations build side by side; the lane builds use two each).
+# both configurations, the lane, tile-buffer, QR-engine and replay testbenches in each of their
+# parameter sets; each fragment adds its own), TEST_BUILD_PAR of them at a time (at most JOBS),
+# in the order listed (the macro-cell top, the longest, first), each with its own compile jobs,
+# then runs the suite. Each simulator is built once: the tests' own build steps find it up to
+# date. Without this stage the suite's workers would wait on the lock of a build that another
+# test had started, and a core would stay idle meanwhile.
+# The macro-cell top build gets all of JOBS; TEST_BUILD_JOBS, half of JOBS, is the test chip's.
 TEST_BUILDS :=
-TEST_BUILD_PAR ?= 4
+TEST_BUILD_PAR ?= $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 TEST_BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+# The suite starts these first, in this order (the longest runs, CPU seconds measured alone;
+# then the rest in TESTS order), so that no long test starts last.
+SUITE_FIRST := top_dbg_trace top_replay_store_full top_errors top_latency top_random_jobs \
+  top_dbg_capture top_replay_random top_dbg_cost top_dbg_step top_unaligned top_replay_rd_err \
+  top_dbg_counters top_backpressure top_throughput top_ring_drain top_ring_wrr tb_lane_interval
 LINT_TOPS :=
 ELAB_TOPS :=
 RTL_F := rtl/vtm.f
@@ -133,11 +149,12 @@ elab-selftest:
 test:
 	@test -n "$(TESTS)" || { echo "test: no tests defined"; exit 1; }
 	@t0=$$(date +%s); $(if $(strip $(TEST_BUILDS)),$(MAKE) --no-print-directory \
-	  -j $(TEST_BUILD_PAR) DV_TOP_JOBS=$(TEST_BUILD_JOBS) $(TEST_BUILDS),true) \
+	  -j $(TEST_BUILD_PAR) DV_TOP_JOBS_macro=$(JOBS) DV_TOP_JOBS_testchip=$(TEST_BUILD_JOBS) \
+	  $(TEST_BUILDS),true) \
 	  || { echo "test: a shared simulator build failed"; echo "0 passed, 1 failed"; exit 1; }; \
 	  echo "test: shared simulators built in $$(( $$(date +%s) - t0 )) s"
 	@$(PYTHON) dv/scripts/run_suite.py --jobs $(JOBS) --build $(BUILD) \
-	  --known dv/known_failures.txt $(TESTS)
+	  --known dv/known_failures.txt --first "$(SUITE_FIRST)" $(TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -12,8 +12,9 @@ COMMON_CELLS := vtm_sync_2ff vtm_rst_sync vtm_clk_gate vtm_ram_1p vtm_ram_1r1w v
 # The cell testbenches are compiled with -Os instead of the suite's -O1: measured on three of them
 # (common_fifo_d5, common_cdc_slow_dst, common_wrr_arb_n4, machine shared, load about 5) build
 # and run took 16 to 18 s instead of 21 s, the runs 0.03 to 0.05 s either way; -O0 built in 15 to
-# 16 s but ran 5 to 9 times slower.
-COMMON_VL_FLAGS := $(VL_SIM_FLAGS) -CFLAGS -Os
+# 16 s but ran 5 to 9 times slower. Verilator's run-time library, most of such a build (12.6 of
+# 20 CPU seconds for common_fifo_d1), is compiled at -O0: 12.6 CPU seconds instead of 18.3 at -Os.
+COMMON_VL_FLAGS = $(VL_SIM_FLAGS) -MAKEFLAGS OPT_FAST=-Os -MAKEFLAGS OPT_GLOBAL=-O0
 
 LINT_TOPS += $(COMMON_CELLS)
 ELAB_TOPS += $(COMMON_CELLS)

@@ -27,11 +27,18 @@ DV_TOP_UNIT_CHK := $(foreach u,$(DV_TOP_CHK_UNITS),$(if $(filter %/$(u).sv,$(DV_
   $(sort $(wildcard dv/checkers/$(u)_*.sv))))
 DV_TOP_DEPS := $(filter-out %.py,$(wildcard dv/tb/* dv/tests/top/* dv/checkers/*.sv dv/common/*.sv \
   dv/common/*.f dv/model/*.cpp dv/model/*.h rtl/*.f rtl/*/*.f rtl/*/*.sv)) $(DV_TOP_RTL_F)
-# Compile jobs of one top-level build (make test's shared-build stage halves it, two such
-# builds running side by side).
+# Compile jobs of one top-level build, per configuration (make test's shared-build stage gives
+# the macro cell, the longest build, all of JOBS and the test chip half of it). The generated C++
+# is compiled in DV_TOP_GROUPS groups of files whatever the number of jobs: fewer groups cost
+# less compile time in all, but one group is the smallest piece a job can take (with the
+# default, one group per job, a two-core build of the macro cell would put its 150 MB of
+# per-cycle code in one file).
 DV_TOP_JOBS ?= $(JOBS)
+DV_TOP_JOBS_macro ?= $(DV_TOP_JOBS)
+DV_TOP_JOBS_testchip ?= $(DV_TOP_JOBS)
+DV_TOP_GROUPS ?= 8
 DV_TOP_VFLAGS = $(VL_SIM_FLAGS) --timescale 1ns/1ps --coverage-user -Wno-TIMESCALEMOD \
-  -j $(DV_TOP_JOBS) \
+  --output-groups $(DV_TOP_GROUPS) \
   -CFLAGS -I$(abspath dv/model) --top-module vtm_top_tb
 DV_TOP_CFG_macro :=
 DV_TOP_CFG_testchip := +define+VTM_TB_TESTCHIP
@@ -41,13 +48,14 @@ define dv_top_build
 $(DV_TOP_BUILD)/$(1)/Vvtm_top_tb: $(DV_TOP_DEPS)
 	@mkdir -p $(DV_TOP_BUILD)/$(1)
 	@echo "dv-top: building the $(1) configuration ($(DV_TOP_RTL_F) $(DV_TOP_TOP_F))"
-	@t0=$$$$(date +%s); $(VERILATOR) $(DV_TOP_VFLAGS) $(DV_TOP_CFG_$(1)) $(DV_TOP_REPLAY) \
+	@t0=$$$$(date +%s); $(VERILATOR) $(DV_TOP_VFLAGS) -j $(DV_TOP_JOBS_$(1)) $(DV_TOP_CFG_$(1)) \
+	  $(DV_TOP_REPLAY) \
 	  -f $(DV_TOP_RTL_F) \
 	  $(DV_TOP_TOP_F) -f dv/common/common_chk.f $(DV_TOP_UNIT_CHK) -f $(DV_TOP_TB_F) \
 	  $(abspath $(DV_TOP_MODEL)) -Mdir $(DV_TOP_BUILD)/$(1) -o Vvtm_top_tb \
 	  >$(DV_TOP_BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(DV_TOP_BUILD)/$(1)/build.log; rm -f $$@; exit 1; }; \
-	  echo "dv-top: $(1) configuration built in $$$$(( $$$$(date +%s) - t0 )) s (-j $(DV_TOP_JOBS))" \
+	  echo "dv-top: $(1) configuration built in $$$$(( $$$$(date +%s) - t0 )) s (-j $(DV_TOP_JOBS_$(1)))" \
 	  | tee -a $(DV_TOP_BUILD)/$(1)/build.log
 endef
 

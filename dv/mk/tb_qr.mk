@@ -22,6 +22,18 @@ TB_TILEBUF_CHK := $(sort $(wildcard dv/checkers/vtm_tile_buf_*.sv))
 TB_QR_ENGINE_CHK := $(sort $(wildcard dv/checkers/vtm_qr_engine_*.sv))
 TB_QR_MODEL_SRC := $(CURDIR)/dv/model/vtm_model_qr.cpp
 
+# tb_qr_bin: $(1) build name, $(2) Verilator sources and options. Target tb-qr-build-$(1) runs
+# Verilator under the build's lock (make test's shared-build stage builds it before the suite;
+# each test runs it again, which Verilator finds up to date when nothing changed).
+define tb_qr_bin
+.PHONY: tb-qr-build-$(1)
+tb-qr-build-$(1):
+	@mkdir -p $(TB_QR_BUILD)/$(1)
+	@flock $(TB_QR_BUILD)/$(1).lock $(VERILATOR) $(VL_SIM_FLAGS) $(TB_QR_VL_FLAGS) $(2) \
+	  -Mdir $(TB_QR_BUILD)/$(1) -o V$(1) >$(TB_QR_BUILD)/$(1)/build.log 2>&1 \
+	  || { tail -n 60 $(TB_QR_BUILD)/$(1)/build.log; echo "build of $(1) failed"; exit 1; }
+endef
+
 # tb_qr_sim: $(1) test name (also the test the binary runs, +TEST=), $(2) build name, $(3)
 # Verilator sources and options, $(4) unit under test (for the messages), $(5) seed, $(6) the
 # unit's bound checker files (a test without them fails: the checkers are part of the test).
@@ -33,12 +45,9 @@ define tb_qr_sim
 run-$(1):
 	@test -n "$(strip $(6))" || { echo "$(1): no bound checker of $(4) found"; \
 	  echo "TEST FAILED (checker missing)"; exit 1; }
-	@mkdir -p $(TB_QR_BUILD)/$(2)
 	@echo "build $(2) for $(1): $(3)"
-	@flock $(TB_QR_BUILD)/$(2).lock $(VERILATOR) $(VL_SIM_FLAGS) $(TB_QR_VL_FLAGS) $(3) \
-	  -Mdir $(TB_QR_BUILD)/$(2) -o V$(2) >$(TB_QR_BUILD)/$(2)/build.log 2>&1 \
-	  || { tail -n 60 $(TB_QR_BUILD)/$(2)/build.log; echo "$(1): build of $(4) failed"; \
-	       echo "TEST FAILED (build)"; exit 1; }
+	@$(MAKE) --no-print-directory tb-qr-build-$(2) \
+	  || { echo "$(1): build of $(4) failed"; echo "TEST FAILED (build)"; exit 1; }
 	@$(TB_QR_BUILD)/$(2)/V$(2) +TEST=$(1) +SEED=$(5) +verilator+rand+reset+2 \
 	  +verilator+seed+$(5) || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
@@ -60,6 +69,9 @@ TB_TB64 := $(TB_TILEBUF_SRC) -GAXI_DW=64 -GSLOTS=$(TB_TB_SLOTS_TC)
 TB_TBB128 := tilebuf_dw128_s$(TB_TB_SLOTS_MACRO)
 TB_TBB64 := tilebuf_dw64_s$(TB_TB_SLOTS_TC)
 
+$(eval $(call tb_qr_bin,$(TB_TBB128),$(TB_TB128)))
+$(eval $(call tb_qr_bin,$(TB_TBB64),$(TB_TB64)))
+TEST_BUILDS += tb-qr-build-$(TB_TBB128) tb-qr-build-$(TB_TBB64)
 $(eval $(call tb_qr_sim,tb_tilebuf,$(TB_TBB128),$(TB_TB128),vtm_tile_buf,101,$(TB_TBC)))
 $(eval $(call tb_qr_sim,tb_tilebuf_perf,$(TB_TBB128),$(TB_TB128),vtm_tile_buf,102,$(TB_TBC)))
 $(eval $(call tb_qr_sim,tb_tilebuf_reset,$(TB_TBB128),$(TB_TB128),vtm_tile_buf,105,$(TB_TBC)))
@@ -76,6 +88,9 @@ TB_QR_SRC := -f $(TB_QR_RTL_F) -f $(TB_QR_CHK_F) $(TB_QR_ENGINE_CHK) -f dv/tests
 # Test-chip configuration of the engine: MOD_MAX = MOD_QAM64 (vtm_mod_e value 2).
 TB_QR_SRC64 := $(TB_QR_SRC) -GMOD_MAX=2
 
+$(eval $(call tb_qr_bin,qr_mod256,$(TB_QR_SRC)))
+$(eval $(call tb_qr_bin,qr_mod64,$(TB_QR_SRC64)))
+TEST_BUILDS += tb-qr-build-qr_mod256 tb-qr-build-qr_mod64
 $(eval $(call tb_qr_sim,tb_qr_directed,qr_mod256,$(TB_QR_SRC),vtm_qr_engine,201,$(TB_QRC)))
 $(eval $(call tb_qr_sim,tb_qr_random,qr_mod256,$(TB_QR_SRC),vtm_qr_engine,202,$(TB_QRC)))
 $(eval $(call tb_qr_sim,tb_qr_stall,qr_mod256,$(TB_QR_SRC),vtm_qr_engine,203,$(TB_QRC)))

@@ -16,6 +16,19 @@ TB_REPLAY_VL_FLAGS = -j 2 $(TB_REPLAY_VL_EXTRA)
 TB_REPLAY_CHK := $(sort $(wildcard dv/checkers/vtm_rot_replay_*.sv))
 TB_REPLAY_MODEL_SRC := $(CURDIR)/dv/model/vtm_model_qr.cpp
 
+# tb_replay_bin: $(1) build name, $(2) Verilator sources and options. Target
+# tb-replay-build-$(1) runs Verilator under the build's lock (make test's shared-build stage
+# builds it before the suite; each test runs it again, which Verilator finds up to date when
+# nothing changed).
+define tb_replay_bin
+.PHONY: tb-replay-build-$(1)
+tb-replay-build-$(1):
+	@mkdir -p $(TB_REPLAY_BUILD)/$(1)
+	@flock $(TB_REPLAY_BUILD)/$(1).lock $(VERILATOR) $(VL_SIM_FLAGS) $(TB_REPLAY_VL_FLAGS) $(2) \
+	  -Mdir $(TB_REPLAY_BUILD)/$(1) -o V$(1) >$(TB_REPLAY_BUILD)/$(1)/build.log 2>&1 \
+	  || { tail -n 60 $(TB_REPLAY_BUILD)/$(1)/build.log; echo "build of $(1) failed"; exit 1; }
+endef
+
 # tb_replay_sim: $(1) test name (also the test the binary runs, +TEST=), $(2) build name, $(3)
 # Verilator sources and options, $(4) seed. The build log stays in the build folder; a failed
 # build prints it. The simulator's own exit status counts: an assertion that stops the run
@@ -25,12 +38,9 @@ define tb_replay_sim
 run-$(1):
 	@test -n "$(strip $(TB_REPLAY_CHK))" || { echo "$(1): no bound checker of vtm_rot_replay"; \
 	  echo "TEST FAILED (checker missing)"; exit 1; }
-	@mkdir -p $(TB_REPLAY_BUILD)/$(2)
 	@echo "build $(2) for $(1): $(3)"
-	@flock $(TB_REPLAY_BUILD)/$(2).lock $(VERILATOR) $(VL_SIM_FLAGS) $(TB_REPLAY_VL_FLAGS) $(3) \
-	  -Mdir $(TB_REPLAY_BUILD)/$(2) -o V$(2) >$(TB_REPLAY_BUILD)/$(2)/build.log 2>&1 \
-	  || { tail -n 60 $(TB_REPLAY_BUILD)/$(2)/build.log; echo "$(1): build failed"; \
-	       echo "TEST FAILED (build)"; exit 1; }
+	@$(MAKE) --no-print-directory tb-replay-build-$(2) \
+	  || { echo "$(1): build failed"; echo "TEST FAILED (build)"; exit 1; }
 	@$(TB_REPLAY_BUILD)/$(2)/V$(2) +TEST=$(1) +SEED=$(4) +verilator+rand+reset+2 \
 	  +verilator+seed+$(4) || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
@@ -40,6 +50,10 @@ TB_REPLAY_SRC := -f $(TB_REPLAY_RTL_F) -f dv/common/common_chk.f $(TB_REPLAY_CHK
   -CFLAGS -I$(CURDIR)/dv/model
 TB_REPLAY_SRC8 := $(TB_REPLAY_SRC) -GREC_DEPTH=8
 TB_REPLAY_SRC4 := $(TB_REPLAY_SRC) -GREC_DEPTH=4
+
+$(eval $(call tb_replay_bin,replay_rd8,$(TB_REPLAY_SRC8)))
+$(eval $(call tb_replay_bin,replay_rd4,$(TB_REPLAY_SRC4)))
+TEST_BUILDS += tb-replay-build-replay_rd8 tb-replay-build-replay_rd4
 
 # Test names and fixed seeds (REC_DEPTH 8, then 4).
 TB_REPLAY_TESTS := directed:301:311 random:302:312 late:303:313 gen:304:314 stall:305:315 \

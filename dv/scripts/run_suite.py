@@ -53,12 +53,19 @@ def main():
     ap.add_argument("--build", default="build")
     ap.add_argument("--known", default="dv/known_failures.txt")
     ap.add_argument("--timeout", type=int, default=3600)
+    ap.add_argument("--first", default="",
+                    help="tests (of those named) to start first, in this order")
     ap.add_argument("tests", nargs="+")
     args = ap.parse_args()
     known = load_known(args.known)
     results = []
+    # The pool starts the tests in the order submitted: the --first ones, then the others in
+    # the order named. Each test named runs once.
+    named = list(dict.fromkeys(args.tests))
+    first = [t for t in dict.fromkeys(args.first.split()) if t in named]
+    order = first + [t for t in named if t not in first]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futs = [pool.submit(run_one, t, args.build, args.timeout) for t in args.tests]
+        futs = [pool.submit(run_one, t, args.build, args.timeout) for t in order]
         for fut in concurrent.futures.as_completed(futs):
             name, passed, rc, secs, log = fut.result()
             if passed:

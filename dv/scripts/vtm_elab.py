@@ -1,12 +1,20 @@
 #!/usr/bin/env python3
 """Hierarchical elaboration check of one top (Yosys with read_slang), without flattening it.
 
-Step 1, every module once: read_slang --keep-hierarchy elaborates each module (one per
-parameter set, so the four lanes of the macro-cell top are one module), then hierarchy -check,
-proc and opt_clean, and in every module: no latch cell ($dlatch, $adlatch, $dlatchsr, $sr) and
-`check -assert -noinit` (combinational loop inside the module, a wire with two or more drivers,
-a used wire with no driver; a wire of a module that two submodule outputs, or a submodule output
-and the module's own logic, drive is a conflict there). The design is written as RTLIL.
+Step 0, read: read_slang --keep-hierarchy elaborates the design with one module per instance
+(read_slang names each after its instance path), and the design is written as RTLIL. Instances
+whose modules are identical are then merged: from the leaves up, two modules are one when their
+RTLIL is the same text after the numbers in Yosys-generated names ($...) are renumbered in order
+of first use and each submodule type is replaced by its merged module. Such modules differ only in
+the names of generated wires and cells, so every check below finds in one of them exactly what it
+finds in the other; the four lanes of the macro-cell top, for example, are checked once. The
+merged design is written as RTLIL, with the number of modules before and after.
+
+Step 1, every merged module once: hierarchy -check, proc and opt_clean, and in every module: no
+latch cell ($dlatch, $adlatch, $dlatchsr, $sr) and `check -assert -noinit` (combinational loop
+inside the module, a wire with two or more drivers, a used wire with no driver; a wire of a
+module that two submodule outputs, or a submodule output and the module's own logic, drive is a
+conflict there). The design is written as RTLIL.
 
 Step 2, combinational loops through module boundaries: from the leaves to the top, each module
 is reduced to its port-to-port combinational skeleton, and each parent is checked with its
@@ -23,6 +31,7 @@ The top is checked last, with the whole design's skeleton flattened into it.
 A failed step, a missing tool, an unreadable report or a Yosys error fails (exit 1).
 """
 import argparse
+import hashlib
 import os
 import re
 import subprocess
@@ -86,9 +95,93 @@ def bottom_up(subs, top):
     return order
 
 
+def read_rtlil_modules(path):
+    """RTLIL file -> (lines outside modules, {module: (attribute lines, body lines)})."""
+    outside = []
+    mods = {}
+    pending = []
+    cur = None
+    body = []
+    with open(path, encoding="utf-8") as f:
+        for line in f:
+            if cur is None:
+                if line.startswith("module "):
+                    cur = line.split()[1]
+                    body = []
+                    hdr, pending = pending, []
+                elif line.startswith("attribute "):
+                    pending.append(line)
+                else:
+                    outside.extend(pending)
+                    pending = []
+                    outside.append(line)
+            elif line == "end\n":
+                mods[cur] = (hdr, body)
+                cur = None
+            else:
+                body.append(line)
+    if cur is not None or pending:
+        raise ValueError("unterminated module or stray attribute in %s" % path)
+    return outside, mods
+
+
+CELL_RE = re.compile(r"^(\s*cell )(\S+)( .*\n)$")
+AUTO_NUM_RE = re.compile(r"\$(\d+)")
+
+
+def merge_identical(src, dst, top):
+    """Write to dst the design of src with identical modules merged; returns (before, after)."""
+    outside, mods = read_rtlil_modules(src)
+    top = "\\" + top
+    if top not in mods:
+        raise ValueError("top %s not in %s" % (top, src))
+    kids = {}
+    for mod, (_, body) in mods.items():
+        kids[mod] = sorted({m.group(2) for m in map(CELL_RE.match, body)
+                            if m and m.group(2) in mods})
+    order = bottom_up(kids, top)
+    merged = {}  # module -> the module that stands for it
+    first = {}  # normalized text -> that module
+    for mod in order:
+        hdr, body = mods[mod]
+        numbers = {}
+
+        def renumber(m):
+            return "$%d" % numbers.setdefault(m.group(1), len(numbers))
+
+        text = []
+        for line in body:
+            m = CELL_RE.match(line)
+            if m and m.group(2) in mods:
+                line = m.group(1) + merged[m.group(2)] + m.group(3)
+            text.append(AUTO_NUM_RE.sub(renumber, line))
+        if mod == top:
+            key = "top"
+        else:
+            key = hashlib.sha256("".join(hdr + text).encode()).hexdigest()
+        merged[mod] = first.setdefault(key, mod)
+    keep = [mod for mod in order if merged[mod] == mod]
+    with open(dst, "w", encoding="utf-8") as f:
+        f.writelines(outside)
+        for mod in keep:
+            hdr, body = mods[mod]
+            f.writelines(hdr)
+            f.write("module %s\n" % mod)
+            for line in body:
+                m = CELL_RE.match(line)
+                if m and m.group(2) in mods:
+                    line = m.group(1) + merged[m.group(2)] + m.group(3)
+                f.write(line)
+            f.write("end\n")
+    return len(order), len(keep)
+
+
 # Self-test designs: a leaf inverts its input i to o (combinational) and registers j to q; the
-# parent passes its input a to both; the top closes a loop from the mid output y (through two
-# levels of hierarchy) or, without a loop, from the registered output z.
+# parent passes its input a to both; the top has two parents, u_mid0 fed from the registered
+# output z of u_mid1, and u_mid1 fed from its own output y (a loop through two levels of
+# hierarchy) or, without a loop, from its own z. The two parents and their leaves are identical
+# modules, merged in step 0 (the self-test checks that they were), so the loop runs through a
+# module that stands for both instances.
 SELFTEST = """module vtm_elab_leaf (input logic clk, input logic i, input logic j, output logic o,
   output logic q);
   logic r;
@@ -100,28 +193,36 @@ module vtm_elab_mid (input logic clk, input logic a, output logic y, output logi
   vtm_elab_leaf u_leaf (.clk(clk), .i(a), .j(a), .o(y), .q(z));
 endmodule
 module vtm_elab_top (input logic clk, output logic out);
-  logic y;
-  logic z;
-  vtm_elab_mid u_mid (.clk(clk), .a(%s), .y(y), .z(z));
-  assign out = y ^ z;
+  logic y0;
+  logic z0;
+  logic y1;
+  logic z1;
+  vtm_elab_mid u_mid0 (.clk(clk), .a(z1), .y(y0), .z(z0));
+  vtm_elab_mid u_mid1 (.clk(clk), .a(%s), .y(y1), .z(z1));
+  assign out = y0 ^ z0 ^ y1;
 endmodule
 """
 
 
 def selftest(out):
-    """The loop design must fail in step 2 with a loop found; the other must pass."""
+    """The loop design must fail in step 2 with a loop found; the other must pass; in both the
+    five instance modules (top, two parents, two leaves) must be merged into three."""
     os.makedirs(out, exist_ok=True)
     ok = True
-    for name, src, want_fail in (("loop", "y", True), ("noloop", "z", False)):
+    for name, src, want_fail in (("loop", "y1", True), ("noloop", "z1", False)):
         sv = os.path.join(out, name + ".sv")
         fl = os.path.join(out, name + ".f")
         with open(sv, "w", encoding="utf-8") as f:
             f.write(SELFTEST % src)
         with open(fl, "w", encoding="utf-8") as f:
             f.write(os.path.abspath(sv) + "\n")
-        rc = subprocess.run([sys.executable, os.path.abspath(__file__), "--top", "vtm_elab_top",
-                             "--filelist", fl, "--out", os.path.join(out, name)],
-                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT).returncode
+        res = subprocess.run([sys.executable, os.path.abspath(__file__), "--top", "vtm_elab_top",
+                              "--filelist", fl, "--out", os.path.join(out, name)],
+                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        rc = res.returncode
+        if "5 instance modules, 3 after merging identical ones" not in res.stdout:
+            print("elab-selftest: %s: the identical instances were not merged" % name)
+            ok = False
         log2 = os.path.join(out, name, "vtm_elab_top.step2.log")
         found = False
         if os.path.exists(log2):
@@ -134,7 +235,8 @@ def selftest(out):
             print("elab-selftest: the design without a loop failed, see %s" % out)
             ok = False
     if ok:
-        print("elab-selftest: ok (loop through two levels found, no loop reported without one)")
+        print("elab-selftest: ok (loop through two levels of merged instances found, no loop "
+              "reported without one)")
     return 0 if ok else 1
 
 
@@ -157,10 +259,35 @@ def main():
         if os.path.exists(f):
             os.remove(f)
 
+    # Step 0
+    raw = os.path.join(args.out, top + ".raw.il")
+    merged_il = os.path.join(args.out, top + ".merged.il")
+    for f in (raw, merged_il):
+        if os.path.exists(f):
+            os.remove(f)
+    s0 = os.path.join(args.out, top + ".step0.ys")
+    with open(s0, "w", encoding="utf-8") as f:
+        f.write("read_slang --keep-hierarchy -f %s --top %s\n" % (args.filelist, top))
+        f.write("hierarchy -check -top %s\n" % top)
+        f.write("write_rtlil %s\n" % raw)
+    log0 = os.path.join(args.out, top + ".step0.log")
+    rc, secs = yosys(s0, log0)
+    if rc != 0 or not os.path.exists(raw):
+        print("elab %s: step 0 (read) failed, see %s" % (top, log0))
+        return 1
+    t0 = time.time()
+    try:
+        n_inst, n_mod = merge_identical(raw, merged_il, top)
+    except (OSError, ValueError) as e:
+        print("elab %s: step 0 (merge of identical modules) failed: %s" % (top, e))
+        return 1
+    print("elab %s: step 0 ok, %d instance modules, %d after merging identical ones, %.0f s"
+          % (top, n_inst, n_mod, secs + time.time() - t0))
+
     # Step 1
     s1 = os.path.join(args.out, top + ".step1.ys")
     with open(s1, "w", encoding="utf-8") as f:
-        f.write("read_slang --keep-hierarchy -f %s --top %s\n" % (args.filelist, top))
+        f.write("read_rtlil %s\n" % merged_il)
         f.write("hierarchy -check -top %s\n" % top)
         f.write("proc\nopt_clean\n")
         f.write("select -assert-none %s\n" % " ".join("t:" + t for t in LATCH_TYPES))
