@@ -23,8 +23,11 @@ export TMPDIR ?= /tmp
 VL_OPT_FAST ?= -O1
 VL_OPT_SLOW ?= -O0
 VL_OPT_GLOBAL ?= -O1
-VL_SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -CFLAGS -std=c++17 \
+# VL_SIM_BASE: the same without the build (a rule that compiles the C++ itself uses it with
+# --cc --exe --main).
+VL_SIM_BASE = --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -CFLAGS -std=c++17
+VL_SIM_FLAGS = --binary $(VL_SIM_BASE) \
   -MAKEFLAGS OPT_FAST=$(VL_OPT_FAST) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) \
   -MAKEFLAGS OPT_GLOBAL=$(VL_OPT_GLOBAL)
 

@@ -12,26 +12,54 @@ COMMON_CELLS := vtm_sync_2ff vtm_rst_sync vtm_clk_gate vtm_ram_1p vtm_ram_1r1w v
 # The cell testbenches are compiled with -Os instead of the suite's -O1: measured on three of them
 # (common_fifo_d5, common_cdc_slow_dst, common_wrr_arb_n4, machine shared, load about 5) build
 # and run took 16 to 18 s instead of 21 s, the runs 0.03 to 0.05 s either way; -O0 built in 15 to
-# 16 s but ran 5 to 9 times slower. Verilator's run-time library, most of such a build (12.6 of
-# 20 CPU seconds for common_fifo_d1), is compiled at -O0: 12.6 CPU seconds instead of 18.3 at -Os.
-COMMON_VL_FLAGS = $(VL_SIM_FLAGS) -MAKEFLAGS OPT_FAST=-Os -MAKEFLAGS OPT_GLOBAL=-O0
+# 16 s but ran 5 to 9 times slower. Verilator's run-time library was most of such a build (16.7
+# of 20 CPU seconds for common_fifo_d1 at -Os): it is compiled once, at -O0, for all cell tests
+# ($(COMMON_RT), from the sync_2ff testbench, with the options of every cell test), and each
+# test's build takes a copy of those objects instead of compiling its own. Verilator runs
+# without its build step (--cc --exe --main) and the test's rule runs the C++ build.
+COMMON_VL_FLAGS = --cc --exe --main $(VL_SIM_BASE)
+COMMON_MAKE_OPT := OPT_FAST=-Os OPT_SLOW=-O0 OPT_GLOBAL=-O0
+COMMON_RT := $(COMMON_BUILD)/rt
+COMMON_RT_TB := tb_vtm_sync_2ff
 
 LINT_TOPS += $(COMMON_CELLS)
 ELAB_TOPS += $(COMMON_CELLS)
 
+# The run-time objects (verilated*.o); rebuilt when the build options here change.
+$(COMMON_RT)/rt.done: Makefile dv/mk/common.mk
+	@mkdir -p $(COMMON_RT)
+	@rm -f $(COMMON_RT)/*.o $@
+	@{ $(VERILATOR) $(COMMON_VL_FLAGS) -f $(COMMON_RTL_F) -f $(COMMON_CHK_F) \
+	  $(COMMON_TB_DIR)/$(COMMON_RT_TB).sv --top-module $(COMMON_RT_TB) -Mdir $(COMMON_RT) -o Vrt \
+	  && $(MAKE) --no-print-directory -C $(COMMON_RT) -f V$(COMMON_RT_TB).mk $(COMMON_MAKE_OPT); } \
+	  >$(COMMON_RT)/build.log 2>&1 || { cat $(COMMON_RT)/build.log; exit 1; }
+	@ls $(COMMON_RT)/verilated*.o >/dev/null || { echo "$(COMMON_RT): no run-time objects"; exit 1; }
+	@touch $@
+.PHONY: common-rt
+common-rt:
+	@mkdir -p $(COMMON_BUILD)
+	@flock $(COMMON_BUILD)/rt.lock $(MAKE) --no-print-directory $(COMMON_RT)/rt.done
+TEST_BUILDS += common-rt
+
 # common_test: $(1) test name, $(2) testbench module (file $(2).sv), $(3) parameters (-G...),
 # $(4) seed (stimulus seed SEED and Verilator's seed of the random initial state).
 # The simulator's own exit status counts: an assertion that stops the run fails the test. The
-# recipe lines are not echoed, so the log holds a verdict line only from the run itself.
+# recipe lines are not echoed, so the log holds a verdict line only from the run itself. The
+# copied run-time objects are made newer than the generated makefile, so that make takes them.
 define common_test
 TESTS += $(1)
 .PHONY: run-$(1)
 run-$(1):
 	@mkdir -p $(COMMON_BUILD)/$(1)
 	@echo "build $(1): $(COMMON_RTL_F), $(COMMON_TB_DIR)/$(2).sv $(3) seed $(4)"
-	@$(VERILATOR) $(COMMON_VL_FLAGS) -f $(COMMON_RTL_F) -f $(COMMON_CHK_F) \
+	@{ $(VERILATOR) $(COMMON_VL_FLAGS) -f $(COMMON_RTL_F) -f $(COMMON_CHK_F) \
 	  $(COMMON_TB_DIR)/$(2).sv --top-module $(2) $(3) -GSEED=$(4) \
-	  -Mdir $(COMMON_BUILD)/$(1) -o V$(1) >$(COMMON_BUILD)/$(1)/build.log 2>&1 \
+	  -Mdir $(COMMON_BUILD)/$(1) -o V$(1) \
+	  && $(MAKE) --no-print-directory common-rt \
+	  && cp $(COMMON_RT)/verilated*.o $(COMMON_BUILD)/$(1)/ \
+	  && touch $(COMMON_BUILD)/$(1)/verilated*.o \
+	  && $(MAKE) --no-print-directory -C $(COMMON_BUILD)/$(1) -f V$(2).mk $(COMMON_MAKE_OPT); } \
+	  >$(COMMON_BUILD)/$(1)/build.log 2>&1 \
 	  || { cat $(COMMON_BUILD)/$(1)/build.log; echo "TEST FAILED (build)"; exit 1; }
 	@$(COMMON_BUILD)/$(1)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(4) \
 	  || { echo "TEST FAILED (simulator exit status)"; exit 1; }
