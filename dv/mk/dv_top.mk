@@ -48,14 +48,16 @@ define dv_top_build
 $(DV_TOP_BUILD)/$(1)/Vvtm_top_tb: $(DV_TOP_DEPS)
 	@mkdir -p $(DV_TOP_BUILD)/$(1)
 	@echo "dv-top: building the $(1) configuration ($(DV_TOP_RTL_F) $(DV_TOP_TOP_F))"
-	@t0=$$$$(date +%s); $(VERILATOR) $(DV_TOP_VFLAGS) -j $(DV_TOP_JOBS_$(1)) $(DV_TOP_CFG_$(1)) \
+	@t0=$$$$(date +%s); TIMEFORMAT='%U s user, %S s system'; \
+	  { time $(VERILATOR) $(DV_TOP_VFLAGS) -j $(DV_TOP_JOBS_$(1)) $(DV_TOP_CFG_$(1)) \
 	  $(DV_TOP_REPLAY) \
 	  -f $(DV_TOP_RTL_F) \
 	  $(DV_TOP_TOP_F) -f dv/common/common_chk.f $(DV_TOP_UNIT_CHK) -f $(DV_TOP_TB_F) \
 	  $(abspath $(DV_TOP_MODEL)) -Mdir $(DV_TOP_BUILD)/$(1) -o Vvtm_top_tb \
-	  >$(DV_TOP_BUILD)/$(1)/build.log 2>&1 \
+	  >$(DV_TOP_BUILD)/$(1)/build.log 2>&1; } 2>$(DV_TOP_BUILD)/$(1)/build.cpu \
 	  || { tail -40 $(DV_TOP_BUILD)/$(1)/build.log; rm -f $$@; exit 1; }; \
-	  echo "dv-top: $(1) configuration built in $$$$(( $$$$(date +%s) - t0 )) s (-j $(DV_TOP_JOBS_$(1)))" \
+	  echo "dv-top: $(1) configuration built in $$$$(( $$$$(date +%s) - t0 )) s" \
+	  "(-j $(DV_TOP_JOBS_$(1)), $$$$(cat $(DV_TOP_BUILD)/$(1)/build.cpu))" \
 	  | tee -a $(DV_TOP_BUILD)/$(1)/build.log
 endef
 

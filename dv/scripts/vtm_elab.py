@@ -34,6 +34,7 @@ import argparse
 import hashlib
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -42,6 +43,13 @@ import time
 FF_TYPES = ["$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce", "$dffsr",
             "$dffsre", "$aldff", "$aldffe", "$ff"]
 LATCH_TYPES = ["$dlatch", "$adlatch", "$dlatchsr", "$sr"]
+
+
+def cpu_seconds():
+    """CPU seconds (user and system) of this process and its finished children."""
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    kids = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return own.ru_utime + own.ru_stime + kids.ru_utime + kids.ru_stime
 
 
 def yosys(script_path, log_path):
@@ -350,6 +358,7 @@ def main():
         print("elab %s: step 2 (loops through module boundaries) failed, see %s" % (top, log2))
         return 1
     print("elab %s: step 2 ok, loops through module boundaries checked, %.0f s" % (top, secs))
+    print("elab %s: %.0f CPU seconds in all steps" % (top, cpu_seconds()))
     return 0
 
 
