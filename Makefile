@@ -106,19 +106,21 @@ lint-format:
 #   - A unit top (every ELAB_TOPS entry but the configuration tops) is elaborated flat
 #     (read_slang flattens), proc, opt_clean, then the latch select and check on the flat netlist.
 #   - The macro-cell top (ELAB_HIER_TOPS, vtm_top_macro; flat it needs about 9 GB) is checked
-#     without flattening it whole (dv/scripts/vtm_elab.py): step 1 elaborates every module once
-#     per parameter set (the four lanes are one module) and runs the latch select and check in
-#     each, which finds latches, conflicting drivers (also two submodule outputs on one wire of
-#     the parent), undriven wires and loops inside a module; step 2 reduces each module, from the
-#     leaves up, to its combinational port-to-port skeleton and checks each parent with its
-#     children's skeletons flattened in, which finds every combinational loop through module
-#     boundaries, up to the top. An unconnected input port of an instance is no Yosys finding in
-#     step 1; Verilator -Wall (PINMISSING) and slang -Weverything report it in make lint.
+#     without flattening it whole (dv/scripts/vtm_elab.py): step 0 elaborates it with one module
+#     per instance and merges the modules that are identical (the four lanes become one), step 1
+#     runs the latch select and check in each module, which finds latches,
+#     conflicting drivers (also two submodule outputs on one wire of the parent), undriven wires
+#     and loops inside a module; step 2 reduces each module, from the leaves up, to its
+#     combinational port-to-port skeleton and checks each parent with its children's skeletons
+#     flattened in, which finds every combinational loop through module boundaries, up to the
+#     top. An unconnected input port of an instance is no Yosys finding in step 1; Verilator
+#     -Wall (PINMISSING) and slang -Weverything report it in make lint.
 #   - The test-chip top (vtm_top_testchip) stays flat: the same modules, one lane and one engine,
 #     about 1.7 GB.
-#   - make elab-selftest runs the same script on two small designs that it writes (a loop through
-#     two levels of hierarchy, and the same design with the path broken by a flip-flop): the
-#     first must fail with a loop found, the second pass. make elab includes it.
+#   - make elab-selftest runs the same script on two small designs that it writes (two identical
+#     instances, which step 0 must merge, one with a loop through two levels of hierarchy, and
+#     the same design with the path broken by a flip-flop): the first must fail with a loop
+#     found, the second pass. make elab includes it.
 # Each top is a target of its own (elab-<top>), run ELAB_JOBS at a time (default JOBS).
 ELAB_JOBS ?= $(JOBS)
 ELAB_HIER_TOPS ?= vtm_top_macro
