@@ -175,10 +175,20 @@ Targets not met and checks not run
   make target.
 
 - CI time: the aim is ten minutes and the target of the build work was ``.ci/run`` within 12
-  minutes on 8 cores and within 45 on 2. Not met: the figure measured on 8 cores is in the
-  README's build section; the 2-core figure was not measured. The Yosys check of
-  ``vtm_top_macro`` (``dv/scripts/vtm_elab.py``, no flattening) needs 2.2 GB instead of 9 GB but
-  took 19 minutes on a shared machine; ``.ci/run`` runs it beside ``make test``.
+  minutes on 8 cores and within 45 on 2. Not shown met: before the present build rules
+  ``.ci/run`` took 2,122 s on 8 cores (clean clone of d187015, one other simulation running);
+  with them it has not been measured as a whole, on 2 cores or on 8 (the two-core run,
+  ``taskset -c 0,1`` on a clean clone, waited for a large-build slot of the shared machine and
+  had not started when these figures were written). The README's build section gives the parts
+  measured on two cores. What bounds the run: on 8 cores, the macro-cell simulator build
+  (Verilator writes 258 MB of C++ for it, the four lanes' code once per lane because it is
+  scheduled per instance) followed by ``top_dbg_trace`` on that build (527 CPU seconds alone);
+  on 2 cores, the sum of the CPU time of all checks. The lane could not be verilated as a
+  hierarchical block (Verilator refuses ``--lib-create`` with ``--timing`` when the testbench
+  packages have delays). ``make elab`` checks each distinct module of ``vtm_top_macro`` once
+  (identical instance modules merged); its time with that change was not measured on the macro
+  cell (on the test-chip top, 508 instance modules became 303 and the check took 112 instead of
+  170 user CPU seconds).
 
 Verification not written
 ------------------------

@@ -96,26 +96,47 @@ make formal  # SymbiYosys proofs of the FIFO, round-robin arbiter and credit cou
 make run-<test>   # one test, e.g. make run-tb_qr_perf; doc/testplan.rst lists them
 ```
 
-The test command is `make test`; `.ci/run` runs `make lint`, then `make elab` beside
-`make test`, on a clean clone. The lint and elaboration tops are the units and the two
-configuration wrappers (each `dv/mk/*.mk` adds its own); `make lint` and `make elab` run their
-tops in parallel (`LINT_JOBS`, `ELAB_JOBS`, default `JOBS` = the number of cores).
-`make elab` checks `vtm_top_macro` without flattening it (every module once, then combinational
-loops through module boundaries on port-to-port skeletons, `dv/scripts/vtm_elab.py`;
-`doc/testplan.rst`, "Static checks"), the other tops flat. `make test` first builds the four
-simulators that several tests share (the top level in both configurations, the lane testbench in
-two parameter sets) side by side, then runs the suite. A test on the known-failures list
+The test command is `make test`; `.ci/run` runs `make lint`, `make elab` and `make test` side
+by side on a clean clone (the lint and elaboration logs are printed after the tests; each
+command's wall and CPU time ends its log). The lint and elaboration tops are the units and the
+two configuration wrappers (each `dv/mk/*.mk` adds its own); `make lint` and `make elab` run
+their tops in parallel (`LINT_JOBS`, `ELAB_JOBS`, default `JOBS` = the number of cores).
+`make elab` checks `vtm_top_macro` without flattening it (one module per instance, identical
+ones merged so that the four lanes are checked once, then combinational loops through module
+boundaries on port-to-port skeletons, `dv/scripts/vtm_elab.py`; `doc/testplan.rst`, "Static
+checks"), the other tops flat. `make test` first builds the simulators that several tests share
+(the top level in both configurations, the lane, tile-buffer, QR-engine and replay testbenches
+in each parameter set, and Verilator's run-time objects of the cell tests), at most four at a
+time, the macro-cell top first and with all of `JOBS`, then runs the suite, the longest tests
+first (`SUITE_FIRST` in the `Makefile`). A test on the known-failures list
 (`dv/known_failures.txt`, also in `doc/known-issues.rst`) is reported and does not fail the run;
 any other failure does.
 
-`.ci/run` on a clean clone with an empty HOME, on this project's 8-core machine with one other
-simulation running: 2,122 s (35 minutes) in all, above the ten-minute aim; `make lint` about 2
+Simulator builds compile the per-cycle C++ and Verilator's library at `-O1` and the code that
+runs once (constructors, random initial state, the settle at time 0) at `-O0` (the `VL_OPT_*`
+variables). Measured on the lane testbench (macro-cell set, cores 0 and 1): 248 CPU seconds
+against 370 with every file at `-O1` and compiled on its own; `-Og` for the per-cycle code saved
+another 25 % of the build but ran the lane tests 27 to 30 % slower; `-O0` throughout builds
+`tb_qr_random` in about 66 s but runs it in 111 s against 3.3 s. The cell testbenches use `-Os`
+and share one `-O0` build of Verilator's run-time objects (about 6 CPU seconds per cell test
+instead of 21).
+
+`.ci/run` figures, with their conditions. Before these build changes (clean clone of d187015,
+empty HOME, 8 cores, one other simulation running): 2,122 s (35 minutes), `make lint` about 2
 minutes, then `make test` (95 tests passed, the 2 listed known failures reported) with
-`make elab` beside it (the Yosys check of `vtm_top_macro` alone took 1,296 s in 2.2 GB). Not
-measured on 2 cores. Earlier figures of single steps, with their conditions: `make lint` 92 s on
-8 jobs and 173 s on two cores (`taskset -c 0,1`, shared machine); the C++ optimisation of the
-simulators stays at `-O1` (`-O0` builds `tb_qr_random` in about 66 s but runs it in 111 s
-against 3.3 s), and the cell testbenches use `-Os` (builds about 20 % faster, runs no slower).
+`make elab` beside it (the Yosys check of `vtm_top_macro` alone 1,296 s in 2.2 GB). With them:
+not measured as a whole, neither on 2 cores nor on 8 (the two-core run, `taskset -c 0,1` on a
+clean clone, waited for a large-build slot from 09:03 UTC and had not started at 10:30). Parts
+measured on cores 0 and 1 of the shared machine (other builds on the other six cores, memory
+nearly full at times), wall and CPU seconds: `make lint JOBS=2` 100 s, 183 CPU s (before and
+after: unchanged); `make -j 2 elab-<top>` for every elaboration top but `vtm_top_macro` 173 s,
+272 CPU s (unchanged); the 73 tests other than the top-level ones (`run_suite.py --jobs 2`, as
+`make test` runs it), with their builds, 902 s and 1,614 CPU s before; after, 1,304 s and 1,181
+CPU s for their simulator builds (`make -j 2` of those `TEST_BUILDS`, while the machine's memory
+was full) plus 102 s and 195 CPU s for the suite; the top-level test runs, each alone on one
+core, 1,430 CPU s (`top_dbg_trace` 527 of them). The macro-cell and test-chip builds and the
+merged check of `vtm_top_macro` were not measured with these changes (no large-build slot). The
+targets (12 minutes on 8 cores, 45 on 2) are not shown met.
 
 ## Measured results
 
