@@ -175,20 +175,19 @@ Targets not met and checks not run
   make target.
 
 - CI time: the aim is ten minutes and the target of the build work was ``.ci/run`` within 12
-  minutes on 8 cores and within 45 on 2. Not shown met: before the present build rules
-  ``.ci/run`` took 2,122 s on 8 cores (clean clone of d187015, one other simulation running);
-  with them it has not been measured as a whole, on 2 cores or on 8 (the two-core run,
-  ``taskset -c 0,1`` on a clean clone, waited for a large-build slot of the shared machine and
-  had not started when these figures were written). The README's build section gives the parts
-  measured on two cores. What bounds the run: on 8 cores, the macro-cell simulator build
-  (Verilator writes 258 MB of C++ for it, the four lanes' code once per lane because it is
-  scheduled per instance) followed by ``top_dbg_trace`` on that build (527 CPU seconds alone);
-  on 2 cores, the sum of the CPU time of all checks. The lane could not be verilated as a
-  hierarchical block (Verilator refuses ``--lib-create`` with ``--timing`` when the testbench
-  packages have delays). ``make elab`` checks each distinct module of ``vtm_top_macro`` once
-  (identical instance modules merged); its time with that change was not measured on the macro
-  cell (on the test-chip top, 508 instance modules became 303 and the check took 112 instead of
-  170 user CPU seconds).
+  minutes on 8 cores and within 45 on 2. Not met on 2 cores: 3,007 s (50 minutes, green, 95
+  passed and the 2 listed known failures) on a clean clone of 8d1ce28 with an empty HOME,
+  ``taskset -c 0,1``, the other six cores and most of the memory busy with other builds; the
+  README's build section gives the parts. Not measured on 8 cores with the present build rules
+  (before them: 2,122 s, clean clone of d187015, one other simulation running). What bounds the
+  run: on 2 cores the CPU time of all checks together (about 5,800 CPU seconds, of which the
+  macro-cell simulator build 1,540 and the top-level test runs about 1,430); on 8 cores the
+  macro-cell build (Verilator writes 258 MB of C++ for it, the four lanes' code once per lane
+  because it is scheduled per instance) followed by ``top_dbg_trace`` on that build (527 CPU
+  seconds alone). The lane could not be verilated as a hierarchical block (Verilator refuses
+  ``--lib-create`` with ``--timing`` when the testbench packages have delays). ``make elab``
+  checks each distinct module of ``vtm_top_macro`` once (1,375 instance modules merged into
+  327): 334 CPU seconds instead of about 1,200.
 
 Verification not written
 ------------------------

@@ -124,19 +124,21 @@ instead of 21).
 `.ci/run` figures, with their conditions. Before these build changes (clean clone of d187015,
 empty HOME, 8 cores, one other simulation running): 2,122 s (35 minutes), `make lint` about 2
 minutes, then `make test` (95 tests passed, the 2 listed known failures reported) with
-`make elab` beside it (the Yosys check of `vtm_top_macro` alone 1,296 s in 2.2 GB). With them:
-not measured as a whole, neither on 2 cores nor on 8 (the two-core run, `taskset -c 0,1` on a
-clean clone, waited for a large-build slot from 09:03 UTC and had not started at 10:30). Parts
-measured on cores 0 and 1 of the shared machine (other builds on the other six cores, memory
-nearly full at times), wall and CPU seconds: `make lint JOBS=2` 100 s, 183 CPU s (before and
-after: unchanged); `make -j 2 elab-<top>` for every elaboration top but `vtm_top_macro` 173 s,
-272 CPU s (unchanged); the 73 tests other than the top-level ones (`run_suite.py --jobs 2`, as
-`make test` runs it), with their builds, 902 s and 1,614 CPU s before; after, 1,304 s and 1,181
-CPU s for their simulator builds (`make -j 2` of those `TEST_BUILDS`, while the machine's memory
-was full) plus 102 s and 195 CPU s for the suite; the top-level test runs, each alone on one
-core, 1,430 CPU s (`top_dbg_trace` 527 of them). The macro-cell and test-chip builds and the
-merged check of `vtm_top_macro` were not measured with these changes (no large-build slot). The
-targets (12 minutes on 8 cores, 45 on 2) are not shown met.
+`make elab` beside it (the Yosys check of `vtm_top_macro` alone 1,296 s in 2.2 GB). With them,
+on 2 cores (clean clone of 8d1ce28, empty HOME, `taskset -c 0,1`; the other six cores and most
+of the memory busy with other builds): 3,007 s (50 minutes) in all, green, `95 passed, 2
+failed` (the 2 listed known failures); `make lint` 354 s wall, 219 CPU seconds; `make elab`
+784 s, 629 CPU s (`vtm_top_macro`: 1,375 instance modules merged into 327, 783 s, 334 CPU s,
+1.4 GB); `make test` 3,006 s, 4,939 CPU s (shared simulators 2,062 s, of which the macro-cell
+top 1,916 s at -j 2, 1,540 CPU s, and the test chip 898 s at -j 1, 488 CPU s; `top_dbg_trace`
+658 s in the suite). Not measured on 8 cores with these changes. Parts measured before on
+cores 0 and 1 (wall and CPU seconds): `make lint JOBS=2` 100 s, 183 CPU s; `make -j 2
+elab-<top>` for every elaboration top but `vtm_top_macro` 173 s, 272 CPU s; the 73 tests other
+than the top-level ones (`run_suite.py --jobs 2`, as `make test` runs it), with their builds,
+902 s and 1,614 CPU s before, 1,181 CPU s for their simulator builds plus 195 for the suite
+after; the top-level test runs, each alone on one core, 1,430 CPU s (`top_dbg_trace` 527 of
+them). The targets, 12 minutes on 8 cores and 45 on 2, are not met on 2 cores and not shown on
+8.
 
 ## Measured results
 
