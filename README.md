@@ -98,26 +98,49 @@ make netlist-qr   # the six QR engine tests on its Yosys netlist (large build; n
 make netlist-lane # tb_lane_tc_streams on the lane's Yosys netlist (not in make test)
 ```
 
-The test command is `make test`; `.ci/run` runs `make lint`, then `make elab` beside
-`make test`, on a clean clone. The lint and elaboration tops are the units and the two
-configuration wrappers (each `dv/mk/*.mk` adds its own); `make lint` and `make elab` run their
-tops in parallel (`LINT_JOBS`, `ELAB_JOBS`, default `JOBS` = the number of cores).
-`make elab` checks `vtm_top_macro` without flattening it (every module once, then combinational
-loops through module boundaries on port-to-port skeletons, `dv/scripts/vtm_elab.py`;
-`doc/testplan.rst`, "Static checks"), the other tops flat. `make test` first builds the four
-simulators that several tests share (the top level in both configurations, the lane testbench in
-two parameter sets) side by side, then runs the suite. A test on the known-failures list
+The test command is `make test`; `.ci/run` runs `make lint`, `make elab` and `make test` side
+by side on a clean clone (the lint and elaboration logs are printed after the tests; each
+command's wall and CPU time ends its log). The lint and elaboration tops are the units and the
+two configuration wrappers (each `dv/mk/*.mk` adds its own); `make lint` and `make elab` run
+their tops in parallel (`LINT_JOBS`, `ELAB_JOBS`, default `JOBS` = the number of cores).
+`make elab` checks `vtm_top_macro` without flattening it (one module per instance, identical
+ones merged so that the four lanes are checked once, then combinational loops through module
+boundaries on port-to-port skeletons, `dv/scripts/vtm_elab.py`; `doc/testplan.rst`, "Static
+checks"), the other tops flat. `make test` first builds the simulators that several tests share
+(the top level in both configurations, the lane, tile-buffer, QR-engine and replay testbenches
+in each parameter set, and Verilator's run-time objects of the cell tests), at most four at a
+time, the macro-cell top first and with all of `JOBS`, then runs the suite, the longest tests
+first (`SUITE_FIRST` in the `Makefile`). A test on the known-failures list
 (`dv/known_failures.txt`, also in `doc/known-issues.rst`) is reported and does not fail the run;
 any other failure does.
 
-`.ci/run` on a clean clone with an empty HOME, on this project's 8-core machine with one other
-simulation running: 2,122 s (35 minutes) in all, above the ten-minute aim; `make lint` about 2
+Simulator builds compile the per-cycle C++ and Verilator's library at `-O1` and the code that
+runs once (constructors, random initial state, the settle at time 0) at `-O0` (the `VL_OPT_*`
+variables). Measured on the lane testbench (macro-cell set, cores 0 and 1): 248 CPU seconds
+against 370 with every file at `-O1` and compiled on its own; `-Og` for the per-cycle code saved
+another 25 % of the build but ran the lane tests 27 to 30 % slower; `-O0` throughout builds
+`tb_qr_random` in about 66 s but runs it in 111 s against 3.3 s. The cell testbenches use `-Os`
+and share one `-O0` build of Verilator's run-time objects (about 6 CPU seconds per cell test
+instead of 21).
+
+`.ci/run` figures, with their conditions. Before these build changes (clean clone of d187015,
+empty HOME, 8 cores, one other simulation running): 2,122 s (35 minutes), `make lint` about 2
 minutes, then `make test` (95 tests passed, the 2 listed known failures reported) with
-`make elab` beside it (the Yosys check of `vtm_top_macro` alone took 1,296 s in 2.2 GB). Not
-measured on 2 cores. Earlier figures of single steps, with their conditions: `make lint` 92 s on
-8 jobs and 173 s on two cores (`taskset -c 0,1`, shared machine); the C++ optimisation of the
-simulators stays at `-O1` (`-O0` builds `tb_qr_random` in about 66 s but runs it in 111 s
-against 3.3 s), and the cell testbenches use `-Os` (builds about 20 % faster, runs no slower).
+`make elab` beside it (the Yosys check of `vtm_top_macro` alone 1,296 s in 2.2 GB). With them,
+on 2 cores (clean clone of 8d1ce28, empty HOME, `taskset -c 0,1`; the other six cores and most
+of the memory busy with other builds): 3,007 s (50 minutes) in all, green, `95 passed, 2
+failed` (the 2 listed known failures); `make lint` 354 s wall, 219 CPU seconds; `make elab`
+784 s, 629 CPU s (`vtm_top_macro`: 1,375 instance modules merged into 327, 783 s, 334 CPU s,
+1.4 GB); `make test` 3,006 s, 4,939 CPU s (shared simulators 2,062 s, of which the macro-cell
+top 1,916 s at -j 2, 1,540 CPU s, and the test chip 898 s at -j 1, 488 CPU s; `top_dbg_trace`
+658 s in the suite). Not measured on 8 cores with these changes. Parts measured before on
+cores 0 and 1 (wall and CPU seconds): `make lint JOBS=2` 100 s, 183 CPU s; `make -j 2
+elab-<top>` for every elaboration top but `vtm_top_macro` 173 s, 272 CPU s; the 73 tests other
+than the top-level ones (`run_suite.py --jobs 2`, as `make test` runs it), with their builds,
+902 s and 1,614 CPU s before, 1,181 CPU s for their simulator builds plus 195 for the suite
+after; the top-level test runs, each alone on one core, 1,430 CPU s (`top_dbg_trace` 527 of
+them). The targets, 12 minutes on 8 cores and 45 on 2, are not met on 2 cores and not shown on
+8.
 
 ## Measured results
 
