@@ -49,7 +49,8 @@ TEST_BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 # The suite starts these first, in this order (the longest runs, CPU seconds measured alone;
 # then the rest in TESTS order), so that no long test starts last.
 SUITE_FIRST := top_dbg_trace top_replay_store_full top_errors top_latency top_random_jobs \
-  top_dbg_capture top_replay_random top_dbg_cost top_dbg_step top_unaligned top_replay_rd_err \
+  top_dbg_capture top_replay_random top_dbg_cost_g12 top_dbg_trace_err top_dbg_cost top_dbg_step \
+  top_unaligned top_replay_rd_err \
   top_dbg_counters top_backpressure top_throughput top_ring_drain top_ring_wrr tb_lane_interval
 LINT_TOPS :=
 ELAB_TOPS :=
