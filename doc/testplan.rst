@@ -196,8 +196,10 @@ format check on every ``.sv`` and ``.svh`` file; the tops run in parallel (``LIN
 - unit tops and ``vtm_top_testchip``: elaborated flat; no latch cell, and ``check -assert``
   (combinational loop, wire with two or more drivers, used wire without a driver) on the flat
   netlist;
-- ``vtm_top_macro`` (``dv/scripts/vtm_elab.py``; flat it needed about 9 GB): step 1 elaborates
-  every module once per parameter set and runs the latch select and ``check -assert`` in each
+- ``vtm_top_macro`` (``dv/scripts/vtm_elab.py``; flat it needed about 9 GB): step 0 reads the
+  design once and merges modules that are identical apart from Yosys's generated numbering (the
+  front end makes one module per instance: 1,375 merged into 327); step 1 elaborates each
+  distinct module and runs the latch select and ``check -assert`` in each
   module, which covers latches, conflicting drivers (also two instance outputs, or an instance
   output and the module's own logic, on one wire of the parent), undriven wires and loops within
   a module; step 2 goes from the leaves to the top, reduces each module to the logic on
