@@ -5,7 +5,8 @@
 //   the final one, in the order the tiles entered, with their header and error flag; R is upper
 //   triangular inside NT x NT with a real non-negative diagonal and z is zero at and above NT;
 //   a direction record leaves only for a tile with group_last = 0, in tile order, with the
-//   tile's sizes and header; no first element of a tile that needs a record is taken while a record waits.
+//   tile's sizes and header; no first element of a tile that needs a record is taken while a
+//   record waits.
 module vtm_qr_engine_chk
   import vtm_pkg::*;
   import vtm_qr_pkg::*;

@@ -488,8 +488,8 @@ module vtm_llr_unit
   end
 
   assign _ = ^{
-      row_count, vec_count, tag_count, dpm_count, surv_count, sorter_count, kbr_count, surv_valid, row.vid,
-      tag.vid, row.level, loop_busy, loop_dp, loop_dp_load, loop_dp_path, loop_dp_cnt
+      row_count, vec_count, tag_count, dpm_count, surv_count, sorter_count, kbr_count, surv_valid,
+      row.vid, tag.vid, row.level, loop_busy, loop_dp, loop_dp_load, loop_dp_path, loop_dp_cnt
   };
 
 endmodule

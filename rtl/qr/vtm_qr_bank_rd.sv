@@ -1,17 +1,17 @@
 // vtm_qr_bank_rd: the compute stages' read ports of the shared register bank, one per bank slot
 //   (part of the stage controllers and operand multiplexer banks).
-// Function: each requester (a stage slot of S2, S3 or S4, or the output controller) presents the operation its sequencer
-//   offers and the bank slot of its tile, one-hot from a register of its own (so that the
-//   requester's other uses of its slot index add no load to this path). At most one requester is active per bank slot (a tile
-//   issues in one stage at a time: the next stage's slot becomes active in the cycle the
-//   previous one hands the tile over), so each bank slot selects that requester's operation
-//   (one-hot AND-OR) and reads the one column it names: the column goes to every stage, which
-//   takes the column of the bank slot it issues for, and its word tags are compared with the
-//   operation's pass (an IM operation reads (Re, Im) of its row, an RE operation one part of
-//   rows row .. row + LANES[r] - 1); each requester gets its bank slot's answer. A stage thus
-//   selects among BANK_SLOTS columns instead of every column of every slot. The output
-//   controller is a requester too (its tile's stage requesters are idle by then): it takes the
-//   column and its tags and makes its own check of which words are final.
+// Function: each requester (a stage slot of S2, S3 or S4, or the output controller) presents the
+//   operation its sequencer offers and the bank slot of its tile, one-hot from a register of its
+//   own (so that the requester's other uses of its slot index add no load to this path). At most
+//   one requester is active per bank slot (a tile issues in one stage at a time: the next stage's
+//   slot becomes active in the cycle the previous one hands the tile over), so each bank slot
+//   selects that requester's operation (one-hot AND-OR) and reads the one column it names: the
+//   column goes to every stage, which takes the column of the bank slot it issues for, and its word
+//   tags are compared with the operation's pass (an IM operation reads (Re, Im) of its row, an RE
+//   operation one part of rows row .. row + LANES[r] - 1); each requester gets its bank slot's
+//   answer. A stage thus selects among BANK_SLOTS columns instead of every column of every slot.
+//   The output controller is a requester too (its tile's stage requesters are idle by then): it
+//   takes the column and its tags and makes its own check of which words are final.
 // Latency: combinational. Handshakes: none.
 module vtm_qr_bank_rd
   import vtm_pkg::*;

@@ -34,7 +34,8 @@ module vtm_qr_ms2d
   localparam int unsigned DirSlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned DirSetW = (SETS > 1) ? $clog2(SETS) : 1;
 
-  if ((SHIFT + 1 >= CORDIC_2D_ITER) || (SLOTS > QR_SLOT_MAX) || (SETS > QR_SETS)) begin : gen_param_check
+  if ((SHIFT + 1 >= CORDIC_2D_ITER) || (SLOTS > QR_SLOT_MAX) || (SETS > QR_SETS))
+  begin : gen_param_check
     $error("vtm_qr_ms2d: SHIFT + 1 must be below CORDIC_2D_ITER, SLOTS and SETS in range");
   end
 
