@@ -145,27 +145,44 @@ Output controller (``vtm_qr_out_stage``)
 Global controller (``vtm_qr_global_ctrl``)
    Admission at a tile's first element: not while a direction record waits for
    ``qr_rep_ready_i`` if the new tile needs one (``spec/qr``, "Emission"); not while five tiles
-   are between their first element taken and their first vector taken; and two rules from the
-   stage schedule. The package function ``qr_stage_ops`` counts the operations each compute
-   stage issues for a tile of a size from the pass table (IM j: (NR - j)(NT - j + nvec), RE j:
-   1 + 2 (NT - j - 1 + nvec)); the global controller holds them as a constant table per size
-   (filled at elaboration). A stage issues at most one operation per cycle, so:
+   (``TilesMax`` in ``vtm_qr_engine``) are between their first element taken and their first
+   vector taken; not before the spacing below has passed since the previous first element; and
+   not while a compute stage's backlog is high, up to the engine's interval. S1 also needs a
+   free bank slot and a free S2 stage slot.
 
-   - Spacing: a first element comes no earlier than the previous tile's largest stage
-     operation count after the previous first element (36 cycles after a 4 x 4 tile with four
-     y, whose S2 issues 36 operations; 16 after a 2 x 2 tile with four y, S4). A tile cannot
-     leave its busiest stage sooner, so admitting faster only queues tiles inside.
+   - Spacing: the next first element comes no earlier than the largest of (a) the entering
+     tile's largest stage operation count (``qr_stage_ops`` counts the operations each compute
+     stage issues for a tile of a size from the pass table, IM j: (NR - j)(NT - j + nvec), RE j:
+     1 + 2 (NT - j - 1 + nvec); a stage issues at most one per cycle, so a tile cannot leave its
+     busiest stage sooner), and (b) ceil(L / 5) for the entering tile and for every tile still
+     inside, L the latency bound of the tile's size. The controller keeps (b) for the last four
+     tiles admitted in a shift register; the tiles inside are the latest of them (tiles leave in
+     order), as many as the tile count says. Both tables are constants filled at elaboration.
+   - Latency bounds L: the largest latency ``make run-tb_qr_perf`` (seed 205) printed for each
+     size, single tile or back-to-back stream, one y and four y (the four-y figure serves two
+     and three y), on the RTL with the earlier spacing rule (operation count only), plus 24
+     cycles, at most 200 (the target). These are measurements, not figures derived from the
+     schedule. Spacings that follow (one y / four y): 1 x 1 15/18, 2 x 1 17/18, 2 x 2 21/25,
+     3 x 1 20/19, 3 x 2 25/27, 3 x 3 31/35, 4 x 1 18/20, 4 x 2 29/36, 4 x 3 35/40, 4 x 4 39/40.
+   - Why the count then holds no tile: suppose every tile n leaves before a_n + L_n (a_n its
+     first element) unless it waits behind tile n - 1. By induction tile n - 1 has left before
+     tile n + 4 arrives; while tile n is inside, each of the five spacings after a_n is at least
+     ceil(L_n / 5), so tile n + 5 comes at a_n + L_n or later, when tile n has left. A tile that
+     exceeds its bound is still held by the count (no overflow of the bank), only later.
+   - Every spacing is at most 40 cycles (L at most 200, operation counts at most 36; checked at
+     elaboration): a tile offered at the engine's interval is not held by the spacing or count.
    - Backlog: a counter per compute stage adds the admitted tile's operations for that stage and
-     subtracts one per operation the stage issues; a tile is admitted only while every counter
-     is at most 100 (``BacklogMax`` in ``vtm_qr_engine``, half the 200-cycle latency budget).
-     This bounds the time a new tile waits behind the others in each stage. With 80 the
-     40-cycle grid of full-size tiles was held (S2 owes up to about 90 operations when a tile
-     of the grid arrives: the previous tile's, which wait for its S1 results, and the tail of
-     the one before); with 100, 120 and 130 every ``tb_qr_perf`` figure was met (values tried
-     with ``make run-tb_qr_perf`` on copies of the RTL).
+     subtracts one per operation the stage issues; while a counter is above 100 (``BacklogMax``
+     in ``vtm_qr_engine``) a tile waits, which bounds the time it waits behind the others
+     inside, but never beyond 40 cycles after the previous first element. A stage owes
+     operations only to tiles inside, so the count bounds the backlog as well (five tiles).
 
-   Together they replace the fixed 39-cycle spacing of full-size tiles of the earlier RTL. S1
-   also needs a free bank slot and a free S2 stage slot.
+   The earlier rule (spacing by the operation count alone, backlog at most 100 without the
+   40-cycle limit) admitted small tiles every 28 cycles or so behind a 4 x 4 tile of about 190
+   cycles latency, so five tiles were inside before the oldest left and the count held the next
+   one up to 48 cycles after the previous; and 4 x 4 tiles admitted 33 to 36 cycles apart
+   filled S4's backlog, which then held a tile 43 cycles (``make run-top_qr_interval``, seed
+   112).
 
 Direction record
    Each tile's record (``vtm_dirrec_t``, layout in ``spec/qr``, "Direction record") lives in
