@@ -120,22 +120,12 @@ reports them without failing. Figures from ``make test`` on a clean clone.
   ("Start of a job") leaves about 2.53 cycles per vector over this job, so the target as
   measured (from the first vector taken) needs the start-up wait hidden as well.
 
-- ``top_qr_interval`` (seed 112): it passed before the rotation replay was in the design. With
-  the replay, tiles of G = 4 jobs that follow the G = 12 job are kept waiting by their QR engine
-  (first element valid, engine not ready) and taken 42 to 48 cycles after the engine's previous
-  tile (target 40), 3 x 3, 4 x 3 and 4 x 4 sizes alike. Every H-in to R-out latency is within
-  200 cycles, and the G = 12 job's TILE_H tiles meet the interval. Two attempts: the
-  distributor's per-engine QR queue went from four tiles to six, which did not remove the
-  misses. The cause (the engine's admission or its output waiting for the distributor while
-  the replay's vectors of the older groups come out) is not established.
-
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 
 Targets not met and checks not run
 ----------------------------------
 
 - Throughput target: see ``top_throughput`` above.
-- QR engine interval with the replay running: see ``top_qr_interval`` above.
 - ``make syn-lane-llr`` (the lane's last-level and LLR unit alone, asap7, 2 ns, before
   placement): run twice; worst slow-corner setup slack -204.4 ps on the first run and -29.5 ps on
   the second (final RTL), from the input ``lvl_llr_kb_i`` into the first-child block's first

@@ -182,7 +182,14 @@ Global controller (``vtm_qr_global_ctrl``)
    cycles latency, so five tiles were inside before the oldest left and the count held the next
    one up to 48 cycles after the previous; and 4 x 4 tiles admitted 33 to 36 cycles apart
    filled S4's backlog, which then held a tile 43 cycles (``make run-top_qr_interval``, seed
-   112).
+   112). With the rule above ``make run-top_qr_interval`` passes: no tile kept waiting past 40
+   cycles (40 the largest interval of a tile kept waiting), H-in to R-out at most 196 cycles.
+   ``make run-tb_qr_perf`` (seed 205): 4 x 4 with four y back to back at 40.00 cycles mean,
+   largest 40, latency at most 196 (the earlier rule: 38.03, largest 45, 192); the 40-cycle grid
+   as before (every tile taken in its grid cycle, latency at most 196); the smaller sizes back
+   to back at their spacing above (15 to 40 cycles; the earlier rule 10.0 to 35.1); stream
+   latencies within 2 cycles of the single-tile figures for NR below 4, up to 21 above them for
+   NR = 4.
 
 Direction record
    Each tile's record (``vtm_dirrec_t``, layout in ``spec/qr``, "Direction record") lives in
