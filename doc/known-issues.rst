@@ -137,26 +137,6 @@ the design as it is now.
   first vector a lane takes) would need that wait hidden, which the tile order of the
   distributor does not allow.
 
-- ``top_qr_interval`` (seed 112): it passed before the rotation replay was in the design. With
-  the replay, tiles of G = 4 jobs that follow the G = 12 job are kept waiting by their QR engine
-  (first element valid, engine not ready) and taken 42 to 48 cycles after the engine's previous
-  tile (target 40): six tiles in the run on the present design (3 x 3: 46 and 42 cycles; 4 x 3:
-  46 and 48; 4 x 4: 43 and 43). Every H-in to R-out latency is within 200 cycles, and the G = 12
-  job's TILE_H tiles meet the interval. Cause (per-cycle trace of the engines' admission terms,
-  their ports and the distributor's queues in that run): the engine's own admission rules,
-  not its output and not the replay. In every wait the engine had no output vector to give
-  (``qr_dist_valid`` low, ``qr_dist_ready`` high; the test counts 0 cycles of an output vector
-  waiting for the distributor) and the record port never waits. The 3 x 3 and 4 x 3 tiles wait
-  for the tile count (at most five tiles between the first element taken and the first vector
-  out): smaller tiles admitted every 27 to 35 cycles behind a 4 x 4 TILE_H tile of about 175
-  cycles latency fill the count before that tile's first vector comes out (engine 0: tiles at
-  3069, 3108, 3136, 3164, 3199; the next waits for the 3069 tile's first vector at 3244 and
-  starts at 3245). The 4 x 4 tiles wait for the third compute stage's backlog (at its limit of
-  100 operations, draining at about 0.7 operations per cycle, 27 operations per 4 x 4 tile),
-  because the spacing rule admits at the largest operation count (35 cycles) while that stage
-  passes one such tile per 38 to 43 cycles. The fix is in the QR engine's admission
-  (``vtm_qr_global_ctrl``), outside the units changed with this finding.
-
 - ``top_dbg_step_credit`` (seed 128, both configurations): a STEP written while ring 0 is in
   single-step mode (CTRL.STEP_MODE = 1) and no tile waits (the ring idle, or the previous
   job's last tile dispatched) is not held: the next job with descriptor flag 3 dispatches no
@@ -170,7 +150,6 @@ Targets not met and checks not run
 ----------------------------------
 
 - Throughput target: see ``top_throughput`` above.
-- QR engine interval with the replay running: see ``top_qr_interval`` above.
 - Detection lane synthesis: the lane's parts meet 2 ns on asap7 before placement, ``make
   syn-lane-llr`` (the last-level and LLR unit alone, input ``lvl_llr_kb_i`` now registered)
   +205.6 ps and ``make syn-lane-level`` (one level stage) +144.5 ps at the slow corner, but the
