@@ -163,8 +163,8 @@ Measured by ``make syn-unit UNIT=<module>`` for each unit below, default paramet
 configuration), at the floorplan, before placement (no wire parasitics). Cells: standard cells
 without physical-only cells. Slack: worst setup slack at 2 ns at the slow corner (WC), over all
 paths including those to and from ports; depth: cells on that path between its start and end.
-Run: the commit of this branch that the run used; the RTL at each of them is that of main at
-``bf3b561`` (the branch changed only flow files, none that alters these units' netlists). Rows
+Run: the commit the run used; the RTL at each of them but 8b79d2c is that of ``bf3b561`` (the
+commits between changed only flow files, none that alters these units' netlists). Rows
 marked "earlier" were measured before that RTL (commit not recorded) and were not run again.
 
 =================== ======= ====== ========== ======= ============================================
@@ -178,8 +178,9 @@ vtm_wr_dma          15,422  4      849.1      130ae03 input kill_mask_i[13] to
                                                       (12)
 vtm_tile_buf        17,772  0      678.9      ed5ef8a input jm_tb_cmd_i[6] to output
                                                       jm_tb_cmd_ready_o (3)
-vtm_rz_dist         122,762 12     **-78.0**  c5834d6 input jm_dist_order_i[1] to output
-                                                      jm_dist_order_ready_o (9)
+vtm_rz_dist         123,497 12     598.6      8b79d2c ``u_order_queue`` head register to the
+                                                      record-free register
+                                                      ``dist_jm_rec_free_o[0]`` (13)
 vtm_rot_replay      240,409 0      467.9      efd8cb0 column 1's Re-pass rotation: micro-rotation
                                                       stage 11's mode register to stage 12's
                                                       x register (30)
@@ -203,21 +204,23 @@ while other builds had used up the machine's memory; its parts meet 2 ns alone (
 syn-lane-llr`` +205.6 ps, ``make syn-lane-level`` +144.5 ps at WC). Details in
 :doc:`units/vtm_lane`, section "Synthesis of the whole lane".
 
-Slow-corner (WC) setup fails in one unit, ``vtm_rz_dist``: six endpoints, all fed by the engine
-field of the tile order input (``jm_dist_order_i``), whose net has a fanout of 27 (123 fF) behind
-the port's BUFx2 driver before placement buffers it (396.5 ps on the input net alone): the order
-selects the engine's 254-bit queue heads in the cycle it arrives, and the order's ready and two
-debug outputs are combinational functions of it (port-to-port paths, 800 ps with the port budgets).
-Worst endpoints: jm_dist_order_ready_o -78.0 ps, dist_dbg_no_slot_o -68.0 ps, dist_dbg_no_credit_o
--65.9 ps, the record-free register (``dist_jm_rec_free_o[0..2]``) -33.6 to -17.1 ps. Changed in the
-RTL since (after this run): the tile order now passes a two-entry ``vtm_fifo`` at the distributor's
-input, so the engine and kind that select the queue heads come from flops, the order's ready is the
-queue's registered ready, and the two debug outputs are functions of flops (the order is pushed at
-dispatch and the tile's vectors reach the distributor only after the QR engine or the rotation
-replay, so the extra cycle costs no throughput). ``make syn-unit UNIT=vtm_rz_dist`` has not been run
-on that RTL. The unit has grown from 3,682 cells to 122,762 (23,810 flops): its QR queues
-(``vtm_fifo`` of 24 entries of 254 bits per engine), R-word queues (6 entries of 512 bits per
-engine) and replay y queues are flop FIFOs, and its R store uses 12 register-file macros.
+Slow-corner (WC) setup failed in one unit, ``vtm_rz_dist`` (run on c5834d6): six endpoints, all fed
+by the engine field of the tile order input (``jm_dist_order_i``), whose net has a fanout of 27 (123
+fF) behind the port's BUFx2 driver before placement buffers it (396.5 ps on the input net alone):
+the order selects the engine's 254-bit queue heads in the cycle it arrives, and the order's ready
+and two debug outputs are combinational functions of it (port-to-port paths, 800 ps with the port
+budgets). Worst endpoints: jm_dist_order_ready_o -78.0 ps, dist_dbg_no_slot_o -68.0 ps,
+dist_dbg_no_credit_o -65.9 ps, the record-free register (``dist_jm_rec_free_o[0..2]``) -33.6 to
+-17.1 ps. Changed in the RTL since (after this run): the tile order now passes a two-entry
+``vtm_fifo`` at the distributor's input, so the engine and kind that select the queue heads come
+from flops, the order's ready is the queue's registered ready, and the two debug outputs are
+functions of flops (the order is pushed at dispatch and the tile's vectors reach the distributor
+only after the QR engine or the rotation replay, so the extra cycle costs no throughput). ``make
+syn-unit UNIT=vtm_rz_dist`` on that RTL (8b79d2c, the table's row; 28 minutes, 0.9 GB): 123,497
+cells, 12 macros, WC setup +598.6 ps, BC setup +736.8 ps, hold +75.2 ps (WC) and +20.0 ps (BC). The
+unit has grown from 3,682 cells to 122,762 (23,810 flops): its QR queues (``vtm_fifo`` of 24 entries
+of 254 bits per engine), R-word queues (6 entries of 512 bits per engine) and replay y queues are
+flop FIFOs, and its R store uses 12 register-file macros.
 
 Every other unit meets setup at 2 ns at both corners before placement. Hold is reported but not
 checked before the clock tree (only ``make pnr`` checks it); the fast-corner hold figures of the
