@@ -150,21 +150,27 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
 - Single-vector job, doorbell to interrupt (`make run-top_latency`, macro-cell): worst 596
   cycles (4x4 256-QAM K=16) against the 700-cycle target; met for every size.
 - Throughput (`make run-top_throughput`, macro-cell, 4x4 64-QAM K=10, 4,096 vectors, G=12,
-  40-cycle memory): **not met**: the lanes take one vector every 3.242 cycles (target 2.5);
-  read utilisation 53.4 % and write 60.0 % at the target rate meet their targets (60 %, 75 %).
-- QR engines at the top with the replay running (`make run-top_qr_interval`): **not met**:
-  tiles behind a G=12 job are taken 42 to 48 cycles after the previous tile (target 40); H-in
-  to R-out latency within 200 cycles. Engine alone (`make run-tb_qr_perf`): latency 175 cycles
-  for an isolated 4x4 tile, up to 196 on a 40-cycle grid, mean back-to-back interval 38.03.
+  40-cycle memory): **not met**: the lanes take one vector every 2.516 cycles (target 2.5;
+  4,096 vectors in 10,304 cycles from the first one a lane took), every vector bit-exact; read
+  utilisation 53.4 % and write 60.0 % at the target rate meet their targets (60 %, 75 %).
+- QR engines at the top with the replay running (`make run-top_qr_interval`): every tile is
+  taken within 40 cycles of its engine's previous tile, H-in to R-out latency at most 196
+  cycles (target 200). Engine alone (`make run-tb_qr_perf`): latency 175 cycles for an
+  isolated 4x4 tile, up to 196 on a 40-cycle grid; back to back one 4x4 tile every 40.00
+  cycles.
 - Rotation replay alone (`make run-tb_replay_perf`): one y vector every 4.000 cycles for every
   size, 127 cycles from input to output.
-- Debug cost (`make run-top_dbg_cost`, macro-cell): 0.80 % more cycles with the trace and all
-  counters enabled (limit 1 %), on a G=4 job, not the G=12 job of the target.
+- Debug cost (`make run-top_dbg_cost_g12`, macro-cell, the throughput job): enabling the
+  trace and all counters changes the cycles by -0.18 % (limit +1 %); on a G=4 job
+  (`make run-top_dbg_cost`) +0.80 %.
 - Detection lane (`make run-tb_lane_latency`): 92 to 96 cycles at 4x4 64-QAM K=4 (limit 103),
   144 at K=10 (157), 200 at 4x4 256-QAM K=16 (211); every size keeps one vector every max(K,4)
   cycles (`make run-tb_lane_interval`).
-- Synthesis on asap7 at 2 ns before placement: the QR engine (`make syn-qr`) 382,900 cells,
-  +292.0 ps at the slow corner, against an area target of 130,000 cells per engine (**not
-  met**); one lane level stage (`make syn-lane-level`) +34.1 ps; the lane's LLR unit
-  (`make syn-lane-llr`) missed by 29.5 ps before its input was registered and has not been run
-  since. The tops (`make synth`, `make pnr`) have not been run.
+- Synthesis on asap7 at 2 ns before placement: the QR engine (`make syn-qr`) 277,987 cells
+  against an area target of 130,000 cells per engine (**not met**; that run, on the RTL before
+  the last timing change, missed 2 ns by 299.1 ps at the slow corner); the lane's level stage
+  (`make syn-lane-level`) +144.5 ps and its LLR unit (`make syn-lane-llr`) +205.6 ps; the
+  units of `make syn-unit` meet 2 ns (`doc/synthesis.rst`). The whole macro-cell top
+  (`make synth`) did not finish; `make pnr` has not been run.
+- Netlist simulation (`make netlist-qr`, `make netlist-lane`): the QR unit tests pass on a
+  Yosys gate netlist of the engine, a lane test on a word-level netlist of the lane.
