@@ -64,11 +64,14 @@ Limits of the design as built
   input element to the first output vector (4 x 4, four y). Measured by ``make run-tb_qr_perf``
   (seed 205, unit level, the same before and after the area changes of the RTL as it stands):
   175 cycles for an isolated 4 x 4 tile with four y, up to 196 cycles on
-  a 40-cycle grid of such tiles, up to 192 in a back-to-back stream (mean interval 38.03
-  cycles). Both are within the targets (200 cycles, 40 cycles), with 4 cycles of latency margin.
-  The engine admits tiles by two rules from its stage schedule (spacing by the previous tile's
-  largest stage operation count, and a backlog of at most 100 operations per stage) so that a
-  stream does not queue inside it.
+  a 40-cycle grid of such tiles and in a back-to-back stream (one tile every 40.00 cycles).
+  Both are within the targets (200 cycles, 40 cycles), with 4 cycles of latency margin. The
+  engine spaces first elements by the largest of the tile's busiest-stage operation count and
+  ceil(L / 5) of each tile inside (L a per-size latency bound), so that its count of five tiles
+  never holds a tile offered at the 40-cycle interval (:doc:`units/vtm_qr_engine`, "Global
+  controller"). The bounds L are latencies measured by ``tb_qr_perf`` plus 24 cycles, not
+  derived from the schedule; smaller sizes back to back now go at 15 to 40 cycles per tile
+  (10 to 35 with the earlier rule), for which no target exists.
 - QR engine size (target not met): the target is at most 130,000 cells for one engine in
   ``make syn-qr``; the macro-cell configuration has two engines. Best figure: 277,987 cells
   (``make syn-qr``, one run, on the RTL before its last change; 382,900 before this round,

@@ -158,7 +158,8 @@ Distributor queues
    ``make run-top_qr_interval`` still fails (42 to 48 cycles for eight tiles), so this estimate
    does not explain the misses either: in the per-cycle trace of that run no engine output
    waited for the distributor at all, and the kept-waiting tiles waited for the engine's own
-   admission rules (:doc:`known-issues`, ``top_qr_interval``).
+   admission rules. With the engine's admission rule changed (:doc:`units/vtm_qr_engine`,
+   "Global controller"), ``make run-top_qr_interval`` passes.
 
 Output reorder entries and the lane choice
    What held ``make run-top_throughput`` at 3.242 cycles per vector (seed 111, the design with

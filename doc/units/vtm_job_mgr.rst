@@ -183,6 +183,7 @@ What was run (record entries and TILE_Y dispatch)
    ``run-top_errors``, ``run-top_backpressure``, ``run-top_unaligned``, ``run-top_reset_traffic``
    and ``run-top_rand_init`` pass on both configurations; ``run-top_latency`` passes. ``run-top_throughput`` compares all
    4,096 vectors and fails on its rate (3.257 cycles per vector, :doc:`../performance`);
-   ``run-top_qr_interval`` fails on four tiles taken 42 to 47 cycles after the previous one.
+   ``run-top_qr_interval`` failed then on four tiles taken 42 to 47 cycles after the previous
+   one (it passes since the QR engine's admission change).
    At the present sizes (SLOTS 12 macro-cell, 14 test chip, six-tile QR queue) Verilator
    -Wall and slang are clean; the top-level tests have not been run at them yet.

@@ -282,7 +282,8 @@ Latency and interval (make run-tb_qr_perf)
    reference model): 300 full-size tiles (4 x 4, four y) offered on a 40-cycle grid, with and
    without direction records: every first element taken in its grid cycle, latency at most 196.
    300 full-size tiles offered back to back: mean interval 38.03 cycles (largest 45), latency
-   at most 192. Every smaller size back to back (40 tiles, one and four y): mean interval 8.0 to
+   at most 192, with the earlier admission rule; with the present one (section "Global
+   controller") 40.00 cycles (largest 40), latency at most 196. Every smaller size back to back (40 tiles, one and four y): mean interval 8.0 to
    35.1 cycles, latency in the stream at most 179 (4 x 3, four y). The targets (40 cycles, 200
    cycles) are met with 4 cycles of latency margin (the 40-cycle grid); the margin is small,
    and a schedule change of a few cycles per pass would use it up. (The RTL before the shared

@@ -147,7 +147,8 @@ Checked
    ``run-top_dbg_counters`` pass on both configurations, ``run-top_desc_err_rob_full`` and
    ``run-top_latency`` pass (macro cell); ``run-top_throughput`` compares all 4,096 vectors and
    fails on its rate (2.516 cycles per vector, :doc:`../performance`); ``run-top_qr_interval``
-   fails on nine tiles kept waiting by their QR engine (41 to 48 cycles). Not run on this
+   failed on nine tiles kept waiting by their QR engine (41 to 48 cycles) until the engine's
+   admission rule changed; it passes now. Not run on this
    design: ``run-top_errors``,
    ``run-top_unaligned``, ``run-top_reset_traffic``, ``run-top_rand_init`` and the debug tests
    other than ``run-top_dbg_counters``. Planted bug: a copy whose lane choice drops the
