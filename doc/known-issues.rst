@@ -10,7 +10,7 @@ Features not built
 None: the rotation replay (``vtm_rot_replay``, :doc:`units/vtm_rot_replay`) and the debug unit
 (``vtm_dbg``, :doc:`units/vtm_dbg`: counters, trace, capture; single-step in the job manager)
 are in the design and in both top-level configurations. Single-step is exercised by
-``top_dbg_step`` and the held STEP credit by ``top_dbg_step_credit``, which fails (below);
+``top_dbg_step`` and the held STEP credit by ``top_dbg_step_credit``;
 the trace's ERROR, ABORT and descriptor-error events by ``top_dbg_trace_err``, the debug
 throughput cost on the throughput target's job by ``top_dbg_cost_g12`` (:doc:`testplan`). No
 test has made the trace's event queue overflow: TRACE_DROPPED stayed 0 in every run of
@@ -139,13 +139,6 @@ the design as it is now.
   a job"; the 69 cycles were not traced on this design). Meeting 2.5 as measured (from the
   first vector a lane takes) would need that wait hidden, which the tile order of the
   distributor does not allow.
-
-- ``top_dbg_step_credit`` (seed 128, both configurations): a STEP written while ring 0 is in
-  single-step mode (CTRL.STEP_MODE = 1) and no tile waits (the ring idle, or the previous
-  job's last tile dispatched) is not held: the next job with descriptor flag 3 dispatches no
-  tile until the next STEP, where the register map (ring CTRL, STEP) holds the STEP as one
-  credit and lets one tile go. The tile generator (``vtm_tile_gen``) clears its credit while it
-  is idle. Every later STEP dispatches one tile, and the jobs complete bit-exact.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 

@@ -179,7 +179,7 @@ Tests that exist
        8), the tag of the ERROR entry of a descriptor whose read failed (the register map takes
        it from a descriptor whose content is not used), and a STEP written while STEP_MODE is 0
        and the ring has no job
-     - in the suite; ``top_dbg_step_credit`` is listed in :doc:`known-issues` while it fails
+     - in the suite
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
 ``rtl/vtm.f`` and ``rtl/top/top.f``).
