@@ -187,10 +187,9 @@ Targets not met and checks not run
   covergroups of the top-level environment are reported by ``make dv-top-coverage``; after a
   whole ``make test`` (clean clone of a3db43e) every ring state is hit (6 of 6: idle, running,
   draining, aborting, stopped, halted) and NT x constellation x K 256 of 256 bins; not hit:
-  ring x state 20 of 48 bins (draining, aborting and halted are seen on few rings), G of 65 to
-  4,095 subcarriers (the throughput job has 12, the replay tests up to 64 and 4,096), H/y
-  offset pairs 6 of 16, an interrupt enable of 0 and its crosses, one error kind x response
-  pair.
+  20 of the 48 ring x state bins (draining, aborting and halted are seen on few rings), the G
+  bin of 65 to 4,095 subcarriers, 6 of the 16 H/y offset pairs, an interrupt enable of 0 and
+  its two crosses, one of the 12 error kind x response pairs.
 - Planted-bug runs were made once each on copies of the design (wrong LLR bit, dropped AXI beat,
   late interrupt at the top; wrong LLR bit, reversed tie order, dropped credit in the lane;
   wrong CORDIC direction, wrong normalisation constant, dropped record flag, dropped tile-buffer
