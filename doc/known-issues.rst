@@ -203,8 +203,10 @@ Targets not met and checks not run
   minutes on 8 cores and within 45 on 2. Not met on 2 cores: 3,007 s (50 minutes, green, 95
   passed and the 2 listed known failures) on a clean clone of 8d1ce28 with an empty HOME,
   ``taskset -c 0,1``, the other six cores and most of the memory busy with other builds; the
-  README's build section gives the parts. Not measured on 8 cores with the present build rules
-  (before them: 2,122 s, clean clone of d187015, one other simulation running). What bounds the
+  README's build section gives the parts. On 8 cores: 1,689 s (28 minutes, green, 99 passed
+  and the listed known failure) on a clean clone of a3db43e with an empty HOME, two syntheses
+  at low priority beside it (before the build changes: 2,122 s, clean clone of d187015). Two
+  attempts made; both targets are missed. What bounds the
   run: on 2 cores the CPU time of all checks together (about 5,800 CPU seconds, of which the
   macro-cell simulator build 1,540 and the top-level test runs about 1,430); on 8 cores the
   macro-cell build (Verilator writes 258 MB of C++ for it, the four lanes' code once per lane

@@ -133,14 +133,17 @@ failed` (the 2 listed known failures); `make lint` 354 s wall, 219 CPU seconds; 
 784 s, 629 CPU s (`vtm_top_macro`: 1,375 instance modules merged into 327, 783 s, 334 CPU s,
 1.4 GB); `make test` 3,006 s, 4,939 CPU s (shared simulators 2,062 s, of which the macro-cell
 top 1,916 s at -j 2, 1,540 CPU s, and the test chip 898 s at -j 1, 488 CPU s; `top_dbg_trace`
-658 s in the suite). Not measured on 8 cores with these changes. Parts measured before on
+658 s in the suite). On 8 cores (clean clone of a3db43e, empty HOME; two syntheses at low priority
+ran beside it): 1,689 s (28 minutes), green, `99 passed, 1 failed` (the listed known failure);
+the macro-cell simulator built in 855 s (-j 8), then `top_dbg_trace` ran 832 s, which is the
+whole run's critical path; `make elab` 351 s (`vtm_top_macro` 1,371 instance modules merged
+into 329). Parts measured before on
 cores 0 and 1 (wall and CPU seconds): `make lint JOBS=2` 100 s, 183 CPU s; `make -j 2
 elab-<top>` for every elaboration top but `vtm_top_macro` 173 s, 272 CPU s; the 73 tests other
 than the top-level ones (`run_suite.py --jobs 2`, as `make test` runs it), with their builds,
 902 s and 1,614 CPU s before, 1,181 CPU s for their simulator builds plus 195 for the suite
 after; the top-level test runs, each alone on one core, 1,430 CPU s (`top_dbg_trace` 527 of
-them). The targets, 12 minutes on 8 cores and 45 on 2, are not met on 2 cores and not shown on
-8.
+them). The targets, 12 minutes on 8 cores and 45 on 2, are not met (28 and 50 minutes).
 
 ## Measured results
 
@@ -161,7 +164,8 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
 - Rotation replay alone (`make run-tb_replay_perf`): one y vector every 4.000 cycles for every
   size, 127 cycles from input to output.
 - Debug cost (`make run-top_dbg_cost_g12`, macro-cell, the throughput job): enabling the
-  trace and all counters changes the cycles by -0.18 % (limit +1 %); on a G=4 job
+  trace and all counters changes the cycles by -0.18 % from doorbell to interrupt and -0.13 %
+  at the lane intake (limit +1 %); on a G=4 job
   (`make run-top_dbg_cost`) +0.80 %.
 - Detection lane (`make run-tb_lane_latency`): 92 to 96 cycles at 4x4 64-QAM K=4 (limit 103),
   144 at K=10 (157), 200 at 4x4 256-QAM K=16 (211); every size keeps one vector every max(K,4)
