@@ -211,7 +211,7 @@ Targets not met and checks not run
   macro-cell simulator build 1,540 and the top-level test runs about 1,430); on 8 cores the
   macro-cell build (Verilator writes 258 MB of C++ for it, the four lanes' code once per lane
   because it is scheduled per instance) followed by ``top_dbg_trace`` on that build (527 CPU
-  seconds alone). The lane could not be verilated as a hierarchical block (Verilator refuses
+  seconds alone; 855 s and 832 s in the 8-core run). The lane could not be verilated as a hierarchical block (Verilator refuses
   ``--lib-create`` with ``--timing`` when the testbench packages have delays). ``make elab``
   checks each distinct module of ``vtm_top_macro`` once (1,375 instance modules merged into
   327): 334 CPU seconds instead of about 1,200.
