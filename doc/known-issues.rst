@@ -73,16 +73,15 @@ Limits of the design as built
   derived from the schedule; smaller sizes back to back now go at 15 to 40 cycles per tile
   (10 to 35 with the earlier rule), for which no target exists.
 - QR engine size (target not met): the target is at most 130,000 cells for one engine in
-  ``make syn-qr``; the macro-cell configuration has two engines. Best figure: 277,987 cells
-  (``make syn-qr``, one run, on the RTL before its last change; 382,900 before this round,
-  389,903 with a bank per stage). The changes: one read port per bank slot instead of reads of
+  ``make syn-qr``; the macro-cell configuration has two engines. Best figure: 276,017 cells
+  (``make syn-qr`` on rtl/qr of e2b3cd7, WC setup +105.8 ps; 277,987 on the RTL before its last
+  timing change; 382,900 before this round, 389,903 with a bank per stage). The changes: one read port per bank slot instead of reads of
   any column of any slot in every stage, five bank slots (the output controller holds what it
   still sends), four normalisation units, 3-bit tags, no flops for record bits no size sets,
-  direction registers sized per processor. That run misses 2 ns at the slow corner (WC setup
-  -299.1 ps, through the read ports); the last change (one-hot request registers of their own)
-  is the fix, checked on a wrapper of S4, the output controller and the read ports (internal WC
-  setup +177.7 ps, not a make target); ``make syn-qr`` on the RTL as it stands did not get a
-  synthesis slot in the time. The processors alone are 156,725 of the 277,987 cells and three
+  direction registers sized per processor. The 277,987-cell run missed 2 ns at the slow
+  corner (WC setup -299.1 ps, through the read ports); with the one-hot request registers of
+  their own the engine meets it (+105.8 ps). The admission change of the global controller
+  that followed was not synthesized. The processors alone are 156,725 of the 277,987 cells and three
   of them are busy 70 to 90% of each 40-cycle interval, so the target needs smaller processors
   and less storage than this architecture allows by local changes (:doc:`units/vtm_qr_engine`,
   "Area").

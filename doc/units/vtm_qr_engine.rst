@@ -293,7 +293,7 @@ Latency and interval (make run-tb_qr_perf)
 Area (make syn-qr, and a generic synthesis per module)
    Target: one engine at most 130,000 cells in ``make syn-qr`` (the macro-cell configuration
    has two engines); the reference design needs 36 kGE for the same 40-cycle 4 x 4 schedule
-   (the thesis, section 5.8). Not met: best figure 277,987 cells (``make syn-qr``, see below).
+   (the thesis, section 5.8). Not met: best figure 276,017 cells (``make syn-qr``, see below).
 
    History: ``make syn-qr`` counted 389,903 cells with a register bank per stage and 382,900
    with one shared bank of six slots (earlier runs). The reads of every stage from six slots
@@ -424,11 +424,14 @@ Timing (make syn-qr)
      setup +177.7 ps (depth 36, from the output controller's ``full_q`` to S4's ``p0_y_q``);
      the wrapper's own port paths fail and are not the engine's.
 
-   - ``make syn-qr`` on the RTL as it stands: not run. It waited an hour for one of the
-     machine's two synthesis slots (both held by other runs) and was withdrawn unstarted,
-     because the run above took 92 minutes on the loaded machine and could not have ended in
-     the time left. The timing of the RTL as it stands is therefore known only from the check
-     above, and its cell count is the run above plus the 45 request flops and their loads.
+   - ``make syn-qr`` on the RTL with the one-hot request registers (rtl/qr of ``e2b3cd7``,
+     before the admission change of the global controller; a ``git archive`` copy, 41 minutes,
+     1.6 GB): 276,017 standard cells, no macros; WC setup +105.8 ps, worst path from the
+     output controller's ``busy_o`` register to S4's 2D processor input ``p0_x_q`` (logic
+     depth 35); WC hold +70.2 ps; BC setup +686.2 ps (``qr_rep_ready_i`` to
+     ``tb_qr_ready_o``); BC hold +32.4 ps. Every path meets 2 ns at both corners before
+     placement. The admission change after it (section "Global controller": a four-entry
+     register of spacings and a maximum of five values) was not synthesized.
 
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or

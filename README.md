@@ -170,9 +170,9 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
 - Detection lane (`make run-tb_lane_latency`): 92 to 96 cycles at 4x4 64-QAM K=4 (limit 103),
   144 at K=10 (157), 200 at 4x4 256-QAM K=16 (211); every size keeps one vector every max(K,4)
   cycles (`make run-tb_lane_interval`).
-- Synthesis on asap7 at 2 ns before placement: the QR engine (`make syn-qr`) 277,987 cells
-  against an area target of 130,000 cells per engine (**not met**; that run, on the RTL before
-  the last timing change, missed 2 ns by 299.1 ps at the slow corner); the lane's level stage
+- Synthesis on asap7 at 2 ns before placement: the QR engine (`make syn-qr`) 276,017 cells
+  against an area target of 130,000 cells per engine (**not met**), +105.8 ps at the slow
+  corner (before the last admission change); the lane's level stage
   (`make syn-lane-level`) +144.5 ps and its LLR unit (`make syn-lane-llr`) +205.6 ps; the
   units of `make syn-unit` meet 2 ns (`doc/synthesis.rst`). The whole macro-cell top
   (`make synth`) did not finish; `make pnr` has not been run.
