@@ -151,8 +151,10 @@ Targets not met and checks not run
   whole lane is not timed: ``make syn-unit UNIT=vtm_lane`` at the macro-cell parameters was
   stopped by the out-of-memory killer after 65 minutes at 5.9 GB, on a machine whose memory the
   other builds had used up (:doc:`units/vtm_lane`, section "Synthesis of the whole lane"); a
-  second run with the test-chip lane parameters found no free large-build slot in time and was
-  not made.
+  second run at the same parameters was stopped the same way at 7.4 GB when ABC's mapping of
+  the flat lane began; a run with the test-chip lane parameters found no free large-build slot
+  in time and was not made. The flat lane needs a machine with more free memory than a shared
+  one had, or a hierarchical synthesis of it (not tried).
 - Unit synthesis (``make syn-unit``, :doc:`synthesis`, "Results"): the job manager, write DMA,
   tile buffer, distributor, rotation replay, debug unit, register file and APB crossing were
   synthesized again on the RTL of the start of this release's work; the read DMA and the output

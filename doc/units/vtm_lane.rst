@@ -90,8 +90,13 @@ SYN_UNIT_VARS='VTM_UNIT=vtm_lane VERILOG_TOP_PARAMS="K_MAX 4 MOD_MAX vtm_pkg::MO
 IN_DEPTH 1"'``), to run in a large-build slot under the 12 GB limit: it waited 64 minutes for
 a free slot (both were held by top-level testbench builds) and was withdrawn before it started,
 because it could not have finished in the time left (the last-level unit alone, 261,873 cells,
-took 89 minutes on the same machine). It gave no figure either. The lane's parts are timed
-alone (above): each meets 2 ns.
+took 89 minutes on the same machine). It gave no figure either.
+
+A second run at the macro-cell parameters (same RTL, same target, ``JOBS=2``, at low priority,
+12 GB address-space limit) got through the coarse and fine passes in about 56 minutes and was
+stopped by the out-of-memory killer at 7.4 GB resident when ABC's technology mapping of the
+flat lane began, while a whole ``.ci/run`` and other syntheses shared the machine: again no
+figure. The lane's parts are timed alone (above): each meets 2 ns.
 
 What was run
 ------------
