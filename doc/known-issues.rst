@@ -124,7 +124,8 @@ the design as it is now.
 
 - ``top_throughput`` (seed 111): the specified job (4 x 4 64-QAM K = 10, 4,096 vectors, 12
   subcarriers per H) completes bit-exact, and the lanes take one vector every 2.516 cycles
-  (target 2.5: 4,096 vectors in 10,302 cycles from the first one a lane took; four lanes that
+  (target 2.5: 4,096 vectors in 10,304 cycles from the first one a lane took, 10,302 before
+  the QR admission change; four lanes that
   never wait need 10,233, and the target allows 10,237). Read utilisation 53.4 % and write
   60.0 % at the target rate are below their targets (60 %, 75 %). It was 3.242 cycles per
   vector: a per-cycle trace showed the distributor waiting for a reorder slot in 8,987 of the
