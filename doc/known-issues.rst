@@ -136,7 +136,9 @@ the design as it is now.
   distributor chooses lanes round robin, preferring a lane with all its credits. What is left:
   the lanes wait at the start of the job for the first group's TILE_Y vectors, which leave the
   replay about 129 cycles after the group's record (estimate of :doc:`performance`, "Start of
-  a job"; the 69 cycles were not traced on this design). Meeting 2.5 as measured (from the
+  a job"; the 69 cycles were not traced on this design). In the same run each engine had all
+  8 record entries in use for about 3,000 cycles (the test's report line), during which the
+  job manager holds that engine's TILE_H tiles; whether that costs cycles was not traced. Meeting 2.5 as measured (from the
   first vector a lane takes) would need that wait hidden, which the tile order of the
   distributor does not allow.
 
