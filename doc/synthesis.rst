@@ -336,8 +336,9 @@ Measured on the shared machine (load about 20 on 8 cores), each run from an empt
 - ``make netlist-qr`` again on the engine after its area changes (rtl/qr as at ``e2b3cd7``,
   before the admission change of ``vtm_qr_global_ctrl``; ``JOBS=3``, load about 14): 199,432
   generic gates, Yosys 522 s; ``tb_qr_directed`` with the build 730 s, the other five tests 5
-  to 46 s each: all six pass on the netlist. Not run on the engine with the admission change
-  (the global controller's rule, no arithmetic).
+  to 46 s each: all six pass on the netlist. Again on the engine with the admission change
+  (``e658152``, ``JOBS=8``, machine otherwise idle): 199,802 generic gates, Yosys 246 s,
+  ``tb_qr_directed`` with the build 539 s, the other five 10 to 47 s: all six pass.
 
 Planted bugs, each in a copy of the unit's RTL: the rounding bit of z in the QR output stage
 (``conv_z``) written as ``ZW'(w[QR_Z_SHIFT-1])`` instead of through ``unsigned'``, a select of
