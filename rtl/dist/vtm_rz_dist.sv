@@ -109,7 +109,6 @@ module vtm_rz_dist
   logic            [   NUM_QR-1:0]               yq_valid;
   logic            [   NUM_QR-1:0]               yq_ready;
   vtm_rep_vec_t    [   NUM_QR-1:0]               yq_data;
-  // Selected source.
   // Tile order queue head.
   logic                                          ord_valid;
   vtm_dist_order_t                               ord;
@@ -117,6 +116,7 @@ module vtm_rz_dist
   // verilator lint_off UNUSEDSIGNAL
   logic            [          1:0]               ord_count;  // fill level, unused
   // verilator lint_on UNUSEDSIGNAL
+  // Selected source.
   logic            [ QR_IDX_W-1:0]               sel_engine;
   logic                                          sel_is_y;
   logic                                          sel_valid;
