@@ -81,7 +81,8 @@ module vtm_fifo_fv #(
   p_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= DEPTH);
   p_no_push_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(count_o == DEPTH && !pop && in_ready_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(count_o == DEPTH && !pop && in_ready_o));
   p_no_pop_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(count_o == 0 && out_valid_o));
   p_valid_count :

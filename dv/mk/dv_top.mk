@@ -76,7 +76,8 @@ run-$(1):
 	  flock $(DV_TOP_BUILD)/$$$$c.lock $(MAKE) --no-print-directory $(DV_TOP_BUILD)/$$$$c/Vvtm_top_tb \
 	    || { echo "TEST FAILED (build of the $$$$c configuration)"; exit 1; }; \
 	  mkdir -p $(DV_TOP_BUILD)/$$$$c/$(1); \
-	  timeout $(if $(4),$(4),900) $(DV_TOP_BUILD)/$$$$c/Vvtm_top_tb +TEST=$(1) +SEED=$(3) +verilator+seed+$(3) \
+	  timeout $(if $(4),$(4),900) $(DV_TOP_BUILD)/$$$$c/Vvtm_top_tb \
+	    +TEST=$(1) +SEED=$(3) +verilator+seed+$(3) \
 	    +verilator+rand+reset+2 +verilator+coverage+file+$(DV_TOP_BUILD)/$$$$c/$(1)/coverage.dat \
 	    >$(DV_TOP_BUILD)/$$$$c/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  sed "s/^/[$$$$c] /" $(DV_TOP_BUILD)/$$$$c/$(1)/sim.log; \

@@ -305,7 +305,10 @@ class vtm_job;
 
   function string sprint();
     return $sformatf(
-        "%0dx%0d %s K=%0d G=%0d V=%0d scale=0x%04h clip=%0d flags=%0d%0d%0d%0d H=0x%010h/%0d y=0x%010h/%0d llr=0x%010h tag=0x%08h",
+        {
+          "%0dx%0d %s K=%0d G=%0d V=%0d scale=0x%04h clip=%0d flags=%0d%0d%0d%0d H=0x%010h/%0d ",
+          "y=0x%010h/%0d llr=0x%010h tag=0x%08h"
+        },
         nr,
         nt,
         modu == 0 ? "QPSK" : modu == 1 ? "16QAM" : modu == 2 ? "64QAM" : "256QAM",

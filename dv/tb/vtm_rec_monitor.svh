@@ -120,7 +120,10 @@ class vtm_rec_monitor;
           free_entry(e, i, now);
         end else begin
           fail($sformatf(
-               "engine %0d: TILE_H of ring %0d vector %0d takes entry %0d, still held by context %0d",
+               {
+                 "engine %0d: TILE_H of ring %0d vector %0d takes entry %0d, ",
+                 "still held by context %0d"
+               },
                e,
                h.ring,
                h.vec_first,
@@ -133,7 +136,10 @@ class vtm_rec_monitor;
       for (int j = 0; j < i; j++)
       if (!busy[e][j] && freed_t[e][j] + FreeLag < prev_cmd_t)
         fail($sformatf(
-             "engine %0d: TILE_H of ring %0d takes entry %0d while entry %0d is free since cycle %0d",
+             {
+               "engine %0d: TILE_H of ring %0d takes entry %0d ",
+               "while entry %0d is free since cycle %0d"
+             },
              e,
              h.ring,
              i,
@@ -211,7 +217,10 @@ class vtm_rec_monitor;
         i = int'(h.rec);
         if (i >= int'(depth) || !busy[e][i] || gen[e][i] != h.rec_gen || owner[e][i] != h.ctx)
           fail($sformatf(
-               "engine %0d: R of ring %0d vector %0d for entry %0d gen %0d, entry not held by that group",
+               {
+                 "engine %0d: R of ring %0d vector %0d for entry %0d gen %0d, ",
+                 "entry not held by that group"
+               },
                e,
                h.ring,
                h.vec_first,
@@ -259,7 +268,10 @@ class vtm_rec_monitor;
         else begin
           if (!last_out[rep.rec_free.engine][i])
             fail($sformatf(
-                 "free pulse for engine %0d entry %0d before its group's last vector left the replay",
+                 {
+                   "free pulse for engine %0d entry %0d ",
+                   "before its group's last vector left the replay"
+                 },
                  rep.rec_free.engine,
                  i
                  ));
@@ -348,7 +360,10 @@ class vtm_rec_monitor;
   function string figures();
     string s;
     s = $sformatf(
-        "REC_DEPTH %0d; %0d entries taken, %0d TILE_Y tiles, %0d replay vectors, %0d freed by pulse, %0d with their context; largest in use",
+        {
+          "REC_DEPTH %0d; %0d entries taken, %0d TILE_Y tiles, %0d replay vectors, ",
+          "%0d freed by pulse, %0d with their context; largest in use"
+        },
         depth,
         n_alloc,
         n_tile_y,

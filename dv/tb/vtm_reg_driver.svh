@@ -91,7 +91,10 @@ class vtm_reg_driver;
       return;
     end
     vtm_tb_report::check(err == exp_err, $sformatf(
-                         "APB write 0x%03h = 0x%08h strb %04b: PSLVERR %0d, the register map gives %0d",
+                         {
+                           "APB write 0x%03h = 0x%08h strb %04b: PSLVERR %0d, ",
+                           "the register map gives %0d"
+                         },
                          a,
                          v,
                          strb,
@@ -296,7 +299,10 @@ class vtm_reg_driver;
             rd(rreg(r, RR_DONE_COUNT), dc);
             rd(rreg(r, RR_STATE), st);
             vtm_tb_report::error($sformatf(
-                                 "ring %0d: after %0d cycles DONE_COUNT %0d STATE %0d, model %0d and %0d",
+                                 {
+                                   "ring %0d: after %0d cycles DONE_COUNT %0d STATE %0d, ",
+                                   "model %0d and %0d"
+                                 },
                                  r,
                                  max_cycles,
                                  dc,

@@ -239,7 +239,10 @@ class vtm_scoreboard;
       end
     end
     vtm_tb_report::check(nbad == 0, $sformatf(
-                         "ring %0d job at index %0d (%0dx%0d mod %0d K=%0d V=%0d, status %0d): %0d bytes differ; first: %s",
+                         {
+                           "ring %0d job at index %0d (%0dx%0d mod %0d K=%0d V=%0d, status %0d): ",
+                           "%0d bytes differ; first: %s"
+                         },
                          ring,
                          index,
                          nr,
@@ -464,7 +467,10 @@ class vtm_scoreboard;
       if (!irq_enable[IRQ_JOB_DONE] || ep != epoch) continue;
       n_irq_lat_checked++;
       vtm_tb_report::check(irqmon.seen_done_high && irqmon.last_done_high >= b.t_done, $sformatf(
-                           "irq_done_o not high within %0d cycles of the status write at 0x%010h (B at cycle %0d; last high at cycle %0d)",
+                           {
+                             "irq_done_o not high within %0d cycles of the status write at ",
+                             "0x%010h (B at cycle %0d; last high at cycle %0d)"
+                           },
                            cfg.irq_lat_max,
                            b.addr,
                            b.t_done,

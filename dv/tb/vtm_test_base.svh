@@ -55,7 +55,10 @@ class vtm_test_base;
   // A test of the rotation replay needs its probes (replay builds only); it fails without them.
   function bit need_replay();
     vtm_tb_report::check(env.recmon.active(), $sformatf(
-                         "%s: the rotation replay probes are not bound (no vtm_rot_replay in the design, or REC_DEPTH unknown)",
+                         {
+                           "%s: the rotation replay probes are not bound ",
+                           "(no vtm_rot_replay in the design, or REC_DEPTH unknown)"
+                         },
                          name
                          ));
     return env.recmon.active();
@@ -91,7 +94,11 @@ class vtm_test_base;
 
   function void verdict();
     vtm_tb_report::info($sformatf(
-                        "%s: %0d checks, %0d errors; %0d jobs and %0d vectors compared (%0d bytes), %0d ring checks, %0d interrupt latency checks",
+                        {
+                          "%s: %0d checks, %0d errors; ",
+                          "%0d jobs and %0d vectors compared (%0d bytes), %0d ring checks, ",
+                          "%0d interrupt latency checks"
+                        },
                         name,
                         vtm_tb_report::checks,
                         vtm_tb_report::errors,
@@ -102,7 +109,10 @@ class vtm_test_base;
                         env.sb.n_irq_lat_checked
                         ));
     vtm_tb_report::info($sformatf(
-                        "%s: AXI %0d read bursts, %0d write bursts; APB %0d transfers; %0d core cycles",
+                        {
+                          "%s: AXI %0d read bursts, %0d write bursts; APB %0d transfers; ",
+                          "%0d core cycles"
+                        },
                         name,
                         env.axmon.n_ar,
                         env.axmon.n_aw,
@@ -111,7 +121,10 @@ class vtm_test_base;
                         ));
     if (env.sb.ber_bits > 0)
       vtm_tb_report::info($sformatf(
-                          "%s: hard decisions of the LLRs: %0d of %0d bits differ from the transmitted bits (%0d LLRs of 0)",
+                          {
+                            "%s: hard decisions of the LLRs: ",
+                            "%0d of %0d bits differ from the transmitted bits (%0d LLRs of 0)"
+                          },
                           name,
                           env.sb.ber_errs,
                           env.sb.ber_bits,

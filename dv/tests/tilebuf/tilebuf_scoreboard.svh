@@ -14,7 +14,8 @@
 // pending queues); a TILE_Y tile is not offered (its first vector) before an older TILE_H tile,
 // unless only that tile's own port, busy with the tile before it, held it back. A TILE_H tile may
 // start before older TILE_Y tiles (the unit's contract: those wait at the replay for their
-// group's record, so strict order would hold the next group's H for the QR engine's latency). Slot credits (check_free): each tile's last transfer is followed by
+// group's record, so strict order would hold the next group's H for the QR engine's latency).
+// Slot credits (check_free): each tile's last transfer is followed by
 // exactly one tb_jm_slot_free pulse with its slot, one cycle later, or later only while every
 // cycle in between carries another slot's pulse; no other pulse. A reset
 // (rst_n low) discards the tiles whose command was taken and that have not drained (counted as

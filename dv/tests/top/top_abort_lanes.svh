@@ -121,7 +121,10 @@ class top_abort_lanes extends vtm_test_base;
     vtm_tb_report::check(
         occ_at_kill[0] > 0 && occ_at_kill[1] > 0 && occ_at_kill[2] > 0 && occ_at_kill[3] > 0,
         $sformatf(
-        "abort: at the kill, lanes 0 .. 3 held %0d / %0d / %0d / %0d vectors of ring 0 (all must hold one)",
+        {
+          "abort: at the kill, lanes 0 .. 3 held %0d / %0d / %0d / %0d vectors of ring 0 ",
+          "(all must hold one)"
+        },
         occ_at_kill[0],
         occ_at_kill[1],
         occ_at_kill[2],
@@ -192,7 +195,10 @@ class top_abort_lanes extends vtm_test_base;
           ) && env.mem.bytes[vtm_addr_t'(a)] != 8'(value)) begin
         if (n_bad == 0)
           vtm_tb_report::error($sformatf(
-                               "abort: ring 0 LLR byte at 0x%010h (vector %0d) is 0x%02h, model 0x%02h",
+                               {
+                                 "abort: ring 0 LLR byte at 0x%010h (vector %0d) is 0x%02h, ",
+                                 "model 0x%02h"
+                               },
                                a,
                                (a - base) / vb,
                                env.mem.bytes[vtm_addr_t'(a)],
@@ -204,18 +210,27 @@ class top_abort_lanes extends vtm_test_base;
     vtm_tb_report::check(n_bad == 0, $sformatf(
                          "abort: %0d LLR bytes of ring 0 differ from the model", n_bad));
     vtm_tb_report::check(n_hole == 0, $sformatf(
-                         "abort: ring 0 LLR bytes written are no prefix of the area (%0d after the first gap at byte %0d)",
+                         {
+                           "abort: ring 0 LLR bytes written are no prefix of the area ",
+                           "(%0d after the first gap at byte %0d)"
+                         },
                          n_hole,
                          first_gap
                          ));
     vtm_tb_report::check(last_wr <= n_rob_out_at_kill * vb, $sformatf(
-                         "abort: ring 0 LLRs written up to vector %0d, the reorder buffer released %0d before the kill",
+                         {
+                           "abort: ring 0 LLRs written up to vector %0d, ",
+                           "the reorder buffer released %0d before the kill"
+                         },
                          (last_wr + vb - 1) / vb,
                          n_rob_out_at_kill
                          ));
     vtm_tb_report::check(n_wr < nbytes, "abort: every LLR of ring 0 was written (nothing killed)");
     vtm_tb_report::info($sformatf(
-                        "abort: ring 0 wrote %0d of %0d vectors' LLRs (%0d bytes); %0d released by the reorder buffer before the kill",
+                        {
+                          "abort: ring 0 wrote %0d of %0d vectors' LLRs (%0d bytes); ",
+                          "%0d released by the reorder buffer before the kill"
+                        },
                         last_wr / vb,
                         j.count,
                         n_wr,
@@ -295,7 +310,10 @@ class top_abort_lanes extends vtm_test_base;
     end while (st != RING_STOPPED && st != RING_HALTED && env.ctl.cycle - t0 < 100_000);
     vtm_tb_report::check(kill_seen, "abort: the kill mask of ring 0 never rose");
     vtm_tb_report::info($sformatf(
-                        "abort: kill mask of ring 0 at cycle %0d with %0d / %0d / %0d / %0d vectors of ring 0 in lanes 0 .. 3",
+                        {
+                          "abort: kill mask of ring 0 at cycle %0d with %0d / %0d / %0d / %0d ",
+                          "vectors of ring 0 in lanes 0 .. 3"
+                        },
                         kill_cycle,
                         occ_at_kill[0],
                         occ_at_kill[1],
@@ -319,7 +337,10 @@ class top_abort_lanes extends vtm_test_base;
     vtm_tb_report::check(env.slave.idle(), "abort: AXI transactions still open at the end");
     check_end();
     vtm_tb_report::info($sformatf(
-                        "abort: ring 0 vectors: %0d dispatched to tile buffers, %0d into lanes, %0d retired",
+                        {
+                          "abort: ring 0 vectors: %0d dispatched to tile buffers, %0d into lanes, ",
+                          "%0d retired"
+                        },
                         n_disp,
                         n_lane_in,
                         n_retired

@@ -136,7 +136,10 @@ class top_dbg_capture extends top_dbg_base;
         if (v != e) begin
           nbad++;
           vtm_tb_report::error($sformatf(
-                               "capture %0d (%s vector %0d): survivor %0d SYM%0d 0x%08h, model 0x%08h",
+                               {
+                                 "capture %0d (%s vector %0d): survivor %0d SYM%0d 0x%08h, ",
+                                 "model 0x%08h"
+                               },
                                n_cap,
                                j.label,
                                vec,

@@ -73,8 +73,8 @@ class top_dbg_cost extends top_dbg_base;
                          ));
     vtm_tb_report::info($sformatf(
                         {
-                          "debug cost: %0dx%0d 64-QAM K=%0d %0d vectors G=%0d (not the G=12 job of ",
-                          "the target): %0d cycles disabled, %0d enabled (%0.3f %%), limit 1 %%"
+                          "debug cost: %0dx%0d 64-QAM K=%0d %0d vectors G=%0d (not the G=12 job ",
+                          "of the target): %0d cycles disabled, %0d enabled (%0.3f %%), limit 1 %%"
                         },
                         a.nr,
                         a.nt,

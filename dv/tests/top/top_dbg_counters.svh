@@ -112,7 +112,10 @@ class top_dbg_counters extends top_dbg_base;
         rl[l] += longint'(c[1]);
       end
       vtm_tb_report::check(found && l < cfg.num_lanes, $sformatf(
-                           "lane probe: lane %0d delivered a vector at 0x%010h of no job of the window",
+                           {
+                             "lane probe: lane %0d delivered a vector at 0x%010h ",
+                             "of no job of the window"
+                           },
                            l,
                            vtm_tb_probe_pkg::lane_obs[i].llr_addr
                            ));
@@ -262,7 +265,10 @@ class top_dbg_counters extends top_dbg_base;
         v[CNT_RD_BUSY] >= v[CNT_RD_AR_STALL] && v[CNT_WR_BUSY] >= v[CNT_WR_AW_STALL],
         "a stall count above its busy count");
     vtm_tb_report::info($sformatf(
-                        "window: %0d cycles, %0d R beats, %0d W beats, AR/AW/W stalls %0d/%0d/%0d, %0d vectors, DP_USED %0d, RELAXED %0d",
+                        {
+                          "window: %0d cycles, %0d R beats, %0d W beats, ",
+                          "AR/AW/W stalls %0d/%0d/%0d, %0d vectors, DP_USED %0d, RELAXED %0d"
+                        },
                         v[CNT_CYCLES],
                         v[CNT_RD_BEATS],
                         v[CNT_WR_BEATS],

@@ -54,7 +54,10 @@ class top_dbg_step extends top_dbg_base;
         want  = j.y_base + vtm_addr_t'(((n * j.g < j.count) ? n * j.g : j.count) * j.y_stride);
         if (n > 0) begin
           vtm_tb_report::check(y_end >= want && y_end <= ((want + bb - 1) & ~(bb - 1)), $sformatf(
-                               "step %0d of %0d (%s): y read up to 0x%010h, tiles so far end at 0x%010h",
+                               {
+                                 "step %0d of %0d (%s): y read up to 0x%010h, ",
+                                 "tiles so far end at 0x%010h"
+                               },
                                n,
                                ntiles,
                                j.sprint(),

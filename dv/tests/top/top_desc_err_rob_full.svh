@@ -151,7 +151,11 @@ class top_desc_err_rob_full extends vtm_test_base;
     while (!d3_done && env.ctl.cycle - t0 < 20_000) @(env.ctl.cb);
     repeat (20) @(env.ctl.cb);
     vtm_tb_report::info($sformatf(
-                        "descriptor 3: AR seen %0d (reorder full %0d), error beats %0d (reorder full at each %0d), %0d cycles with the reorder buffer full",
+                        {
+                          "descriptor 3: AR seen %0d (reorder full %0d), ",
+                          "error beats %0d (reorder full at each %0d), ",
+                          "%0d cycles with the reorder buffer full"
+                        },
                         d3_ar_seen,
                         d3_ar_full,
                         d3_err_seen,

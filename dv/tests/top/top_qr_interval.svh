@@ -64,7 +64,10 @@ class top_qr_interval extends vtm_test_base;
       if (gap > target_interval) begin
         n_int_miss++;
         vtm_tb_report::error($sformatf(
-                             "QR engine %0d: %0dx%0d tile offered at cycle %0d, taken at %0d, %0d cycles after the previous tile (target %0d)",
+                             {
+                               "QR engine %0d: %0dx%0d tile offered at cycle %0d, taken at %0d, ",
+                               "%0d cycles after the previous tile (target %0d)"
+                             },
                              e,
                              sz / 8,
                              sz % 8,
@@ -206,7 +209,12 @@ class top_qr_interval extends vtm_test_base;
         sz = 8 * nr + nt;
         for (int e = 0; e < NumEng; e++)
         vtm_tb_report::info($sformatf(
-                            "QR engine %0d %0dx%0d: %0d tiles, start to start %0d .. %0d cycles (%0d at most for a tile kept waiting; target %0d), H-in to R-out %0d .. %0d cycles (target %0d or less)",
+                            {
+                              "QR engine %0d %0dx%0d: %0d tiles, ",
+                              "start to start %0d .. %0d cycles ",
+                              "(%0d at most for a tile kept waiting; target %0d), ",
+                              "H-in to R-out %0d .. %0d cycles (target %0d or less)"
+                            },
                             e,
                             nr,
                             nt,
@@ -222,7 +230,12 @@ class top_qr_interval extends vtm_test_base;
       end
     for (int e = 0; e < NumEng; e++)
       vtm_tb_report::info($sformatf(
-                          "QR engine %0d 4x4 G=12 (TILE_H tiles, replay running): %0d tiles, start to start %0d .. %0d cycles (%0d at most for a tile kept waiting; target %0d), H-in to R-out %0d .. %0d cycles (target %0d or less)",
+                          {
+                            "QR engine %0d 4x4 G=12 (TILE_H tiles, replay running): %0d tiles, ",
+                            "start to start %0d .. %0d cycles ",
+                            "(%0d at most for a tile kept waiting; target %0d), ",
+                            "H-in to R-out %0d .. %0d cycles (target %0d or less)"
+                          },
                           e,
                           n_tiles[0][e],
                           int_min[0][e],
@@ -251,12 +264,18 @@ class top_qr_interval extends vtm_test_base;
                          "QR engines: %0d tiles measured, the jobs have %0d", n_lat, 10 * 16 + 20));
     for (int e = 0; e < NumEng; e++)
       vtm_tb_report::info($sformatf(
-                          "QR engine %0d: %0d cycles with an output vector waiting for the distributor",
+                          {
+                            "QR engine %0d: %0d cycles with an output vector ",
+                            "waiting for the distributor"
+                          },
                           e,
                           out_stall[e]
                           ));
     vtm_tb_report::info($sformatf(
-                        "QR engines: %0d tiles, %0d kept waiting past the %0d-cycle interval, %0d above %0d cycles latency",
+                        {
+                          "QR engines: %0d tiles, %0d kept waiting past the %0d-cycle interval, ",
+                          "%0d above %0d cycles latency"
+                        },
                         n_lat,
                         n_int_miss,
                         target_interval,

@@ -42,7 +42,10 @@ class top_replay_abort extends top_abort_lanes;
 
   virtual function void check_at_kill();
     vtm_tb_report::info($sformatf(
-                        "abort: at the kill ring 0 held %0d record entries, a group %0d vectors into its replay",
+                        {
+                          "abort: at the kill ring 0 held %0d record entries, ",
+                          "a group %0d vectors into its replay"
+                        },
                         entries_at_kill,
                         half_at_kill
                         ));

@@ -66,7 +66,10 @@ class top_replay_rd_err extends vtm_test_base;
     env.sb.add_window(a, 1, 1'b0, resp);
     env.cov.sample_err(kind == 2 ? 3 : 4, resp);
     vtm_tb_report::info($sformatf(
-                        "read error (%s) resp %0d at 0x%010h, job %0d of ring 0, group %0d vector %0d: %s",
+                        {
+                          "read error (%s) resp %0d at 0x%010h, job %0d of ring 0, ",
+                          "group %0d vector %0d: %s"
+                        },
                         kind == 0 ? "y in a TILE_Y tile" : kind == 1 ?
                             "y in a group's last TILE_Y tile" : "H of a multi-tile group",
                         resp,

@@ -97,12 +97,18 @@ class top_replay_store_full extends vtm_test_base;
     part_jobs("slow reads", 60_000);
     min_jobs = n_jobs;
     vtm_tb_report::info($sformatf(
-                        "direction store full: %0d cycles with every entry in use, %0d with a TILE_H tile held",
+                        {
+                          "direction store full: %0d cycles with every entry in use, ",
+                          "%0d with a TILE_H tile held"
+                        },
                         n_full,
                         n_held
                         ));
     vtm_tb_report::check(n_held > 0, $sformatf(
-                         "the record entries were never all in use with a TILE_H tile waiting for one (largest in use: %s)",
+                         {
+                           "the record entries were never all in use ",
+                           "with a TILE_H tile waiting for one (largest in use: %s)"
+                         },
                          env.recmon.figures()
                          ));
   endtask
@@ -151,7 +157,10 @@ class top_replay_store_full extends vtm_test_base;
     foreach (ring_on[r]) ring_on[r] = 1'b0;
     env.recmon.check_drained($sformatf("after the %s part", what));
     vtm_tb_report::info($sformatf(
-                        "%s: %0d cycles with every record entry in use, %0d of them with a TILE_H tile held for an entry; %s",
+                        {
+                          "%s: %0d cycles with every record entry in use, ",
+                          "%0d of them with a TILE_H tile held for an entry; %s"
+                        },
                         what,
                         n_full - full0,
                         n_held - held0,

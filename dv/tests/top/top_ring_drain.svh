@@ -172,7 +172,10 @@ class top_ring_drain extends vtm_test_base;
     env.regs.rd(env.regs.rreg(DrainRing, RR_CONS), cons);
     env.regs.rd(env.regs.rreg(DrainRing, RR_DONE_COUNT), dc);
     vtm_tb_report::info($sformatf(
-                        "drain: ring 1 STOPPED with CONS %0d, DONE_COUNT %0d; %0d tiles of other rings during the drain",
+                        {
+                          "drain: ring 1 STOPPED with CONS %0d, DONE_COUNT %0d; ",
+                          "%0d tiles of other rings during the drain"
+                        },
                         cons,
                         dc,
                         n_other_drain
@@ -191,7 +194,10 @@ class top_ring_drain extends vtm_test_base;
                              "drain: finished job %0d of ring 1 has no status word written", i));
       end else begin
         vtm_tb_report::check(!env.mem.was_written(da + 56) && n_bad == 0, $sformatf(
-                             "drain: job %0d of ring 1 (CONS %0d) wrote its status word (%0d) or %0d LLR bytes",
+                             {
+                               "drain: job %0d of ring 1 (CONS %0d) wrote its status word (%0d) ",
+                               "or %0d LLR bytes"
+                             },
                              i,
                              cons,
                              env.mem.was_written(
@@ -205,7 +211,10 @@ class top_ring_drain extends vtm_test_base;
     n_bad = 0;
     foreach (ar_job[i]) if (ar_job[i] >= cons) n_bad++;
     vtm_tb_report::check(n_desc_ar == 0 && n_bad == 0, $sformatf(
-                         "drain: after DRAINING, %0d descriptor reads of ring 1 and %0d reads of jobs from CONS %0d on",
+                         {
+                           "drain: after DRAINING, ",
+                           "%0d descriptor reads of ring 1 and %0d reads of jobs from CONS %0d on"
+                         },
                          n_desc_ar,
                          n_bad,
                          cons
@@ -226,7 +235,10 @@ class top_ring_drain extends vtm_test_base;
             "drain: ring %0d STATE %0d while ring 1 is stopped, expected RUNNING", r, st));
     end
     vtm_tb_report::check(n_other_drain > 0 && n_other_stop > 0, $sformatf(
-                         "drain: other rings dispatched %0d tiles during the drain and %0d while ring 1 was stopped",
+                         {
+                           "drain: other rings dispatched %0d tiles during the drain and %0d ",
+                           "while ring 1 was stopped"
+                         },
                          n_other_drain,
                          n_other_stop
                          ));

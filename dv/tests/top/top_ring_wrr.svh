@@ -90,7 +90,10 @@ class top_ring_wrr extends vtm_test_base;
     end
     for (int unsigned i = 0; i < nr; i++) begin
       vtm_tb_report::info($sformatf(
-                          "wrr %s: ring %0d WEIGHT %0d: %0d of %0d tiles (%0d expected), longest run %0d, longest gap %0d",
+                          {
+                            "wrr %s: ring %0d WEIGHT %0d: %0d of %0d tiles (%0d expected), ",
+                            "longest run %0d, longest gap %0d"
+                          },
                           what,
                           i,
                           w[i],
@@ -102,7 +105,10 @@ class top_ring_wrr extends vtm_test_base;
                           ));
       vtm_tb_report::check(cnt[i] + Rounds >= Rounds * w[i] && cnt[i] <= Rounds * w[i] + Rounds,
                            $sformatf(
-                           "wrr %s: ring %0d (WEIGHT %0d) took %0d of %0d tiles in %0d rounds, expected %0d +- %0d",
+                           {
+                             "wrr %s: ring %0d (WEIGHT %0d) took %0d of %0d tiles in %0d rounds, ",
+                             "expected %0d +- %0d"
+                           },
                            what,
                            i,
                            w[i],
@@ -116,7 +122,10 @@ class top_ring_wrr extends vtm_test_base;
           run_max[i] <= w[i], $sformatf(
           "wrr %s: ring %0d (WEIGHT %0d) took %0d tiles in a row", what, i, w[i], run_max[i]));
       vtm_tb_report::check(cnt[i] > 0 && gap_max[i] <= wsum - w[i], $sformatf(
-                           "wrr %s: ring %0d (WEIGHT %0d) waited %0d tiles (%0d taken) between two tiles, at most %0d allowed",
+                           {
+                             "wrr %s: ring %0d (WEIGHT %0d) waited %0d tiles (%0d taken) ",
+                             "between two tiles, at most %0d allowed"
+                           },
                            what,
                            i,
                            w[i],

@@ -110,7 +110,10 @@ class top_throughput extends vtm_test_base;
                         st[3:0]
                         ));
     vtm_tb_report::check(dc == 1 && code == 0 && st[3:0] == ST_OK, $sformatf(
-                         "throughput %s: the job did not complete ST_OK (status %0d, ERR_CODE %0d): no figure against the targets",
+                         {
+                           "throughput %s: the job did not complete ST_OK ",
+                           "(status %0d, ERR_CODE %0d): no figure against the targets"
+                         },
                          what,
                          st[3:0],
                          code
@@ -127,7 +130,10 @@ class top_throughput extends vtm_test_base;
     rd_util  = (rd_meas > rd_tgt) ? rd_meas : rd_tgt;
     wr_util  = (wr_meas > wr_tgt) ? wr_meas : wr_tgt;
     vtm_tb_report::info($sformatf(
-                        "throughput %s: lanes took %0d vectors in %0d cycles (first at cycle %0d): %.3f cycles/vector (target 2.5 or less)",
+                        {
+                          "throughput %s: lanes took %0d vectors in %0d cycles ",
+                          "(first at cycle %0d): %.3f cycles/vector (target 2.5 or less)"
+                        },
                         what,
                         lane_n,
                         lane_last - lane_first,
@@ -135,13 +141,19 @@ class top_throughput extends vtm_test_base;
                         cpv_lane
                         ));
     vtm_tb_report::info($sformatf(
-                        "throughput %s: doorbell to interrupt %0d cycles: %.3f cycles/vector (information)",
+                        {
+                          "throughput %s: doorbell to interrupt %0d cycles: ",
+                          "%.3f cycles/vector (information)"
+                        },
                         what,
                         t1 - t0,
                         cpv_job
                         ));
     vtm_tb_report::info($sformatf(
-                        "throughput %s: AXI read %0d beats, %.3f beats/vector, %.1f %% of %0d cycles, %.1f %% at the target rate (target below 60 %%)",
+                        {
+                          "throughput %s: AXI read %0d beats, %.3f beats/vector, ",
+                          "%.1f %% of %0d cycles, %.1f %% at the target rate (target below 60 %%)"
+                        },
                         what,
                         env.axmon.util_r,
                         rd_bpv,
@@ -150,7 +162,10 @@ class top_throughput extends vtm_test_base;
                         rd_tgt
                         ));
     vtm_tb_report::info($sformatf(
-                        "throughput %s: AXI write %0d beats, %.3f beats/vector, %.1f %% of %0d cycles, %.1f %% at the target rate (target below 75 %%)",
+                        {
+                          "throughput %s: AXI write %0d beats, %.3f beats/vector, ",
+                          "%.1f %% of %0d cycles, %.1f %% at the target rate (target below 75 %%)"
+                        },
                         what,
                         env.axmon.util_w,
                         wr_bpv,
