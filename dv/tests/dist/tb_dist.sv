@@ -30,6 +30,9 @@
 //   TILE_H tile its own, of a TILE_Y tile its group's TILE_H R. Ready of a QR output may be low
 //   only while its queue holds 24 vectors or six tiles' R, of a replay output only while its
 //   queue holds 8 vectors, of the order input only while the order queue holds two entries.
+//   The stall status outputs (dist_dbg_no_slot_o, dist_dbg_no_credit_o) are set exactly while
+//   the next vector is there and waits for a reorder slot or a lane credit. The lane FIFO and
+//   reorder checks apply to every strobe the unit makes, expected or not.
 //   Tests (+TEST=): tb_dist_random, tb_dist_kill, tb_dist_backpressure, tb_dist_rate, with a
 //   suffix _tc for the test-chip build (one engine, one lane, 16 reorder entries). A cycle
 //   watchdog (+MAX_CYCLES=) fails a test that does not end; the run stops at the tenth error
@@ -512,43 +515,22 @@ module tb_dist #(
   // transfers of cycle cyc, then choose the inputs of cycle cyc + 1.
   // ---------------------------------------------------------------------------------------------
   function automatic void check_outputs();
-    // Lane strobe and payload
+    int unsigned stream;
+    stream = MAX_STREAMS;  // none: a strobe the model did not expect
+    // Lane strobe and payload against the reference model
     if (m_strobe_q.size() != 0 && m_strobe_q[0].due == cyc) begin
       strobe_t st;
       dist_tile t;
-      int unsigned lane;
-      int unsigned slot;
-      int unsigned k;
       st = m_strobe_q.pop_front();
       t = tiles[st.id];
-      lane = st.lane;
+      stream = t.stream;
       if (lane_valid !== NUM_LANES'(1) << st.lane) begin
         error($sformatf("lane strobe %b, expected lane %0d for vector %0d of %s (seq %0d)",
                         lane_valid, st.lane, st.vec, t.sprint(), st.data.tag.seq));
-        if ($onehot(lane_valid)) lane = $clog2(lane_valid);
       end
       if (lane_data !== st.data) begin
         error($sformatf("payload of vector %0d of %s:%s", st.vec, t.sprint(),
                         diff_lane(lane_data, st.data)));
-      end
-      if (lane_valid != '0) begin
-        // The lane's input FIFO and the reorder slots (TB models).
-        if (lane_fifo[lane].size() >= LANE_DEPTH) begin
-          error($sformatf("lane %0d: vector with its input FIFO full (%0d entries)", lane,
-                          LANE_DEPTH));
-        end
-        lane_fifo[lane].push_back(n_strobes);
-        slot = int'(lane_data.tag.seq) % REORDER_DEPTH;
-        if (rob_q.size() >= REORDER_DEPTH) begin
-          error($sformatf("vector sent with all %0d reorder slots in use", REORDER_DEPTH));
-        end
-        if (rob_slot_busy[slot]) error($sformatf("reorder slot %0d still in use", slot));
-        rob_slot_busy[slot] = 1;
-        rob_slot_of[n_strobes] = slot;
-        rob_stream[n_strobes] = t.stream;
-        rob_q.push_back(n_strobes);
-        n_strobes++;
-        strobe_cyc.push_back(cyc);
       end
       t.n_sent++;
       if (st.data.tag.killed) begin
@@ -564,6 +546,30 @@ module tb_dist #(
       end
     end else if (lane_valid !== '0) begin
       error($sformatf("lane strobe %b with no vector due", lane_valid));
+    end
+    // Every strobe the unit makes, expected or not, enters the lane's input FIFO and takes its
+    // reorder slot (testbench models, independent of the reference model's timing).
+    if (lane_valid !== '0) begin
+      int unsigned lane;
+      int unsigned slot;
+      if (!$onehot(lane_valid)) error($sformatf("lane strobe %b not one-hot", lane_valid));
+      lane = $clog2(lane_valid);
+      if (lane_fifo[lane].size() >= LANE_DEPTH) begin
+        error($sformatf("lane %0d: vector with its input FIFO full (%0d entries)", lane,
+                        LANE_DEPTH));
+      end
+      lane_fifo[lane].push_back(n_strobes);
+      slot = int'(lane_data.tag.seq) % REORDER_DEPTH;
+      if (rob_q.size() >= REORDER_DEPTH) begin
+        error($sformatf("vector sent with all %0d reorder slots in use", REORDER_DEPTH));
+      end
+      if (rob_slot_busy[slot]) error($sformatf("reorder slot %0d still in use", slot));
+      rob_slot_busy[slot] = 1;
+      rob_slot_of[n_strobes] = slot;
+      rob_stream[n_strobes] = stream;
+      rob_q.push_back(n_strobes);
+      n_strobes++;
+      strobe_cyc.push_back(cyc);
     end
     // Record-entry free report
     if (m_rf_q.size() != 0 && m_rf_q[0].due == cyc) begin
@@ -748,7 +754,7 @@ module tb_dist #(
       n = rob_q.pop_front();
       rf = 1'b1;
       rob_slot_busy[rob_slot_of[n]] = 0;
-      st_inflight[rob_stream[n]]--;
+      if (rob_stream[n] < MAX_STREAMS) st_inflight[rob_stream[n]]--;
       rob_done.delete(n);
       rob_slot_of.delete(n);
       rob_stream.delete(n);
