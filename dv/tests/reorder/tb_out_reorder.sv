@@ -476,7 +476,7 @@ module tb_out_reorder #(
   // (1) Random out-of-order completion from all lanes under random write back-pressure, in
   // phases of lane latency, send rate and ready pattern.
   task automatic run_random();
-    for (int unsigned ph = 0; ph < 12; ph++) begin
+    for (int unsigned ph = 0; ph < 20; ph++) begin
       send_pct = 40 + rnd() % 61;
       for (int unsigned l = 0; l < NUM_LANES; l++) begin
         case (rnd() % 4)
@@ -501,7 +501,7 @@ module tb_out_reorder #(
       if (ph % 4 == 3) drain();
     end
     drain();
-    if (tot_out < 4000) fail($sformatf("only %0d vectors out", tot_out));
+    if (tot_out < 8000) fail($sformatf("only %0d vectors out", tot_out));
     if (NUM_LANES > 1 && ooo_acc < 500) fail($sformatf("only %0d out of order", ooo_acc));
     if (NUM_LANES > 1 && contention < 100) fail($sformatf("only %0d contention", contention));
     if (max_used != DEPTH) fail($sformatf("at most %0d of %0d slots in use", max_used, DEPTH));
