@@ -85,7 +85,8 @@ vtm_rz_dist
    Takes QR engine and rotation replay outputs in tile order (engine and kind from the tile
    order FIFO), keeps each group's R for its TILE_Y vectors, allocates the global sequence
    number and the output reorder slot of each vector, reads the kill mask, and sends R, z and
-   the tag to the lowest-numbered lane that has a credit.
+   the tag to a lane with a credit, chosen round robin among the lanes that hold all their
+   credits, else among those that hold one.
 vtm_lane
    One soft-output K-Best detection lane: level pipeline, discarded-path unit, last-level and LLR
    unit. Algorithm: ``spec/detect``.

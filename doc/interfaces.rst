@@ -153,8 +153,8 @@ vtm_qr_vec_t: vtm_qr_engine to vtm_rz_dist, valid/ready
    with every vector of the tile), ``z``. Tiles leave an engine in the order they entered it.
 vtm_lane_in_t: vtm_rz_dist to vtm_lane, credit
    ``tag`` (``vtm_vec_tag_t``), ``params``, ``r``, ``z``. The distributor sends a vector only when
-   it holds a reorder slot for it and a credit of the target lane; it chooses the lowest-numbered
-   lane with a credit. ``tag.killed`` is set when the context's kill mask bit is set at dispatch or
+   it holds a reorder slot for it and a credit of the target lane; it chooses the lane round robin
+   among the lanes that hold all their credits, else among those that hold one. ``tag.killed`` is set when the context's kill mask bit is set at dispatch or
    the tile carries a read error.
 lane credit: vtm_lane to vtm_rz_dist, pulse
    ``lane_dist_credit_o``: one input FIFO entry of the lane was freed.

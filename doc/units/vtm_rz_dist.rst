@@ -47,7 +47,8 @@ REORDER_DEPTH (a power of two, 2 .. REORDER_LIMIT), checked at elaboration. Asse
 Ports
    - ``clk_i``, ``rst_ni`` (in): core clock, asynchronous active-low reset
    - ``jm_dist_order_valid_i`` (in): tile-order FIFO head valid
-   - ``jm_dist_order_ready_o`` (out): pop: with the tile's last vector
+   - ``jm_dist_order_ready_o`` (out): ready while the two-entry order queue at the input has
+     room; the queue's head is popped with the tile's last vector
    - ``jm_dist_order_i`` (in): ``vtm_dist_order_t``, engine and kind of the next tile
    - ``qr_dist_valid_i[NUM_QR]``, ``qr_dist_ready_o[NUM_QR]``, ``qr_dist_data_i[NUM_QR]``:
      ``vtm_qr_vec_t`` per engine; ready while the engine's input queue has room
@@ -58,6 +59,8 @@ Ports
    - ``rob_dist_free_i`` (in): pulse: one reorder slot freed
    - ``dist_lane_valid_o[NUM_LANES]`` (out): vector strobe per lane (one-hot or zero, credit-based)
    - ``dist_lane_data_o`` (out): ``vtm_lane_in_t``, shared by all lanes
+   - ``dist_dbg_no_credit_o``, ``dist_dbg_no_slot_o`` (out): status for the debug counters
+     (levels): the next vector is there and waits for a lane credit, or for a reorder slot
    - ``lane_dist_credit_i[NUM_LANES]`` (in): pulse per lane: one input FIFO entry freed
 
 Input queues

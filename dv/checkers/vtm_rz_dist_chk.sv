@@ -34,12 +34,12 @@ module vtm_rz_dist_chk
     input logic            [NUM_LANES-1:0] dist_lane_valid_o,
     input vtm_lane_in_t                    dist_lane_data_o,
     input logic            [NUM_LANES-1:0] lane_dist_credit_i,
-    // Internal: a vector is sent in this cycle (it reaches the lanes two cycles later), with its
-    // source kind, engine and header
     // Internal: the order queue's head and its pop
     input logic                            ord_valid,
     input vtm_dist_order_t                 ord,
     input logic                            ord_pop,
+    // Internal: a vector is sent in this cycle (it reaches the lanes two cycles later), with its
+    // source kind, engine and header
     input logic                            sent_now,
     input logic                            sent_is_y,
     input logic            [ QR_IDX_W-1:0] sent_engine,
