@@ -48,7 +48,7 @@ $(eval $(call tb_rddma_bin,rddma_dw64,$(TB_RDDMA_SRC) -GAXI_DW=64 -GNUM_QR=1))
 TEST_BUILDS += tb-rddma-build-rddma_dw128 tb-rddma-build-rddma_dw64
 
 # Test names and fixed seeds (AXI_DW 128, then 64).
-TB_RDDMA_TESTS := random:401:411 axi:402:412 err:403:413 bp:404:414
+TB_RDDMA_TESTS := random:401:411 axi:402:412 err:403:413 bp:404:414 reset:405:415
 tb_rddma_w = $(word $(2),$(subst :, ,$(1)))
 tb_rddma_n = tb_rddma_$(call tb_rddma_w,$(1),1)
 # tb_rddma_pair: both builds' tests of one entry of TB_RDDMA_TESTS.

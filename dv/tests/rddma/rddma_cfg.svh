@@ -13,6 +13,7 @@ class rddma_cfg;
   int unsigned n_cmds;
   int unsigned desc_pct;  // descriptor fetches among the commands
   int unsigned cmd_idle_pct;  // chance that no command is offered in a cycle
+  int unsigned cmd_pause_pm;  // chance per command of a pause of 20 .. 200 cycles before it
   // Tile fetch length mix (weights): tile-shaped (H, y run, y vector), 4..64 bytes,
   // 4..1024 bytes, 1028..4092 bytes, exactly 4096 bytes
   int unsigned w_shape;
@@ -51,6 +52,11 @@ class rddma_cfg;
   int unsigned desc_stall_min;
   int unsigned desc_stall_max;
 
+  // Resets under traffic: chance per cycle (per mille), length in cycles
+  int unsigned reset_pm;
+  int unsigned reset_min;
+  int unsigned reset_max;
+
   // AXI_ATTR changes (per mille per cycle)
   int unsigned attr_change_pm;
 
@@ -60,6 +66,7 @@ class rddma_cfg;
   bit need_full_ids;  // the test must see 16 bursts in flight
   bit need_errors;  // the test must see error beats and pulses
   bit need_bp;  // the test must see RREADY low under descriptor back-pressure
+  int unsigned need_resets;  // resets the test must have applied
 
   function new(string name, int unsigned seed, int unsigned dw, int unsigned num_qr);
     this.name = name;
@@ -71,6 +78,7 @@ class rddma_cfg;
     n_cmds = 600;
     desc_pct = 25;
     cmd_idle_pct = 20;
+    cmd_pause_pm = 20;
     w_shape = 40;
     w_small = 25;
     w_medium = 20;
@@ -97,11 +105,15 @@ class rddma_cfg;
     desc_stall_pm = 0;
     desc_stall_min = 0;
     desc_stall_max = 0;
+    reset_pm = 0;
+    reset_min = 1;
+    reset_max = 4;
     attr_change_pm = 3;
     check_latency = 1;
     lat_bound = 2;
     need_full_ids = 0;
     need_errors = 0;
     need_bp = 0;
+    need_resets = 0;
   endfunction
 endclass

@@ -5,8 +5,8 @@
 //     tile-shaped H, y-run and y-vector fetches with their slot elements, and short, medium,
 //     long and 4 KB fetches with random elements), with addresses anywhere, close before a 4 KB
 //     boundary, close below 2^40 (the fetch may wrap to address 0) or beat aligned. Valid and
-//     the command are held until ready; a cycle without a command is random (cmd_idle_pct);
-//     random values while valid is low.
+//     the command are held until ready; a cycle without a command is random (cmd_idle_pct),
+//     and so are pauses of 20 .. 200 cycles (cmd_pause_pm); random values while valid is low.
 //   - Descriptor ready: high with the phase's probability, with stalls of random length.
 //   - AXI_ATTR: ARCACHE and ARPROT change at random cycles.
 class rddma_driver;
@@ -17,6 +17,7 @@ class rddma_driver;
   bit active;
   int unsigned ready_p;
   int unsigned stall_left;
+  int unsigned pause_left;
 
   function new(virtual tb_rddma_if vif, rddma_cfg cfg);
     this.vif = vif;
@@ -25,6 +26,7 @@ class rddma_driver;
     n_sent = 0;
     active = 0;
     stall_left = 0;
+    pause_left = 0;
     ready_p = 100;
   endfunction
 
@@ -115,6 +117,7 @@ class rddma_driver;
   endfunction
 
   function void reset();
+    if (active) n_sent--;  // offered, not taken: sent again after the reset
     active = 0;
     vif.cmd_valid <= 1'b0;
     vif.cmd <= vtm_fetch_cmd_t'({rng.next(), rng.next()});
@@ -129,8 +132,12 @@ class rddma_driver;
     if ((now % cfg.phase_len) == 0) ready_p = rng.range(cfg.desc_ready_lo, cfg.desc_ready_hi);
     // Command port
     if (active && vif.cmd_ready === 1'b1) active = 0;
+    if (!active && pause_left == 0 && rng.permille(cfg.cmd_pause_pm)) begin
+      pause_left = rng.range(20, 200);
+    end
+    if (pause_left > 0) pause_left--;
     if (!active) begin
-      if (n_sent < cfg.n_cmds && !rng.pct(cfg.cmd_idle_pct)) begin
+      if (n_sent < cfg.n_cmds && pause_left == 0 && !rng.pct(cfg.cmd_idle_pct)) begin
         vif.cmd_valid <= 1'b1;
         vif.cmd <= gen();
         active = 1;

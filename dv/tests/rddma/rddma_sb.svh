@@ -7,7 +7,8 @@
 //     expected one (address and length: bursts in command order, the split of the reference),
 //     its ARID has no burst in flight, ARCACHE and ARPROT equal an AXI_ATTR value held between
 //     the command's acceptance and the first cycle of ARVALID, and at most 16 bursts are in
-//     flight.
+//     flight. A command accepted while no burst waits for issue and a read ID is free has its
+//     first ARVALID at most 2 cycles later (unit page, "Latency and throughput").
 //   - R: each transfer is matched by RID to its burst; the beat's expected output (reference
 //     model, with the RRESP that was sent) joins the list of outputs owed; at RLAST the ID is
 //     free again, and a tile burst with a failing beat owes one error pulse.
@@ -20,7 +21,10 @@
 //     (one R beat per cycle).
 //   - Back-pressure: counts cycles with the descriptor beat held (valid, not ready) and those in
 //     which RREADY is low with RVALID high meanwhile.
-// At the end (finish()): nothing expected or owed is left, no burst in flight.
+//   - Reset (rst_n low): ARVALID, the tile strobes, descriptor valid and the error pulse are low;
+//     the bursts and outputs owed are forgotten (the unit must not deliver them afterwards).
+// At the end (finish()): nothing expected or owed is left, no burst in flight, and the beats
+// delivered since the last reset are those of the commands accepted since then.
 class rddma_sb;
   virtual tb_rddma_if vif;
   rddma_cfg cfg;
@@ -37,6 +41,9 @@ class rddma_sb;
   longint unsigned ar_since;  // first cycle of the present ARVALID
   bit ar_wait;
   bit ar_bad_reported;
+  bit was_reset;
+  rddma_burst lat_burst;  // first burst of a command accepted with the AR channel idle
+  longint unsigned lat_deadline;
   // AXI_ATTR history: value and the first cycle it held
   longint unsigned attr_t[$];
   bit [6:0] attr_v[$];
@@ -50,7 +57,10 @@ class rddma_sb;
   int unsigned n_len_cut;
   int unsigned n_wrap;
   int unsigned n_beats;
-  int unsigned n_exp_beats;  // beats of all accepted commands (reference model)
+  int unsigned n_exp_beats;  // beats of the commands accepted since the last reset (reference)
+  int unsigned n_out_beats;  // tile and descriptor beats delivered since the last reset
+  int unsigned n_resets;
+  int unsigned n_lat_cmds;  // commands whose command-to-ARVALID latency was checked
   int unsigned n_tile_out;
   int unsigned n_desc_out;
   int unsigned n_err_out;
@@ -98,6 +108,14 @@ class rddma_sb;
     c.t_acc = now;
     first = exp_q.size();
     rf.bursts(c, exp_q);
+    // Command to ARVALID 2 cycles when nothing is waiting before it and a read ID is free: at
+    // most 13 bursts counted in flight leaves one free ID even with two RLAST beats still held
+    // in the unit's R skid buffer.
+    if (first == 0 && outstanding <= AXI_RD_IDS - 3) begin
+      lat_burst = exp_q[0];
+      lat_deadline = now + 2;
+      n_lat_cmds++;
+    end
     n_exp_beats += rf.nbeats(c);
     for (int unsigned i = first; i < exp_q.size(); i++) begin
       if (exp_q[i].len < 16 && i + 1 < exp_q.size()) n_page_cut++;
@@ -124,6 +142,7 @@ class rddma_sb;
 
   function void check_ar(longint unsigned now);
     bit [12:0] end_off;
+    string why;
     rddma_burst e;
     int unsigned id;
     if (vif.arvalid !== 1'b1) return;
@@ -131,16 +150,16 @@ class rddma_sb;
       ar_wait = 1;
       ar_since = now;
       ar_bad_reported = 0;
+      if (exp_q.size() > 0 && exp_q[0] == lat_burst) lat_burst = null;
     end
     end_off = 13'(vif.araddr[11:0]) + 13'((32'(vif.arlen) + 1) * cfg.bb);
     if (!ar_bad_reported && (vif.arlen > 8'd15 || vif.arsize != 3'($clog2(cfg.bb)) ||
         vif.arburst != AXI_BURST_INCR || (vif.araddr & AXI_AW'(cfg.bb - 1)) != 0 ||
         end_off > 13'd4096)) begin
       ar_bad_reported = 1;
-      error(now, $sformatf(
-            "illegal AR: araddr 0x%010h arlen %0d arsize %0d arburst %0d (%s)", vif.araddr,
-            vif.arlen, vif.arsize, vif.arburst, (end_off > 13'd4096) ?
-            "crosses a 4 KB boundary" : "length, size, type or alignment"));
+      why = (end_off > 13'd4096) ? "crosses a 4 KB boundary" : "length, size, type or alignment";
+      error(now, $sformatf("illegal AR: araddr 0x%010h arlen %0d arsize %0d arburst %0d (%s)",
+                           vif.araddr, vif.arlen, vif.arsize, vif.arburst, why));
     end
     if (vif.arready !== 1'b1) return;
     // Transfer
@@ -305,6 +324,7 @@ class rddma_sb;
         end else begin
           take(now, i, "tile beat");
           n_tile_out++;
+          n_out_beats++;
         end
       end
     end
@@ -321,6 +341,7 @@ class rddma_sb;
       end else begin
         take(now, i, "descriptor beat");
         n_desc_out++;
+        n_out_beats++;
       end
     end
     if (vif.desc_valid === 1'b1 && vif.desc_ready !== 1'b1) begin
@@ -360,9 +381,32 @@ class rddma_sb;
     end
   endfunction
 
+  // In reset: ARVALID and every output strobe low; everything in flight is forgotten.
+  function void in_reset(longint unsigned now);
+    if (vif.arvalid !== 1'b0 || vif.tb_valid !== '0 || vif.desc_valid !== 1'b0 ||
+        vif.err_valid !== 1'b0) begin
+      error(now, $sformatf("in reset: arvalid %b tile strobes %b desc valid %b error pulse %b",
+                           vif.arvalid, vif.tb_valid, vif.desc_valid, vif.err_valid));
+    end
+    if (!was_reset) n_resets++;
+    was_reset = 1;
+    exp_q.delete();
+    owed.delete();
+    foreach (id_tab[i]) id_tab[i] = null;
+    outstanding = 0;
+    ar_wait = 0;
+    lat_burst = null;
+    n_exp_beats = 0;
+    n_out_beats = 0;
+  endfunction
+
   function void step(longint unsigned now);
     bit [6:0] a;
-    if (!vif.rst_n) return;
+    if (vif.rst_n !== 1'b1) begin
+      in_reset(now);
+      return;
+    end
+    was_reset = 0;
     a = {vif.arcache_reg, vif.arprot_reg};
     if (attr_v.size() == 0 || attr_v[$] != a) begin
       attr_t.push_back(now);
@@ -371,6 +415,11 @@ class rddma_sb;
     end
     if (vif.cmd_valid === 1'b1 && vif.cmd_ready === 1'b1) on_cmd(now);
     check_ar(now);
+    if (lat_burst != null && now >= lat_deadline) begin
+      error(now, $sformatf("no ARVALID 2 cycles after %s was accepted with the AR channel idle",
+                           lat_burst.cmd.sprint()));
+      lat_burst = null;
+    end
     check_r(now);
     check_out(now);
   endfunction
@@ -381,9 +430,9 @@ class rddma_sb;
                            exp_q[0].sprint()));
     end
     if (outstanding != 0) error(now, $sformatf("%0d bursts still in flight", outstanding));
-    if (n_tile_out + n_desc_out != n_exp_beats) begin
-      error(now, $sformatf("%0d tile and %0d descriptor beats delivered, the commands have %0d",
-                           n_tile_out, n_desc_out, n_exp_beats));
+    if (n_out_beats != n_exp_beats) begin
+      error(now, $sformatf("%0d beats delivered since the last reset, the commands have %0d",
+                           n_out_beats, n_exp_beats));
     end
     foreach (owed[i]) begin
       error(now, $sformatf("never delivered: %s from %s", owed[i].sprint(),

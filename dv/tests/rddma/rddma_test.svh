@@ -10,6 +10,9 @@
 //                    descriptors
 //   tb_rddma_bp      descriptor back-pressure (random ready and long stalls): nothing dropped,
 //                    order kept, RREADY low while the descriptor output is held
+//   tb_rddma_reset   the random mix with resets under traffic (1 to 4 cycles, asserted and
+//                    released between edges): outputs low in reset, nothing from before a
+//                    reset delivered after it, normal operation after each
 class rddma_test;
   virtual tb_rddma_if vif;
   rddma_cfg cfg;
@@ -19,11 +22,13 @@ class rddma_test;
   rddma_driver drv;
   rddma_sb sb;
   string base;
+  rddma_rng rng;
 
   function new(virtual tb_rddma_if vif, string name, int unsigned seed, int unsigned dw,
                int unsigned num_qr);
     this.vif = vif;
     cfg = new(name, seed, dw, num_qr);
+    rng = new(64'(seed) * 64'd7 + 64'd11);
     base = name;
     if (name.len() > 5 && name.substr(name.len() - 5, name.len() - 1) == "_dw64") begin
       base = name.substr(0, name.len() - 6);
@@ -34,10 +39,10 @@ class rddma_test;
   function bit configure();
     case (base)
       "tb_rddma_random": begin
-        cfg.n_cmds = 3000;
+        cfg.n_cmds = 5000;
       end
       "tb_rddma_axi": begin
-        cfg.n_cmds = 5000;
+        cfg.n_cmds = 10000;
         cfg.desc_pct = 20;
         cfg.cmd_idle_pct = 5;
         cfg.w_shape = 50;
@@ -58,7 +63,7 @@ class rddma_test;
         cfg.need_full_ids = 1;
       end
       "tb_rddma_err": begin
-        cfg.n_cmds = 2000;
+        cfg.n_cmds = 6000;
         cfg.desc_pct = 35;
         cfg.err_beat_pm = 30;
         cfg.err_region_pm = 80;
@@ -66,7 +71,7 @@ class rddma_test;
         cfg.need_errors = 1;
       end
       "tb_rddma_bp": begin
-        cfg.n_cmds = 2000;
+        cfg.n_cmds = 6000;
         cfg.desc_pct = 60;
         cfg.desc_ready_lo = 10;
         cfg.desc_ready_hi = 100;
@@ -76,6 +81,11 @@ class rddma_test;
         cfg.check_latency = 0;
         cfg.need_bp = 1;
       end
+      "tb_rddma_reset": begin
+        cfg.n_cmds = 4000;
+        cfg.reset_pm = 1;
+        cfg.need_resets = 10;
+      end
       default: return 0;
     endcase
     return 1;
@@ -84,7 +94,7 @@ class rddma_test;
   task run();
     longint unsigned now;
     longint unsigned idle_since;
-    int unsigned fails;
+    int unsigned rst_left;
     if (!configure()) begin
       $display("%s: unknown test", cfg.name);
       $display("TEST FAILED");
@@ -100,7 +110,7 @@ class rddma_test;
     sb = new(vif, cfg, rf, mem);
     $display("%s: AXI_DW=%0d NUM_QR=%0d seed %0d", cfg.name, cfg.dw, cfg.num_qr, cfg.seed);
     // Reset: the unit starts from its random initial state, inputs random or low
-    vif.rst_n <= 1'b0;
+    vif.rst_n = 1'b0;
     vif.arcache_reg <= 4'h3;
     vif.arprot_reg <= 3'h2;
     now = 0;
@@ -110,14 +120,23 @@ class rddma_test;
       slv.step(now);
       drv.step(now);
     end
-    vif.rst_n <= 1'b1;
+    set_reset(1'b1);
     idle_since = 0;
+    rst_left = 0;
     forever begin
       @(posedge vif.clk);
       now++;
       sb.step(now);
       slv.step(now);
       drv.step(now);
+      // Resets under traffic, asserted and released between clock edges
+      if (rst_left > 0) begin
+        rst_left--;
+        if (rst_left == 0) set_reset(1'b1);
+      end else if (cfg.reset_pm != 0 && rng.permille(cfg.reset_pm)) begin
+        rst_left = rng.range(cfg.reset_min, cfg.reset_max);
+        set_reset(1'b0);
+      end
       if (drv.done() && sb.idle()) begin
         if (idle_since == 0) idle_since = now;
         if (now - idle_since >= 100) break;
@@ -126,7 +145,6 @@ class rddma_test;
       end
     end
     sb.finish(now);
-    fails = 0;
     $display("%s: %0d cycles, %0d commands (%0d desc, %0d tile; %0d unaligned starts, %0d ends,",
              cfg.name, now, sb.n_cmd_acc, sb.n_desc, sb.n_tile, sb.n_unal_start, sb.n_unal_end);
     $display("  %0d wrap at 2^40), %0d bursts (%0d cut at 4 KB, %0d at 16 beats), %0d R beats,",
@@ -137,8 +155,9 @@ class rddma_test;
              slv.n_reorder, sb.n_tile_err_beats, sb.n_desc_err_beats);
     $display("  %0d error pulses, %0d good tile bursts, %0d EXOKAY, %0d desc hold cycles,",
              sb.n_err_out, sb.n_ok_tile_bursts, sb.n_exokay, sb.n_desc_hold);
-    $display("  %0d RREADY-low cycles under desc hold, %0d AXI_ATTR values", sb.n_r_bp,
-             sb.n_attr_change);
+    $display("  %0d RREADY-low cycles under desc hold, %0d AXI_ATTR values, %0d resets,",
+             sb.n_r_bp, sb.n_attr_change, sb.n_resets);
+    $display("  %0d commands with the command-to-ARVALID latency checked", sb.n_lat_cmds);
     // The test must have exercised what it is for
     need(sb.n_cmd_acc == cfg.n_cmds, "not every command was accepted");
     need(sb.n_desc > 0 && sb.n_tile > 0, "both destinations");
@@ -147,11 +166,13 @@ class rddma_test;
     need(!cfg.interleave || slv.n_switch > 0, "interleaved R beats");
     need(!cfg.reorder || slv.n_reorder > 0, "reordered bursts");
     need(sb.n_attr_change > 1, "AXI_ATTR changes");
+    need(sb.n_lat_cmds >= 20, "commands accepted with the AR channel idle");
     need(base != "tb_rddma_random" || sb.n_wrap > 0, "a fetch wrapping at 2^40");
     need(!cfg.need_full_ids || sb.max_outstanding == AXI_RD_IDS, "16 bursts in flight");
     need(!cfg.need_errors || (sb.n_err_out > 0 && sb.n_tile_err_beats > 0 &&
                               sb.n_desc_err_beats > 0 && sb.n_ok_tile_bursts > 0 &&
                               sb.n_exokay > 0), "error and good beats of both destinations");
+    need(sb.n_resets >= cfg.need_resets, "resets under traffic");
     need(!cfg.need_bp || (sb.n_desc_hold > 200 && sb.n_r_bp > 0),
          "descriptor back-pressure reaching RREADY");
     if (sb.errors == 0) begin
@@ -162,6 +183,16 @@ class rddma_test;
       $display("TEST FAILED");
       $fatal(1, "%s failed", cfg.name);
     end
+  endtask
+
+  // rst_n to v, half a clock phase after this edge.
+  task set_reset(bit v);
+    fork
+      begin
+        #500ps;
+        vif.rst_n = v;
+      end
+    join_none
   endtask
 
   function void need(bit ok, string what);

@@ -3,7 +3,7 @@
 // Function: 500 MHz clock, the unit at AXI_DW and NUM_QR (its checker vtm_rd_dma_chk bound by
 //   vtm_rd_dma_bind), the port bundle tb_rddma_if (ports of a narrower unit on its low bits),
 //   and the test named by +TEST= seeded by +SEED= (rddma_test lists them). A cycle watchdog
-//   (+MAX_CYCLES=, default 1,000,000) fails a test that does not end. Prints TEST PASSED or
+//   (+MAX_CYCLES=, default 2,000,000) fails a test that does not end. Prints TEST PASSED or
 //   TEST FAILED.
 // Latency: none (testbench).
 // Handshakes: those of the unit.
@@ -68,7 +68,7 @@ module tb_rddma #(
   // Cycle watchdog: a test still running after max_cycles clock cycles fails.
   initial begin
     int unsigned max_cycles;
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 1000000;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2000000;
     repeat (max_cycles) @(posedge clk);
     $display("TEST ERROR: watchdog, test still running after %0d cycles", max_cycles);
     $display("TEST FAILED");
