@@ -23,6 +23,9 @@
 //     which RREADY is low with RVALID high meanwhile.
 //   - Reset (rst_n low): ARVALID, the tile strobes, descriptor valid and the error pulse are low;
 //     the bursts and outputs owed are forgotten (the unit must not deliver them afterwards).
+//   - Progress: with bursts to issue, in flight or outputs owed, some command, AR or R transfer
+//     within every 5,000 cycles, else the test fails at once (the cycle watchdog of the top
+//     catches any other hang).
 // At the end (finish()): nothing expected or owed is left, no burst in flight, and the beats
 // delivered since the last reset are those of the commands accepted since then.
 class rddma_sb;
@@ -44,6 +47,7 @@ class rddma_sb;
   bit was_reset;
   rddma_burst lat_burst;  // first burst of a command accepted with the AR channel idle
   longint unsigned lat_deadline;
+  longint unsigned last_progress;
   // AXI_ATTR history: value and the first cycle it held
   longint unsigned attr_t[$];
   bit [6:0] attr_v[$];
@@ -412,6 +416,18 @@ class rddma_sb;
       attr_t.push_back(now);
       attr_v.push_back(a);
       n_attr_change++;
+    end
+    if ((vif.cmd_valid === 1'b1 && vif.cmd_ready === 1'b1) ||
+        (vif.arvalid === 1'b1 && vif.arready === 1'b1) ||
+        (vif.rvalid === 1'b1 && vif.rready === 1'b1)) begin
+      last_progress = now;
+    end
+    if (!idle() && now - last_progress > 5000) begin
+      error(now, $sformatf(
+            "no command, AR or R transfer for 5000 cycles: %0d bursts to issue, %0d in flight",
+            exp_q.size(), outstanding));
+      $display("TEST FAILED");
+      $fatal(1, "%s: no progress", cfg.name);
     end
     if (vif.cmd_valid === 1'b1 && vif.cmd_ready === 1'b1) on_cmd(now);
     check_ar(now);
