@@ -12,7 +12,7 @@ TB_RDDMA_RTL_F ?= $(RTL_F)
 # Extra Verilator options of these builds only; the C++ build uses at most two jobs.
 TB_RDDMA_VL_EXTRA ?=
 TB_RDDMA_VL_FLAGS = -j 2 $(TB_RDDMA_VL_EXTRA)
-# Bound checker of the unit (written by its designer); a test fails without it.
+# Bound checker of the unit; a test fails without it.
 TB_RDDMA_CHK := $(wildcard dv/checkers/vtm_rd_dma_chk.sv dv/checkers/vtm_rd_dma_bind.sv)
 
 # tb_rddma_bin: $(1) build name, $(2) Verilator sources and options. Target
