@@ -34,7 +34,7 @@ Struct                 Driver            Receiver             Flow control    Or
 =====================  ================  ===================  ==============  ======================
 vtm_fetch_cmd_t        vtm_job_mgr       vtm_rd_dma           valid/ready     issue order
 vtm_tb_beat_t, data    vtm_rd_dma        vtm_tile_buf[e]      pulse           in order per read ID
-vtm_desc_beat_t, data  vtm_rd_dma        vtm_job_mgr          pulse           in order per ring
+vtm_desc_beat_t, data  vtm_rd_dma        vtm_job_mgr          valid/ready     in order per ring
 vtm_rd_err_t           vtm_rd_dma        vtm_job_mgr          pulse           once per failing burst
 vtm_tile_cmd_t         vtm_job_mgr       vtm_tile_buf[e]      valid/ready     slot order
 slot free (slot)       vtm_tile_buf[e]   vtm_job_mgr          pulse           release order
@@ -114,7 +114,7 @@ vtm_tb_beat_t and data: vtm_rd_dma to vtm_tile_buf[engine], pulse
    ``err`` (RRESP was SLVERR or DECERR). The data port beside it is AXI_DW bits; complex element j
    of the beat is in bits 32j+31:32j. The tile buffer accepts a beat in every cycle. Beats of
    different read IDs may interleave; beats of one ID arrive in address order.
-vtm_desc_beat_t and data: vtm_rd_dma to vtm_job_mgr, pulse
+vtm_desc_beat_t and data: vtm_rd_dma to vtm_job_mgr, valid/ready (ready tied to 1 in vtm_top)
    ``ring``, ``beat`` (index of the AXI beat within the 64-byte aligned descriptor: 0 .. 3 for a
    128-bit bus, 0 .. 7 for a 64-bit bus), ``last``, ``err``. The data port is AXI_DW bits wide and
    beat ``b`` holds descriptor bytes ``b * AXI_DW/8`` onwards, little endian. The job manager
@@ -154,8 +154,8 @@ vtm_qr_vec_t: vtm_qr_engine to vtm_rz_dist, valid/ready
 vtm_lane_in_t: vtm_rz_dist to vtm_lane, credit
    ``tag`` (``vtm_vec_tag_t``), ``params``, ``r``, ``z``. The distributor sends a vector only when
    it holds a reorder slot for it and a credit of the target lane; it chooses the lane round robin
-   among the lanes that hold all their credits, else among those that hold one. ``tag.killed`` is set when the context's kill mask bit is set at dispatch or
-   the tile carries a read error.
+   among the lanes that hold all their credits, else among those that hold one. ``tag.killed`` is
+   set when the context's kill mask bit is set at dispatch or the tile carries a read error.
 lane credit: vtm_lane to vtm_rz_dist, pulse
    ``lane_dist_credit_o``: one input FIFO entry of the lane was freed.
 

@@ -96,8 +96,10 @@ Latency and throughput
    limits the rate.
 
 Checked
-   Verilator -Wall and slang lint and Yosys elaboration at both configurations. A throwaway
-   harness (not in the project) with a random AXI subordinate (random ARREADY, 5 to 65 cycles of
+   Verilator -Wall and slang lint and Yosys elaboration at both configurations. Unit tests
+   ``tb_rddma_random``, ``_axi``, ``_err``, ``_bp``, ``_reset`` and the ``_dw64`` of each
+   (:doc:`../testplan`). Earlier, before those tests, a throwaway harness (not in the project)
+   with a random AXI subordinate (random ARREADY, 5 to 65 cycles of
    latency, random interleaving of the bursts in flight, SLVERR on an address window, random
    descriptor back-pressure) ran 3,000 random fetches (1 to 1,024 words, starts near 4 KB
    boundaries, both destinations) at AXI_DW 128 (NUM_QR 2) and 64 (NUM_QR 1) with the checker

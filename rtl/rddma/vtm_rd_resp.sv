@@ -5,7 +5,7 @@
 //   beat (vtm_tb_beat_t, lanes outside the fetch marked invalid) or a descriptor beat for the job
 //   manager. RLAST frees the ID. SLVERR/DECERR set the beat's err flag; at RLAST of a tile burst
 //   that saw an error a vtm_rd_err_t pulse reports the context and the burst address. The lowest
-//   free ID is offered to the splitter; a per-ring count of bursts in flight gives the busy bits.
+//   free ID is offered to the splitter.
 // Latency: R beat to tile-buffer or descriptor output 2 cycles (R skid, output register).
 // Back-pressure: tile beats are never stalled. Descriptor beats enter a two-entry skid buffer;
 //   while it is full a descriptor beat at the head of the R skid waits, which stops all R beats
