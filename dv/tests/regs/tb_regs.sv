@@ -538,9 +538,9 @@ module tb_regs
       end
       if (cdc_regs_req_valid === 1'b1 && !presetn) begin
         n_req_apb_rst++;
-        $display({"core cycle %0d: register request w%b 0x%03h %08h %b while the APB domain ",
-                  "is in reset"}, core_cycle, cdc_regs_req.write, cdc_regs_req.addr,
-                 cdc_regs_req.wdata, cdc_regs_req.strb);
+        $display("core cycle %0d: register request w%b 0x%03h %08h %b during the APB reset",
+                 core_cycle, cdc_regs_req.write, cdc_regs_req.addr, cdc_regs_req.wdata,
+                 cdc_regs_req.strb);
       end
       if (cdc_regs_req_valid === 1'b1) begin
         if (!ignore_xfer) begin
@@ -670,12 +670,13 @@ module tb_regs
       default: fail($sformatf("unknown test %s", name));
     endcase
     repeat (20) @(negedge pclk);
-    $display({"tb_regs %s: %0d APB transfers (%0d lost to resets, %0d back to back), ",
-              "longest wait %0d APB cycles"}, name, n_xfer, n_lost, b2b, max_wait);
-    $display({"  model: %0d requests (%0d reads, %0d writes, %0d accepted), %0d PSLVERR ",
-              "(%0d unmapped, %0d read-only, %0d refused), %0d debug window"}, model.n_req,
-             model.n_rd, model.n_wr, model.n_wr_ok, model.n_err, model.n_unmapped, model.n_ro_wr,
-             model.n_refused, model.n_dbg);
+    $display("tb_regs %s: %0d APB transfers (%0d lost to resets, %0d back to back)", name,
+             n_xfer, n_lost, b2b);
+    $display("  longest access phase %0d APB cycles", max_wait);
+    $display("  model: %0d requests (%0d reads, %0d writes, %0d accepted)", model.n_req,
+             model.n_rd, model.n_wr, model.n_wr_ok);
+    $display("  PSLVERR %0d (%0d unmapped, %0d read-only, %0d refused), %0d debug window",
+             model.n_err, model.n_unmapped, model.n_ro_wr, model.n_refused, model.n_dbg);
     $display("  strobes: %0d partial, %0d zero; W1C clears %0d, event with clear %0d, events %0d",
              model.n_part_strb, model.n_zero_strb, model.n_w1c_clr, model.n_collide,
              model.n_evt);
