@@ -59,7 +59,9 @@ Resets
   run while reset is released.
 - Control state is reset; datapath registers have no reset and are written before they are used.
 - Assert and release both resets together (from one reset source). Resetting only one domain
-  while the other is in operation is not supported: an APB transfer in progress is then lost.
+  while the other is in operation is not supported: an APB transfer in progress is then lost or
+  carried out a second time (an APB-domain reset returns the request toggle of the crossing to
+  its reset value, which the core domain can take as a new request with the last payload).
 - After both resets are released and synchronised, every register has its reset value, every
   ring is IDLE and the block issues no AXI transaction until a ring is enabled.
 
@@ -128,7 +130,7 @@ penable_i              in         1                APB enable
 pwrite_i               in         1                APB write
 paddr_i                in         APB_AW           APB byte address
 pwdata_i               in         32               APB write data
-pstrb_i                in         4                APB write strobes (ignored)
+pstrb_i                in         4                APB write strobes (byte lanes, register map)
 pprot_i                in         3                APB protection (ignored)
 prdata_o               out        32               APB read data
 pready_o               out        1                APB ready

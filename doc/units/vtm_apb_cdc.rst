@@ -41,7 +41,8 @@ Core side (clk_i)
 
 Timing (pclk 100 MHz, clk 500 MHz)
    About 3 core cycles for the request to cross, 1 in ``vtm_regs``, about 3 APB cycles for the
-   response: a transfer takes about 7 APB cycles from its setup phase to the cycle with PREADY.
+   response: a transfer takes about 6 APB cycles from its setup phase to the cycle with PREADY
+   (``tb_regs_map`` at these clocks: an access phase of at most 5 APB cycles).
 
 Resets
    ``presetn_i`` and ``rst_ni`` are the synchronised resets of the two domains (reset

@@ -6,23 +6,24 @@
 module vtm_apb_cdc_chk
   import vtm_pkg::*;
 (
-    input logic              pclk_i,
-    input logic              presetn_i,
-    input logic              psel_i,
-    input logic              penable_i,
-    input logic              pwrite_i,
-    input logic [APB_AW-1:0] paddr_i,
-    input logic [APB_DW-1:0] pwdata_i,
-    input logic [APB_DW-1:0] prdata_o,
-    input logic              pready_o,
-    input logic              pslverr_o,
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              cdc_regs_req_valid_o,
-    input logic              core_rsp_due_q,
-    input logic              core_rsp_ready,
-    input logic              apb_req_launch,
-    input logic              apb_req_ready
+    input logic                pclk_i,
+    input logic                presetn_i,
+    input logic                psel_i,
+    input logic                penable_i,
+    input logic                pwrite_i,
+    input logic [  APB_AW-1:0] paddr_i,
+    input logic [  APB_DW-1:0] pwdata_i,
+    input logic [APB_DW/8-1:0] pstrb_i,
+    input logic [  APB_DW-1:0] prdata_o,
+    input logic                pready_o,
+    input logic                pslverr_o,
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                cdc_regs_req_valid_o,
+    input logic                core_rsp_due_q,
+    input logic                core_rsp_ready,
+    input logic                apb_req_launch,
+    input logic                apb_req_ready
 );
 
   a_pready_in_access :
@@ -41,7 +42,7 @@ module vtm_apb_cdc_chk
   a_apb_hold :
   assert property (@(posedge pclk_i) disable iff (!presetn_i)
       psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(
-      {pwrite_i, paddr_i, pwdata_i}
+      {pwrite_i, paddr_i, pwdata_i, pstrb_i}
   ))
   else $error("%m: APB requester changed a transfer before PREADY");
 
@@ -72,6 +73,7 @@ bind vtm_apb_cdc vtm_apb_cdc_chk u_vtm_apb_cdc_chk (
     .pwrite_i            (pwrite_i),
     .paddr_i             (paddr_i),
     .pwdata_i            (pwdata_i),
+    .pstrb_i             (pstrb_i),
     .prdata_o            (prdata_o),
     .pready_o            (pready_o),
     .pslverr_o           (pslverr_o),

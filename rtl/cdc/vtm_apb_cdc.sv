@@ -7,7 +7,7 @@
 //   the register file's answer. PSTRB travels with the request (the register file honours it
 //   per byte); PPROT is not used (no protection levels).
 // Latency: about 3 core cycles to the request, 1 core cycle in the register file, about 3 APB
-//   cycles back: an APB transfer takes about 5 APB cycles.
+//   cycles back: an APB transfer takes about 6 APB cycles from its setup phase to PREADY.
 // Handshakes: APB4 on pclk_i; on clk_i a request valid pulse (cdc_regs_req_valid_o) answered by
 //   regs_cdc_rsp_i in the following cycle, with no back-pressure.
 // Reset: presetn_i and rst_ni are the synchronised resets of the two domains, asserted together.

@@ -365,10 +365,14 @@ module vtm_regs
         case (ring_reg)
           RR_BASE_LO: ring_cfg_d[r].base[31:RING_BASE_LSB] = wdata[31:RING_BASE_LSB];
           RR_BASE_HI: ring_cfg_d[r].base[AXI_AW-1:32] = wdata[AXI_AW-33:0];
+          // A write with PSTRB = 0 changes nothing (register map, general rules), so it does
+          // not clear PROD and the consumer index either.
           RR_SIZE: begin
-            ring_cfg_d[r].size    = wdata_idx;
-            ring_cfg_d[r].prod    = '0;
-            ring_cmd_d[r].idx_clr = 1'b1;
+            if (cdc_regs_req_i.strb != '0) begin
+              ring_cfg_d[r].size    = wdata_idx;
+              ring_cfg_d[r].prod    = '0;
+              ring_cmd_d[r].idx_clr = 1'b1;
+            end
           end
           RR_PROD:    ring_cfg_d[r].prod = wdata_idx;
           RR_CTRL: begin

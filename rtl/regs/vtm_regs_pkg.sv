@@ -72,7 +72,7 @@ package vtm_regs_pkg;
   // Ring interrupt events, one cycle each.
   typedef struct packed {
     logic job_done;  // a job with the "irq on done" flag completed with ST_OK
-    logic job_err;   // a job completed with an error status, or the ring halted or aborted
+    logic job_err;   // the ring reached HALTED, or an abort completed (IRQ_STATUS.JOB_ERR)
   } vtm_ring_evt_t;
 
 endpackage
