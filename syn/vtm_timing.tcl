@@ -55,6 +55,45 @@ foreach inst [[ord::get_db_block] getInsts] {
 }
 out "cells $n_std macros $n_macro"
 
+# Cells of each separately synthesized unit (make synth): VTM_TIMING_UNITS names a file of
+# "UNIT INSTANCE" lines (syn/macro_units.py); the cells and macros under each instance are
+# counted by the instance's hierarchical name. An instance with no cell stops the report.
+if { [info exists ::env(VTM_TIMING_UNITS)] && $::env(VTM_TIMING_UNITS) != "" } {
+  set uf [open $::env(VTM_TIMING_UNITS) r]
+  set unit_insts {}
+  while { [gets $uf line] >= 0 } {
+    if { [llength $line] == 2 } {
+      set name [string map {"\\" ""} [lindex $line 1]]
+      lappend unit_insts [list [lindex $line 0] $name 0 0]
+    }
+  }
+  close $uf
+  foreach inst [[ord::get_db_block] getInsts] {
+    set iname [$inst getName]
+    set master [$inst getMaster]
+    if { [$master isFiller] || [$master isEndCap] } { continue }
+    set k 0
+    foreach u $unit_insts {
+      set pos [string first "[lindex $u 1]/" $iname]
+      if { $pos >= 0 } {
+        if { [$master getType] == "BLOCK" } {
+          lset unit_insts $k 3 [expr { [lindex $u 3] + 1 }]
+        } else {
+          lset unit_insts $k 2 [expr { [lindex $u 2] + 1 }]
+        }
+        break
+      }
+      incr k
+    }
+  }
+  foreach u $unit_insts {
+    if { [lindex $u 2] == 0 } {
+      error "vtm_timing: no cell under unit instance [lindex $u 1]"
+    }
+    out "unit [lindex $u 0] [lindex $u 1] cells [lindex $u 2] macros [lindex $u 3]"
+  }
+}
+
 # Worst path of one check at one corner: slack (ps), start, end, and logic depth (cells on the
 # path between the launching register or input port and the capturing pin).
 # Extra arguments (such as -from and -to) narrow the paths searched.

@@ -42,12 +42,12 @@ define syn_prepare
 endef
 
 # $(1): target name, $(2): work folder, $(3): configuration, $(4): extra variables,
-# $(5): flow targets.
+# $(5): flow targets, $(6): log file in the work folder (default flow.log).
 define syn_run_flow
-	@echo "$(1): flow '$(5)' in $(2), log $(2)/flow.log"
-	@cd $(2) && $(call syn_flow,$(3),$(4),$(5)) > flow.log 2>&1 || \
-	  { tail -n 30 flow.log; echo "$(1): flow failed, see $(2)/flow.log"; \
-	    echo "$(1): FAILED"; exit 1; }
+	@echo "$(1): flow '$(notdir $(5))' in $(2), log $(2)/$(or $(6),flow.log)"
+	@cd $(2) && $(call syn_flow,$(3),$(4),$(5)) > $(or $(6),flow.log) 2>&1 || \
+	  { tail -n 30 $(or $(6),flow.log); \
+	    echo "$(1): flow failed, see $(2)/$(or $(6),flow.log)"; echo "$(1): FAILED"; exit 1; }
 endef
 
 # $(1): target name, $(2): work folder, $(3): configuration, $(4): extra variables,
@@ -79,12 +79,60 @@ syn-unit:
 	$(call syn_run_timing,syn-unit $(UNIT),$(SYN_UNIT_DIR),unit,$(SYN_UNIT_VARS),$(SYN_FP_DB))
 	@syn/check_timing.sh "syn-unit $(UNIT)" $(SYN_UNIT_DIR)/timing.rpt setup
 
+# make synth, bottom up (doc/synthesis.rst, "make synth"): the top's front end with the units of
+# SYN_MACRO_UNITS as black boxes gives each unit's parameters (syn/macro_units.py params); then
+# each of those units is synthesized once (hierarchically, keep size 10,000 as macro.mk) and the
+# rest of the top with the units as black boxes, SYN_MACRO_PAR of these runs at a time; the
+# netlists are joined (syn/macro_units.py link) into the top's 1_2_yosys.v, from which the flow
+# makes its database, and the timing report covers the whole block, with the cells of each unit
+# instance. The longest runs first.
 SYN_MACRO_DIR = $(SYN_BUILD)/macro
+SYN_MACRO_UNITS ?= vtm_lane vtm_qr_engine vtm_rot_replay vtm_rz_dist vtm_dbg vtm_job_mgr \
+  vtm_tile_buf vtm_wr_dma
+SYN_MACRO_PAR ?= 4
+SYN_MACRO_RES = results/asap7/vtm_top_macro/base
+SYN_MACRO_RESD = $(SYN_MACRO_DIR)/$(SYN_MACRO_RES)
+SYN_MACRO_BB = SYNTH_BLACKBOXES="$(SYN_MACRO_UNITS)"
+SYN_MACRO_FE = $$PWD/$(SYN_MACRO_RES)/1_1_yosys_canonicalize.rtlil
+SYN_MACRO_NETS = $(foreach u,$(SYN_MACRO_UNITS),\
+  $(SYN_MACRO_DIR)/units/$(u)/results/asap7/$(u)/base/1_2_yosys.v)
+SYN_MACRO_TVARS = VTM_TIMING_UNITS=$(abspath $(SYN_MACRO_DIR))/units/instances.txt
+SYN_MACRO_DB = 1_synth.odb 1_synth.sdc unplaced
 synth:
 	$(call syn_prepare,synth,$(SYN_MACRO_DIR))
-	$(call syn_run_flow,synth,$(SYN_MACRO_DIR),macro,,synth)
-	$(call syn_run_timing,synth,$(SYN_MACRO_DIR),macro,,1_synth.odb 1_synth.sdc unplaced)
+	@mkdir -p $(SYN_MACRO_DIR)/units
+	$(call syn_run_flow,synth,$(SYN_MACRO_DIR),macro,$(SYN_MACRO_BB),$(SYN_MACRO_FE),frontend.log)
+	@$(PYTHON) syn/macro_units.py params $(SYN_MACRO_RESD)/1_1_yosys_canonicalize.rtlil \
+	  $(SYN_MACRO_DIR) $(SYN_MACRO_DIR)/units $(SYN_MACRO_UNITS) || { echo "synth: FAILED"; exit 1; }
+	@$(MAKE) --no-print-directory -j $(SYN_MACRO_PAR) \
+	  $(addprefix syn-macro-unit-,$(SYN_MACRO_UNITS)) syn-macro-top
+	@mv $(SYN_MACRO_RESD)/1_2_yosys.v $(SYN_MACRO_RESD)/1_2_yosys_top.v
+	@$(PYTHON) syn/macro_units.py link $(SYN_MACRO_RESD)/1_2_yosys_top.v \
+	  $(SYN_MACRO_RESD)/1_2_yosys.v $(SYN_MACRO_DIR)/units $(SYN_MACRO_NETS) \
+	  || { echo "synth: FAILED"; exit 1; }
+	$(call syn_run_flow,synth,$(SYN_MACRO_DIR),macro,,synth,odb.log)
+	$(call syn_run_timing,synth,$(SYN_MACRO_DIR),macro,$(SYN_MACRO_TVARS),$(SYN_MACRO_DB))
+	@awk '$$2 == "unit" { print "synth: unit", $$3, $$4, "cells", $$6, "macros", $$8 }' \
+	  $(SYN_MACRO_DIR)/timing.rpt
 	@syn/check_timing.sh synth $(SYN_MACRO_DIR)/timing.rpt setup
+
+# The steps of make synth run in parallel: the top without its units, and each unit with the
+# parameters of its instances in the top.
+SYN_MACRO_TOPNET = $$PWD/$(SYN_MACRO_RES)/1_2_yosys.v
+# The top's own run is flat: the flow's choice of kept modules (keep_hierarchy -min_cost) stops
+# on a black box ("Missing cost information on instanced blackbox"), and without the units the
+# rest of the top is small.
+SYN_MACRO_TOPV = $(SYN_MACRO_BB) SYNTH_HIERARCHICAL=0
+.PHONY: syn-macro-top
+syn-macro-top:
+	$(call syn_run_flow,synth top,$(SYN_MACRO_DIR),macro,$(SYN_MACRO_TOPV),$(SYN_MACRO_TOPNET),top.log)
+SYN_MACRO_UDIR = $(SYN_MACRO_DIR)/units/$*
+SYN_MACRO_UVARS = VTM_UNIT=$* SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=10000 \
+  VERILOG_TOP_PARAMS="$$(cat $(abspath $(SYN_MACRO_DIR))/units/$*.params)"
+SYN_MACRO_UNET = $$PWD/results/asap7/$*/base/1_2_yosys.v
+syn-macro-unit-%:
+	@mkdir -p $(SYN_MACRO_UDIR)
+	$(call syn_run_flow,synth $*,$(SYN_MACRO_UDIR),unit,$(SYN_MACRO_UVARS),$(SYN_MACRO_UNET))
 
 SYN_TESTCHIP_DIR = $(SYN_BUILD)/testchip
 SYN_TESTCHIP_LOGS = $(SYN_TESTCHIP_DIR)/logs/asap7/vtm_top_testchip/base
