@@ -49,7 +49,7 @@ vtm_lane_in_t          vtm_rz_dist       vtm_lane[l]          credit          se
 lane credit            vtm_lane[l]       vtm_rz_dist          pulse (credit)  pop order
 vtm_lane_out_t         vtm_lane[l]       vtm_out_reorder      valid/ready     any
 vtm_wr_vec_t           vtm_out_reorder   vtm_wr_dma           valid/ready     sequence order
-vtm_retire_t           vtm_wr_dma        vtm_job_mgr          pulse           B response order
+vtm_retire_t           vtm_wr_dma        vtm_job_mgr          pulse           AW order of bursts
 vtm_status_wr_t        vtm_job_mgr       vtm_wr_dma           valid/ready     ring order
 vtm_status_ack_t       vtm_wr_dma        vtm_job_mgr          pulse           B response order
 vtm_ctx_mask_t         vtm_job_mgr       dist, lanes, wr DMA  level           none

@@ -46,7 +46,8 @@ Ports
    - ``jm_wr_status_ready_o`` (out): status write ready (from a flop)
    - ``jm_wr_status_i`` (in): ``vtm_status_wr_t``
    - ``wr_jm_retire_valid_o`` (out): retire pulse
-   - ``wr_jm_retire_o`` (out): ``vtm_retire_t`` {ctx, nvec, addr (AWADDR of the burst), err}
+   - ``wr_jm_retire_o`` (out): ``vtm_retire_t`` {ctx, nvec (may be 0: a burst that holds no
+     vector's last byte), addr (AWADDR of the burst, valid with err), err}
    - ``wr_jm_status_ack_valid_o`` (out): status acknowledge pulse
    - ``wr_jm_status_ack_o`` (out): ``vtm_status_ack_t`` {ring, err}
    - ``m_axi_aw*`` (both): awid[3], awaddr[40], awlen[8], awsize[3], awburst[2], awcache[4],
@@ -100,8 +101,9 @@ Burst table (``vtm_wr_burst_tab``)
 
 Latency and throughput
    Vector handshake to the close of its burst 2 cycles (job's last vector); close to AWVALID 2,
-   AW handshake to WVALID 3; B to retire 1 cycle when its entry is the oldest, B to status
-   acknowledge 1 cycle. Measured with the
+   AW handshake to WVALID 3; B to retire 1 cycle when its entry is the oldest (status bursts
+   count: an LLR burst whose B came first waits for the B of an older status write), B to
+   status acknowledge 1 cycle. Measured with the
    harness below: a 4,096-vector job of 24-byte vectors offered at 0.4 vectors per cycle, with
    AWREADY and WREADY high and 40 cycles of B latency, kept the input at 0.398 vectors per cycle
    with 383 of its 385 bursts 16 beats long and the W channel 59.7% busy.
