@@ -223,9 +223,16 @@ Targets not met and checks not run
 Verification not written
 ------------------------
 
-- Unit tests of the register file, the APB crossing, the job manager, the read DMA, the write
-  DMA, the output reorder and the distributor: none exists; these units are tested only through
-  the top-level tests (:doc:`testplan`).
+- Unit tests of the job manager: none exists; it is tested only through the top-level tests
+  (:doc:`testplan`). The register file with the APB crossing, the read DMA, the write DMA, the
+  output reorder and the distributor have unit tests now (``tb_regs_*``, ``tb_rddma_*``,
+  ``tb_wrdma_*``, ``tb_reorder_*``, ``tb_dist_*``), with these limits: no reset under traffic in
+  the write DMA and distributor tests; transfers after a reset of one domain alone are not
+  checked (that reset is not supported, :doc:`integration`); the debug window above 0x400 is
+  checked for forwarding only; the read DMA's beat order across descriptors of one ring and the
+  data on invalid lanes are not compared; the write DMA's AXI attributes change per seed, not
+  during a run; the distributor's stimulus lets TILE_Y vectors arrive before their group's
+  TILE_H vectors, which the replay cannot produce.
 - The top-level tests read internal handshakes through bound probe modules
   (``dv/tb/vtm_probe_bind.sv``): ``vtm_top_probe`` connects to wires of ``vtm_top`` by name, so
   renaming those wires breaks the build of the testbench; the replay probes connect to ports of

@@ -87,8 +87,48 @@ Tests that exist
    * - ``tb_lane_interval``, ``tb_lane_latency``, ``tb_lane_tc_interval``,
        ``tb_lane_tc_latency``; ``tb_lane`` (all lane tests on one seed)
      - the lane's interval and latency against the contract of ``spec/detect``
-     - in the suite; ``tb_lane_interval``, ``tb_lane_latency`` and ``tb_lane_tc_interval`` fail
-       (:doc:`known-issues`); ``tb_lane`` by name only
+     - in the suite; ``tb_lane`` by name only
+   * - ``tb_dist_random``, ``_kill``, ``_backpressure``, ``_rate`` and the ``_tc`` of each
+       (``dv/mk/tb_dist.mk``, ``dv/tests/dist``)
+     - ``vtm_rz_dist`` at the macro-cell and test-chip parameters against a cycle-level reference
+       model written from its unit page: each vector's cycle, lane, tag, R and z, record-free
+       reports, ready and stall status; random tile orders over both engines, aborts mid-tile
+       and reused record entries, stalls on every input with full queues and exhausted credits,
+       one vector per cycle, sequence wrap; bound checker ``vtm_rz_dist_chk``
+     - in the suite
+   * - ``tb_reorder_random``, ``_window``, ``_kill``, ``_reset``, ``_wrap`` and the
+       ``tb_reorder_d4_`` and ``tb_reorder_tc_`` of each (``dv/mk/tb_reorder.mk``,
+       ``dv/tests/reorder``)
+     - ``vtm_out_reorder`` at 4 lanes x 128 entries, 4 x 4 and 1 x 16 against a queue model of
+       in-order release, with its bound checker: out-of-order completion under write
+       back-pressure, the full window with the output stalled, killed vectors, reset under
+       traffic, sequence wrap
+     - in the suite
+   * - ``tb_rddma_random``, ``_axi``, ``_err``, ``_bp``, ``_reset`` and the ``_dw64`` of each
+       (AXI_DW 64, NUM_QR 1; ``dv/mk/tb_rddma.mk``, ``dv/tests/rddma``)
+     - ``vtm_rd_dma`` against a reference model of its bursts and output beats, behind a random
+       AXI4 read subordinate (random ARREADY and latency, reordering and interleaving across IDs,
+       SLVERR/DECERR/EXOKAY by address): every tile and descriptor beat and error pulse, the 4 KB
+       and 16-beat split, AXI rules, 16 IDs in flight, AXI_ATTR, latencies, descriptor
+       back-pressure, resets under traffic; bound checker ``vtm_rd_dma_chk``
+     - in the suite
+   * - ``tb_regs_map``, ``tb_regs_random``, ``tb_regs_reset`` (``_tc`` test-chip, ``_fastapb`` APB
+       333 MHz and core 192 MHz, ``_odd`` ratio 3.36; ``dv/mk/tb_regs.mk``, ``dv/tests/regs``)
+     - ``vtm_apb_cdc`` feeding ``vtm_regs`` against a model of :doc:`registers` below 0x400: every
+       offset, reset value, access type, PSTRB lane, PSLVERR cause and refused write in each ring
+       state; W1C with same-cycle events; ring configuration, control pulses, AXI attributes and
+       interrupt outputs checked every core cycle; random traffic at three clock ratios; reset of
+       both domains and of each alone (then both) under traffic; bound checkers
+       ``vtm_apb_cdc_chk``, ``vtm_regs_chk``
+     - in the suite
+   * - ``tb_wrdma_random``, ``_axi``, ``_status``, ``_kill``, ``_err``, ``_bp``, ``_stream`` and
+       the same seven with ``_dw64`` (``dv/mk/tb_wrdma.mk``, ``dv/tests/wrdma``)
+     - ``vtm_wr_dma`` at AXI_DW 128 and 64 with its own AXI4 write subordinate: memory byte for
+       byte against :doc:`memory_formats` (no stray byte), AXI4 rules (4 KB, WSTRB, WLAST, AW
+       before W, IDs, 8 outstanding), retires and status acknowledges in order and form, kills by
+       tag and mask, SLVERR/DECERR, back-pressure, dense bursts, close of a job's last burst;
+       bound checker ``vtm_wr_dma_chk``
+     - in the suite
    * - ``top_e2e_4x4_qam64``, ``top_random_jobs``, ``top_unaligned``, ``top_backpressure``,
        ``top_reset_traffic``, ``top_rand_init``, ``top_errors`` (both configurations) and
        ``top_latency`` (macro-cell) (``dv/mk/dv_top.mk``, ``dv/tests/top``, environment in
@@ -303,9 +343,7 @@ already over its time target.
 Planned
 -------
 
-- Unit tests of the register file (every offset, reset value, access type, PSLVERR cause), the
-  APB crossing (clock ratios, reset of both domains), the job manager (ring state machine,
-  weighted round-robin, drain and abort rows), the read DMA, the write DMA, the output reorder
-  and the distributor. These units are exercised today only through the top-level tests.
+- Unit tests of the job manager (ring state machine, weighted round-robin, drain and abort
+  rows), exercised today only through the top-level tests.
 - Trace events of failing jobs, aborts and the rotation replay (REP_DONE); the rotation
   replay's counters.
