@@ -5,7 +5,10 @@
 # with SymbiYosys multiclock on (clocks, resets and asynchronous inputs free in every step of the
 # solver's global clock). Each .sby sets a 170 s time-out: an undecided proof fails the target.
 # sby runs the tasks of one file in parallel, as many at a time as make's jobserver allows (make
-# -j2: two), or as many as the machine has cores without -j.
+# -j2: two), or as many as the process may use cores without -j. Seen with the installed sby and
+# make 4.4.1: when a prove task fails, the slot of its stopped induction engine is not given back;
+# with -j2 the tasks still waiting then reach the time-out and sby does not exit. Without -j (or
+# with more slots than tasks) a failing target ends in seconds; passing runs are not affected.
 
 $(eval $(call common_formal,cdc-handshake,vtm_cdc_handshake.sby,w4 cover))
 $(eval $(call common_formal,skid,vtm_skid.sby,w4 cover))
