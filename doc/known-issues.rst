@@ -186,8 +186,13 @@ Targets not met and checks not run
   as the testbench top is named. The hierarchical references of the tests into ``vtm_top``,
   which hierarchical verilation does not allow either, are replaced by the bound probe
   ``vtm_top_probe``.
-- Coverage (90 % of lines and branches), the mutation run (30 planted faults drawn with shuf) and
-  formal proofs beyond the FIFO, round-robin arbiter and credit counter are not set up. The
+- Coverage (90 % of lines and branches) and the mutation run (30 planted faults drawn with shuf)
+  are not set up. Formal proofs exist for the FIFO, the round-robin and weighted round-robin
+  arbiters, the credit counter, the crossing handshake, the skid buffer, the pipeline register
+  and the two synchronisers (``make formal``), not for any unit above the common cells; they
+  are not in ``make test``. SymbiYosys did not exit on a failing proof when several tasks ran in
+  parallel (``make -j``, ``sby -j``): a failing proof is then a hang, not a failure, until the
+  file's 170 s time-out. The
   covergroups of the top-level environment are reported by ``make dv-top-coverage``; after a
   whole ``make test`` (clean clone of a3db43e) every ring state is hit (6 of 6: idle, running,
   draining, aborting, stopped, halted) and NT x constellation x K 256 of 256 bins; not hit:

@@ -49,6 +49,18 @@ Tests that exist
      - SymbiYosys proofs (prove mode) of ``vtm_fifo`` (depths 1, 2, 4, 5), ``vtm_rr_arb``
        (2, 4, 5 requesters) and ``vtm_credit_cnt`` (maxima 4, 5)
      - separate target, not in ``TESTS``
+   * - ``make formal-cells`` (also run by ``make formal``; ``dv/mk/formal_cells.mk``,
+       ``dv/formal``)
+     - SymbiYosys proofs (prove mode, k-induction) with covers: ``vtm_cdc_handshake``
+       (multiclock, both clocks free: each take delivered once, unchanged, in order, source busy
+       until delivered, latency in clock edges), ``vtm_skid`` and ``vtm_pipe_reg`` (valid/ready
+       rules, no loss, duplication or reordering, full rate), ``vtm_wrr_arb`` (3, 4 and 8
+       requesters, free and fixed weights: grant rules, a turn model from the cell's header, one
+       turn per other requester while one waits, the header's no-starvation bound; the
+       sum-of-weights wait bound for 3 and 4 requesters only, at 8 it did not finish in 170 s),
+       ``vtm_sync_2ff`` and ``vtm_rst_sync`` (multiclock: asynchronous reset, two-edge latency and
+       release, test-mode bypass). Zero-delay model: metastability is not modelled
+     - separate target, not in ``TESTS``
    * - ``model_qr`` (``dv/mk/model_qr.mk``)
      - the QR reference model against an independent NumPy check (``dv/model/tests/check_qr.py``)
      - in the suite
