@@ -191,8 +191,8 @@ Targets not met and checks not run
   arbiters, the credit counter, the crossing handshake, the skid buffer, the pipeline register
   and the two synchronisers (``make formal``), not for any unit above the common cells; they
   are not in ``make test``. SymbiYosys did not exit on a failing proof when several tasks ran in
-  parallel (``make -j``, ``sby -j``): a failing proof is then a hang, not a failure, until the
-  file's 170 s time-out. The
+  parallel (``make -j``, ``sby -j``); each formal target therefore runs sby under a wall-clock
+  limit of 900 s, which fails the target. The
   covergroups of the top-level environment are reported by ``make dv-top-coverage``; after a
   whole ``make test`` (clean clone of a3db43e) every ring state is hit (6 of 6: idle, running,
   draining, aborting, stopped, halted) and NT x constellation x K 256 of 256 bins; not hit:

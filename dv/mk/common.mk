@@ -86,7 +86,10 @@ $(eval $(call common_test,common_clk_gate,tb_vtm_clk_gate,,83))
 
 # Formal proofs (SymbiYosys, prove mode, smtbmc). common_formal: $(1) target suffix, $(2) sby file
 # in dv/formal, $(3) its tasks. A task passes only with its PASS marker; a failed, undecided or
-# crashed proof, or a missing task, fails the target.
+# crashed proof, or a missing task, fails the target. sby runs under a wall-clock limit of
+# COMMON_FORMAL_LIMIT seconds (it was seen not to exit after a failing task when its tasks ran in
+# parallel, dv/mk/formal_cells.mk); reaching the limit fails the target.
+COMMON_FORMAL_LIMIT ?= 900
 COMMON_FORMAL_DIR := $(abspath $(COMMON_BUILD))/formal
 COMMON_FORMAL_SBY_DIR ?= dv/formal
 
@@ -96,8 +99,8 @@ FORMAL_TARGETS += formal-$(1)
 formal-$(1):
 	@rm -rf $(COMMON_FORMAL_DIR)/$(1) $(COMMON_FORMAL_DIR)/$(1)_*
 	@mkdir -p $(COMMON_FORMAL_DIR)
-	@cd $(COMMON_FORMAL_SBY_DIR) && TMPDIR=/tmp sby -f --prefix $(COMMON_FORMAL_DIR)/$(1) $(2) \
-	  >$(COMMON_FORMAL_DIR)/$(1).log 2>&1; rc=$$$$?; \
+	@cd $(COMMON_FORMAL_SBY_DIR) && TMPDIR=/tmp timeout $(COMMON_FORMAL_LIMIT) \
+	  sby -f --prefix $(COMMON_FORMAL_DIR)/$(1) $(2) >$(COMMON_FORMAL_DIR)/$(1).log 2>&1; rc=$$$$?; \
 	  grep -E 'DONE|failed|ERROR' $(COMMON_FORMAL_DIR)/$(1).log; \
 	  for t in $(3); do \
 	    test -f $(COMMON_FORMAL_DIR)/$(1)_$$$$t/PASS \
