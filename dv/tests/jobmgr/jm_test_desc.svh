@@ -6,9 +6,10 @@
 //   7; rule 3: each constellation above MOD_MAX, where the configuration has one; rule 4: K 0,
 //   K_MAX + 1, 31; rule 5: G 0, 4097, 8191; rule 6: V 0; rule 7: clip 0; rule 8: H_BASE,
 //   Y_BASE, H_STRIDE, Y_STRIDE with each low-bit pattern; rule 9: one set bit in word 12, 13 or
-//   15), and descriptor reads with SLVERR on one beat (ST_DESC_ERR). Each bad descriptor B is
-//   written on ring 0 between two legal jobs A (absent in some cases) and C, all with one
-//   doorbell. Expected: A completes normally, B is not started (no tile, no status write, CONS
+//   15), and descriptor reads with SLVERR on one beat (ST_DESC_ERR); in one pass over the rules
+//   the reserved bits of words 0 - 4 and 8 (ignored) are set at random, in another they are 0.
+//   Each bad descriptor B is written on ring 0 between two legal jobs A (absent in some cases)
+//   and C, all with one doorbell. Expected: A completes normally, B is not started (no tile, no status write, CONS
 //   stays at B, DONE_COUNT unchanged), C is not fetched, the ring reads RUNNING until A is done
 //   and then HALTED with ERR_CODE ST_BAD_DESC or ST_DESC_ERR, ERR_ADDR = B's address and one
 //   JOB_ERR event; a re-enable without repair halts again at B (in some cases); after B is
@@ -67,9 +68,10 @@ function automatic jm_job_t desc_break(jm_job_t j, int unsigned rule, output bit
       what = $sformatf("G %0d", j.g);
     end
     6: begin
+      desc_words_t tw;
       j.v = 0;
-      j.rsvd_w3 = ($urandom % 2) ? 32'hFFF0_0000 : 0;
-      what = "V 0";
+      tw = jm_encode(j);
+      what = $sformatf("V 0, word 3 %h", tw[DW_COUNT]);
     end
     7: begin
       j.clip = 0;
@@ -115,8 +117,9 @@ function automatic jm_job_t desc_break(jm_job_t j, int unsigned rule, output bit
   return j;
 endfunction
 
-// One bad-descriptor case on ring 0.
-task automatic desc_case(int unsigned rule);
+// One bad-descriptor case on ring 0; rsvd 1 sets random reserved (ignored) bits in words 0 - 4
+// and 8 of the bad descriptor, 2 clears them, 0 leaves them as the legal job had them.
+task automatic desc_case(int unsigned rule, int unsigned rsvd);
   jm_job_t a;
   jm_job_t b;
   jm_job_t b_ok;
@@ -132,6 +135,14 @@ task automatic desc_case(int unsigned rule);
   with_a = ($urandom % 4) != 0;
   a = rand_job(10);
   b_ok = rand_job(8);
+  if (rsvd != 0) begin
+    b_ok.rsvd_w0 = (rsvd == 1) ? $urandom : 0;
+    b_ok.rsvd_w1 = (rsvd == 1) ? $urandom : 0;
+    b_ok.rsvd_w2 = (rsvd == 1) ? $urandom : 0;
+    b_ok.rsvd_w3 = (rsvd == 1) ? $urandom : 0;
+    b_ok.rsvd_w4 = (rsvd == 1) ? $urandom : 0;
+    b_ok.rsvd_w8 = (rsvd == 1) ? $urandom : 0;
+  end
   b = desc_break(b_ok, rule, rd_err, what);
   c = rand_job(8);
   if (jm_check(jm_encode(b), K_MAX, MOD_MAX_I) == ST_OK && !rd_err) begin
@@ -220,7 +231,7 @@ task automatic test_desc();
         for (int k = 0; k < 3; k++) void'(put_job(1, rand_job(16)));
         doorbell(1);
       end
-      desc_case(rules[i]);
+      desc_case(rules[i], pass);
     end
   end
   if (NUM_RINGS > 1) wait_empty(1, 20000, "ring 1");

@@ -130,12 +130,22 @@ package tb_jobmgr_pkg;
     j.w13 = 0;
     j.w14 = 0;
     j.w15 = 0;
-    j.rsvd_w0 = 0;
-    j.rsvd_w1 = 0;
-    j.rsvd_w2 = 0;
-    j.rsvd_w3 = 0;
-    j.rsvd_w4 = 0;
-    j.rsvd_w8 = 0;
+    // Reserved bits of words 0 - 4 and 8 are ignored by the block: set in half of the jobs.
+    if (($urandom % 2) != 0) begin
+      j.rsvd_w0 = $urandom;
+      j.rsvd_w1 = $urandom;
+      j.rsvd_w2 = $urandom;
+      j.rsvd_w3 = $urandom;
+      j.rsvd_w4 = $urandom;
+      j.rsvd_w8 = $urandom;
+    end else begin
+      j.rsvd_w0 = 0;
+      j.rsvd_w1 = 0;
+      j.rsvd_w2 = 0;
+      j.rsvd_w3 = 0;
+      j.rsvd_w4 = 0;
+      j.rsvd_w8 = 0;
+    end
     return j;
   endfunction
 
