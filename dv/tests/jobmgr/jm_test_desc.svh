@@ -12,8 +12,8 @@
 //   and C, all with one doorbell. Expected: A completes normally, B is not started (no tile, no
 //   status write, CONS stays at B, DONE_COUNT unchanged), C is not fetched, the ring reads
 //   RUNNING until A is done and then HALTED with ERR_CODE ST_BAD_DESC or ST_DESC_ERR, ERR_ADDR =
-//   B's address and one JOB_ERR event; a re-enable without repair halts again at B (in some cases); after B is
-//   repaired, ENABLE fetches from CONS and B and C complete. Meanwhile ring 1 runs legal jobs
+//   B's address and one JOB_ERR event; a re-enable without repair halts again at B (in some
+//   cases); after B is repaired, ENABLE fetches from CONS and B and C complete. Meanwhile ring 1 runs legal jobs
 //   (other rings are not affected). Legal corners must pass and run: NT = NR = 1, NT 1 NR 4,
 //   NT = NR = 4, the largest constellation, K 1 and K_MAX, G 1 and 4096, V 1, clip 1 and 127,
 //   scale 0 and 65535, strides 0, an odd LLR_BASE, every reserved bit of words 0 - 4 and 8 set,
