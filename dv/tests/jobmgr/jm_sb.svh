@@ -36,6 +36,7 @@ typedef struct {
   vtm_status_e status;
   int unsigned ctx;
   bit          started;
+  bit          discard;  // killed after the failure of an older job: never completes
 } jm_done_t;
 
 bit              sb_en;  // checks on (off until the first reset is released)
@@ -53,6 +54,8 @@ bit              sb_buf_valid     [NUM_RINGS];
 addr_t           sb_buf_addr      [NUM_RINGS];
 desc_words_t     sb_buf_words     [NUM_RINGS];
 bit              sb_halt_pend     [NUM_RINGS];
+bit              sb_halt_job      [NUM_RINGS];  // the pending error is a job's, not a descriptor's
+bit              sb_killed_job    [int unsigned];
 vtm_status_e     sb_halt_code     [NUM_RINGS];
 addr_t           sb_halt_addr     [NUM_RINGS];
 bit              sb_aborting      [NUM_RINGS];
@@ -97,6 +100,8 @@ int unsigned     sb_n_desc;
 int unsigned     sb_n_done;
 int unsigned     sb_n_halt;
 int unsigned     sb_n_start;
+int unsigned     sb_n_jobfail;
+int unsigned     sb_n_discard;
 
 function automatic void sb_err(string msg);
   errors++;
@@ -124,6 +129,7 @@ function automatic void sb_reset();
     sb_rx_err[r] = 1'b0;
     sb_buf_valid[r] = 1'b0;
     sb_halt_pend[r] = 1'b0;
+    sb_halt_job[r] = 1'b0;
     sb_aborting[r] = 1'b0;
     sb_kill_ok[r] = 1'b0;
     sb_err_code[r] = ST_PENDING;
@@ -165,6 +171,8 @@ initial begin
   sb_n_done = 0;
   sb_n_halt = 0;
   sb_n_start = 0;
+  sb_n_jobfail = 0;
+  sb_n_discard = 0;
   sb_reset();
 end
 
@@ -277,6 +285,7 @@ function automatic void sb_desc_beats();
       st = sb_rx_err[r] ? ST_DESC_ERR : jm_check(sb_rx_words[r], K_MAX, MOD_MAX_I);
       if (st != ST_OK) begin
         sb_halt_pend[r] = 1'b1;
+        sb_halt_job[r] = 1'b0;
         sb_halt_code[r] = st;
         sb_halt_addr[r] = sb_desc_addr[r];
         sb_fetch_stop[r] = 1'b1;
@@ -330,6 +339,7 @@ function automatic void sb_starts();
     d.status = ST_OK;
     d.ctx = c;
     d.started = 1'b0;
+    d.discard = 1'b0;
     sb_done[r].push_back(d);
     sb_job_ctx[d.job_id] = c;
     tq.delete();
@@ -456,7 +466,48 @@ function automatic void sb_order();
   end
 endfunction
 
+// An error of an active job (H or y read, LLR write) or a failed status write: the first one
+// of a ring that is not ABORTING sets the pending halt; the failing job takes the status (a
+// failed status write leaves its job's status), later jobs of the ring are killed and
+// discarded, the descriptor buffer is dropped and no descriptor is fetched any more.
+function automatic void sb_job_error(int r, int c, vtm_status_e code, addr_t a);
+  int f;
+  if (r >= NUM_RINGS || sb_halt_pend[r] || sb_aborting[r]) return;
+  sb_halt_pend[r] = 1'b1;
+  sb_halt_job[r] = 1'b1;
+  sb_halt_code[r] = code;
+  sb_halt_addr[r] = a;
+  sb_kill_ok[r] = 1'b1;
+  if (!sb_fetch_stop[r]) sb_stop_cycle[r] = cycle;
+  sb_fetch_stop[r] = 1'b1;
+  sb_stop_by_cmd[r] = 1'b1;
+  sb_buf_valid[r] = 1'b0;
+  f = -1;
+  foreach (sb_done[r][i]) begin
+    if (f < 0 && (c < 0 ? i == 0 : int'(sb_done[r][i].ctx) == c)) f = i;
+  end
+  if (f < 0) begin
+    sb_err($sformatf("ring %0d: error for context %0d, which holds no job", r, c));
+    return;
+  end
+  sb_n_jobfail++;
+  if (c >= 0) begin
+    sb_done[r][f].status = code;
+    sb_killed_job[sb_done[r][f].job_id] = 1'b1;
+  end
+  for (int i = f + 1; i < sb_done[r].size(); i++) begin
+    sb_n_discard++;
+    sb_done[r][i].discard = 1'b1;
+    sb_killed_job[sb_done[r][i].job_id] = 1'b1;
+  end
+endfunction
+
 function automatic void sb_retire_status();
+  if (rde_valid) sb_job_error(rde.ctx / 2, rde.ctx, ST_RD_ERR, rde.addr);
+  if (ret_valid && ret.err) sb_job_error(ret.ctx / 2, ret.ctx, ST_WR_ERR, ret.addr);
+  if (ack_valid && ack.err && int'(ack.ring) < NUM_RINGS && sb_st_log[ack.ring].size() != 0) begin
+    sb_job_error(ack.ring, -1, ST_WR_ERR, sb_st_log[ack.ring][$].addr);
+  end
   if (ret_valid) begin
     sb_outst[ret.ctx] -= int'(ret.nvec);
     if (sb_outst[ret.ctx] < 0) sb_err($sformatf("context %0d: retired more than dispatched",
@@ -515,6 +566,9 @@ function automatic void sb_completion(int r);
     return;
   end
   d = sb_done[r].pop_front();
+  if (d.discard) begin
+    sb_err($sformatf("ring %0d: job at %h completed, it should have been discarded", r, d.addr));
+  end
   if (d.addr !== sb_desc_at(r, p.cons)) begin
     sb_err($sformatf("ring %0d: completed job at %h, CONS %0d is at %h", r, d.addr, p.cons,
                      sb_desc_at(r, p.cons)));
@@ -544,7 +598,7 @@ function automatic void sb_completion(int r);
     sb_err($sformatf("ring %0d: job of context %0d completed with %0d vectors outstanding", r,
                      d.ctx, sb_outst[d.ctx]));
   end
-  if (d.status == ST_ABORTED) begin
+  if (d.status != ST_OK) begin
     for (int i = sb_tiles[r].size() - 1; i >= 0; i--) begin
       if (sb_tiles[r][i].job_id == d.job_id) sb_tiles[r].delete(i);
     end
@@ -586,7 +640,7 @@ function automatic void sb_state(int r);
       end else begin
         sb_err_code[r] = sb_halt_code[r];
         sb_err_addr[r] = sb_halt_addr[r];
-        if (sb_desc_at(r, n.cons) !== sb_halt_addr[r]) begin
+        if (!sb_halt_job[r] && sb_desc_at(r, n.cons) !== sb_halt_addr[r]) begin
           sb_err($sformatf("ring %0d: HALTED with CONS %0d, the failed descriptor is at %h", r,
                            n.cons, sb_halt_addr[r]));
         end
@@ -602,6 +656,13 @@ function automatic void sb_state(int r);
       sb_tiles[r].delete();
     end
     if (t == RING_STOPPED || t == RING_HALTED) begin
+      // Jobs killed after an older job's failure are discarded, with their tiles.
+      for (int i = sb_done[r].size() - 1; i >= 0; i--) begin
+        if (sb_done[r][i].discard) sb_done[r].delete(i);
+      end
+      for (int i = sb_tiles[r].size() - 1; i >= 0; i--) begin
+        if (sb_killed_job.exists(sb_tiles[r][i].job_id)) sb_tiles[r].delete(i);
+      end
       if (sb_done[r].size() != 0) begin
         sb_err($sformatf("ring %0d: %s with %0d jobs not completed (first at %h)", r,
                          jm_state_name(t), sb_done[r].size(), sb_done[r][0].addr));

@@ -144,6 +144,7 @@ task automatic finish_test(string name);
   if (sb_n_tiles == 0) sb_err("no tile command seen");
   $display("%s: %0d cycles, %0d descriptors fetched, %0d jobs started, %0d completed, %0d halts,",
            name, cycle, sb_n_desc, sb_n_start, sb_n_done, sb_n_halt);
+  $display("%s: %0d job errors, %0d later jobs discarded", name, sb_n_jobfail, sb_n_discard);
   $display("%s: %0d tile commands, %0d tile fetches; %0d scoreboard and %0d model errors", name,
            sb_n_tiles, sb_n_fetch, errors, model_errors);
   if (errors == 0 && model_errors == 0) begin

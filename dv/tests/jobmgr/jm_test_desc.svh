@@ -1,24 +1,23 @@
 // jm_test_desc.svh: test jm_desc, descriptor validation (chapter "Descriptors and rings",
 //   sections "Validation", "Status codes", "Rules common to errors"; included in the testbench
 //   top).
-// Function: for each rule of the validation list, descriptors that break exactly that rule
-//   (rule 1: NT 0, and NT 5 to 7, which leaves no legal NR; rule 2: NR below NT, NR 0, NR 5 to
-//   7; rule 3: each constellation above MOD_MAX, where the configuration has one; rule 4: K 0,
-//   K_MAX + 1, 31; rule 5: G 0, 4097, 8191; rule 6: V 0; rule 7: clip 0; rule 8: H_BASE,
-//   Y_BASE, H_STRIDE, Y_STRIDE with each low-bit pattern; rule 9: one set bit in word 12, 13 or
-//   15), and descriptor reads with SLVERR on one beat (ST_DESC_ERR); in one pass over the rules
-//   the reserved bits of words 0 - 4 and 8 (ignored) are set at random, in another they are 0.
-//   Each bad descriptor B is written on ring 0 between two legal jobs A (absent in some cases)
-//   and C, all with one doorbell. Expected: A completes normally, B is not started (no tile, no
-//   status write, CONS stays at B, DONE_COUNT unchanged), C is not fetched, the ring reads
-//   RUNNING until A is done and then HALTED with ERR_CODE ST_BAD_DESC or ST_DESC_ERR, ERR_ADDR =
-//   B's address and one JOB_ERR event; a re-enable without repair halts again at B (in some
-//   cases); after B is repaired, ENABLE fetches from CONS and B and C complete. Meanwhile ring 1 runs legal jobs
-//   (other rings are not affected). Legal corners must pass and run: NT = NR = 1, NT 1 NR 4,
-//   NT = NR = 4, the largest constellation, K 1 and K_MAX, G 1 and 4096, V 1, clip 1 and 127,
-//   scale 0 and 65535, strides 0, an odd LLR_BASE, every reserved bit of words 0 - 4 and 8 set,
-//   a non-zero status word 14, and V = 2^20 - 1 (its first tiles are checked, then the ring is
-//   aborted).
+// Function: for each rule of the validation list, descriptors that break exactly that rule (rule 1:
+//   NT 0, and NT 5 to 7, which leaves no legal NR; rule 2: NR below NT, NR 0, NR 5 to 7; rule 3:
+//   each constellation above MOD_MAX, where the configuration has one; rule 4: K 0, K_MAX + 1, 31;
+//   rule 5: G 0, 4097, 8191; rule 6: V 0; rule 7: clip 0; rule 8: H_BASE, Y_BASE, H_STRIDE,
+//   Y_STRIDE with each low-bit pattern; rule 9: one set bit in word 12, 13 or 15), and descriptor
+//   reads with SLVERR on one beat (ST_DESC_ERR); in one pass over the rules the reserved bits of
+//   words 0 - 4 and 8 (ignored) are set at random, in another they are 0. Each bad descriptor B is
+//   written on ring 0 between two legal jobs A (absent in some cases) and C, all with one doorbell.
+//   Expected: A completes normally, B is not started (no tile, no status write, CONS stays at B,
+//   DONE_COUNT unchanged), C is not fetched, the ring reads RUNNING until A is done and then HALTED
+//   with ERR_CODE ST_BAD_DESC or ST_DESC_ERR, ERR_ADDR = B's address and one JOB_ERR event; a
+//   re-enable without repair halts again at B (in some cases); after B is repaired, ENABLE fetches
+//   from CONS and B and C complete. Meanwhile ring 1 runs legal jobs (other rings are not
+//   affected). Legal corners must pass and run: NT = NR = 1, NT 1 NR 4, NT = NR = 4, the largest
+//   constellation, K 1 and K_MAX, G 1 and 4096, V 1, clip 1 and 127, scale 0 and 65535, strides 0,
+//   an odd LLR_BASE, every reserved bit of words 0 - 4 and 8 set, a non-zero status word 14, and V
+//   = 2^20 - 1 (its first tiles are checked, then the ring is aborted).
 
 int unsigned desc_nbad;
 

@@ -27,6 +27,12 @@
 //     ENABLE = 0 meanwhile have no effect, then HALTED; HALTED with ENABLE = 0 stays HALTED;
 //     ENABLE = 1 after the repair runs from CONS;
 //   - ABORT, DRAIN and ENABLE = 0 in IDLE, STOPPED and HALTED leave the state unchanged;
+//   - errors of active jobs: an H/y read error of the older job (the younger descriptor is
+//     dropped), a read error with both jobs in contexts, an LLR write error, a failed status
+//     write (the job is counted, ERR_ADDR is the status word address, the later job is
+//     discarded) and a read error while DRAINING: each ends HALTED with ST_RD_ERR or ST_WR_ERR,
+//     the failing job completes with its error status, CONS stops at a discarded job, and
+//     ENABLE runs the ring again from CONS;
 //   - SIZE written in STOPPED: CONS and the fetch pointer 0;
 //   - a CTRL write without byte 0 (WEIGHT only) has no effect on the state.
 
@@ -270,6 +276,65 @@ task automatic test_ring();
   ring_ctrl(0, 1'b1, 1'b0, 1'b0);
   wait_empty(0, 20000, "after HALTED");
   wait_quiet(3000, "after HALTED");
+
+  // Errors of active jobs: H/y read error of the older job (the younger one's descriptor is
+  // dropped), read error once both jobs are in contexts, LLR write error, failed status write,
+  // and a read error while DRAINING; each ends HALTED with its code, then runs again.
+  for (int kind = 0; kind < 5; kind++) begin
+    string what;
+    vtm_status_e code;
+    int unsigned want_starts;
+    what = (kind == 0) ? "read error, older job" : (kind == 1) ? "read error, two jobs" :
+        (kind == 2) ? "write error" : (kind == 3) ? "status write error" :
+        "read error while DRAINING";
+    code = (kind == 2 || kind == 3) ? ST_WR_ERR : ST_RD_ERR;
+    ring_bg();
+    wr_hold = (kind != 3);
+    tb_hold = (kind == 4);
+    dc0 = ring_stat[0].done_count;
+    for (int k = 0; k < 3; k++) begin
+      j = rand_job(12);
+      j.v = 16 + ($urandom % 24);
+      j.flags = 32'h2;
+      void'(put_job(0, j));
+    end
+    st0 = sb_ring_starts[0];
+    want_starts = (kind == 1 || kind == 2) ? 2 : 1;
+    if (kind == 3) begin
+      st_err_ring = 0;
+      st_err_arm = 1'b1;
+    end
+    doorbell(0);
+    wait_started(0, st0 + want_starts, 5000, what);
+    if (kind == 4) begin
+      ring_ctrl(0, 1'b1, 1'b1, 1'b0);
+      wait_state(0, RING_DRAINING, 4, what);
+    end
+    @(negedge clk);
+    if (kind == 2) begin
+      wr_err_ring = 0;
+      wr_err_arm = 1'b1;
+    end else if (kind != 3) begin
+      rd_err_ring = 0;
+      rd_err_arm = 1'b1;
+    end
+    @(negedge clk);
+    rd_err_arm = 1'b0;
+    wr_err_arm = 1'b0;
+    st_err_arm = 1'b0;
+    repeat (30) @(posedge clk);
+    wr_hold = 1'b0;
+    tb_hold = 1'b0;
+    wait_state(0, RING_HALTED, 20000, what);
+    if (ring_stat[0].err_code != code) begin
+      sb_err($sformatf("%s: ERR_CODE %0d, expected %0d", what, ring_stat[0].err_code, code));
+    end
+    if (ring_stat[0].done_count == dc0) sb_err({what, ": the failing job was not counted"});
+    wait_quiet(3000, what);
+    ring_ctrl(0, 1'b1, 1'b0, 1'b0);
+    wait_empty(0, 20000, {what, ", restart"});
+    wait_quiet(3000, {what, ", restart"});
+  end
 
   // SIZE written in STOPPED: CONS and the fetch pointer 0.
   ring_ctrl(0, 1'b1, 1'b1, 1'b0);

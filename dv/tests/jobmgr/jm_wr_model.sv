@@ -4,7 +4,9 @@
 //   after a random delay, in chunks of one or more vectors of a tile, one retire pulse per cycle
 //   at most, none while wr_hold. Takes status writes with a random ready (status_pct percent)
 //   and answers each with an acknowledge 2 to 10 cycles later, in order; the acknowledge
-//   carries err when the test armed a status write error for that ring (once per arming).
+//   carries err when the test armed a status write error for that ring (once per arming). An
+//   armed write error (wr_err_arm_i pulse, ring wr_err_ring_i) sets err, with a random AWADDR,
+//   on the next retire of a context of that ring.
 // Checks: a status write that is not 4-byte aligned or names a ring at or above NUM_RINGS.
 // Latency: see above.
 // Handshakes: status write valid/ready; retire and acknowledge pulses.
@@ -30,6 +32,8 @@ module jm_wr_model
     input  int unsigned            status_pct_i,
     input  int unsigned            st_err_ring_i,
     input  logic                   st_err_arm_i,
+    input  int unsigned            wr_err_ring_i,
+    input  logic                   wr_err_arm_i,
     output int unsigned            errors_o
 );
 
@@ -40,6 +44,7 @@ module jm_wr_model
   longint          ack_due    [$];
   longint          cycle;
   bit              st_armed;
+  bit              wr_armed;
 
   initial begin
     errors_o = 0;
@@ -47,6 +52,7 @@ module jm_wr_model
     cur_valid = 1'b0;
     cur_due = 0;
     st_armed = 1'b0;
+    wr_armed = 1'b0;
     retire_valid_o = 1'b0;
     retire_o = '0;
     status_ready_o = 1'b0;
@@ -61,12 +67,14 @@ module jm_wr_model
       ack_q.delete();
       ack_due.delete();
       st_armed = 1'b0;
+      wr_armed = 1'b0;
       retire_valid_o <= 1'b0;
       status_ready_o <= 1'b0;
       ack_valid_o    <= 1'b0;
     end else begin
       cycle++;
       if (st_err_arm_i) st_armed = 1'b1;
+      if (wr_err_arm_i) wr_armed = 1'b1;
       // Retire.
       retire_valid_o <= 1'b0;
       if (!cur_valid && ret_q.size() != 0) begin
@@ -81,7 +89,8 @@ module jm_wr_model
         r.ctx = CTX_W'(cur.ctx);
         r.nvec = RETIRE_CNT_W'(n);
         r.addr = {$urandom, $urandom};
-        r.err = 1'b0;
+        r.err = wr_armed && (cur.ctx / 2 == wr_err_ring_i);
+        if (r.err) wr_armed = 1'b0;
         retire_valid_o <= 1'b1;
         retire_o <= r;
         cur.nvec -= n;

@@ -93,6 +93,8 @@ module tb_jobmgr
   int unsigned                                    st_pct;
   int unsigned                                    st_err_ring;
   logic                                           st_err_arm;
+  int unsigned                                    wr_err_ring;
+  logic                                           wr_err_arm;
   int unsigned                                    wr_errors;
 
   vtm_job_mgr #(
@@ -205,6 +207,8 @@ module tb_jobmgr
       .status_pct_i  (st_pct),
       .st_err_ring_i (st_err_ring),
       .st_err_arm_i  (st_err_arm),
+      .wr_err_ring_i (wr_err_ring),
+      .wr_err_arm_i  (wr_err_arm),
       .errors_o      (wr_errors)
   );
 
@@ -246,6 +250,8 @@ module tb_jobmgr
     st_pct = 70;
     st_err_ring = 32'hFFFF_FFFF;
     st_err_arm = 1'b0;
+    wr_err_ring = 32'hFFFF_FFFF;
+    wr_err_arm = 1'b0;
     ring_cfg = '0;
     ring_cmd = '0;
     llr_inv = 1'b0;
