@@ -6,8 +6,10 @@
 #   make run-tb_jobmgr_<name>_tc   test-chip parameters (2 rings, 1 engine, K_MAX 4, 64-QAM,
 #                                  64-bit AXI)
 # Tests: desc (every descriptor validation rule and the read error, legal corners), ring (ring
-# state table: enable, doorbell, drain, abort from each state, halts), wrr (weighted round-robin
-# order of dispatched tiles), tiles (tile generation for directed and random job shapes).
+# state table: enable, doorbell, drain, abort from each state, halts, errors of active jobs,
+# single-step), ring_abort_end (ABORT written in the cycles in which a drain ends), wrr
+# (weighted round-robin order of dispatched tiles), tiles (tile generation for directed and
+# random job shapes).
 # Each build runs Verilator once per parameter set, under a lock so that parallel tests share it,
 # and each test runs with its fixed seed and a cycle watchdog (+MAX_CYCLES, testbench top). The
 # design list is dv/tests/jobmgr/tb_jobmgr_rtl.f; a planted-bug copy is run by pointing
@@ -59,7 +61,7 @@ TEST_BUILDS += tb-jm-build-jm_macro tb-jm-build-jm_tc
 
 # Test names and fixed seeds (macro-cell, then test chip). tb_jm_sim's last arguments stay on
 # the line of the call: a line break inside a call adds a space to the argument after it.
-TB_JM_TESTS := desc:401:411 ring:402:412 wrr:403:413 tiles:404:414
+TB_JM_TESTS := desc:401:411 ring:402:412 wrr:403:413 tiles:404:414 ring_abort_end:405:415
 tb_jm_w = $(word $(2),$(subst :, ,$(1)))
 tb_jm_def = $(eval $(call tb_jm_sim,tb_jobmgr_$(1)$(2),$(3),jm_$(1),$(4)))
 tb_jm_n = $(call tb_jm_w,$(1),1)

@@ -5,7 +5,8 @@
 //   AXI_DW/8-byte beats, beat index 0 .. 64/(AXI_DW/8)-1, last on the final one, data from
 //   tb_jobmgr_pkg::mem; a beat listed in tb_jobmgr_pkg::desc_err_beat for that address returns
 //   with err. Descriptor reads are answered in command order, one beat per cycle at most, with
-//   random gaps; desc_hold stops the answers (a read stays outstanding). A tile fetch is logged
+//   random gaps (none while desc_burst: then one beat per cycle, as soon as desc_hold is low);
+//   desc_hold stops the answers (a read stays outstanding). A tile fetch is logged
 //   (tile_fetch_o pulse, for the scoreboard and the tile buffer model); when rd_err_ring_i names
 //   the fetch's ring (a ring index below NUM_RINGS) a read error pulse for that fetch follows a
 //   few cycles later, once per arming (rd_err_arm_i pulse).
@@ -35,6 +36,7 @@ module jm_rd_model
     // Controls from the test
     input  int unsigned           ready_pct_i,
     input  logic                  desc_hold_i,
+    input  logic                  desc_burst_i,
     input  int unsigned           rd_err_ring_i,
     input  logic                  rd_err_arm_i,
     // Log of taken tile fetches
@@ -138,8 +140,8 @@ module jm_rd_model
       fetch_ready_o <= ($urandom % 100) < ready_pct_i;
       // Descriptor beats, head read first.
       desc_valid_o <= 1'b0;
-      if (desc_q.size() != 0 && !desc_hold_i && desc_q[0].due <= cycle && ($urandom % 4) != 0)
-      begin
+      if (desc_q.size() != 0 && !desc_hold_i && desc_q[0].due <= cycle
+          && (desc_burst_i || ($urandom % 4) != 0)) begin
         vtm_desc_beat_t b;
         logic [AXI_DW-1:0] d;
         addr_t a;

@@ -42,6 +42,7 @@ typedef struct {
 bit              sb_en;  // checks on (off until the first reset is released)
 int unsigned     sb_cons_clr      [NUM_RINGS];  // cycles left for CONS to clear after idx_clr
 int unsigned     sb_ring_starts   [NUM_RINGS];
+vtm_ring_state_e sb_cmd_state     [NUM_RINGS];  // state in the cycle of the last CTRL pulse
 int unsigned     sb_fetch_idx     [NUM_RINGS];
 bit              sb_fetch_stop    [NUM_RINGS];
 bit              sb_stop_by_cmd   [NUM_RINGS];
@@ -203,6 +204,7 @@ function automatic void sb_ring_cmds();
     vtm_ring_state_e s;
     c = ring_cmd[r];
     s = ring_stat[r].state;
+    if (c != '0) sb_cmd_state[r] = s;
     if (c.idx_clr) begin
       sb_fetch_idx[r] = 0;
       sb_cons_clr[r]  = 3;

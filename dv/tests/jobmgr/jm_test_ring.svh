@@ -1,6 +1,6 @@
-// jm_test_ring.svh: test jm_ring, the ring state table (chapter "Descriptors and rings",
-//   "Ring state machine"; chapter "Registers", ring registers CTRL, PROD, SIZE, STATE,
-//   ERR_CODE; included in the testbench top).
+// jm_test_ring.svh: tests jm_ring and jm_ring_abort_end (below), the ring state table (chapter
+//   "Descriptors and rings", "Ring state machine"; chapter "Registers", ring registers CTRL,
+//   PROD, SIZE, STATE, ERR_CODE; included in the testbench top).
 // Function: the rows of the state table on ring 0, with the last ring running legal jobs all
 //   the time (other rings are not affected), each with the state read back:
 //   - after reset every ring reads IDLE with CONS, ERR_CODE, ERR_ADDR and DONE_COUNT 0;
@@ -34,7 +34,12 @@
 //     the failing job completes with its error status, CONS stops at a discarded job, and
 //     ENABLE runs the ring again from CONS;
 //   - SIZE written in STOPPED: CONS and the fetch pointer 0;
-//   - a CTRL write without byte 0 (WEIGHT only) has no effect on the state.
+//   - a CTRL write without byte 0 (WEIGHT only) has no effect on the state;
+//   - single-step: with STEP_MODE 1 no tile goes without a STEP and one per STEP; at most one
+//     credit is held (three STEPs while the tile buffers hold the first stepped tile give two
+//     tiles); a STEP with no job waiting is held and lets the next job's first tile go;
+//     STEP_MODE 0 lets the job run on; a job with descriptor flag 3 waits for STEP writes with
+//     STEP_MODE 0.
 
 task automatic ring_ctrl(int r, bit enable, bit drain, bit abort);
   bit ok;
@@ -64,6 +69,127 @@ task automatic ring_no_effect(int r, vtm_ring_state_e s, string what);
     ring_ctrl(r, w[i][0], w[i][1], w[i][2]);
     hold_state(r, s, 8, $sformatf("%s, CTRL %0d", what, w[i]));
   end
+endtask
+
+// Tiles of ring r in the tile command log from index `from` on.
+function automatic int unsigned ring_tiles_since(int r, int unsigned from);
+  int unsigned n;
+  n = 0;
+  for (int i = from; i < tile_log_ring.size(); i++) if (tile_log_ring[i] == r) n++;
+  return n;
+endfunction
+
+task automatic ring_step(int r, bit step_mode, bit step);
+  bit ok;
+  reg_ctrl(r, 1'b1, 1'b0, 1'b0, step_mode, step, 1, ok);
+endtask
+
+task automatic ring_expect_tiles(int r, int unsigned from, int unsigned n, int unsigned settle,
+                                 string what);
+  repeat (settle) @(posedge clk);
+  if (ring_tiles_since(r, from) != n) begin
+    sb_err($sformatf("%s: %0d tiles of ring %0d, expected %0d", what, ring_tiles_since(r, from),
+                     r, n));
+  end
+endtask
+
+// Single-step (chapter "Registers", CTRL, "Single-step") on ring 0.
+task automatic ring_single_step();
+  jm_job_t j;
+  int unsigned l0;
+  int unsigned ntile;
+  // STEP_MODE 1: no tile without a STEP, one per STEP.
+  ring_step(0, 1'b1, 1'b0);
+  j = rand_job(4);
+  j.g = 4;
+  j.v = 4 * 8;
+  l0 = tile_log_ring.size();
+  submit(0, j);
+  wait_started(0, sb_ring_starts[0] + 1, 2000, "single-step");
+  ring_expect_tiles(0, l0, 0, 200, "STEP_MODE 1, no STEP");
+  ring_step(0, 1'b1, 1'b1);
+  ring_expect_tiles(0, l0, 1, 100, "STEP_MODE 1, one STEP");
+  // One credit at most: the second STEP is held while the first tile waits in the issue
+  // register, the third has no effect.
+  tb_hold = 1'b1;
+  ring_step(0, 1'b1, 1'b1);
+  repeat (20) @(posedge clk);
+  ring_step(0, 1'b1, 1'b1);
+  repeat (20) @(posedge clk);
+  ring_step(0, 1'b1, 1'b1);
+  repeat (20) @(posedge clk);
+  tb_hold = 1'b0;
+  ring_expect_tiles(0, l0, 3, 150, "STEP_MODE 1, three STEPs with the tile buffers held");
+  // The remaining tiles one STEP each.
+  for (int k = 3; k < 8; k++) begin
+    ring_step(0, 1'b1, 1'b1);
+    ring_expect_tiles(0, l0, k + 1, 60, "STEP_MODE 1, stepping");
+  end
+  wait_empty(0, 5000, "single-step job");
+  // A STEP with no job held as the credit: the next job's first tile goes at once.
+  ring_step(0, 1'b1, 1'b1);
+  repeat (20) @(posedge clk);
+  l0 = tile_log_ring.size();
+  submit(0, j);
+  ring_expect_tiles(0, l0, 1, 200, "STEP_MODE 1, credit held before the job");
+  // STEP_MODE 0: single-step no longer applies, the job runs to its end.
+  ring_step(0, 1'b0, 1'b0);
+  wait_empty(0, 5000, "STEP_MODE 0");
+  ring_expect_tiles(0, l0, 8, 0, "STEP_MODE 0");
+  // A STEP with STEP_MODE 0 and no flag-3 job is dropped.
+  ring_step(0, 1'b0, 1'b1);
+  // Descriptor flag 3 with STEP_MODE 0: the job's tiles wait for STEP writes (STEP_MODE 0).
+  j.v = 4 * 3;
+  j.flags = 32'hA;
+  l0 = tile_log_ring.size();
+  submit(0, j);
+  ring_expect_tiles(0, l0, 0, 200, "flag 3, no STEP");
+  for (int k = 0; k < 3; k++) begin
+    ring_step(0, 1'b0, 1'b1);
+    ring_expect_tiles(0, l0, k + 1, 60, "flag 3, stepping");
+  end
+  wait_empty(0, 5000, "flag-3 job");
+  wait_quiet(3000, "single-step");
+endtask
+
+// Test jm_ring_abort_end: ABORT (with ENABLE = 0) written 0 to 15 cycles (three times each)
+// after the outstanding descriptor read of a DRAINING ring was released (its beats then return
+// without gaps), so that the writes meet the cycle in which the drain ends. While the state
+// reads DRAINING in the cycle of the write, the ABORT row of the state table applies (it comes
+// before the row that ends the drain): ABORTING, then STOPPED with ST_ABORTED and JOB_ERR (the
+// scoreboard expects ABORTING within 3 cycles). Once the state reads STOPPED the write has no
+// effect.
+task automatic test_ring_abort_end();
+  ring_setup(0, rand_ring_base(), 5, 1);
+  // Descriptor beats without gaps: the drain ends at the same cycle after the release in every
+  // pass, so that the sweep of write cycles meets it.
+  desc_burst = 1'b1;
+  for (int it = 0; it < 48; it++) begin
+    vtm_ring_state_e s_w;
+    int unsigned off;
+    int unsigned e0;
+    off = it % 16;
+    e0 = sb_obs_err_evt[0];
+    desc_hold = 1'b1;
+    submit(0, rand_job(6));
+    repeat (20) @(posedge clk);
+    ring_ctrl(0, 1'b1, 1'b1, 1'b0);
+    wait_state(0, RING_DRAINING, 4, "ABORT at the end of DRAIN");
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    desc_hold = 1'b0;
+    repeat (off) @(posedge clk);
+    ring_ctrl(0, 1'b0, 1'b0, 1'b1);
+    s_w = sb_cmd_state[0];
+    repeat (10) @(posedge clk);
+    wait_state(0, RING_STOPPED, 200, "ABORT at the end of DRAIN");
+    $display("ABORT at the end of DRAIN, offset %0d: state %s at the write, %0d JOB_ERR", off,
+             jm_state_name(s_w), sb_obs_err_evt[0] - e0);
+    wait_quiet(3000, "ABORT at the end of DRAIN");
+    ring_ctrl(0, 1'b1, 1'b0, 1'b0);
+    wait_empty(0, 20000, "after ABORT at the end of DRAIN");
+  end
+  desc_burst = 1'b0;
 endtask
 
 task automatic test_ring();
@@ -335,6 +461,8 @@ task automatic test_ring();
     wait_empty(0, 20000, {what, ", restart"});
     wait_quiet(3000, {what, ", restart"});
   end
+
+  ring_single_step();
 
   // SIZE written in STOPPED: CONS and the fetch pointer 0.
   ring_ctrl(0, 1'b1, 1'b1, 1'b0);

@@ -9,10 +9,11 @@
 //   descriptor fetch, tile command, tile fetch, tile-order entry, status write, CONS and
 //   DONE_COUNT step, state change and interrupt event against the reference model of
 //   tb_jobmgr_pkg; and the test named by +TEST=: jm_desc (descriptor validation), jm_ring (ring
-//   state machine), jm_wrr (weighted round-robin), jm_tiles (tile generation). +SEED= seeds the
-//   stimulus. A cycle watchdog (+MAX_CYCLES=, default 400,000) fails a test that does not end.
-//   Prints TEST PASSED or TEST FAILED and exits non-zero on failure. +TRACE prints the fetch
-//   commands, tile commands and slot reports.
+//   state machine), jm_ring_abort_end (ABORT in the cycle a drain ends), jm_wrr (weighted
+//   round-robin), jm_tiles (tile generation). +SEED= seeds the stimulus. A cycle watchdog
+//   (+MAX_CYCLES=, default 400,000) fails a test that does not end. Prints TEST PASSED or TEST
+//   FAILED and exits non-zero on failure. +TRACE prints the fetch commands, tile commands and
+//   slot reports.
 // Latency: none (testbench).
 // Handshakes: those of the unit's ports.
 module tb_jobmgr
@@ -80,6 +81,7 @@ module tb_jobmgr
   // Model controls.
   int unsigned                                    rd_ready_pct;
   logic                                           desc_hold;
+  logic                                           desc_burst;
   int unsigned                                    rd_err_ring;
   logic                                           rd_err_arm;
   logic                                           rd_tile_fetch;
@@ -159,6 +161,7 @@ module tb_jobmgr
       .err_o        (rde),
       .ready_pct_i  (rd_ready_pct),
       .desc_hold_i  (desc_hold),
+      .desc_burst_i (desc_burst),
       .rd_err_ring_i(rd_err_ring),
       .rd_err_arm_i (rd_err_arm),
       .tile_fetch_o (rd_tile_fetch),
@@ -241,6 +244,7 @@ module tb_jobmgr
     errors = 0;
     rd_ready_pct = 80;
     desc_hold = 1'b0;
+    desc_burst = 1'b0;
     rd_err_ring = 32'hFFFF_FFFF;
     rd_err_arm = 1'b0;
     tb_cmd_pct = 80;
@@ -269,6 +273,7 @@ module tb_jobmgr
     case (name)
       "jm_desc": test_desc();
       "jm_ring": test_ring();
+      "jm_ring_abort_end": test_ring_abort_end();
       "jm_wrr": test_wrr();
       "jm_tiles": test_tiles();
       default: begin
