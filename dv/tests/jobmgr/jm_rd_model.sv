@@ -20,28 +20,28 @@ module jm_rd_model
     parameter int unsigned NUM_RINGS = 8,
     parameter int unsigned AXI_DW    = 128
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // Fetch commands from the job manager
-    input  logic                  fetch_valid_i,
-    output logic                  fetch_ready_o,
-    input  vtm_fetch_cmd_t        fetch_i,
+    input  logic                        fetch_valid_i,
+    output logic                        fetch_ready_o,
+    input  vtm_fetch_cmd_t              fetch_i,
     // Descriptor beats to the job manager
-    output logic                  desc_valid_o,
-    output vtm_desc_beat_t        desc_beat_o,
-    output logic     [AXI_DW-1:0] desc_data_o,
+    output logic                        desc_valid_o,
+    output vtm_desc_beat_t              desc_beat_o,
+    output logic           [AXI_DW-1:0] desc_data_o,
     // Read errors of tile fetches
-    output logic                  err_valid_o,
-    output vtm_rd_err_t           err_o,
+    output logic                        err_valid_o,
+    output vtm_rd_err_t                 err_o,
     // Controls from the test
-    input  int unsigned           ready_pct_i,
-    input  logic                  desc_hold_i,
-    input  logic                  desc_burst_i,
-    input  int unsigned           rd_err_ring_i,
-    input  logic                  rd_err_arm_i,
+    input  int unsigned                 ready_pct_i,
+    input  logic                        desc_hold_i,
+    input  logic                        desc_burst_i,
+    input  int unsigned                 rd_err_ring_i,
+    input  logic                        rd_err_arm_i,
     // Log of taken tile fetches
-    output logic                  tile_fetch_o,
-    output int unsigned           errors_o
+    output logic                        tile_fetch_o,
+    output int unsigned                 errors_o
 );
 
   localparam int unsigned BeatBytes = AXI_DW / 8;
@@ -53,13 +53,13 @@ module jm_rd_model
     longint      due;
   } rd_req_t;
 
-  rd_req_t     desc_q         [$];
-  int unsigned outstanding    [NUM_RINGS];
+  rd_req_t     desc_q     [        $];
+  int unsigned outstanding[NUM_RINGS];
   int unsigned beat_idx;
   longint      cycle;
   bit          err_armed;
-  rd_req_t     err_q          [$];
-  vtm_rd_err_t err_info_q     [$];
+  rd_req_t     err_q      [        $];
+  vtm_rd_err_t err_info_q [        $];
 
   initial begin
     errors_o = 0;
@@ -86,7 +86,7 @@ module jm_rd_model
       desc_valid_o  <= 1'b0;
       err_valid_o   <= 1'b0;
       tile_fetch_o  <= 1'b0;
-      beat_idx = 0;
+      beat_idx  = 0;
       err_armed = 1'b0;
     end else begin
       cycle++;
@@ -139,7 +139,7 @@ module jm_rd_model
       end
       fetch_ready_o <= ($urandom % 100) < ready_pct_i;
       // Descriptor beats, head read first.
-      desc_valid_o <= 1'b0;
+      desc_valid_o  <= 1'b0;
       if (desc_q.size() != 0 && !desc_hold_i && desc_q[0].due <= cycle
           && (desc_burst_i || ($urandom % 4) != 0)) begin
         vtm_desc_beat_t b;

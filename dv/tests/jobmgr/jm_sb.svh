@@ -39,70 +39,70 @@ typedef struct {
   bit          discard;  // killed after the failure of an older job: never completes
 } jm_done_t;
 
-bit              sb_en;  // checks on (off until the first reset is released)
-int unsigned     sb_cons_clr      [NUM_RINGS];  // cycles left for CONS to clear after idx_clr
-int unsigned     sb_ring_starts   [NUM_RINGS];
-vtm_ring_state_e sb_cmd_state     [NUM_RINGS];  // state in the cycle of the last CTRL pulse
-int unsigned     sb_fetch_idx     [NUM_RINGS];
-bit              sb_fetch_stop    [NUM_RINGS];
-bit              sb_stop_by_cmd   [NUM_RINGS];
-longint          sb_stop_cycle    [NUM_RINGS];
-bit              sb_desc_out      [NUM_RINGS];
-addr_t           sb_desc_addr     [NUM_RINGS];
-desc_words_t     sb_rx_words      [NUM_RINGS];
-bit              sb_rx_err        [NUM_RINGS];
-bit              sb_buf_valid     [NUM_RINGS];
-addr_t           sb_buf_addr      [NUM_RINGS];
-desc_words_t     sb_buf_words     [NUM_RINGS];
-bit              sb_halt_pend     [NUM_RINGS];
-bit              sb_halt_job      [NUM_RINGS];  // the pending error is a job's, not a descriptor's
-bit              sb_killed_job    [int unsigned];
-vtm_status_e     sb_halt_code     [NUM_RINGS];
-addr_t           sb_halt_addr     [NUM_RINGS];
-bit              sb_aborting      [NUM_RINGS];
-bit              sb_kill_ok       [NUM_RINGS];
-vtm_status_e     sb_err_code      [NUM_RINGS];
-addr_t           sb_err_addr      [NUM_RINGS];
-bit              sb_err_check     [NUM_RINGS];
-jm_tile_t        sb_tiles         [NUM_RINGS]                [$];
-jm_done_t        sb_done          [NUM_RINGS]                [$];
-vtm_status_wr_t  sb_st_log        [NUM_RINGS]                [$];
-int unsigned     sb_acks          [NUM_RINGS];
-bit              sb_st_inflight   [NUM_RINGS];
-bit              sb_last_slot_ok  [NUM_RINGS];
-int unsigned     sb_last_slot     [NUM_RINGS];
-int unsigned     sb_exp_done_evt  [NUM_RINGS];
-int unsigned     sb_obs_done_evt  [NUM_RINGS];
-int unsigned     sb_exp_err_evt   [NUM_RINGS];
-int unsigned     sb_obs_err_evt   [NUM_RINGS];
-int unsigned     sb_exp_derr      [NUM_RINGS];
-int unsigned     sb_obs_derr      [NUM_RINGS];
-vtm_ring_state_e sb_want_state    [NUM_RINGS];
-longint          sb_want_deadline [NUM_RINGS];  // 0: no expectation
-vtm_ring_stat_t  sb_prev          [NUM_RINGS];
-int unsigned     sb_job_ctx       [int unsigned];
-jm_fetch_t       sb_fx            [NUM_QR][TB_SLOTS_MAX]     [$];
-int unsigned     sb_fx_ctx        [NUM_QR][TB_SLOTS_MAX];
-int              sb_outst         [CTX_LIMIT];
-int unsigned     sb_grp_eng       [CTX_LIMIT];
-int unsigned     sb_grp_rec       [CTX_LIMIT];
-bit              sb_grp_gen       [CTX_LIMIT];
-bit              sb_grp_open      [CTX_LIMIT];
-vtm_dist_order_t sb_ord_q         [$];
-vtm_dist_order_t sb_cmd_q         [$];
-vtm_ctx_mask_t   sb_prev_kill;
-int unsigned     sb_job_seq;
+bit sb_en;  // checks on (off until the first reset is released)
+int unsigned sb_cons_clr[NUM_RINGS];  // cycles left for CONS to clear after idx_clr
+int unsigned sb_ring_starts[NUM_RINGS];
+vtm_ring_state_e sb_cmd_state[NUM_RINGS];  // state in the cycle of the last CTRL pulse
+int unsigned sb_fetch_idx[NUM_RINGS];
+bit sb_fetch_stop[NUM_RINGS];
+bit sb_stop_by_cmd[NUM_RINGS];
+longint sb_stop_cycle[NUM_RINGS];
+bit sb_desc_out[NUM_RINGS];
+addr_t sb_desc_addr[NUM_RINGS];
+desc_words_t sb_rx_words[NUM_RINGS];
+bit sb_rx_err[NUM_RINGS];
+bit sb_buf_valid[NUM_RINGS];
+addr_t sb_buf_addr[NUM_RINGS];
+desc_words_t sb_buf_words[NUM_RINGS];
+bit sb_halt_pend[NUM_RINGS];
+bit sb_halt_job[NUM_RINGS];  // the pending error is a job's, not a descriptor's
+bit sb_killed_job[int unsigned];
+vtm_status_e sb_halt_code[NUM_RINGS];
+addr_t sb_halt_addr[NUM_RINGS];
+bit sb_aborting[NUM_RINGS];
+bit sb_kill_ok[NUM_RINGS];
+vtm_status_e sb_err_code[NUM_RINGS];
+addr_t sb_err_addr[NUM_RINGS];
+bit sb_err_check[NUM_RINGS];
+jm_tile_t sb_tiles[NUM_RINGS][$];
+jm_done_t sb_done[NUM_RINGS][$];
+vtm_status_wr_t sb_st_log[NUM_RINGS][$];
+int unsigned sb_acks[NUM_RINGS];
+bit sb_st_inflight[NUM_RINGS];
+bit sb_last_slot_ok[NUM_RINGS];
+int unsigned sb_last_slot[NUM_RINGS];
+int unsigned sb_exp_done_evt[NUM_RINGS];
+int unsigned sb_obs_done_evt[NUM_RINGS];
+int unsigned sb_exp_err_evt[NUM_RINGS];
+int unsigned sb_obs_err_evt[NUM_RINGS];
+int unsigned sb_exp_derr[NUM_RINGS];
+int unsigned sb_obs_derr[NUM_RINGS];
+vtm_ring_state_e sb_want_state[NUM_RINGS];
+longint sb_want_deadline[NUM_RINGS];  // 0: no expectation
+vtm_ring_stat_t sb_prev[NUM_RINGS];
+int unsigned sb_job_ctx[int unsigned];
+jm_fetch_t sb_fx[NUM_QR][TB_SLOTS_MAX][$];
+int unsigned sb_fx_ctx[NUM_QR][TB_SLOTS_MAX];
+int sb_outst[CTX_LIMIT];
+int unsigned sb_grp_eng[CTX_LIMIT];
+int unsigned sb_grp_rec[CTX_LIMIT];
+bit sb_grp_gen[CTX_LIMIT];
+bit sb_grp_open[CTX_LIMIT];
+vtm_dist_order_t sb_ord_q[$];
+vtm_dist_order_t sb_cmd_q[$];
+vtm_ctx_mask_t sb_prev_kill;
+int unsigned sb_job_seq;
 // Logs for the tests.
-int unsigned     tile_log_ring    [$];
-longint          tile_log_cycle   [$];
-int unsigned     sb_n_tiles;
-int unsigned     sb_n_fetch;
-int unsigned     sb_n_desc;
-int unsigned     sb_n_done;
-int unsigned     sb_n_halt;
-int unsigned     sb_n_start;
-int unsigned     sb_n_jobfail;
-int unsigned     sb_n_discard;
+int unsigned tile_log_ring[$];
+longint tile_log_cycle[$];
+int unsigned sb_n_tiles;
+int unsigned sb_n_fetch;
+int unsigned sb_n_desc;
+int unsigned sb_n_done;
+int unsigned sb_n_halt;
+int unsigned sb_n_start;
+int unsigned sb_n_jobfail;
+int unsigned sb_n_discard;
 
 function automatic void sb_err(string msg);
   errors++;
@@ -200,7 +200,7 @@ endfunction
 // ---------------------------------------------------------------------------------------------
 function automatic void sb_ring_cmds();
   for (int r = 0; r < NUM_RINGS; r++) begin
-    vtm_ring_cmd_t c;
+    vtm_ring_cmd_t   c;
     vtm_ring_state_e s;
     c = ring_cmd[r];
     s = ring_stat[r].state;
@@ -211,18 +211,18 @@ function automatic void sb_ring_cmds();
     end
     if (c.abort_req && (s == RING_RUNNING || s == RING_DRAINING) && !sb_halt_pend[r]) begin
       sb_aborting[r] = 1'b1;
-      sb_kill_ok[r] = 1'b1;
+      sb_kill_ok[r]  = 1'b1;
       if (!sb_fetch_stop[r]) sb_stop_cycle[r] = cycle;
-      sb_fetch_stop[r] = 1'b1;
+      sb_fetch_stop[r]  = 1'b1;
       sb_stop_by_cmd[r] = 1'b1;
-      sb_buf_valid[r] = 1'b0;
+      sb_buf_valid[r]   = 1'b0;
       foreach (sb_done[r][i]) sb_done[r][i].status = ST_ABORTED;
       sb_want(r, RING_ABORTING, 3);
     end else if ((c.drain_req || c.enable_clr) && s == RING_RUNNING && !sb_halt_pend[r]) begin
       if (!sb_fetch_stop[r]) sb_stop_cycle[r] = cycle;
-      sb_fetch_stop[r] = 1'b1;
+      sb_fetch_stop[r]  = 1'b1;
       sb_stop_by_cmd[r] = 1'b1;
-      sb_buf_valid[r] = 1'b0;
+      sb_buf_valid[r]   = 1'b0;
       sb_want(r, RING_DRAINING, 3);
     end
     if (c.enable_set && (s == RING_IDLE || s == RING_STOPPED || s == RING_HALTED)) begin
@@ -249,18 +249,34 @@ function automatic void sb_desc_fetch();
     return;
   end
   if (sb_fetch_stop[r] && !(sb_stop_by_cmd[r] && cycle - sb_stop_cycle[r] <= 4)) begin
-    sb_err($sformatf("ring %0d: descriptor fetch at %h while it may not fetch (state %s)", r,
-                     fetch.addr, jm_state_name(ring_stat[r].state)));
+    sb_err($sformatf(
+           "ring %0d: descriptor fetch at %h while it may not fetch (state %s)",
+           r,
+           fetch.addr,
+           jm_state_name(
+               ring_stat[r].state
+           )
+           ));
   end
   if (sb_desc_out[r]) sb_err($sformatf("ring %0d: second descriptor read outstanding", r));
   if (sb_fetch_idx[r] == ring_cfg[r].prod) begin
-    sb_err($sformatf("ring %0d: descriptor fetch at %h with the fetch pointer at PROD %0d", r,
-                     fetch.addr, ring_cfg[r].prod));
+    sb_err($sformatf(
+           "ring %0d: descriptor fetch at %h with the fetch pointer at PROD %0d",
+           r,
+           fetch.addr,
+           ring_cfg[r].prod
+           ));
   end
   a = sb_desc_at(r, sb_fetch_idx[r]);
   if (fetch.addr !== a || fetch.nbytes != 13'(DESC_BYTES)) begin
-    sb_err($sformatf("ring %0d: descriptor fetch at %h of %0d bytes, expected %h (index %0d)", r,
-                     fetch.addr, fetch.nbytes, a, sb_fetch_idx[r]));
+    sb_err($sformatf(
+           "ring %0d: descriptor fetch at %h of %0d bytes, expected %h (index %0d)",
+           r,
+           fetch.addr,
+           fetch.nbytes,
+           a,
+           sb_fetch_idx[r]
+           ));
   end
   sb_fetch_idx[r] = (sb_fetch_idx[r] + 1) % ring_cfg[r].size;
   sb_desc_out[r] = 1'b1;
@@ -272,7 +288,7 @@ function automatic void sb_desc_beats();
   int r;
   int unsigned wpb;
   if (!desc_valid) return;
-  r = desc_beat.ring;
+  r   = desc_beat.ring;
   wpb = AXI_DW / 32;
   if (r >= NUM_RINGS || !sb_desc_out[r]) begin
     sb_err($sformatf("descriptor beat for ring %0d with no read outstanding", r));
@@ -311,8 +327,12 @@ function automatic void sb_starts();
     if (dbg_evt[r].derr) begin
       sb_obs_derr[r]++;
       if (!sb_halt_pend[r] || dbg_evt[r].derr_status != sb_halt_code[r]) begin
-        sb_err($sformatf("ring %0d: descriptor error event %0d, expected %0d", r,
-                         dbg_evt[r].derr_status, sb_halt_pend[r] ? sb_halt_code[r] : 0));
+        sb_err($sformatf(
+               "ring %0d: descriptor error event %0d, expected %0d",
+               r,
+               dbg_evt[r].derr_status,
+               sb_halt_pend[r] ? sb_halt_code[r] : 0
+               ));
       end
     end
     if (!dbg_evt[r].start) continue;
@@ -330,8 +350,12 @@ function automatic void sb_starts();
     sb_last_slot_ok[r] = 1'b1;
     sb_last_slot[r] = c % 2;
     if (dbg_evt[r].start_tag != sb_buf_words[r][DW_JOB_TAG][15:0]) begin
-      sb_err($sformatf("ring %0d: start tag %h, descriptor tag %h", r, dbg_evt[r].start_tag,
-                       sb_buf_words[r][DW_JOB_TAG][15:0]));
+      sb_err($sformatf(
+             "ring %0d: start tag %h, descriptor tag %h",
+             r,
+             dbg_evt[r].start_tag,
+             sb_buf_words[r][DW_JOB_TAG][15:0]
+             ));
     end
     d.job_id = sb_job_seq++;
     d.addr = sb_buf_addr[r];
@@ -370,8 +394,9 @@ function automatic void sb_tile_cmds();
   tile_log_cycle.push_back(cycle);
   sb_cmd_q.push_back('{engine: QR_IDX_W'(e), kind: h.kind});
   if (r >= NUM_RINGS || sb_tiles[r].size() == 0) begin
-    sb_err($sformatf("tile command for ring %0d context %0d vector %0d: no tile expected", r, c,
-                     h.vec_first));
+    sb_err($sformatf(
+           "tile command for ring %0d context %0d vector %0d: no tile expected", r, c, h.vec_first
+           ));
     return;
   end
   t = sb_tiles[r].pop_front();
@@ -379,52 +404,84 @@ function automatic void sb_tile_cmds();
   if (c != sb_job_ctx[t.job_id]) m = {m, $sformatf(" ctx %0d/%0d", c, sb_job_ctx[t.job_id])};
   if (h.kind != t.kind) m = {m, $sformatf(" kind %0d/%0d", h.kind, t.kind)};
   if (h.nvec != t.nvec) m = {m, $sformatf(" nvec %0d/%0d", h.nvec, t.nvec)};
-  if (h.vec_first != t.vec_first) m = {m, $sformatf(" vec_first %0d/%0d", h.vec_first,
-                                                      t.vec_first)};
+  if (h.vec_first != t.vec_first)
+    m = {m, $sformatf(" vec_first %0d/%0d", h.vec_first, t.vec_first)};
   if (h.llr_addr !== t.llr_addr) m = {m, $sformatf(" llr_addr %h/%h", h.llr_addr, t.llr_addr)};
-  if (h.llr_bytes != t.llr_bytes) m = {m, $sformatf(" llr_bytes %0d/%0d", h.llr_bytes,
-                                                      t.llr_bytes)};
-  if (h.group_last != t.group_last) m = {m, $sformatf(" group_last %0d/%0d", h.group_last,
-                                                        t.group_last)};
+  if (h.llr_bytes != t.llr_bytes)
+    m = {m, $sformatf(" llr_bytes %0d/%0d", h.llr_bytes, t.llr_bytes)};
+  if (h.group_last != t.group_last)
+    m = {m, $sformatf(" group_last %0d/%0d", h.group_last, t.group_last)};
   if (h.job_last != t.job_last) m = {m, $sformatf(" job_last %0d/%0d", h.job_last, t.job_last)};
   if (h.capture != t.capture) m = {m, $sformatf(" capture %0d/%0d", h.capture, t.capture)};
   if (h.params.nt != t.nt || h.params.nr != t.nr || h.params.modu != t.modu
       || h.params.k != t.k) begin
-    m = {m, $sformatf(" nt/nr/mod/k %0d %0d %0d %0d / %0d %0d %0d %0d", h.params.nt, h.params.nr,
-                      h.params.modu, h.params.k, t.nt, t.nr, t.modu, t.k)};
+    m = {
+      m,
+      $sformatf(
+          " nt/nr/mod/k %0d %0d %0d %0d / %0d %0d %0d %0d",
+          h.params.nt,
+          h.params.nr,
+          h.params.modu,
+          h.params.k,
+          t.nt,
+          t.nr,
+          t.modu,
+          t.k
+      )
+    };
   end
   if (h.params.scale != t.scale || h.params.clip != t.clip || h.params.llr_inv != t.llr_inv) begin
-    m = {m, $sformatf(" scale/clip/inv %h %0d %0d / %h %0d %0d", h.params.scale, h.params.clip,
-                      h.params.llr_inv, t.scale, t.clip, t.llr_inv)};
+    m = {
+      m,
+      $sformatf(
+          " scale/clip/inv %h %0d %0d / %h %0d %0d",
+          h.params.scale,
+          h.params.clip,
+          h.params.llr_inv,
+          t.scale,
+          t.clip,
+          t.llr_inv
+      )
+    };
   end
   if (tb_cmd.elems != t.elems) m = {m, $sformatf(" elems %0d/%0d", tb_cmd.elems, t.elems)};
   if (int'(tb_cmd.slot) >= SLOTS) m = {m, $sformatf(" slot %0d", tb_cmd.slot)};
   if (t.kind == TILE_H) begin
     if (c < CTX_LIMIT) begin
-      sb_grp_eng[c] = e;
-      sb_grp_rec[c] = h.rec;
-      sb_grp_gen[c] = h.rec_gen;
+      sb_grp_eng[c]  = e;
+      sb_grp_rec[c]  = h.rec;
+      sb_grp_gen[c]  = h.rec_gen;
       sb_grp_open[c] = !t.group_last;
     end
     if (t.group_last && h.rec != 0) m = {m, $sformatf(" rec %0d in a single-tile group", h.rec)};
   end else if (c < CTX_LIMIT) begin
     if (!sb_grp_open[c] || e != int'(sb_grp_eng[c]) || h.rec != sb_grp_rec[c]
         || h.rec_gen != sb_grp_gen[c]) begin
-      m = {m, $sformatf(" TILE_Y engine/rec/gen %0d %0d %0d, group %0d %0d %0d open %0d", e,
-                        h.rec, h.rec_gen, sb_grp_eng[c], sb_grp_rec[c], sb_grp_gen[c],
-                        sb_grp_open[c])};
+      m = {
+        m,
+        $sformatf(
+            " TILE_Y engine/rec/gen %0d %0d %0d, group %0d %0d %0d open %0d",
+            e,
+            h.rec,
+            h.rec_gen,
+            sb_grp_eng[c],
+            sb_grp_rec[c],
+            sb_grp_gen[c],
+            sb_grp_open[c]
+        )
+      };
     end
     if (t.group_last) sb_grp_open[c] = 1'b0;
   end
   if (m != "") begin
-    sb_err($sformatf("ring %0d tile of job %0d vector %0d (got/expected):%s", r, t.job_id,
-                     t.vec_first, m));
+    sb_err($sformatf(
+           "ring %0d tile of job %0d vector %0d (got/expected):%s", r, t.job_id, t.vec_first, m));
   end
   foreach (sb_done[r][i]) if (sb_done[r][i].job_id == t.job_id) sb_done[r][i].started = 1'b1;
   if (c < CTX_LIMIT) sb_outst[c] += h.nvec;
   if (sb_fx[e][tb_cmd.slot].size() != 0) begin
-    sb_err($sformatf("engine %0d slot %0d: new tile before the fetches of the previous one", e,
-                     tb_cmd.slot));
+    sb_err($sformatf(
+           "engine %0d slot %0d: new tile before the fetches of the previous one", e, tb_cmd.slot));
     sb_fx[e][tb_cmd.slot].delete();
   end
   jm_fetches(t, fq);
@@ -447,10 +504,23 @@ function automatic void sb_tile_fetch();
   f = sb_fx[e][s].pop_front();
   if (fetch.addr !== f.addr || fetch.nbytes != 13'(f.nbytes) || fetch.elem != TB_ELEM_W'(f.elem)
       || fetch.ctx != CTX_W'(sb_fx_ctx[e][s]) || fetch.ring != RING_W'(sb_fx_ctx[e][s] / 2)) begin
-    sb_err($sformatf({"tile fetch engine %0d slot %0d: addr %h nbytes %0d elem %0d ctx %0d",
-                      " ring %0d, expected %h %0d %0d %0d"}, e, s, fetch.addr, fetch.nbytes,
-                     fetch.elem, fetch.ctx, fetch.ring, f.addr, f.nbytes, f.elem,
-                     sb_fx_ctx[e][s]));
+    sb_err($sformatf(
+           {
+             "tile fetch engine %0d slot %0d: addr %h nbytes %0d elem %0d ctx %0d",
+             " ring %0d, expected %h %0d %0d %0d"
+           },
+           e,
+           s,
+           fetch.addr,
+           fetch.nbytes,
+           fetch.elem,
+           fetch.ctx,
+           fetch.ring,
+           f.addr,
+           f.nbytes,
+           f.elem,
+           sb_fx_ctx[e][s]
+           ));
   end
 endfunction
 
@@ -462,8 +532,13 @@ function automatic void sb_order();
     a = sb_ord_q.pop_front();
     b = sb_cmd_q.pop_front();
     if (a != b) begin
-      sb_err($sformatf("tile order entry engine %0d kind %0d, tile command engine %0d kind %0d",
-                       a.engine, a.kind, b.engine, b.kind));
+      sb_err($sformatf(
+             "tile order entry engine %0d kind %0d, tile command engine %0d kind %0d",
+             a.engine,
+             a.kind,
+             b.engine,
+             b.kind
+             ));
     end
   end
 endfunction
@@ -476,10 +551,10 @@ function automatic void sb_job_error(int r, int c, vtm_status_e code, addr_t a);
   int f;
   if (r >= NUM_RINGS || sb_halt_pend[r] || sb_aborting[r]) return;
   sb_halt_pend[r] = 1'b1;
-  sb_halt_job[r] = 1'b1;
+  sb_halt_job[r]  = 1'b1;
   sb_halt_code[r] = code;
   sb_halt_addr[r] = a;
-  sb_kill_ok[r] = 1'b1;
+  sb_kill_ok[r]   = 1'b1;
   if (!sb_fetch_stop[r]) sb_stop_cycle[r] = cycle;
   sb_fetch_stop[r] = 1'b1;
   sb_stop_by_cmd[r] = 1'b1;
@@ -512,8 +587,8 @@ function automatic void sb_retire_status();
   end
   if (ret_valid) begin
     sb_outst[ret.ctx] -= int'(ret.nvec);
-    if (sb_outst[ret.ctx] < 0) sb_err($sformatf("context %0d: retired more than dispatched",
-                                                 ret.ctx));
+    if (sb_outst[ret.ctx] < 0)
+      sb_err($sformatf("context %0d: retired more than dispatched", ret.ctx));
   end
   if (st_valid && st_ready) begin
     int r;
@@ -550,8 +625,9 @@ function automatic void sb_completion(int r);
   end
   if (n.cons == p.cons) begin
     if (n.done_count != p.done_count) begin
-      sb_err($sformatf("ring %0d: DONE_COUNT %0d -> %0d without CONS advancing", r, p.done_count,
-                       n.done_count));
+      sb_err($sformatf(
+             "ring %0d: DONE_COUNT %0d -> %0d without CONS advancing", r, p.done_count, n.done_count
+             ));
     end
     return;
   end
@@ -560,8 +636,8 @@ function automatic void sb_completion(int r);
     sb_err($sformatf("ring %0d: CONS %0d -> %0d (SIZE %0d)", r, p.cons, n.cons, ring_cfg[r].size));
   end
   if (n.done_count != p.done_count + 1) begin
-    sb_err($sformatf("ring %0d: DONE_COUNT %0d -> %0d when CONS advanced", r, p.done_count,
-                     n.done_count));
+    sb_err($sformatf(
+           "ring %0d: DONE_COUNT %0d -> %0d when CONS advanced", r, p.done_count, n.done_count));
   end
   if (sb_done[r].size() == 0) begin
     sb_err($sformatf("ring %0d: CONS advanced with no job in a context", r));
@@ -572,13 +648,15 @@ function automatic void sb_completion(int r);
     sb_err($sformatf("ring %0d: job at %h completed, it should have been discarded", r, d.addr));
   end
   if (d.addr !== sb_desc_at(r, p.cons)) begin
-    sb_err($sformatf("ring %0d: completed job at %h, CONS %0d is at %h", r, d.addr, p.cons,
-                     sb_desc_at(r, p.cons)));
+    sb_err(
+        $sformatf(
+        "ring %0d: completed job at %h, CONS %0d is at %h", r, d.addr, p.cons, sb_desc_at(r, p.cons)
+        ));
   end
   if (d.wb) begin
     if (sb_st_log[r].size() == 0 || sb_acks[r] == 0) begin
-      sb_err($sformatf("ring %0d: job at %h completed without its answered status write", r,
-                       d.addr));
+      sb_err($sformatf("ring %0d: job at %h completed without its answered status write", r, d.addr
+             ));
     end else begin
       vtm_status_wr_t w;
       word_t exp;
@@ -586,19 +664,29 @@ function automatic void sb_completion(int r);
       sb_acks[r]--;
       exp = {d.tag[15:0], 12'h000, 4'(d.status)};
       if (w.addr !== d.addr + 56 || w.data !== exp) begin
-        sb_err($sformatf("ring %0d: status write %h at %h, expected %h at %h", r, w.data, w.addr,
-                         exp, d.addr + 56));
+        sb_err($sformatf(
+               "ring %0d: status write %h at %h, expected %h at %h",
+               r,
+               w.data,
+               w.addr,
+               exp,
+               d.addr + 56
+               ));
       end
     end
   end else if (sb_st_log[r].size() != 0) begin
-    sb_err($sformatf("ring %0d: status write for job at %h without the write-back flag", r,
-                     d.addr));
+    sb_err($sformatf("ring %0d: status write for job at %h without the write-back flag", r, d.addr
+           ));
     sb_st_log[r].delete();
   end
   if (d.status == ST_OK && d.irq) sb_exp_done_evt[r]++;
   if (sb_outst[d.ctx] != 0) begin
-    sb_err($sformatf("ring %0d: job of context %0d completed with %0d vectors outstanding", r,
-                     d.ctx, sb_outst[d.ctx]));
+    sb_err($sformatf(
+           "ring %0d: job of context %0d completed with %0d vectors outstanding",
+           r,
+           d.ctx,
+           sb_outst[d.ctx]
+           ));
   end
   if (d.status != ST_OK) begin
     for (int i = sb_tiles[r].size() - 1; i >= 0; i--) begin
@@ -607,8 +695,12 @@ function automatic void sb_completion(int r);
   end else begin
     foreach (sb_tiles[r][i]) begin
       if (sb_tiles[r][i].job_id == d.job_id) begin
-        sb_err($sformatf("ring %0d: job at %h completed before its tile at vector %0d", r, d.addr,
-                         sb_tiles[r][i].vec_first));
+        sb_err($sformatf(
+               "ring %0d: job at %h completed before its tile at vector %0d",
+               r,
+               d.addr,
+               sb_tiles[r][i].vec_first
+               ));
         break;
       end
     end
@@ -618,22 +710,38 @@ endfunction
 function automatic void sb_state(int r);
   vtm_ring_state_e f;
   vtm_ring_state_e t;
-  vtm_ring_stat_t n;
+  vtm_ring_stat_t  n;
   n = ring_stat[r];
   f = sb_prev[r].state;
   t = n.state;
   if (sb_want_deadline[r] != 0) begin
     if (t == sb_want_state[r]) sb_want_deadline[r] = 0;
     else if (cycle > sb_want_deadline[r]) begin
-      sb_err($sformatf("ring %0d: state %s, expected %s after the CTRL write", r,
-                       jm_state_name(t), jm_state_name(sb_want_state[r])));
+      sb_err($sformatf(
+             "ring %0d: state %s, expected %s after the CTRL write",
+             r,
+             jm_state_name(
+                 t
+             ),
+             jm_state_name(
+                 sb_want_state[r]
+             )
+             ));
       sb_want_deadline[r] = 0;
     end
   end
   if (f != t) begin
     if (!sb_legal(f, t)) begin
-      sb_err($sformatf("ring %0d: state %s -> %s is not in the state table", r, jm_state_name(f),
-                       jm_state_name(t)));
+      sb_err($sformatf(
+             "ring %0d: state %s -> %s is not in the state table",
+             r,
+             jm_state_name(
+                 f
+             ),
+             jm_state_name(
+                 t
+             )
+             ));
     end
     if (t == RING_HALTED) begin
       sb_n_halt++;
@@ -643,8 +751,12 @@ function automatic void sb_state(int r);
         sb_err_code[r] = sb_halt_code[r];
         sb_err_addr[r] = sb_halt_addr[r];
         if (!sb_halt_job[r] && sb_desc_at(r, n.cons) !== sb_halt_addr[r]) begin
-          sb_err($sformatf("ring %0d: HALTED with CONS %0d, the failed descriptor is at %h", r,
-                           n.cons, sb_halt_addr[r]));
+          sb_err($sformatf(
+                 "ring %0d: HALTED with CONS %0d, the failed descriptor is at %h",
+                 r,
+                 n.cons,
+                 sb_halt_addr[r]
+                 ));
         end
       end
       sb_halt_pend[r] = 1'b0;
@@ -666,24 +778,47 @@ function automatic void sb_state(int r);
         if (sb_killed_job.exists(sb_tiles[r][i].job_id)) sb_tiles[r].delete(i);
       end
       if (sb_done[r].size() != 0) begin
-        sb_err($sformatf("ring %0d: %s with %0d jobs not completed (first at %h)", r,
-                         jm_state_name(t), sb_done[r].size(), sb_done[r][0].addr));
+        sb_err($sformatf(
+               "ring %0d: %s with %0d jobs not completed (first at %h)",
+               r,
+               jm_state_name(
+                   t
+               ),
+               sb_done[r].size(),
+               sb_done[r][0].addr
+               ));
         sb_done[r].delete();
       end
       if (sb_tiles[r].size() != 0) begin
-        sb_err($sformatf("ring %0d: %s with %0d tiles not dispatched (first: vector %0d)", r,
-                         jm_state_name(t), sb_tiles[r].size(), sb_tiles[r][0].vec_first));
+        sb_err($sformatf(
+               "ring %0d: %s with %0d tiles not dispatched (first: vector %0d)",
+               r,
+               jm_state_name(
+                   t
+               ),
+               sb_tiles[r].size(),
+               sb_tiles[r][0].vec_first
+               ));
         sb_tiles[r].delete();
       end
-      if (sb_desc_out[r]) sb_err($sformatf("ring %0d: %s with a descriptor read outstanding", r,
-                                           jm_state_name(t)));
+      if (sb_desc_out[r])
+        sb_err($sformatf("ring %0d: %s with a descriptor read outstanding", r, jm_state_name(t)));
       sb_aborting[r] = 1'b0;
     end
     if (t == RING_RUNNING || t == RING_DRAINING || t == RING_ABORTING) sb_err_check[r] = 1'b0;
   end
   if (sb_err_check[r] && (n.err_code != sb_err_code[r] || n.err_addr !== sb_err_addr[r])) begin
-    sb_err($sformatf("ring %0d (%s): ERR_CODE %0d ERR_ADDR %h, expected %0d %h", r,
-                     jm_state_name(t), n.err_code, n.err_addr, sb_err_code[r], sb_err_addr[r]));
+    sb_err($sformatf(
+           "ring %0d (%s): ERR_CODE %0d ERR_ADDR %h, expected %0d %h",
+           r,
+           jm_state_name(
+               t
+           ),
+           n.err_code,
+           n.err_addr,
+           sb_err_code[r],
+           sb_err_addr[r]
+           ));
     sb_err_code[r] = n.err_code;
     sb_err_addr[r] = n.err_addr;
   end
@@ -719,8 +854,8 @@ always @(posedge clk) begin
     end
     for (int e = 0; e < NUM_QR; e++) begin
       if (tb_valid[e] && tb_ready[e]) begin
-        $display("%0d tile eng %0d slot %0d ring %0d ctx %0d kind %0d v %0d n %0d elems %0d", cycle,
-                 e, tb_cmd.slot, tb_cmd.hdr.ring, tb_cmd.hdr.ctx, tb_cmd.hdr.kind,
+        $display("%0d tile eng %0d slot %0d ring %0d ctx %0d kind %0d v %0d n %0d elems %0d",
+                 cycle, e, tb_cmd.slot, tb_cmd.hdr.ring, tb_cmd.hdr.ctx, tb_cmd.hdr.kind,
                  tb_cmd.hdr.vec_first, tb_cmd.hdr.nvec, tb_cmd.elems);
       end
     end
@@ -756,20 +891,31 @@ end
 function automatic void sb_check_counts(string where);
   for (int r = 0; r < NUM_RINGS; r++) begin
     if (sb_obs_done_evt[r] != sb_exp_done_evt[r] || sb_obs_err_evt[r] != sb_exp_err_evt[r]) begin
-      sb_err($sformatf("%s: ring %0d: %0d JOB_DONE and %0d JOB_ERR events, expected %0d and %0d",
-                       where, r, sb_obs_done_evt[r], sb_obs_err_evt[r], sb_exp_done_evt[r],
-                       sb_exp_err_evt[r]));
+      sb_err($sformatf(
+             "%s: ring %0d: %0d JOB_DONE and %0d JOB_ERR events, expected %0d and %0d",
+             where,
+             r,
+             sb_obs_done_evt[r],
+             sb_obs_err_evt[r],
+             sb_exp_done_evt[r],
+             sb_exp_err_evt[r]
+             ));
       sb_obs_done_evt[r] = sb_exp_done_evt[r];
       sb_obs_err_evt[r]  = sb_exp_err_evt[r];
     end
     if (sb_obs_derr[r] != sb_exp_derr[r]) begin
-      sb_err($sformatf("%s: ring %0d: %0d descriptor error events, expected %0d", where, r,
-                       sb_obs_derr[r], sb_exp_derr[r]));
+      sb_err($sformatf(
+             "%s: ring %0d: %0d descriptor error events, expected %0d",
+             where,
+             r,
+             sb_obs_derr[r],
+             sb_exp_derr[r]
+             ));
       sb_obs_derr[r] = sb_exp_derr[r];
     end
     if (sb_want_deadline[r] != 0) begin
-      sb_err($sformatf("%s: ring %0d: state %s still awaited", where, r,
-                       jm_state_name(sb_want_state[r])));
+      sb_err($sformatf(
+             "%s: ring %0d: state %s still awaited", where, r, jm_state_name(sb_want_state[r])));
     end
   end
 endfunction

@@ -52,8 +52,18 @@ task automatic wait_state(int r, vtm_ring_state_e s, int unsigned limit, string 
     @(posedge clk);
     n++;
     if (n > limit) begin
-      sb_err($sformatf("%s: ring %0d in %s after %0d cycles, expected %s", what, r,
-                       jm_state_name(ring_stat[r].state), limit, jm_state_name(s)));
+      sb_err($sformatf(
+             "%s: ring %0d in %s after %0d cycles, expected %s",
+             what,
+             r,
+             jm_state_name(
+                 ring_stat[r].state
+             ),
+             limit,
+             jm_state_name(
+                 s
+             )
+             ));
       return;
     end
   end
@@ -63,8 +73,17 @@ task automatic hold_state(int r, vtm_ring_state_e s, int unsigned n, string what
   for (int unsigned i = 0; i < n; i++) begin
     @(posedge clk);
     if (ring_stat[r].state != s) begin
-      sb_err($sformatf("%s: ring %0d left %s for %s", what, r, jm_state_name(s),
-                       jm_state_name(ring_stat[r].state)));
+      sb_err($sformatf(
+             "%s: ring %0d left %s for %s",
+             what,
+             r,
+             jm_state_name(
+                 s
+             ),
+             jm_state_name(
+                 ring_stat[r].state
+             )
+             ));
       return;
     end
   end
@@ -78,9 +97,17 @@ task automatic wait_empty(int r, int unsigned limit, string what);
     @(posedge clk);
     n++;
     if (n > limit) begin
-      sb_err($sformatf("%s: ring %0d CONS %0d after %0d cycles, expected %0d (state %s)", what,
-                       r, ring_stat[r].cons, limit, sw_prod[r],
-                       jm_state_name(ring_stat[r].state)));
+      sb_err($sformatf(
+             "%s: ring %0d CONS %0d after %0d cycles, expected %0d (state %s)",
+             what,
+             r,
+             ring_stat[r].cons,
+             limit,
+             sw_prod[r],
+             jm_state_name(
+                 ring_stat[r].state
+             )
+             ));
       return;
     end
   end
@@ -94,8 +121,13 @@ task automatic wait_started(int r, int unsigned starts, int unsigned limit, stri
     @(posedge clk);
     n++;
     if (n > limit) begin
-      sb_err($sformatf("%s: %0d job starts after %0d cycles, expected %0d", what,
-                       r < 0 ? sb_n_start : sb_ring_starts[r], limit, starts));
+      sb_err($sformatf(
+             "%s: %0d job starts after %0d cycles, expected %0d",
+             what,
+             r < 0 ? sb_n_start : sb_ring_starts[r],
+             limit,
+             starts
+             ));
       return;
     end
   end
@@ -118,8 +150,8 @@ task automatic wait_quiet(int unsigned limit, string what);
       sb_err($sformatf("%s: not quiet after %0d cycles", what, limit));
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (sb_tiles[r].size() != 0 || sb_done[r].size() != 0) begin
-          $display("  ring %0d: state %s, %0d tiles and %0d jobs expected", r,
-                   jm_state_name(ring_stat[r].state), sb_tiles[r].size(), sb_done[r].size());
+          $display("  ring %0d: state %s, %0d tiles and %0d jobs expected", r, jm_state_name(
+                   ring_stat[r].state), sb_tiles[r].size(), sb_done[r].size());
         end
       end
       return;
@@ -135,8 +167,8 @@ task automatic finish_test(string name);
   for (int e = 0; e < NUM_QR; e++) begin
     for (int s = 0; s < TB_SLOTS_MAX; s++) begin
       if (sb_fx[e][s].size() != 0) begin
-        sb_err($sformatf("engine %0d slot %0d: %0d tile fetches never issued", e, s,
-                         sb_fx[e][s].size()));
+        sb_err($sformatf(
+               "engine %0d slot %0d: %0d tile fetches never issued", e, s, sb_fx[e][s].size()));
       end
     end
   end
@@ -169,8 +201,9 @@ function automatic jm_job_t rand_job(int unsigned vmax = 12);
     2: g = 1 + ($urandom % 4096);
     default: g = 1 + ($urandom % 16);
   endcase
-  return jm_legal(nt, nr, $urandom % (MOD_MAX_I + 1), 1 + ($urandom % K_MAX), g,
-                  1 + ($urandom % vmax));
+  return jm_legal(
+      nt, nr, $urandom % (MOD_MAX_I + 1), 1 + ($urandom % K_MAX), g, 1 + ($urandom % vmax)
+  );
 endfunction
 
 function automatic addr_t rand_ring_base();

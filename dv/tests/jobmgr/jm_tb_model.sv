@@ -22,31 +22,31 @@ module jm_tb_model
     parameter int unsigned NUM_QR = 2,
     parameter int unsigned SLOTS  = 4
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Tile commands
-    input  logic            [NUM_QR-1:0]         cmd_valid_i,
-    output logic            [NUM_QR-1:0]         cmd_ready_o,
-    input  vtm_tile_cmd_t                        cmd_i,
+    input  logic            [NUM_QR-1:0]                cmd_valid_i,
+    output logic            [NUM_QR-1:0]                cmd_ready_o,
+    input  vtm_tile_cmd_t                               cmd_i,
     // Fetch port (taken tile fetches write slots)
-    input  logic                                 fetch_valid_i,
-    input  logic                                 fetch_ready_i,
-    input  vtm_fetch_cmd_t                       fetch_i,
+    input  logic                                        fetch_valid_i,
+    input  logic                                        fetch_ready_i,
+    input  vtm_fetch_cmd_t                              fetch_i,
     // Slot free reports
-    output logic            [NUM_QR-1:0]         slot_free_o,
+    output logic            [NUM_QR-1:0]                slot_free_o,
     output logic            [NUM_QR-1:0][TB_SLOT_W-1:0] slot_free_slot_o,
     // Tile order FIFO and record free reports
-    input  logic                                 order_valid_i,
-    output logic                                 order_ready_o,
-    input  vtm_dist_order_t                      order_i,
-    output logic                                 rec_free_valid_o,
-    output vtm_rec_free_t                        rec_free_o,
+    input  logic                                        order_valid_i,
+    output logic                                        order_ready_o,
+    input  vtm_dist_order_t                             order_i,
+    output logic                                        rec_free_valid_o,
+    output vtm_rec_free_t                               rec_free_o,
     // Controls
-    input  int unsigned                          cmd_pct_i,
-    input  logic                                 tb_hold_i,
-    input  logic                                 dist_hold_i,
-    output int unsigned                          busy_slots_o,
-    output int unsigned                          errors_o
+    input  int unsigned                                 cmd_pct_i,
+    input  logic                                        tb_hold_i,
+    input  logic                                        dist_hold_i,
+    output int unsigned                                 busy_slots_o,
+    output int unsigned                                 errors_o
 );
 
   typedef struct {
@@ -55,16 +55,16 @@ module jm_tb_model
     bit            read_out;
   } tile_t;
 
-  bit            busy       [NUM_QR][TB_SLOTS_MAX];
-  int unsigned   exp_elems  [NUM_QR][TB_SLOTS_MAX];
-  int unsigned   got_elems  [NUM_QR][TB_SLOTS_MAX];
-  longint        due        [NUM_QR][TB_SLOTS_MAX];  // -1: not complete
-  int unsigned   tile_of    [NUM_QR][TB_SLOTS_MAX];  // index into tiles
-  tile_t         tiles      [int unsigned];
+  bit            busy     [NUM_QR]       [TB_SLOTS_MAX];
+  int unsigned   exp_elems[NUM_QR]       [TB_SLOTS_MAX];
+  int unsigned   got_elems[NUM_QR]       [TB_SLOTS_MAX];
+  longint        due      [NUM_QR]       [TB_SLOTS_MAX];  // -1: not complete
+  int unsigned   tile_of  [NUM_QR]       [TB_SLOTS_MAX];  // index into tiles
+  tile_t         tiles    [int unsigned];
   int unsigned   n_cmd;
   int unsigned   n_order;
-  vtm_rec_free_t rf_q       [$];
-  longint        rf_due     [$];
+  vtm_rec_free_t rf_q     [     $];
+  longint        rf_due   [     $];
   longint        cycle;
 
   function automatic void clear();
@@ -78,7 +78,7 @@ module jm_tb_model
       end
     end
     tiles.delete();
-    n_cmd = 0;
+    n_cmd   = 0;
     n_order = 0;
     rf_q.delete();
     rf_due.delete();
@@ -181,8 +181,9 @@ module jm_tb_model
         tiles.delete(n_order);
         n_order++;
       end
-      order_ready_o <= !dist_hold_i && tiles.exists(n_order) && tiles[n_order].read_out
-          && ($urandom % 4) != 0;
+      order_ready_o <= !dist_hold_i && tiles.exists(
+          n_order
+      ) && tiles[n_order].read_out && ($urandom % 4) != 0;
       rec_free_valid_o <= 1'b0;
       if (rf_q.size() != 0 && rf_due[0] <= cycle) begin
         rec_free_valid_o <= 1'b1;

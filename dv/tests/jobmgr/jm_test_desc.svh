@@ -48,7 +48,7 @@ function automatic jm_job_t desc_break(jm_job_t j, int unsigned rule, output bit
     end
     3: begin
       j.modu = MOD_MAX_I + 1 + ($urandom % (3 - MOD_MAX_I));
-      what = $sformatf("constellation %0d, MOD_MAX %0d", j.modu, MOD_MAX_I);
+      what   = $sformatf("constellation %0d, MOD_MAX %0d", j.modu, MOD_MAX_I);
     end
     4: begin
       case ($urandom % 3)
@@ -68,13 +68,13 @@ function automatic jm_job_t desc_break(jm_job_t j, int unsigned rule, output bit
     end
     6: begin
       desc_words_t tw;
-      j.v = 0;
-      tw = jm_encode(j);
+      j.v  = 0;
+      tw   = jm_encode(j);
       what = $sformatf("V 0, word 3 %h", tw[DW_COUNT]);
     end
     7: begin
       j.clip = 0;
-      what = "clip 0";
+      what   = "clip 0";
     end
     8: begin
       int unsigned lo;
@@ -110,7 +110,7 @@ function automatic jm_job_t desc_break(jm_job_t j, int unsigned rule, output bit
     end
     default: begin
       rd_err = 1'b1;
-      what = "descriptor read error";
+      what   = "descriptor read error";
     end
   endcase
   return j;
@@ -158,8 +158,14 @@ task automatic desc_case(int unsigned rule, int unsigned rsvd);
   wait_state(0, RING_HALTED, 20000, what);
   hold_state(0, RING_HALTED, 30, what);
   if (ring_stat[0].err_code != code || ring_stat[0].err_addr !== b_addr) begin
-    sb_err($sformatf("%s: ERR_CODE %0d ERR_ADDR %h, expected %0d %h", what,
-                     ring_stat[0].err_code, ring_stat[0].err_addr, code, b_addr));
+    sb_err($sformatf(
+           "%s: ERR_CODE %0d ERR_ADDR %h, expected %0d %h",
+           what,
+           ring_stat[0].err_code,
+           ring_stat[0].err_addr,
+           code,
+           b_addr
+           ));
   end
   wait_quiet(2000, what);
   // Re-enabled without repair: halts again at the same descriptor.
@@ -181,7 +187,7 @@ task automatic test_desc();
   jm_job_t corner[$];
   int unsigned top_mod;
   bit ok;
-  top_mod = MOD_MAX_I;
+  top_mod   = MOD_MAX_I;
   desc_nbad = 0;
   ring_setup(0, rand_ring_base(), 6 + ($urandom % 4), 1);
   if (NUM_RINGS > 1) ring_setup(1, rand_ring_base(), 8, 1);

@@ -88,8 +88,8 @@ task automatic ring_expect_tiles(int r, int unsigned from, int unsigned n, int u
                                  string what);
   repeat (settle) @(posedge clk);
   if (ring_tiles_since(r, from) != n) begin
-    sb_err($sformatf("%s: %0d tiles of ring %0d, expected %0d", what, ring_tiles_since(r, from),
-                     r, n));
+    sb_err($sformatf(
+           "%s: %0d tiles of ring %0d, expected %0d", what, ring_tiles_since(r, from), r, n));
   end
 endtask
 
@@ -100,10 +100,10 @@ task automatic ring_single_step();
   int unsigned ntile;
   // STEP_MODE 1: no tile without a STEP, one per STEP.
   ring_step(0, 1'b1, 1'b0);
-  j = rand_job(4);
+  j   = rand_job(4);
   j.g = 4;
   j.v = 4 * 8;
-  l0 = tile_log_ring.size();
+  l0  = tile_log_ring.size();
   submit(0, j);
   wait_started(0, sb_ring_starts[0] + 1, 2000, "single-step");
   ring_expect_tiles(0, l0, 0, 200, "STEP_MODE 1, no STEP");
@@ -258,8 +258,14 @@ task automatic test_ring();
     wait_state(0, RING_STOPPED, 20000, what);
     if (ring_stat[0].cons != RING_IDX_W'((cons0 + 1) % 5)
         || ring_stat[0].done_count != dc0 + 1) begin
-      sb_err($sformatf("%s: CONS %0d DONE_COUNT %0d, expected %0d %0d", what, ring_stat[0].cons,
-                       ring_stat[0].done_count, (cons0 + 1) % 5, dc0 + 1));
+      sb_err($sformatf(
+             "%s: CONS %0d DONE_COUNT %0d, expected %0d %0d",
+             what,
+             ring_stat[0].cons,
+             ring_stat[0].done_count,
+             (cons0 + 1) % 5,
+             dc0 + 1
+             ));
     end
     wait_quiet(3000, what);
     ring_no_effect(0, RING_STOPPED, {what, ", STOPPED"});
@@ -326,9 +332,16 @@ task automatic test_ring();
   wait_state(0, RING_STOPPED, 20000, "ABORT");
   if (ring_stat[0].cons != RING_IDX_W'((cons0 + 2) % 5) || ring_stat[0].done_count != dc0 + 2
       || ring_stat[0].err_code != ST_ABORTED || ring_stat[0].err_addr !== ea) begin
-    sb_err($sformatf("ABORT: CONS %0d DONE_COUNT %0d ERR %0d %h, expected %0d %0d 6 %h",
-                     ring_stat[0].cons, ring_stat[0].done_count, ring_stat[0].err_code,
-                     ring_stat[0].err_addr, (cons0 + 2) % 5, dc0 + 2, ea));
+    sb_err($sformatf(
+           "ABORT: CONS %0d DONE_COUNT %0d ERR %0d %h, expected %0d %0d 6 %h",
+           ring_stat[0].cons,
+           ring_stat[0].done_count,
+           ring_stat[0].err_code,
+           ring_stat[0].err_addr,
+           (cons0 + 2) % 5,
+           dc0 + 2,
+           ea
+           ));
   end
   repeat (4) @(posedge clk);
   if (kill_mask[1:0] != 0) sb_err("ABORT: kill mask bits still set in STOPPED");
@@ -355,7 +368,7 @@ task automatic test_ring();
 
   // ABORT from DRAINING.
   tb_hold = 1'b1;
-  cons0 = ring_stat[0].cons;
+  cons0   = ring_stat[0].cons;
   submit(0, rand_job(12));
   wait_started(0, sb_ring_starts[0] + 1, 2000, "ABORT from DRAINING");
   repeat (10) @(posedge clk);
@@ -375,7 +388,7 @@ task automatic test_ring();
   // A bad descriptor behind a running job: writes while the error is pending have no effect.
   ring_ctrl(0, 1'b1, 1'b0, 1'b0);
   tb_hold = 1'b1;
-  cons0 = ring_stat[0].cons;
+  cons0   = ring_stat[0].cons;
   void'(put_job(0, rand_job(12)));
   j = rand_job(6);
   j.clip = 0;
@@ -428,7 +441,7 @@ task automatic test_ring();
     want_starts = (kind == 1 || kind == 2) ? 2 : 1;
     if (kind == 3) begin
       st_err_ring = 0;
-      st_err_arm = 1'b1;
+      st_err_arm  = 1'b1;
     end
     doorbell(0);
     wait_started(0, st0 + want_starts, 5000, what);
@@ -439,10 +452,10 @@ task automatic test_ring();
     @(negedge clk);
     if (kind == 2) begin
       wr_err_ring = 0;
-      wr_err_arm = 1'b1;
+      wr_err_arm  = 1'b1;
     end else if (kind != 3) begin
       rd_err_ring = 0;
-      rd_err_arm = 1'b1;
+      rd_err_arm  = 1'b1;
     end
     @(negedge clk);
     rd_err_arm = 1'b0;

@@ -19,13 +19,13 @@
 // or -1.
 function automatic int wrr_compare(int unsigned log_r[$], int unsigned w[NUM_RINGS],
                                    int unsigned tiles[NUM_RINGS], output int unsigned exp_r);
-  int unsigned rem[NUM_RINGS];
+  int unsigned rem [NUM_RINGS];
   int unsigned c;
   int unsigned cnt;
   for (int r = 0; r < NUM_RINGS; r++) rem[r] = tiles[r];
   exp_r = 0;
   if (log_r.size() == 0) return 0;
-  c = log_r[0];
+  c   = log_r[0];
   cnt = 1;
   if (rem[c] == 0) begin
     exp_r = NUM_RINGS;
@@ -46,7 +46,7 @@ function automatic int wrr_compare(int unsigned log_r[$], int unsigned w[NUM_RIN
         exp_r = NUM_RINGS;
         return i;
       end
-      c = n;
+      c   = n;
       cnt = 0;
     end
     cnt++;
@@ -69,7 +69,7 @@ task automatic wrr_exact(int unsigned w[NUM_RINGS], bit busy[NUM_RINGS], int uns
   int bad;
   bit ok;
   string seq;
-  starts = sb_n_start;
+  starts  = sb_n_start;
   tb_hold = 1'b1;
   for (int r = 0; r < NUM_RINGS; r++) begin
     tiles[r] = 0;
@@ -105,8 +105,8 @@ task automatic wrr_exact(int unsigned w[NUM_RINGS], bit busy[NUM_RINGS], int uns
   $display("%s: weights %p, %0d tiles: %s%s", what, w, log_r.size(), seq,
            (log_r.size() > 60) ? "..." : "");
   if (bad >= 0) begin
-    sb_err($sformatf("%s: tile %0d from ring %0d, expected ring %0d", what, bad, log_r[bad],
-                     exp_r));
+    sb_err($sformatf("%s: tile %0d from ring %0d, expected ring %0d", what, bad, log_r[bad], exp_r
+           ));
   end
 endtask
 
@@ -133,7 +133,7 @@ task automatic test_wrr();
     busy[r] = 1'b0;
     w[r] = 1;
   end
-  busy[1 % NUM_RINGS] = 1'b1;
+  busy[1%NUM_RINGS] = 1'b1;
   w[1%NUM_RINGS] = 0;
   busy[(NUM_RINGS/2)%NUM_RINGS] = 1'b1;
   w[(NUM_RINGS/2)%NUM_RINGS] = 15;
@@ -167,7 +167,7 @@ task automatic test_wrr_shares();
   int unsigned sumw;
   int unsigned total;
   bit ok;
-  nr = (NUM_RINGS < 4) ? NUM_RINGS : 4;
+  nr   = (NUM_RINGS < 4) ? NUM_RINGS : 4;
   sumw = 0;
   for (int r = 0; r < nr; r++) begin
     w[r] = 2 * r + 1;
@@ -181,7 +181,7 @@ task automatic test_wrr_shares();
   for (int r = 0; r < nr; r++) begin
     for (int k = 0; k < 3; k++) begin
       jm_job_t j;
-      j = rand_job(4);
+      j   = rand_job(4);
       j.v = 20 * w[r] + ($urandom % 20);
       void'(put_job(r, j));
     end
@@ -195,7 +195,7 @@ task automatic test_wrr_shares();
     total++;
   end
   for (int r = 0; r < nr; r++) begin
-    $display("mixed groups (information): ring %0d weight %0d: %0d of %0d tiles", r, w[r],
-             cnt[r], total);
+    $display("mixed groups (information): ring %0d weight %0d: %0d of %0d tiles", r, w[r], cnt[r],
+             total);
   end
 endtask

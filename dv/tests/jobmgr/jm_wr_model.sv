@@ -16,32 +16,32 @@ module jm_wr_model
 #(
     parameter int unsigned NUM_RINGS = 8
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic            clk_i,
+    input  logic            rst_ni,
     // Retire pulses
-    output logic                   retire_valid_o,
-    output vtm_retire_t            retire_o,
+    output logic            retire_valid_o,
+    output vtm_retire_t     retire_o,
     // Status writes and acknowledges
-    input  logic                   status_valid_i,
-    output logic                   status_ready_o,
-    input  vtm_status_wr_t         status_i,
-    output logic                   ack_valid_o,
-    output vtm_status_ack_t        ack_o,
+    input  logic            status_valid_i,
+    output logic            status_ready_o,
+    input  vtm_status_wr_t  status_i,
+    output logic            ack_valid_o,
+    output vtm_status_ack_t ack_o,
     // Controls
-    input  logic                   wr_hold_i,
-    input  int unsigned            status_pct_i,
-    input  int unsigned            st_err_ring_i,
-    input  logic                   st_err_arm_i,
-    input  int unsigned            wr_err_ring_i,
-    input  logic                   wr_err_arm_i,
-    output int unsigned            errors_o
+    input  logic            wr_hold_i,
+    input  int unsigned     status_pct_i,
+    input  int unsigned     st_err_ring_i,
+    input  logic            st_err_arm_i,
+    input  int unsigned     wr_err_ring_i,
+    input  logic            wr_err_arm_i,
+    output int unsigned     errors_o
 );
 
   jm_ret_t         cur;
   bit              cur_valid;
   longint          cur_due;
-  vtm_status_ack_t ack_q      [$];
-  longint          ack_due    [$];
+  vtm_status_ack_t ack_q     [$];
+  longint          ack_due   [$];
   longint          cycle;
   bit              st_armed;
   bit              wr_armed;
@@ -105,7 +105,7 @@ module jm_wr_model
           errors_o++;
         end
         a.ring = status_i.ring;
-        a.err = st_armed && int'(status_i.ring) == int'(st_err_ring_i);
+        a.err  = st_armed && int'(status_i.ring) == int'(st_err_ring_i);
         if (a.err) st_armed = 1'b0;
         ack_q.push_back(a);
         ack_due.push_back(cycle + 2 + ($urandom % 9));

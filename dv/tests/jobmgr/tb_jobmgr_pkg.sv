@@ -42,9 +42,9 @@ package tb_jobmgr_pkg;
     int unsigned nr;
     int unsigned modu;
     int unsigned k;
-    int unsigned flags;  // [0] irq, [1] write-back, [2] capture, [3] single-step
-    int unsigned g;      // written into bits 12:0
-    int unsigned v;      // written into bits 19:0
+    int unsigned flags;     // [0] irq, [1] write-back, [2] capture, [3] single-step
+    int unsigned g;         // written into bits 12:0
+    int unsigned v;         // written into bits 19:0
     int unsigned scale;
     int unsigned clip;
     addr_t       h_base;
@@ -57,12 +57,12 @@ package tb_jobmgr_pkg;
     word_t       w13;
     word_t       w14;
     word_t       w15;
-    word_t       rsvd_w0;  // only bits 3, 7, 15:10, 31:21 are used
-    word_t       rsvd_w1;  // bits 31:4
-    word_t       rsvd_w2;  // bits 31:13
-    word_t       rsvd_w3;  // bits 31:20
-    word_t       rsvd_w4;  // bits 31:23
-    word_t       rsvd_w8;  // bits 31:24
+    word_t       rsvd_w0;   // only bits 3, 7, 15:10, 31:21 are used
+    word_t       rsvd_w1;   // bits 31:4
+    word_t       rsvd_w2;   // bits 31:13
+    word_t       rsvd_w3;   // bits 31:20
+    word_t       rsvd_w4;   // bits 31:23
+    word_t       rsvd_w8;   // bits 31:24
   } jm_job_t;
 
   localparam word_t RsvdMaskW0 = 32'hFFE0_FC88;
@@ -275,21 +275,21 @@ package tb_jobmgr_pkg;
   function automatic void jm_fetches(jm_tile_t t, ref jm_fetch_t q[$]);
     jm_fetch_t f;
     if (t.kind == TILE_H) begin
-      f.addr = t.h_addr;
+      f.addr   = t.h_addr;
       f.nbytes = t.nr * t.nt * 4;
-      f.elem = 0;
+      f.elem   = 0;
       q.push_back(f);
     end
     if (t.y_stride == word_t'(t.nr * 4)) begin
-      f.addr = t.y_addr;
+      f.addr   = t.y_addr;
       f.nbytes = t.nvec * t.nr * 4;
-      f.elem = TB_Y_OFFSET;
+      f.elem   = TB_Y_OFFSET;
       q.push_back(f);
     end else begin
       for (int unsigned j = 0; j < t.nvec; j++) begin
-        f.addr = t.y_addr + addr_t'(64'(j) * 64'(t.y_stride));
+        f.addr   = t.y_addr + addr_t'(64'(j) * 64'(t.y_stride));
         f.nbytes = t.nr * 4;
-        f.elem = TB_Y_OFFSET + j * t.nr;
+        f.elem   = TB_Y_OFFSET + j * t.nr;
         q.push_back(f);
       end
     end
