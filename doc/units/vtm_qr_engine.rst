@@ -138,7 +138,11 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    and the rounding constant, four full-adder levels; stage B one carry-propagate add of 43
    bits); then the output inverse coarse rotation of an IM rotation and the saturation to W feed
    the register bank directly (its words are the output register). 2D (S1, S4): two
-   micro-rotations per register stage, 8 stages, 11 in all. 4D/2D (S2) and Householder 3D (S3):
+   micro-rotations per register stage, 8 stages, 11 in all; in S4 an operand register in front
+   of the input stage makes 12 (``OPERAND_REG``: added when ``make synth`` timed S4's issue
+   path, read port, operand multiplexers and the input negation in one cycle, at -206.7 ps
+   before placement; S1's operands come from its input register). 4D/2D (S2) and Householder
+   3D (S3):
    one micro-rotation per register stage (each output a four-operand sum: two carry-save levels,
    one carry-propagate add), 23 and 17 stages, 27 and 20 in all: the 4D/2D processor has an
    operand register in front of its input stage, because S2's four-slot operand multiplexers
@@ -448,10 +452,10 @@ Choices where ``spec/qr`` leaves room
      schedule): not in ``spec/qr``; they hold the latency of every tile of a back-to-back stream
      within the target instead of letting the tiles queue inside the engine.
    - Processor depth: the results of each processor are written into the register bank straight
-     from its last register stage (no separate output register), so the 2D and Householder 3D
-     processors are one cycle shorter than the reference microarchitecture's count (11 and 20);
-     the 4D/2D processor spends that cycle on its operand register instead (27, as the
-     reference). The bits are unchanged.
+     from its last register stage (no separate output register), so S1's 2D processor and the
+     Householder 3D processor are one cycle shorter than the reference microarchitecture's
+     count (11 and 20); the 4D/2D processor and S4's 2D processor spend that cycle on an operand
+     register instead (27 and 12, as the reference). The bits are unchanged.
 
 What was run
    On the RTL as it stands (the unit tests on a copy of it, ``TB_QR_RTL_F`` pointing at the

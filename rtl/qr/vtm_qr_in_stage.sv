@@ -119,8 +119,9 @@ module vtm_qr_in_stage
   // before the next one: one direction register per stage is enough (op.slot carries the bank
   // slot for the write-back only).
   vtm_qr_proc2d #(
-      .SLOTS(1),
-      .SETS (1)
+      .SLOTS      (1),
+      .SETS       (1),
+      .OPERAND_REG(1'b0)
   ) u_proc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

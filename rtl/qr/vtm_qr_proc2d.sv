@@ -1,20 +1,24 @@
 // vtm_qr_proc2d: pipelined 2D CORDIC processor (stages S1 and S4).
-// Function: one 2D operation per cycle on (x, y) W words: input stage (W to C, and for an Im
-//   pass vectoring the input coarse rotation: negate both operands when x < 0), 16
+// Function: one 2D operation per cycle on (x, y) W words: operand register (OPERAND_REG), input
+//   stage (W to C, and for an IM vectoring the input coarse rotation: negate when x < 0), 16
 //   micro-rotations in 8 register stages of two (vtm_qr_ms2d), gain compensation by the K2
 //   canonical-signed-digit constant (vtm_qr_csd, 2 stages), output stage (for an Im pass
 //   rotation the output inverse coarse rotation: negate when its vectoring's coarse flag is set;
 //   saturation to W). Vectorings keep only x (the pivot). Direction bits and coarse flags are
 //   held per (slot, set) in the stages that use them; a vectoring carries its bits to the output
 //   as its direction record field (IM: {coarse, dir}; RE: dir[n][0]).
-// Latency: 11 register stages; the result (combinational from the last one) is written into a
-//   register bank at the end of the 11th cycle after issue. One operation per cycle, no stall.
+// Latency: 11 register stages, 12 with OPERAND_REG; the result (combinational from the last one)
+//   is written into a register bank at the end of that cycle after issue. One operation per
+//   cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the operation.
 module vtm_qr_proc2d
   import vtm_qr_pkg::*;
 #(
-    parameter int unsigned SLOTS = 2,
-    parameter int unsigned SETS  = QR_SETS
+    parameter int unsigned SLOTS       = 2,
+    parameter int unsigned SETS        = QR_SETS,
+    // Operand register in front of the input stage: S4's operands come from the bank's read
+    // port and the stage's operand multiplexers in the issue cycle; S1's from its input register.
+    parameter bit          OPERAND_REG = 1'b1
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
@@ -36,6 +40,37 @@ module vtm_qr_proc2d
   localparam int unsigned DirSetW = (SETS > 1) ? $clog2(SETS) : 1;
   localparam int unsigned CsdOutW = QR_ACC_W - QR_CSD_K2_P;
 
+  // Operand register: with OPERAND_REG the operands, which arrive from the register bank's read
+  // port and the stage's operand multiplexers in the issue cycle, are registered, so that the
+  // coarse rotation (a negation, a carry chain across the word) starts from a register.
+  logic       opnd_valid;
+  vtm_qr_op_t opnd_op;
+  vtm_qr_w_t  opnd_x;
+  vtm_qr_w_t  opnd_y;
+
+  if (OPERAND_REG) begin : gen_operand_reg
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        opnd_valid <= 1'b0;
+      end else begin
+        opnd_valid <= in_valid_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (in_valid_i) begin
+        opnd_op <= in_op_i;
+        opnd_x  <= in_x_i;
+        opnd_y  <= in_y_i;
+      end
+    end
+  end else begin : gen_no_operand_reg
+    assign opnd_valid = in_valid_i;
+    assign opnd_op    = in_op_i;
+    assign opnd_x     = in_x_i;
+    assign opnd_y     = in_y_i;
+  end
+
   // Input stage: W to C and the coarse rotation.
   logic       p0_valid_q;
   vtm_qr_op_t p0_op_q;
@@ -46,11 +81,11 @@ module vtm_qr_proc2d
   vtm_qr_c_t  p0_y_d;
 
   always_comb begin
-    p0_op_d        = in_op_i;
-    p0_x_d         = vtm_qr_c_t'(in_x_i);
-    p0_y_d         = vtm_qr_c_t'(in_y_i);
+    p0_op_d        = opnd_op;
+    p0_x_d         = vtm_qr_c_t'(opnd_x);
+    p0_y_d         = vtm_qr_c_t'(opnd_y);
     p0_op_d.coarse = 1'b0;
-    if ((in_op_i.kind == QR_OP_IM) && in_op_i.vec && in_x_i[QR_W-1]) begin
+    if ((opnd_op.kind == QR_OP_IM) && opnd_op.vec && opnd_x[QR_W-1]) begin
       p0_op_d.coarse = 1'b1;
       p0_x_d         = -p0_x_d;
       p0_y_d         = -p0_y_d;
@@ -61,12 +96,12 @@ module vtm_qr_proc2d
     if (!rst_ni) begin
       p0_valid_q <= 1'b0;
     end else begin
-      p0_valid_q <= in_valid_i;
+      p0_valid_q <= opnd_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
+    if (opnd_valid) begin
       p0_op_q <= p0_op_d;
       p0_x_q  <= p0_x_d;
       p0_y_q  <= p0_y_d;
