@@ -215,12 +215,15 @@ module vtm_ring_ctrl
           state_d = RING_DRAINING;
         end
       end
+      // ABORT before the end of the drain (the state table's order): an ABORT in the cycle in
+      // which the drain ends still passes through ABORTING and records ST_ABORTED. abort_ev
+      // needs no error pending, so the HALTED case is not affected.
       RING_DRAINING: begin
-        if (quiet) begin
+        if (abort_ev) begin
+          state_d = RING_ABORTING;
+        end else if (quiet) begin
           stop_now = 1'b1;
           state_d  = halt_q ? RING_HALTED : RING_STOPPED;
-        end else if (abort_ev) begin
-          state_d = RING_ABORTING;
         end
       end
       RING_ABORTING: begin
