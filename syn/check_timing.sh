@@ -45,6 +45,11 @@ for c in WC BC; do
   done
 done
 
+# Failing setup endpoints and their total negative slack per corner (information; the slack
+# checks above decide).
+awk -v t="$target" '$2 == "violations" { print t ": corner", $3, "setup endpoints failing", $5,
+  "total negative slack", $7, "ps" }' "$rpt"
+
 internal=$(awk '$2 == "internal" && $3 == "WC" && $4 == "setup"' "$rpt")
 if [ -n "$internal" ]; then
   awk -v t="$target" '{ print t ": corner WC worst register-to-register setup slack", $5,

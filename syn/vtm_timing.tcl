@@ -63,8 +63,9 @@ if { [info exists ::env(VTM_TIMING_UNITS)] && $::env(VTM_TIMING_UNITS) != "" } {
   set unit_insts {}
   while { [gets $uf line] >= 0 } {
     if { [llength $line] == 2 } {
-      set name [string map {"\\" ""} [lindex $line 1]]
-      lappend unit_insts [list [lindex $line 0] $name 0 0]
+      # The database escapes the brackets of a flattened instance name: gen_lane\[0\].u_lane.
+      set name [string map {"[" "\\[" "]" "\\]"} [lindex $line 1]]
+      lappend unit_insts [list [lindex $line 0] $name 0 0 [lindex $line 1]]
     }
   }
   close $uf
@@ -88,9 +89,9 @@ if { [info exists ::env(VTM_TIMING_UNITS)] && $::env(VTM_TIMING_UNITS) != "" } {
   }
   foreach u $unit_insts {
     if { [lindex $u 2] == 0 } {
-      error "vtm_timing: no cell under unit instance [lindex $u 1]"
+      error "vtm_timing: no cell under unit instance [lindex $u 4]"
     }
-    out "unit [lindex $u 0] [lindex $u 1] cells [lindex $u 2] macros [lindex $u 3]"
+    out "unit [lindex $u 0] [lindex $u 4] cells [lindex $u 2] macros [lindex $u 3]"
   }
 }
 
@@ -130,9 +131,22 @@ proc worst_path { kind corner args } {
   return [format "%.1f start %s end %s depth %d" [get_property $pe slack] $start $end $depth]
 }
 
+# Endpoints with a negative setup slack at a corner and the sum of their slacks (at most
+# 100,000 endpoints are counted).
+proc setup_violations { corner } {
+  set pes [find_timing_paths -path_delay max -corner $corner -group_path_count 100000 \
+    -endpoint_path_count 1 -slack_max 0]
+  set tns 0.0
+  foreach pe $pes {
+    set tns [expr { $tns + [get_property $pe slack] }]
+  }
+  return [format "%d tns %.1f" [llength $pes] $tns]
+}
+
 foreach corner $::env(CORNERS) {
   out "corner $corner setup [worst_path setup $corner]"
   out "corner $corner hold [worst_path hold $corner]"
+  out "violations $corner setup [setup_violations $corner]"
 }
 # For the designers: the worst register-to-register setup path at the slow corner, which the
 # port budgets do not affect (informative; the checks above cover it).

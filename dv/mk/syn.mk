@@ -84,7 +84,8 @@ syn-unit:
 # each of those units is synthesized once (hierarchically, keep size 10,000 as macro.mk) and the
 # rest of the top with the units as black boxes, SYN_MACRO_PAR of these runs at a time; the
 # netlists are joined (syn/macro_units.py link) into the top's 1_2_yosys.v, from which the flow
-# makes its database, and the timing report covers the whole block, with the cells of each unit
+# makes its database (do-1_synth: that step alone, without the flow's dependencies, which would
+# run Yosys again on the whole top if a source were newer than the front end's result), and the timing report covers the whole block, with the cells of each unit
 # instance. The longest runs first.
 SYN_MACRO_DIR = $(SYN_BUILD)/macro
 SYN_MACRO_UNITS ?= vtm_lane vtm_qr_engine vtm_rot_replay vtm_rz_dist vtm_dbg vtm_job_mgr \
@@ -110,7 +111,7 @@ synth:
 	@$(PYTHON) syn/macro_units.py link $(SYN_MACRO_RESD)/1_2_yosys_top.v \
 	  $(SYN_MACRO_RESD)/1_2_yosys.v $(SYN_MACRO_DIR)/units $(SYN_MACRO_NETS) \
 	  || { echo "synth: FAILED"; exit 1; }
-	$(call syn_run_flow,synth,$(SYN_MACRO_DIR),macro,,synth,odb.log)
+	$(call syn_run_flow,synth,$(SYN_MACRO_DIR),macro,,do-1_synth,odb.log)
 	$(call syn_run_timing,synth,$(SYN_MACRO_DIR),macro,$(SYN_MACRO_TVARS),$(SYN_MACRO_DB))
 	@awk '$$2 == "unit" { print "synth: unit", $$3, $$4, "cells", $$6, "macros", $$8 }' \
 	  $(SYN_MACRO_DIR)/timing.rpt
