@@ -8,8 +8,9 @@ and the timing report.
 
   macro_units.py params RTLIL WORKDIR OUTDIR UNIT...
       From the top's front-end result (the flow's 1_1_yosys_canonicalize.rtlil, black boxes in
-      it; source paths in it are relative to the flow's work folder WORKDIR), for each UNIT: its instances, and the values of the parameters that its module
-      header declares (the same at every instance, or the step fails). Writes OUTDIR/UNIT.params
+      it; source paths in it are relative to the flow's work folder WORKDIR), for each UNIT:
+      its instances, and the values of the parameters that its module header declares (the
+      same at every instance, or the step fails). Writes OUTDIR/UNIT.params
       ("NAME VALUE ..." for the flow's VERILOG_TOP_PARAMS) and OUTDIR/instances.txt
       ("UNIT INSTANCE" per line).
   macro_units.py link TOPNET OUTNET PARAMDIR UNITNET...

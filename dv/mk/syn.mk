@@ -85,8 +85,9 @@ syn-unit:
 # rest of the top with the units as black boxes, SYN_MACRO_PAR of these runs at a time; the
 # netlists are joined (syn/macro_units.py link) into the top's 1_2_yosys.v, from which the flow
 # makes its database (do-1_synth: that step alone, without the flow's dependencies, which would
-# run Yosys again on the whole top if a source were newer than the front end's result), and the timing report covers the whole block, with the cells of each unit
-# instance. The longest runs first.
+# run Yosys again on the whole top if a source were newer than the front end's result), and the
+# timing report covers the whole block, with the cells of each unit instance. The longest runs
+# first.
 SYN_MACRO_DIR = $(SYN_BUILD)/macro
 SYN_MACRO_UNITS ?= vtm_lane vtm_qr_engine vtm_rot_replay vtm_rz_dist vtm_dbg vtm_job_mgr \
   vtm_tile_buf vtm_wr_dma

@@ -5,18 +5,18 @@
 //   scoreboard (vectors sent and how many of them were killed).
 // Latency: none (data holder).
 class dist_tile;
-  int unsigned    id;
-  int unsigned    stream;           // job stream (context) of the job-manager model
-  int unsigned    engine;
-  vtm_tile_hdr_t  hdr;
-  bit             err;
-  bit             multi;            // its group has more than one tile (holds a record entry)
-  bit             reuse_abandoned;  // its group's entry was last left open by an abort
-  vtm_rmat_t      r;
-  vtm_zvec_t      z               [Y_PER_TILE];
-  int unsigned    n_sent;
-  int unsigned    n_killed;
-  int unsigned    n_kill_mask;      // vectors killed by the mask (not by the read error)
+  int unsigned   id;
+  int unsigned   stream;  // job stream (context) of the job-manager model
+  int unsigned   engine;
+  vtm_tile_hdr_t hdr;
+  bit            err;
+  bit            multi;  // its group has more than one tile (holds a record entry)
+  bit            reuse_abandoned;  // its group's entry was last left open by an abort
+  vtm_rmat_t     r;
+  vtm_zvec_t     z                                                                    [Y_PER_TILE];
+  int unsigned   n_sent;
+  int unsigned   n_killed;
+  int unsigned   n_kill_mask;  // vectors killed by the mask (not by the read error)
 
   function int unsigned nvec();
     return int'(hdr.nvec);
@@ -27,8 +27,16 @@ class dist_tile;
   endfunction
 
   function string sprint();
-    return $sformatf("tile %0d (%s engine %0d ctx %0d vec_first %0d nvec %0d rec %0d glast %0b)",
-                     id, is_y() ? "TILE_Y" : "TILE_H", engine, hdr.ctx, hdr.vec_first, nvec(),
-                     hdr.rec, hdr.group_last);
+    return $sformatf(
+        "tile %0d (%s engine %0d ctx %0d vec_first %0d nvec %0d rec %0d glast %0b)",
+        id,
+        is_y() ? "TILE_Y" : "TILE_H",
+        engine,
+        hdr.ctx,
+        hdr.vec_first,
+        nvec(),
+        hdr.rec,
+        hdr.group_last
+    );
   endfunction
 endclass

@@ -81,26 +81,26 @@ module tb_dist #(
     vtm_rec_free_t   data;
   } rfree_t;
 
-  logic                             clk;
-  logic                             rst_n;
-  logic                             ord_valid;
-  logic                             ord_ready;
-  vtm_dist_order_t                  ord_data;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            ord_valid;
+  logic                            ord_ready;
+  vtm_dist_order_t                 ord_data;
   logic            [   NUM_QR-1:0] qr_valid;
   logic            [   NUM_QR-1:0] qr_ready;
   vtm_qr_vec_t     [   NUM_QR-1:0] qr_data;
   logic            [   NUM_QR-1:0] rep_valid;
   logic            [   NUM_QR-1:0] rep_ready;
   vtm_rep_vec_t    [   NUM_QR-1:0] rep_data;
-  logic                             rf_valid;
-  vtm_rec_free_t                    rf_data;
-  vtm_ctx_mask_t                    kill_mask;
-  logic                             rob_free;
+  logic                            rf_valid;
+  vtm_rec_free_t                   rf_data;
+  vtm_ctx_mask_t                   kill_mask;
+  logic                            rob_free;
   logic            [NUM_LANES-1:0] lane_valid;
-  vtm_lane_in_t                     lane_data;
+  vtm_lane_in_t                    lane_data;
   logic            [NUM_LANES-1:0] lane_credit;
-  logic                             dbg_no_credit;
-  logic                             dbg_no_slot;
+  logic                            dbg_no_credit;
+  logic                            dbg_no_slot;
 
   vtm_rz_dist #(
       .NUM_QR       (NUM_QR),
@@ -154,92 +154,92 @@ module tb_dist #(
   // ---------------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------------
-  string           test_name;
-  dist_knobs       kn;
+  string test_name;
+  dist_knobs kn;
   longint unsigned cyc;  // the cycle being evaluated
-  int unsigned     errors;
-  int unsigned     max_errors;  // +MAX_ERRORS=, default 10: the run stops at this many
-  bit              done;
+  int unsigned errors;
+  int unsigned max_errors;  // +MAX_ERRORS=, default 10: the run stops at this many
+  bit done;
 
-  dist_tile        tiles               [int unsigned];  // dispatched, not yet wholly sent
-  int unsigned     next_id;
-  int unsigned     n_dispatched;
+  dist_tile tiles[int unsigned];  // dispatched, not yet wholly sent
+  int unsigned next_id;
+  int unsigned n_dispatched;
   // Inputs: what is to be offered, and what is offered in the current cycle
-  int unsigned     ord_drv_q           [$];
-  int unsigned     src_drv_q           [NSRC][$];
-  int unsigned     src_drv_vec         [NSRC];
-  bit              ord_off;
-  int unsigned     ord_off_id;
-  bit              src_off             [NSRC];
-  int unsigned     src_off_id          [NSRC];
-  int unsigned     src_off_vec         [NSRC];
+  int unsigned ord_drv_q[$];
+  int unsigned src_drv_q[NSRC][$];
+  int unsigned src_drv_vec[NSRC];
+  bit ord_off;
+  int unsigned ord_off_id;
+  bit src_off[NSRC];
+  int unsigned src_off_id[NSRC];
+  int unsigned src_off_vec[NSRC];
   // Reference model of the unit
-  ord_ent_t        m_ord               [$];
-  src_ent_t        m_src               [NSRC][$];
-  int unsigned     m_rheld             [NUM_QR];  // tiles whose R the QR queue holds
-  int unsigned     m_rob_cnt;
-  int unsigned     m_lane_cnt          [NUM_LANES];
-  int unsigned     m_rr_ptr;
+  ord_ent_t m_ord[$];
+  src_ent_t m_src[NSRC][$];
+  int unsigned m_rheld[NUM_QR];  // tiles whose R the QR queue holds
+  int unsigned m_rob_cnt;
+  int unsigned m_lane_cnt[NUM_LANES];
+  int unsigned m_rr_ptr;
   logic [SEQ_W-1:0] m_seq;
-  strobe_t         m_strobe_q          [$];
-  rfree_t          m_rf_q              [$];
+  strobe_t m_strobe_q[$];
+  rfree_t m_rf_q[$];
   // Lanes and reorder
-  int unsigned     lane_fifo           [NUM_LANES][$];  // strobe numbers
-  int unsigned     lane_cred_pend      [NUM_LANES];
-  int unsigned     rob_q               [$];  // strobe numbers in sequence order
-  longint unsigned rob_done            [int unsigned];
-  int unsigned     rob_stream          [int unsigned];
-  int unsigned     rob_slot_of         [int unsigned];
-  bit              rob_slot_busy       [REORDER_DEPTH];
-  int unsigned     n_strobes;
-  longint unsigned stall_until         [NRES];
+  int unsigned lane_fifo[NUM_LANES][$];  // strobe numbers
+  int unsigned lane_cred_pend[NUM_LANES];
+  int unsigned rob_q[$];  // strobe numbers in sequence order
+  longint unsigned rob_done[int unsigned];
+  int unsigned rob_stream[int unsigned];
+  int unsigned rob_slot_of[int unsigned];
+  bit rob_slot_busy[REORDER_DEPTH];
+  int unsigned n_strobes;
+  longint unsigned stall_until[NRES];
   // Job-manager model
-  int unsigned     st_ctx              [MAX_STREAMS];
-  bit              st_busy             [MAX_STREAMS];  // the context holds a job
-  bit              st_active           [MAX_STREAMS];  // its job still dispatches tiles
-  bit              st_aborted          [MAX_STREAMS];
-  int unsigned     st_inflight         [MAX_STREAMS];  // vectors dispatched, not released
-  longint unsigned st_wait             [MAX_STREAMS];
-  vtm_det_params_t st_params           [MAX_STREAMS];
-  int unsigned     st_llr_bytes        [MAX_STREAMS];
-  int unsigned     st_g                [MAX_STREAMS];
-  int unsigned     st_count            [MAX_STREAMS];
-  int unsigned     st_next             [MAX_STREAMS];
-  int unsigned     st_vbase            [MAX_STREAMS];
-  logic [AXI_AW-1:0] st_llr_base       [MAX_STREAMS];
-  bit              st_capture          [MAX_STREAMS];
-  int unsigned     st_grp_rem          [MAX_STREAMS];
-  bit              st_grp_open         [MAX_STREAMS];  // a multi-tile group with tiles to come
-  bit              st_grp_multi        [MAX_STREAMS];
-  bit              st_grp_reuse        [MAX_STREAMS];
-  int unsigned     st_grp_engine       [MAX_STREAMS];
-  int unsigned     st_grp_rec          [MAX_STREAMS];
-  bit              st_grp_gen          [MAX_STREAMS];
-  vtm_rmat_t       st_grp_r            [MAX_STREAMS];
-  bit              rec_used            [NUM_QR][REC_DEPTH];
-  bit              rec_gen             [NUM_QR][REC_DEPTH];
-  bit              rec_abandoned       [NUM_QR][REC_DEPTH];
-  vtm_ctx_mask_t   km_next;
-  vtm_ctx_mask_t   ctx_in_use;
+  int unsigned st_ctx[MAX_STREAMS];
+  bit st_busy[MAX_STREAMS];  // the context holds a job
+  bit st_active[MAX_STREAMS];  // its job still dispatches tiles
+  bit st_aborted[MAX_STREAMS];
+  int unsigned st_inflight[MAX_STREAMS];  // vectors dispatched, not released
+  longint unsigned st_wait[MAX_STREAMS];
+  vtm_det_params_t st_params[MAX_STREAMS];
+  int unsigned st_llr_bytes[MAX_STREAMS];
+  int unsigned st_g[MAX_STREAMS];
+  int unsigned st_count[MAX_STREAMS];
+  int unsigned st_next[MAX_STREAMS];
+  int unsigned st_vbase[MAX_STREAMS];
+  logic [AXI_AW-1:0] st_llr_base[MAX_STREAMS];
+  bit st_capture[MAX_STREAMS];
+  int unsigned st_grp_rem[MAX_STREAMS];
+  bit st_grp_open[MAX_STREAMS];  // a multi-tile group with tiles to come
+  bit st_grp_multi[MAX_STREAMS];
+  bit st_grp_reuse[MAX_STREAMS];
+  int unsigned st_grp_engine[MAX_STREAMS];
+  int unsigned st_grp_rec[MAX_STREAMS];
+  bit st_grp_gen[MAX_STREAMS];
+  vtm_rmat_t st_grp_r[MAX_STREAMS];
+  bit rec_used[NUM_QR][REC_DEPTH];
+  bit rec_gen[NUM_QR][REC_DEPTH];
+  bit rec_abandoned[NUM_QR][REC_DEPTH];
+  vtm_ctx_mask_t km_next;
+  vtm_ctx_mask_t ctx_in_use;
   // Statistics and coverage
-  int unsigned     n_aborts;
-  int unsigned     n_abandoned;
-  int unsigned     n_rec_free;
-  int unsigned     n_groups_multi;
-  int unsigned     n_killed;
-  int unsigned     n_err_vec;
-  int unsigned     n_mid_kill_tiles;
-  int unsigned     n_reuse_y;
-  int unsigned     n_wraps;
-  int unsigned     qr_ready_low        [NUM_QR];
-  int unsigned     rep_ready_low       [NUM_QR];
-  int unsigned     ord_ready_low;
-  int unsigned     rob_full_cycles;
-  int unsigned     credit_out          [NUM_LANES];
-  int unsigned     n_h_to_y;  // a TILE_Y vector sent in the cycle after a TILE_H vector
-  bit              last_sent_h;
+  int unsigned n_aborts;
+  int unsigned n_abandoned;
+  int unsigned n_rec_free;
+  int unsigned n_groups_multi;
+  int unsigned n_killed;
+  int unsigned n_err_vec;
+  int unsigned n_mid_kill_tiles;
+  int unsigned n_reuse_y;
+  int unsigned n_wraps;
+  int unsigned qr_ready_low[NUM_QR];
+  int unsigned rep_ready_low[NUM_QR];
+  int unsigned ord_ready_low;
+  int unsigned rob_full_cycles;
+  int unsigned credit_out[NUM_LANES];
+  int unsigned n_h_to_y;  // a TILE_Y vector sent in the cycle after a TILE_H vector
+  bit last_sent_h;
   longint unsigned last_send_cyc;
-  longint unsigned strobe_cyc          [$];  // for the rate check
+  longint unsigned strobe_cyc[$];  // for the rate check
 
   function automatic void error(string msg);
     errors++;
@@ -399,7 +399,7 @@ module tb_dist #(
     st_grp_rem[s] -= nv;
     st_next[s] += nv;
     t.hdr.group_last = (st_grp_rem[s] == 0);
-    t.hdr.job_last = (st_next[s] == st_count[s]);
+    t.hdr.job_last   = (st_next[s] == st_count[s]);
     if (t.hdr.group_last) st_grp_open[s] = 0;
     if (t.hdr.job_last) st_active[s] = 0;
     st_inflight[s] += nv;
@@ -479,8 +479,8 @@ module tb_dist #(
     string s;
     s = "";
     if (got.tag.ctx !== exp.tag.ctx) s = {s, $sformatf(" ctx %0d/%0d", got.tag.ctx, exp.tag.ctx)};
-    if (got.tag.ring !== exp.tag.ring) s = {s, $sformatf(" ring %0d/%0d", got.tag.ring,
-                                                         exp.tag.ring)};
+    if (got.tag.ring !== exp.tag.ring)
+      s = {s, $sformatf(" ring %0d/%0d", got.tag.ring, exp.tag.ring)};
     if (got.tag.seq !== exp.tag.seq) s = {s, $sformatf(" seq %0d/%0d", got.tag.seq, exp.tag.seq)};
     if (got.tag.vec_index !== exp.tag.vec_index)
       s = {s, $sformatf(" vec_index %0d/%0d", got.tag.vec_index, exp.tag.vec_index)};
@@ -519,18 +519,24 @@ module tb_dist #(
     stream = MAX_STREAMS;  // none: a strobe the model did not expect
     // Lane strobe and payload against the reference model
     if (m_strobe_q.size() != 0 && m_strobe_q[0].due == cyc) begin
-      strobe_t st;
+      strobe_t  st;
       dist_tile t;
       st = m_strobe_q.pop_front();
       t = tiles[st.id];
       stream = t.stream;
       if (lane_valid !== NUM_LANES'(1) << st.lane) begin
-        error($sformatf("lane strobe %b, expected lane %0d for vector %0d of %s (seq %0d)",
-                        lane_valid, st.lane, st.vec, t.sprint(), st.data.tag.seq));
+        error($sformatf(
+              "lane strobe %b, expected lane %0d for vector %0d of %s (seq %0d)",
+              lane_valid,
+              st.lane,
+              st.vec,
+              t.sprint(),
+              st.data.tag.seq
+              ));
       end
       if (lane_data !== st.data) begin
-        error($sformatf("payload of vector %0d of %s:%s", st.vec, t.sprint(),
-                        diff_lane(lane_data, st.data)));
+        error($sformatf(
+              "payload of vector %0d of %s:%s", st.vec, t.sprint(), diff_lane(lane_data, st.data)));
       end
       t.n_sent++;
       if (st.data.tag.killed) begin
@@ -555,8 +561,8 @@ module tb_dist #(
       if (!$onehot(lane_valid)) error($sformatf("lane strobe %b not one-hot", lane_valid));
       lane = $clog2(lane_valid);
       if (lane_fifo[lane].size() >= LANE_DEPTH) begin
-        error($sformatf("lane %0d: vector with its input FIFO full (%0d entries)", lane,
-                        LANE_DEPTH));
+        error($sformatf("lane %0d: vector with its input FIFO full (%0d entries)", lane, LANE_DEPTH
+              ));
       end
       lane_fifo[lane].push_back(n_strobes);
       slot = int'(lane_data.tag.seq) % REORDER_DEPTH;
@@ -576,8 +582,14 @@ module tb_dist #(
       rfree_t rf;
       rf = m_rf_q.pop_front();
       if (rf_valid !== 1'b1 || rf_data !== rf.data) begin
-        error($sformatf("record free: valid %b engine %0d rec %0d, expected engine %0d rec %0d",
-                        rf_valid, rf_data.engine, rf_data.rec, rf.data.engine, rf.data.rec));
+        error($sformatf(
+              "record free: valid %b engine %0d rec %0d, expected engine %0d rec %0d",
+              rf_valid,
+              rf_data.engine,
+              rf_data.rec,
+              rf.data.engine,
+              rf.data.rec
+              ));
       end
       if (!rec_used[rf.data.engine][rf.data.rec]) begin
         $display("TEST ERROR: testbench: entry %0d of engine %0d freed twice", rf.data.rec,
@@ -587,23 +599,26 @@ module tb_dist #(
       rec_used[rf.data.engine][rf.data.rec] = 0;
       n_rec_free++;
     end else if (rf_valid !== 1'b0) begin
-      error($sformatf("record free (engine %0d rec %0d) with no group ended", rf_data.engine,
-                      rf_data.rec));
+      error($sformatf(
+            "record free (engine %0d rec %0d) with no group ended", rf_data.engine, rf_data.rec));
     end
     // Ready of the inputs: low only with a full queue.
     for (int unsigned e = 0; e < NUM_QR; e++) begin
       if (qr_ready[e] !== 1'b1) begin
         qr_ready_low[e]++;
         if (m_src[2*e].size() < QR_Q_VECS && m_rheld[e] < QR_Q_TILES) begin
-          error($sformatf("QR %0d ready low with %0d vectors and %0d tiles queued", e,
-                          m_src[2*e].size(), m_rheld[e]));
+          error($sformatf(
+                "QR %0d ready low with %0d vectors and %0d tiles queued",
+                e,
+                m_src[2*e].size(),
+                m_rheld[e]
+                ));
         end
       end
       if (rep_ready[e] !== 1'b1) begin
         rep_ready_low[e]++;
         if (m_src[2*e+1].size() < REP_Q_VECS) begin
-          error($sformatf("replay %0d ready low with %0d vectors queued", e,
-                          m_src[2*e+1].size()));
+          error($sformatf("replay %0d ready low with %0d vectors queued", e, m_src[2*e+1].size()));
         end
       end
     end
@@ -644,8 +659,15 @@ module tb_dist #(
     // waits for that resource; when it waits for both, at least one of them is set.
     if (!(avail && !slot_ok && !credit_any)) begin
       if (dbg_no_slot !== (avail && !slot_ok) || dbg_no_credit !== (avail && !credit_any))
-        error($sformatf("stall status no_slot %b no_credit %b (vector there %b, slot %b, %s %b)",
-                        dbg_no_slot, dbg_no_credit, avail, slot_ok, "credit", credit_any));
+        error($sformatf(
+              "stall status no_slot %b no_credit %b (vector there %b, slot %b, %s %b)",
+              dbg_no_slot,
+              dbg_no_credit,
+              avail,
+              slot_ok,
+              "credit",
+              credit_any
+              ));
     end else if (dbg_no_slot !== 1'b1 && dbg_no_credit !== 1'b1) begin
       error("neither stall status set while the vector waits for a slot and a credit");
     end
@@ -666,11 +688,11 @@ module tb_dist #(
       m_rr_ptr = (lane + 1) % NUM_LANES;
       m_lane_cnt[lane]--;
       m_rob_cnt--;
-      st.due = cyc + 2;
+      st.due  = cyc + 2;
       st.lane = lane;
       st.data = expect_vec(t, ent.vec);
-      st.id = t.id;
-      st.vec = ent.vec;
+      st.id   = t.id;
+      st.vec  = ent.vec;
       m_strobe_q.push_back(st);
       last = ent.vec == t.nvec() - 1;
       if (!t.is_y() && last) m_rheld[t.engine]--;
@@ -683,7 +705,7 @@ module tb_dist #(
         m_rf_q.push_back(rf);
       end
       if (t.is_y() && last_sent_h && last_send_cyc + 1 == cyc) n_h_to_y++;
-      last_sent_h = !t.is_y();
+      last_sent_h   = !t.is_y();
       last_send_cyc = cyc;
       if (m_seq == '1) n_wraps++;
       m_seq++;
@@ -699,7 +721,7 @@ module tb_dist #(
   function automatic void take_inputs();
     if (ord_valid && ord_ready) begin
       ord_ent_t o;
-      o.id = ord_off_id;
+      o.id  = ord_off_id;
       o.acc = cyc;
       m_ord.push_back(o);
       ord_off = 0;
@@ -707,11 +729,11 @@ module tb_dist #(
     for (int unsigned q = 0; q < NSRC; q++) begin
       bit hs;
       int unsigned e;
-      e = q / 2;
+      e  = q / 2;
       hs = (q % 2 == 0) ? (qr_valid[e] && qr_ready[e]) : (rep_valid[e] && rep_ready[e]);
       if (hs) begin
         src_ent_t s;
-        s.id = src_off_id[q];
+        s.id  = src_off_id[q];
         s.vec = src_off_vec[q];
         s.acc = cyc;
         m_src[q].push_back(s);
@@ -748,8 +770,13 @@ module tb_dist #(
       end
     end
     rf = 1'b0;
-    if (rob_q.size() != 0 && rob_done.exists(rob_q[0]) && rob_done[rob_q[0]] <= cyc + 1 &&
-        !stalled(RES_ROB) && chance(kn.p_rob)) begin
+    if (rob_q.size() != 0 && rob_done.exists(
+            rob_q[0]
+        ) && rob_done[rob_q[0]] <= cyc + 1 && !stalled(
+            RES_ROB
+        ) && chance(
+            kn.p_rob
+        )) begin
       int unsigned n;
       n = rob_q.pop_front();
       rf = 1'b1;
@@ -761,27 +788,33 @@ module tb_dist #(
     end
     jm_step();
     // Order input
-    if (!ord_off && ord_drv_q.size() != 0 && (kn.src_always || (!stalled(0) && chance(kn.p_ord))))
-    begin
+    if (!ord_off && ord_drv_q.size() != 0 && (kn.src_always || (!stalled(
+            0
+        ) && chance(
+            kn.p_ord
+        )))) begin
       ord_off = 1;
       ord_off_id = ord_drv_q.pop_front();
     end
     if (ord_off) begin
       vtm_dist_order_t o;
       o.engine = QR_IDX_W'(tiles[ord_off_id].engine);
-      o.kind = tiles[ord_off_id].hdr.kind;
+      o.kind   = tiles[ord_off_id].hdr.kind;
       ord_valid <= 1'b1;
-      ord_data <= o;
+      ord_data  <= o;
     end else begin
       ord_valid <= 1'b0;
-      ord_data <= vtm_dist_order_t'(2'(rnd()));
+      ord_data  <= vtm_dist_order_t'(2'(rnd()));
     end
     // Source outputs
     for (int unsigned q = 0; q < NSRC; q++) begin
       int unsigned e;
       e = q / 2;
-      if (!src_off[q] && src_drv_q[q].size() != 0 &&
-          (kn.src_always || (!stalled(1 + q) && chance(kn.p_src)))) begin
+      if (!src_off[q] && src_drv_q[q].size() != 0 && (kn.src_always || (!stalled(
+              1 + q
+          ) && chance(
+              kn.p_src
+          )))) begin
         src_off[q] = 1;
         src_off_id[q] = src_drv_q[q][0];
         src_off_vec[q] = src_drv_vec[q];
@@ -798,10 +831,10 @@ module tb_dist #(
           d.r = t.r;
           d.z = t.z[src_off_vec[q]];
           qr_valid[e] <= 1'b1;
-          qr_data[e] <= d;
+          qr_data[e]  <= d;
         end else begin
           qr_valid[e] <= 1'b0;
-          qr_data[e] <= garbage_qr();
+          qr_data[e]  <= garbage_qr();
         end
       end else begin
         if (src_off[q]) begin
@@ -814,10 +847,10 @@ module tb_dist #(
           d.err = t.err;
           d.z = t.z[src_off_vec[q]];
           rep_valid[e] <= 1'b1;
-          rep_data[e] <= d;
+          rep_data[e]  <= d;
         end else begin
           rep_valid[e] <= 1'b0;
-          rep_data[e] <= garbage_rep();
+          rep_data[e]  <= garbage_rep();
         end
       end
     end
@@ -894,11 +927,15 @@ module tb_dist #(
   function automatic void final_checks();
     int unsigned left;
     if (m_strobe_q.size() != 0 || m_rf_q.size() != 0 || tiles.size() != 0)
-      error($sformatf("%0d strobes, %0d record frees, %0d tiles still expected",
-                      m_strobe_q.size(), m_rf_q.size(), tiles.size()));
+      error($sformatf(
+            "%0d strobes, %0d record frees, %0d tiles still expected",
+            m_strobe_q.size(),
+            m_rf_q.size(),
+            tiles.size()
+            ));
     left = 0;
     for (int unsigned e = 0; e < NUM_QR; e++)
-      for (int unsigned k = 0; k < REC_DEPTH; k++) if (rec_used[e][k]) left++;
+    for (int unsigned k = 0; k < REC_DEPTH; k++) if (rec_used[e][k]) left++;
     if (left != 0) error($sformatf("%0d record entries never freed", left));
     if (n_strobes == 0) error("no vector sent");
     if (kn.need_ready_low) begin
@@ -911,7 +948,7 @@ module tb_dist #(
     if (kn.need_rob_full && rob_full_cycles == 0) error("reorder slots never all in use");
     if (kn.need_credit_out) begin
       for (int unsigned l = 0; l < NUM_LANES; l++)
-        if (credit_out[l] == 0) error($sformatf("lane %0d never without a credit", l));
+      if (credit_out[l] == 0) error($sformatf("lane %0d never without a credit", l));
     end
     if (kn.need_mid_kill && n_mid_kill_tiles == 0) error("no tile with killed and live vectors");
     if (kn.need_reuse && n_reuse_y == 0)
@@ -926,11 +963,14 @@ module tb_dist #(
       int unsigned gaps;
       gaps = 0;
       for (int unsigned i = 101; i + 100 < strobe_cyc.size(); i++)
-        if (strobe_cyc[i] != strobe_cyc[i-1] + 1) gaps += int'(strobe_cyc[i] - strobe_cyc[i-1] - 1);
+      if (strobe_cyc[i] != strobe_cyc[i-1] + 1) gaps += int'(strobe_cyc[i] - strobe_cyc[i-1] - 1);
       if (strobe_cyc.size() < 1000) error("rate: too few vectors");
       else if (gaps != 0)
-        error($sformatf("rate: %0d idle cycles among %0d vectors sent back to back", gaps,
-                        strobe_cyc.size() - 201));
+        error($sformatf(
+              "rate: %0d idle cycles among %0d vectors sent back to back",
+              gaps,
+              strobe_cyc.size() - 201
+              ));
     end
     $display("%s: %0d cycles, %0d tiles, %0d vectors, %0d groups with an entry, %0d entry frees,",
              test_name, cyc, n_dispatched, n_strobes, n_groups_multi, n_rec_free);
@@ -941,10 +981,14 @@ module tb_dist #(
     $display("  %0d TILE_H->TILE_Y back to back, sequence wraps %0d, reorder full %0d cycles,",
              n_h_to_y, n_wraps, rob_full_cycles);
     for (int unsigned e = 0; e < NUM_QR; e++)
-      $display("  engine %0d: QR ready low %0d cycles, replay ready low %0d", e, qr_ready_low[e],
-               rep_ready_low[e]);
+    $display(
+        "  engine %0d: QR ready low %0d cycles, replay ready low %0d",
+        e,
+        qr_ready_low[e],
+        rep_ready_low[e]
+    );
     for (int unsigned l = 0; l < NUM_LANES; l++)
-      $display("  lane %0d without a credit %0d cycles", l, credit_out[l]);
+    $display("  lane %0d without a credit %0d cycles", l, credit_out[l]);
     $display("  order ready low %0d cycles", ord_ready_low);
   endfunction
 
@@ -964,7 +1008,7 @@ module tb_dist #(
         kill_mask <= km_next;
         ord_data <= vtm_dist_order_t'(2'(rnd()));
         for (int unsigned e = 0; e < NUM_QR; e++) begin
-          qr_data[e] <= garbage_qr();
+          qr_data[e]  <= garbage_qr();
           rep_data[e] <= garbage_rep();
         end
       end else begin
@@ -1013,8 +1057,9 @@ module tb_dist #(
     rng = seed * 32'h9E37_79B9 + 32'h1234_5677;
     if (rng == 0) rng = 1;
     base = test_name;
-    if (test_name.len() > 3 && test_name.substr(test_name.len() - 3, test_name.len() - 1) == "_tc")
-    begin
+    if (test_name.len() > 3 && test_name.substr(
+            test_name.len() - 3, test_name.len() - 1
+        ) == "_tc") begin
       base = test_name.substr(0, test_name.len() - 4);
       if (NUM_QR != 1 || NUM_LANES != 1) begin
         $display("%s needs the test-chip build", test_name);

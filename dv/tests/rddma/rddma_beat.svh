@@ -25,11 +25,24 @@ class rddma_beat;
   function string sprint();
     case (kind)
       K_TILE:
-      return $sformatf("tile beat eng=%0d slot=%0d elem_lane0=%0d lanes=%b err=%b data=%h", engine,
-                       tb.slot, tb.elem_lane0, tb.lane_valid, tb.err, data & mask);
+      return $sformatf(
+          "tile beat eng=%0d slot=%0d elem_lane0=%0d lanes=%b err=%b data=%h",
+          engine,
+          tb.slot,
+          tb.elem_lane0,
+          tb.lane_valid,
+          tb.err,
+          data & mask
+      );
       K_DESC:
-      return $sformatf("desc beat ring=%0d beat=%0d last=%b err=%b data=%h", db.ring, db.beat,
-                       db.last, db.err, data);
+      return $sformatf(
+          "desc beat ring=%0d beat=%0d last=%b err=%b data=%h",
+          db.ring,
+          db.beat,
+          db.last,
+          db.err,
+          data
+      );
       default: return $sformatf("error pulse ctx=%0d addr=0x%010h", e.ctx, e.addr);
     endcase
   endfunction

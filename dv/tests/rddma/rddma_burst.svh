@@ -13,7 +13,13 @@ class rddma_burst;
   bit any_err;  // an R beat answered SLVERR or DECERR
 
   function string sprint();
-    return $sformatf("burst addr=0x%010h len=%0d id=%0d (%s, beat %0d)", addr, len, id,
-                     (cmd == null) ? "unexpected" : cmd.sprint(), k0);
+    return $sformatf(
+        "burst addr=0x%010h len=%0d id=%0d (%s, beat %0d)",
+        addr,
+        len,
+        id,
+        (cmd == null) ? "unexpected" : cmd.sprint(),
+        k0
+    );
   endfunction
 endclass

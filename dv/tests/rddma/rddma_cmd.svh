@@ -7,8 +7,16 @@ class rddma_cmd;
 
   function string sprint();
     return $sformatf(
-        "cmd#%0d %s addr=0x%010h nbytes=%0d ctx=%0d ring=%0d eng=%0d slot=%0d elem=%0d", serial,
-        (c.dest == FETCH_DESC) ? "DESC" : "TILE", c.addr, c.nbytes, c.ctx, c.ring,
-        c.engine, c.slot, c.elem);
+        "cmd#%0d %s addr=0x%010h nbytes=%0d ctx=%0d ring=%0d eng=%0d slot=%0d elem=%0d",
+        serial,
+        (c.dest == FETCH_DESC) ? "DESC" : "TILE",
+        c.addr,
+        c.nbytes,
+        c.ctx,
+        c.ring,
+        c.engine,
+        c.slot,
+        c.elem
+    );
   endfunction
 endclass

@@ -38,8 +38,8 @@ class rddma_driver;
     return AXI_AW'(rng.next());
   endfunction
 
-  function int unsigned pick4(int unsigned w0, int unsigned w1, int unsigned w2,
-                              int unsigned w3, int unsigned w4 = 0);
+  function int unsigned pick4(int unsigned w0, int unsigned w1, int unsigned w2, int unsigned w3,
+                              int unsigned w4 = 0);
     int unsigned r;
     r = rng.range(0, w0 + w1 + w2 + w3 + w4 - 1);
     if (r < w0) return 0;
@@ -53,7 +53,9 @@ class rddma_driver;
   function bit [AXI_AW-1:0] gen_addr(int unsigned nbytes, int unsigned align);
     bit [AXI_AW-1:0] a;
     int unsigned span;
-    case (pick4(cfg.w_any, cfg.w_page, cfg.w_top, cfg.w_aligned))
+    case (pick4(
+        cfg.w_any, cfg.w_page, cfg.w_top, cfg.w_aligned
+    ))
       0: a = rand_addr();
       1: begin
         // up to the fetch's length (plus two beats) before a 4 KB boundary
@@ -74,7 +76,7 @@ class rddma_driver;
     int unsigned nbytes;
     int unsigned elem;
     c = vtm_fetch_cmd_t'({rng.next(), rng.next()});
-    c.ctx  = CTX_W'(rng.next());
+    c.ctx = CTX_W'(rng.next());
     c.ring = RING_W'(rng.next());
     if (rng.pct(cfg.desc_pct)) begin
       c.dest   = FETCH_DESC;
@@ -86,11 +88,15 @@ class rddma_driver;
     c.engine = QR_IDX_W'(rng.range(0, cfg.num_qr - 1));
     c.slot = TB_SLOT_W'(rng.next());
     elem = rng.range(0, (1 << TB_ELEM_W) - 1);
-    case (pick4(cfg.w_shape, cfg.w_small, cfg.w_medium, cfg.w_large, cfg.w_max))
+    case (pick4(
+        cfg.w_shape, cfg.w_small, cfg.w_medium, cfg.w_large, cfg.w_max
+    ))
       0: begin
         nt = rng.range(1, NT_MAX);
         nr = rng.range(nt, NR_MAX);
-        case (rng.range(0, 2))
+        case (rng.range(
+            0, 2
+        ))
           0: begin  // H
             nbytes = nr * nt * 4;
             elem   = 0;
@@ -111,8 +117,8 @@ class rddma_driver;
       default: nbytes = 4096;
     endcase
     c.nbytes = FETCH_LEN_W'(nbytes);
-    c.elem = TB_ELEM_W'(elem);
-    c.addr = gen_addr(nbytes, 4);
+    c.elem   = TB_ELEM_W'(elem);
+    c.addr   = gen_addr(nbytes, 4);
     return c;
   endfunction
 

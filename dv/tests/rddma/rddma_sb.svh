@@ -157,13 +157,20 @@ class rddma_sb;
       if (exp_q.size() > 0 && exp_q[0] == lat_burst) lat_burst = null;
     end
     end_off = 13'(vif.araddr[11:0]) + 13'((32'(vif.arlen) + 1) * cfg.bb);
-    if (!ar_bad_reported && (vif.arlen > 8'd15 || vif.arsize != 3'($clog2(cfg.bb)) ||
-        vif.arburst != AXI_BURST_INCR || (vif.araddr & AXI_AW'(cfg.bb - 1)) != 0 ||
-        end_off > 13'd4096)) begin
+    if (!ar_bad_reported && (vif.arlen > 8'd15 || vif.arsize != 3'($clog2(
+            cfg.bb
+        )) || vif.arburst != AXI_BURST_INCR || (vif.araddr & AXI_AW'(cfg.bb - 1)) != 0 ||
+            end_off > 13'd4096)) begin
       ar_bad_reported = 1;
       why = (end_off > 13'd4096) ? "crosses a 4 KB boundary" : "length, size, type or alignment";
-      error(now, $sformatf("illegal AR: araddr 0x%010h arlen %0d arsize %0d arburst %0d (%s)",
-                           vif.araddr, vif.arlen, vif.arsize, vif.arburst, why));
+      error(now, $sformatf(
+            "illegal AR: araddr 0x%010h arlen %0d arsize %0d arburst %0d (%s)",
+            vif.araddr,
+            vif.arlen,
+            vif.arsize,
+            vif.arburst,
+            why
+            ));
     end
     if (vif.arready !== 1'b1) return;
     // Transfer
@@ -171,19 +178,23 @@ class rddma_sb;
     n_ar++;
     id = int'(vif.arid);
     if (exp_q.size() == 0) begin
-      error(now, $sformatf("AR 0x%010h len %0d id %0d: no burst expected", vif.araddr,
-                           int'(vif.arlen) + 1, id));
+      error(now, $sformatf(
+            "AR 0x%010h len %0d id %0d: no burst expected", vif.araddr, int'(vif.arlen) + 1, id));
       e = new();
       e.cmd = null;
     end else begin
       e = exp_q.pop_front();
       if (e.addr != vif.araddr || e.len != int'(vif.arlen) + 1) begin
-        error(now, $sformatf("AR 0x%010h len %0d, expected %s", vif.araddr, int'(vif.arlen) + 1,
-                             e.sprint()));
+        error(now, $sformatf(
+              "AR 0x%010h len %0d, expected %s", vif.araddr, int'(vif.arlen) + 1, e.sprint()));
         e.cmd = null;
       end else if (!attr_ok(e.cmd.t_acc, ar_since, {vif.arcache, vif.arprot})) begin
-        error(now, $sformatf("ARCACHE %h ARPROT %h not the AXI_ATTR of this burst (%s)",
-                             vif.arcache, vif.arprot, e.sprint()));
+        error(now, $sformatf(
+              "ARCACHE %h ARPROT %h not the AXI_ATTR of this burst (%s)",
+              vif.arcache,
+              vif.arprot,
+              e.sprint()
+              ));
       end
     end
     e.addr = vif.araddr;
@@ -194,8 +205,8 @@ class rddma_sb;
     e.beat = 0;
     e.any_err = 0;
     if (id_tab[id] != null) begin
-      error(now, $sformatf("ARID %0d reused while its burst is in flight (%s)", id,
-                           id_tab[id].sprint()));
+      error(now, $sformatf(
+            "ARID %0d reused while its burst is in flight (%s)", id, id_tab[id].sprint()));
     end else begin
       outstanding++;
     end
@@ -207,13 +218,13 @@ class rddma_sb;
   endfunction
 
   function void check_r(longint unsigned now);
-    rddma_burst b;
-    rddma_beat o;
+    rddma_burst  b;
+    rddma_beat   o;
     int unsigned id;
     if (vif.rvalid !== 1'b1 || vif.rready !== 1'b1) return;
     n_beats++;
     id = int'(vif.rid);
-    b = id_tab[id];
+    b  = id_tab[id];
     if (b == null) begin
       error(now, $sformatf("testbench: R beat for ID %0d with no burst in flight", id));
       return;
@@ -226,12 +237,12 @@ class rddma_sb;
     if (b.cmd != null) begin
       o = rf.beat(b.cmd, b.k0 + b.beat, vif.rresp);
       if (((o.data ^ vif.rdata) & o.mask) != 0) begin
-        error(now, $sformatf("testbench: R data %h, memory %h (%s)", vif.rdata, o.data,
-                             b.sprint()));
+        error(now, $sformatf("testbench: R data %h, memory %h (%s)", vif.rdata, o.data, b.sprint()
+              ));
       end
       o.burst = b;
-      o.bidx = b.beat;
-      o.t_r = now;
+      o.bidx  = b.beat;
+      o.t_r   = now;
       owed.push_back(o);
       if (vif.rresp[1]) begin
         if (b.cmd.c.dest == FETCH_TILE) n_tile_err_beats++;
@@ -255,8 +266,8 @@ class rddma_sb;
   endfunction
 
   // Index of the first owed output equal to the observed one, or -1.
-  function int find(rddma_beat::kind_e kind, int unsigned eng, vtm_tb_beat_t tb,
-                    vtm_desc_beat_t db, vtm_rd_err_t e, bit [AXI_DW_MAX-1:0] data);
+  function int find(rddma_beat::kind_e kind, int unsigned eng, vtm_tb_beat_t tb, vtm_desc_beat_t db,
+                    vtm_rd_err_t e, bit [AXI_DW_MAX-1:0] data);
     foreach (owed[i]) begin
       if (owed[i].kind != kind) continue;
       case (kind)
@@ -284,8 +295,12 @@ class rddma_sb;
   function void take(longint unsigned now, int i, string what);
     for (int j = 0; j < i; j++) begin
       if (owed[j].burst == owed[i].burst && owed[j].kind == owed[i].kind) begin
-        error(now, $sformatf("%s delivered before beat %0d of the same burst (%s)", what,
-                             owed[j].bidx, owed[i].burst.sprint()));
+        error(now, $sformatf(
+              "%s delivered before beat %0d of the same burst (%s)",
+              what,
+              owed[j].bidx,
+              owed[i].burst.sprint()
+              ));
         break;
       end
     end
@@ -304,7 +319,7 @@ class rddma_sb;
     for (int unsigned j = 0; j < cfg.lanes; j++) mask[32*j+:32] = '1;
     tb = '0;
     db = '0;
-    e = '0;
+    e  = '0;
     // Tile beats
     if (vif.tb_valid !== '0) begin
       eng = -1;
@@ -312,11 +327,11 @@ class rddma_sb;
         if (vif.tb_valid[q] === 1'b1) eng = (eng == -1) ? int'(q) : -2;
       end
       if (eng < 0 || eng >= int'(cfg.num_qr) || $isunknown(vif.tb_valid)) begin
-        error(now, $sformatf("tile beat strobe %b (one engine of %0d expected)", vif.tb_valid,
-                             cfg.num_qr));
+        error(now, $sformatf(
+              "tile beat strobe %b (one engine of %0d expected)", vif.tb_valid, cfg.num_qr));
       end else begin
         tb = vif.tb_beat;
-        i = find(rddma_beat::K_TILE, eng, tb, db, e, vif.tb_data & mask);
+        i  = find(rddma_beat::K_TILE, eng, tb, db, e, vif.tb_data & mask);
         if (i < 0) begin
           o = new();
           o.kind = rddma_beat::K_TILE;
@@ -335,7 +350,7 @@ class rddma_sb;
     // Descriptor beats
     if (vif.desc_valid === 1'b1 && vif.desc_ready === 1'b1) begin
       db = vif.desc_beat;
-      i = find(rddma_beat::K_DESC, 0, tb, db, e, vif.desc_data & mask);
+      i  = find(rddma_beat::K_DESC, 0, tb, db, e, vif.desc_data & mask);
       if (i < 0) begin
         o = new();
         o.kind = rddma_beat::K_DESC;
@@ -364,8 +379,14 @@ class rddma_sb;
       e = vif.err;
       i = find(rddma_beat::K_ERR, 0, tb, db, e, '0);
       if (i < 0) begin
-        error(now, $sformatf("unexpected error pulse ctx=%0d addr=0x%010h; %s", e.ctx, e.addr,
-                             oldest(rddma_beat::K_ERR)));
+        error(now, $sformatf(
+              "unexpected error pulse ctx=%0d addr=0x%010h; %s",
+              e.ctx,
+              e.addr,
+              oldest(
+                  rddma_beat::K_ERR
+              )
+              ));
       end else begin
         take(now, i, "error pulse");
         n_err_out++;
@@ -377,8 +398,12 @@ class rddma_sb;
     if (cfg.check_latency) begin
       for (int j = owed.size() - 1; j >= 0; j--) begin
         if (now - owed[j].t_r > longint'(cfg.lat_bound)) begin
-          error(now, $sformatf("%s (%s) not delivered %0d cycles after its R beat",
-                               owed[j].sprint(), owed[j].burst.sprint(), cfg.lat_bound));
+          error(now, $sformatf(
+                "%s (%s) not delivered %0d cycles after its R beat",
+                owed[j].sprint(),
+                owed[j].burst.sprint(),
+                cfg.lat_bound
+                ));
           owed.delete(j);
         end
       end
@@ -389,8 +414,13 @@ class rddma_sb;
   function void in_reset(longint unsigned now);
     if (vif.arvalid !== 1'b0 || vif.tb_valid !== '0 || vif.desc_valid !== 1'b0 ||
         vif.err_valid !== 1'b0) begin
-      error(now, $sformatf("in reset: arvalid %b tile strobes %b desc valid %b error pulse %b",
-                           vif.arvalid, vif.tb_valid, vif.desc_valid, vif.err_valid));
+      error(now, $sformatf(
+            "in reset: arvalid %b tile strobes %b desc valid %b error pulse %b",
+            vif.arvalid,
+            vif.tb_valid,
+            vif.desc_valid,
+            vif.err_valid
+            ));
     end
     if (!was_reset) n_resets++;
     was_reset = 1;
@@ -425,15 +455,19 @@ class rddma_sb;
     if (!idle() && now - last_progress > 5000) begin
       error(now, $sformatf(
             "no command, AR or R transfer for 5000 cycles: %0d bursts to issue, %0d in flight",
-            exp_q.size(), outstanding));
+            exp_q.size(),
+            outstanding
+            ));
       $display("TEST FAILED");
       $fatal(1, "%s: no progress", cfg.name);
     end
     if (vif.cmd_valid === 1'b1 && vif.cmd_ready === 1'b1) on_cmd(now);
     check_ar(now);
     if (lat_burst != null && now >= lat_deadline) begin
-      error(now, $sformatf("no ARVALID 2 cycles after %s was accepted with the AR channel idle",
-                           lat_burst.cmd.sprint()));
+      error(now, $sformatf(
+            "no ARVALID 2 cycles after %s was accepted with the AR channel idle",
+            lat_burst.cmd.sprint()
+            ));
       lat_burst = null;
     end
     check_r(now);
@@ -442,17 +476,20 @@ class rddma_sb;
 
   function void finish(longint unsigned now);
     if (exp_q.size() != 0) begin
-      error(now, $sformatf("%0d expected bursts never issued, first %s", exp_q.size(),
-                           exp_q[0].sprint()));
+      error(now, $sformatf(
+            "%0d expected bursts never issued, first %s", exp_q.size(), exp_q[0].sprint()));
     end
     if (outstanding != 0) error(now, $sformatf("%0d bursts still in flight", outstanding));
     if (n_out_beats != n_exp_beats) begin
-      error(now, $sformatf("%0d beats delivered since the last reset, the commands have %0d",
-                           n_out_beats, n_exp_beats));
+      error(now, $sformatf(
+            "%0d beats delivered since the last reset, the commands have %0d",
+            n_out_beats,
+            n_exp_beats
+            ));
     end
     foreach (owed[i]) begin
-      error(now, $sformatf("never delivered: %s from %s", owed[i].sprint(),
-                           owed[i].burst.sprint()));
+      error(now, $sformatf("never delivered: %s from %s", owed[i].sprint(), owed[i].burst.sprint()
+            ));
     end
   endfunction
 endclass

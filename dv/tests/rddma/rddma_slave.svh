@@ -120,7 +120,7 @@ class rddma_slave;
         if (q[i].t_ready <= now) cand.push_back(i);
         if (!cfg.reorder) break;
       end
-      if (cand.size() > 0) pick = cand[rng.range(0, cand.size() - 1)];
+      if (cand.size() > 0) pick = cand[rng.range(0, cand.size()-1)];
     end
     if (pick < 0 || !rng.pct(rvalid_p)) begin
       drive_idle();
@@ -129,7 +129,7 @@ class rddma_slave;
     if (pick != cur && last_id >= 0) n_switch++;
     if (q[pick].beat == 0 && pick != 0) n_reorder++;
     cur = pick;
-    a = AXI_AW'(q[cur].addr + AXI_AW'(q[cur].beat * cfg.bb));
+    a   = AXI_AW'(q[cur].addr + AXI_AW'(q[cur].beat * cfg.bb));
     vif.rvalid <= 1'b1;
     vif.rid <= AXI_RID_W'(q[cur].id);
     vif.rdata <= mem.beat(a);

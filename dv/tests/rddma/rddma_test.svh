@@ -112,7 +112,7 @@ class rddma_test;
     // Reset: the unit starts from its random initial state, inputs random or low
     vif.rst_n = 1'b0;
     vif.arcache_reg <= 4'h3;
-    vif.arprot_reg <= 3'h2;
+    vif.arprot_reg  <= 3'h2;
     now = 0;
     repeat (6) begin
       @(posedge vif.clk);
@@ -122,7 +122,7 @@ class rddma_test;
     end
     set_reset(1'b1);
     idle_since = 0;
-    rst_left = 0;
+    rst_left   = 0;
     forever begin
       @(posedge vif.clk);
       now++;
@@ -169,9 +169,11 @@ class rddma_test;
     need(sb.n_lat_cmds >= 20, "commands accepted with the AR channel idle");
     need(base != "tb_rddma_random" || sb.n_wrap > 0, "a fetch wrapping at 2^40");
     need(!cfg.need_full_ids || sb.max_outstanding == AXI_RD_IDS, "16 bursts in flight");
-    need(!cfg.need_errors || (sb.n_err_out > 0 && sb.n_tile_err_beats > 0 &&
+    need(
+        !cfg.need_errors || (sb.n_err_out > 0 && sb.n_tile_err_beats > 0 &&
                               sb.n_desc_err_beats > 0 && sb.n_ok_tile_bursts > 0 &&
-                              sb.n_exokay > 0), "error and good beats of both destinations");
+                              sb.n_exokay > 0),
+        "error and good beats of both destinations");
     need(sb.n_resets >= cfg.need_resets, "resets under traffic");
     need(!cfg.need_bp || (sb.n_desc_hold > 200 && sb.n_r_bp > 0),
          "descriptor back-pressure reaching RREADY");

@@ -62,8 +62,8 @@ module tb_rddma #(
   );
 
   assign u_if.desc_data = AXI_DW_MAX'(desc_data);
-  assign u_if.tb_data = AXI_DW_MAX'(tb_data);
-  assign u_if.tb_valid = QR_LIMIT'(tb_valid);
+  assign u_if.tb_data   = AXI_DW_MAX'(tb_data);
+  assign u_if.tb_valid  = QR_LIMIT'(tb_valid);
 
   // Cycle watchdog: a test still running after max_cycles clock cycles fails.
   initial begin
@@ -81,8 +81,9 @@ module tb_rddma #(
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", name)) name = "tb_rddma_random";
-    if ((AXI_DW == 64) !=
-        (name.len() > 5 && name.substr(name.len() - 5, name.len() - 1) == "_dw64")) begin
+    if ((AXI_DW == 64) != (name.len() > 5 && name.substr(
+            name.len() - 5, name.len() - 1
+        ) == "_dw64")) begin
       $display("%s does not run on the AXI_DW=%0d build", name, AXI_DW);
       $display("TEST FAILED");
       $fatal(1, "wrong build");

@@ -11,40 +11,40 @@ interface tb_rddma_if (
 );
   import vtm_pkg::*;
 
-  logic                      rst_n;
-  logic [               3:0] arcache_reg;
-  logic [               2:0] arprot_reg;
+  logic                            rst_n;
+  logic           [           3:0] arcache_reg;
+  logic           [           2:0] arprot_reg;
   // Fetch commands (the job manager's side)
-  logic                      cmd_valid;
-  logic                      cmd_ready;
-  vtm_fetch_cmd_t            cmd;
+  logic                            cmd_valid;
+  logic                            cmd_ready;
+  vtm_fetch_cmd_t                  cmd;
   // Descriptor beats
-  logic                      desc_valid;
-  logic                      desc_ready;
-  vtm_desc_beat_t            desc_beat;
-  logic [    AXI_DW_MAX-1:0] desc_data;
+  logic                            desc_valid;
+  logic                            desc_ready;
+  vtm_desc_beat_t                  desc_beat;
+  logic           [AXI_DW_MAX-1:0] desc_data;
   // Read error pulses
-  logic                      err_valid;
-  vtm_rd_err_t               err;
+  logic                            err_valid;
+  vtm_rd_err_t                     err;
   // Tile beats
-  logic [      QR_LIMIT-1:0] tb_valid;
-  vtm_tb_beat_t              tb_beat;
-  logic [    AXI_DW_MAX-1:0] tb_data;
+  logic           [  QR_LIMIT-1:0] tb_valid;
+  vtm_tb_beat_t                    tb_beat;
+  logic           [AXI_DW_MAX-1:0] tb_data;
   // AXI4 read address channel
-  logic [     AXI_RID_W-1:0] arid;
-  logic [        AXI_AW-1:0] araddr;
-  logic [               7:0] arlen;
-  logic [               2:0] arsize;
-  logic [               1:0] arburst;
-  logic [               3:0] arcache;
-  logic [               2:0] arprot;
-  logic                      arvalid;
-  logic                      arready;
+  logic           [ AXI_RID_W-1:0] arid;
+  logic           [    AXI_AW-1:0] araddr;
+  logic           [           7:0] arlen;
+  logic           [           2:0] arsize;
+  logic           [           1:0] arburst;
+  logic           [           3:0] arcache;
+  logic           [           2:0] arprot;
+  logic                            arvalid;
+  logic                            arready;
   // AXI4 read data channel
-  logic [     AXI_RID_W-1:0] rid;
-  logic [    AXI_DW_MAX-1:0] rdata;
-  logic [               1:0] rresp;
-  logic                      rlast;
-  logic                      rvalid;
-  logic                      rready;
+  logic           [ AXI_RID_W-1:0] rid;
+  logic           [AXI_DW_MAX-1:0] rdata;
+  logic           [           1:0] rresp;
+  logic                            rlast;
+  logic                            rvalid;
+  logic                            rready;
 endinterface

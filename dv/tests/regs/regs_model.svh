@@ -27,51 +27,51 @@ class regs_model;
   localparam logic [31:0] RCTRL_W1P_MASK = 32'h0000_0016;  // DRAIN, ABORT, STEP
   localparam int unsigned MAX_RINGS = 8;
 
-  int unsigned           num_rings;
-  logic           [31:0] config_val;
-  logic           [31:0] config2_val;
-  logic           [31:0] ring_mask;
+  int unsigned num_rings;
+  logic [31:0] config_val;
+  logic [31:0] config2_val;
+  logic [31:0] ring_mask;
 
   // Register state.
-  logic           [31:0] ctrl;
-  logic           [31:0] attr;
-  logic           [31:0] irq_status;
-  logic           [31:0] irq_enable;
-  logic           [31:0] ring_done;
-  logic           [31:0] ring_err;
-  logic           [31:0] base_lo      [MAX_RINGS];
-  logic           [31:0] base_hi      [MAX_RINGS];
-  logic           [31:0] size         [MAX_RINGS];
-  logic           [31:0] prod         [MAX_RINGS];
-  logic           [31:0] rctrl        [MAX_RINGS];
+  logic [31:0] ctrl;
+  logic [31:0] attr;
+  logic [31:0] irq_status;
+  logic [31:0] irq_enable;
+  logic [31:0] ring_done;
+  logic [31:0] ring_err;
+  logic [31:0] base_lo[MAX_RINGS];
+  logic [31:0] base_hi[MAX_RINGS];
+  logic [31:0] size[MAX_RINGS];
+  logic [31:0] prod[MAX_RINGS];
+  logic [31:0] rctrl[MAX_RINGS];
 
   // Registered outputs expected in the current cycle.
-  vtm_ring_cmd_t         cmd          [MAX_RINGS];
-  logic           [ 3:0] irq_out;
-  bit                    rsp_due;
-  vtm_reg_rsp_t          rsp;
+  vtm_ring_cmd_t cmd[MAX_RINGS];
+  logic [3:0] irq_out;
+  bit rsp_due;
+  vtm_reg_rsp_t rsp;
 
   // What the traffic has exercised (the tests require some of these to be non-zero).
-  int unsigned           n_req;
-  int unsigned           n_rd;
-  int unsigned           n_wr;
-  int unsigned           n_wr_ok;
-  int unsigned           n_err;
-  int unsigned           n_unmapped;
-  int unsigned           n_ro_wr;
-  int unsigned           n_refused;
-  int unsigned           n_dbg;
-  int unsigned           n_w1c_clr;
-  int unsigned           n_collide;
-  int unsigned           n_part_strb;
-  int unsigned           n_zero_strb;
-  int unsigned           n_pulse      [6];  // enable_set, enable_clr, drain, abort, step, idx_clr
-  int unsigned           n_evt;
+  int unsigned n_req;
+  int unsigned n_rd;
+  int unsigned n_wr;
+  int unsigned n_wr_ok;
+  int unsigned n_err;
+  int unsigned n_unmapped;
+  int unsigned n_ro_wr;
+  int unsigned n_refused;
+  int unsigned n_dbg;
+  int unsigned n_w1c_clr;
+  int unsigned n_collide;
+  int unsigned n_part_strb;
+  int unsigned n_zero_strb;
+  int unsigned n_pulse[6];  // enable_set, enable_clr, drain, abort, step, idx_clr
+  int unsigned n_evt;
 
   // Clears of the W1C registers by the request of the current cycle.
-  logic           [31:0] clr_status;
-  logic           [31:0] clr_done;
-  logic           [31:0] clr_err;
+  logic [31:0] clr_status;
+  logic [31:0] clr_done;
+  logic [31:0] clr_err;
 
   function new(int unsigned nqr, int unsigned nlanes, int unsigned kmax, int unsigned modmax,
                int unsigned nrings, int unsigned axi_dw, int unsigned trace_depth,
@@ -173,17 +173,17 @@ class regs_model;
     r = ring_of(addr);
     if (r >= 0) begin
       case (addr[5:0])
-        6'h00: d = base_lo[r] & BASE_LO_MASK;
-        6'h04: d = base_hi[r] & BASE_HI_MASK;
-        6'h08: d = size[r] & IDX_MASK;
-        6'h0C: d = prod[r] & IDX_MASK;
-        6'h10: d = 32'(stat[r].cons);
-        6'h14: d = rctrl[r] & RCTRL_RW_MASK;
-        6'h18: d = 32'(stat[r].state);
-        6'h1C: d = 32'(stat[r].err_code);
-        6'h20: d = stat[r].err_addr[31:0];
-        6'h24: d = 32'(stat[r].err_addr[39:32]);
-        6'h28: d = stat[r].done_count;
+        6'h00:   d = base_lo[r] & BASE_LO_MASK;
+        6'h04:   d = base_hi[r] & BASE_HI_MASK;
+        6'h08:   d = size[r] & IDX_MASK;
+        6'h0C:   d = prod[r] & IDX_MASK;
+        6'h10:   d = 32'(stat[r].cons);
+        6'h14:   d = rctrl[r] & RCTRL_RW_MASK;
+        6'h18:   d = 32'(stat[r].state);
+        6'h1C:   d = 32'(stat[r].err_code);
+        6'h20:   d = stat[r].err_addr[31:0];
+        6'h24:   d = 32'(stat[r].err_addr[39:32]);
+        6'h28:   d = stat[r].done_count;
         default: err = 1'b1;
       endcase
       return;
@@ -270,9 +270,9 @@ class regs_model;
             if (strb[0]) begin
               cmd_n[r].enable_set = cur[0];
               cmd_n[r].enable_clr = !cur[0];
-              cmd_n[r].drain_req = w1[1];
-              cmd_n[r].abort_req = w1[2];
-              cmd_n[r].step_req = w1[4];
+              cmd_n[r].drain_req  = w1[1];
+              cmd_n[r].abort_req  = w1[2];
+              cmd_n[r].step_req   = w1[4];
             end
           end
         end
@@ -310,8 +310,8 @@ class regs_model;
   // the inputs of this cycle; dbg: the debug unit's answer to a request of this cycle (seen in
   // the next cycle). Returns in exp the response the request gets (when req_valid).
   function void step(bit req_valid, vtm_reg_req_t req, vtm_ring_stat_t stat[MAX_RINGS],
-                     vtm_ring_evt_t evt[MAX_RINGS], bit cnt_ovf, bit trace_full,
-                     vtm_reg_rsp_t dbg, output vtm_reg_rsp_t exp);
+                     vtm_ring_evt_t evt[MAX_RINGS], bit cnt_ovf, bit trace_full, vtm_reg_rsp_t dbg,
+                     output vtm_reg_rsp_t exp);
     vtm_ring_cmd_t cmd_n[MAX_RINGS];
     logic [31:0] set_status;
     logic [31:0] set_done;
@@ -335,7 +335,7 @@ class regs_model;
       end else if (!req.write) begin
         read_reg(req.addr, stat, d, err);
         if (err) n_unmapped++;
-        exp.rdata = err ? 32'h0 : d;
+        exp.rdata  = err ? 32'h0 : d;
         exp.slverr = err;
       end else begin
         if (req.strb == 4'b0000) n_zero_strb++;

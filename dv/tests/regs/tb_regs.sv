@@ -67,36 +67,36 @@ module tb_regs
   // ---------------------------------------------------------------------------------------------
   // The units under test.
   // ---------------------------------------------------------------------------------------------
-  logic                                   psel;
-  logic                                   penable;
-  logic                                   pwrite;
-  logic           [         APB_AW-1:0]   paddr;
-  logic           [         APB_DW-1:0]   pwdata;
-  logic           [         APB_SW-1:0]   pstrb;
-  logic           [                2:0]   pprot;
-  logic           [         APB_DW-1:0]   prdata;
-  logic                                   pready;
-  logic                                   pslverr;
+  logic                           psel;
+  logic                           penable;
+  logic                           pwrite;
+  logic           [   APB_AW-1:0] paddr;
+  logic           [   APB_DW-1:0] pwdata;
+  logic           [   APB_SW-1:0] pstrb;
+  logic           [          2:0] pprot;
+  logic           [   APB_DW-1:0] prdata;
+  logic                           pready;
+  logic                           pslverr;
 
-  logic                                   cdc_regs_req_valid;
-  vtm_reg_req_t                           cdc_regs_req;
-  vtm_reg_rsp_t                           regs_cdc_rsp;
-  vtm_reg_rsp_t                           dbg_regs_rsp;
-  vtm_ring_cfg_t  [      NUM_RINGS-1:0]   ring_cfg;
-  vtm_ring_cmd_t  [      NUM_RINGS-1:0]   ring_cmd;
-  logic                                   llr_inv;
-  vtm_ring_stat_t [      NUM_RINGS-1:0]   ring_stat;
-  vtm_ring_evt_t  [      NUM_RINGS-1:0]   ring_evt;
-  logic                                   cnt_ovf;
-  logic                                   trace_full;
-  logic           [                3:0]   arcache;
-  logic           [                2:0]   arprot;
-  logic           [                3:0]   awcache;
-  logic           [                2:0]   awprot;
-  logic                                   irq_done;
-  logic                                   irq_error;
-  logic                                   irq_cnt_ovf;
-  logic                                   irq_trace_full;
+  logic                           cdc_regs_req_valid;
+  vtm_reg_req_t                   cdc_regs_req;
+  vtm_reg_rsp_t                   regs_cdc_rsp;
+  vtm_reg_rsp_t                   dbg_regs_rsp;
+  vtm_ring_cfg_t  [NUM_RINGS-1:0] ring_cfg;
+  vtm_ring_cmd_t  [NUM_RINGS-1:0] ring_cmd;
+  logic                           llr_inv;
+  vtm_ring_stat_t [NUM_RINGS-1:0] ring_stat;
+  vtm_ring_evt_t  [NUM_RINGS-1:0] ring_evt;
+  logic                           cnt_ovf;
+  logic                           trace_full;
+  logic           [          3:0] arcache;
+  logic           [          2:0] arprot;
+  logic           [          3:0] awcache;
+  logic           [          2:0] awprot;
+  logic                           irq_done;
+  logic                           irq_error;
+  logic                           irq_cnt_ovf;
+  logic                           irq_trace_full;
 
   vtm_apb_cdc u_cdc (
       .pclk_i              (pclk),
@@ -154,18 +154,18 @@ module tb_regs
   // ---------------------------------------------------------------------------------------------
   // Shared state of the testbench.
   // ---------------------------------------------------------------------------------------------
-  regs_model          model;
-  int unsigned        errors;
-  int unsigned        seed;
-  int unsigned        max_cycles;
-  longint unsigned    core_cycle;
-  longint unsigned    apb_cycle;
-  bit                 started;  // the first reset has been applied in both domains
+  regs_model       model;
+  int unsigned     errors;
+  int unsigned     seed;
+  int unsigned     max_cycles;
+  longint unsigned core_cycle;
+  longint unsigned apb_cycle;
+  bit              started;  // the first reset has been applied in both domains
 
   // xorshift32 streams: the same sequence on every simulator for a given SEED.
-  int unsigned        rng_test;
-  int unsigned        rng_core;
-  int unsigned        rng_apb;
+  int unsigned     rng_test;
+  int unsigned     rng_core;
+  int unsigned     rng_apb;
 
   function automatic int unsigned xs(ref int unsigned s);
     s = s ^ (s << 13);
@@ -193,19 +193,19 @@ module tb_regs
 
   // Reset requests of the test: assertion is immediate (asynchronous), release waits for the
   // next falling edge of the domain's clock.
-  bit          core_rel_req;
-  bit          apb_rel_req;
+  bit           core_rel_req;
+  bit           apb_rel_req;
   // Transfers lost by a reset: from a reset assertion until resume(), no request or response is
   // matched (the model still follows every request that reaches the core domain).
-  bit          ignore_xfer;
-  int unsigned n_resets_both;
-  int unsigned n_resets_core;
-  int unsigned n_resets_apb;
-  int unsigned n_req_apb_rst;  // register requests in the core domain during an APB reset
+  bit           ignore_xfer;
+  int unsigned  n_resets_both;
+  int unsigned  n_resets_core;
+  int unsigned  n_resets_apb;
+  int unsigned  n_req_apb_rst;  // register requests in the core domain during an APB reset
 
   // Requester to core monitor: transfers issued; core monitor to requester: expected answers.
-  apb_xfer_t   issue_q      [$];
-  vtm_reg_rsp_t exp_q       [$];
+  apb_xfer_t    issue_q                                                                    [$];
+  vtm_reg_rsp_t exp_q                                                                      [$];
 
   // ---------------------------------------------------------------------------------------------
   // APB4 requester (falling edge of pclk: drives the next setup or access phase, and sees PREADY
@@ -218,21 +218,21 @@ module tb_regs
     APB_DONE
   } apb_st_e;
 
-  apb_st_e      apb_st;
-  apb_xfer_t    todo_q        [$];
-  apb_xfer_t    cur;
-  int unsigned  gap_left;
-  int unsigned  wait_cycles;
-  int unsigned  next_id;
-  int unsigned  done_id;
-  logic [31:0]  done_rdata;
-  bit           done_err;
-  bit           done_lost;
-  int unsigned  n_xfer;
-  int unsigned  n_lost;
-  int unsigned  max_wait;
-  int unsigned  b2b;  // transfers whose setup phase followed the previous completion directly
-  bit           trace_xfer;  // +TRACE: print every transfer
+  apb_st_e apb_st;
+  apb_xfer_t todo_q[$];
+  apb_xfer_t cur;
+  int unsigned gap_left;
+  int unsigned wait_cycles;
+  int unsigned next_id;
+  int unsigned done_id;
+  logic [31:0] done_rdata;
+  bit done_err;
+  bit done_lost;
+  int unsigned n_xfer;
+  int unsigned n_lost;
+  int unsigned max_wait;
+  int unsigned b2b;  // transfers whose setup phase followed the previous completion directly
+  bit trace_xfer;  // +TRACE: print every transfer
 
   task automatic apb_drive_setup(apb_xfer_t x);
     psel    = 1'b1;
@@ -256,19 +256,32 @@ module tb_regs
       n_lost++;
     end else if (!ignore_xfer) begin
       if (exp_q.size() == 0) begin
-        fail($sformatf("APB %s 0x%03h completed with no request seen in the core domain",
-                       cur.write ? "write" : "read", cur.addr));
+        fail($sformatf(
+             "APB %s 0x%03h completed with no request seen in the core domain",
+             cur.write ? "write" : "read",
+             cur.addr
+             ));
       end else begin
         e = exp_q.pop_front();
         if (exp_q.size() != 0) begin
-          fail($sformatf("APB 0x%03h: %0d further answers in the core domain", cur.addr,
-                         exp_q.size()));
+          fail($sformatf(
+               "APB 0x%03h: %0d further answers in the core domain", cur.addr, exp_q.size()));
           exp_q.delete();
         end
         if (pslverr !== e.slverr || (!cur.write && prdata !== e.rdata)) begin
-          fail($sformatf({"APB %s 0x%03h wdata %08h strb %b: PRDATA %08h PSLVERR %b, ",
-                          "expected %08h %b"}, cur.write ? "write" : "read", cur.addr,
-                         cur.wdata, cur.strb, prdata, pslverr, e.rdata, e.slverr));
+          fail($sformatf(
+               {
+                 "APB %s 0x%03h wdata %08h strb %b: PRDATA %08h PSLVERR %b, ", "expected %08h %b"
+               },
+               cur.write ? "write" : "read",
+               cur.addr,
+               cur.wdata,
+               cur.strb,
+               prdata,
+               pslverr,
+               e.rdata,
+               e.slverr
+               ));
         end
       end
     end
@@ -304,7 +317,7 @@ module tb_regs
       if (started && pready !== 1'b0) fail($sformatf("PREADY %b during the APB reset", pready));
       if (apb_st != APB_IDLE && apb_st != APB_GAP) apb_complete(1'b1);
       if (apb_st == APB_GAP) begin
-        done_id = cur.id;
+        done_id   = cur.id;
         done_lost = 1'b1;
       end
       psel = 1'b0;
@@ -418,18 +431,18 @@ module tb_regs
   // Core domain: checks of the outputs, the request monitor, the job manager's inputs, the
   // debug unit's stand-in and the model, all on the falling edge of clk.
   // ---------------------------------------------------------------------------------------------
-  vtm_ring_stat_t stat_set     [MaxRings];  // ring state the test wants driven
-  int unsigned    evt_pct;  // chance of an event pulse per core cycle, percent
-  int unsigned    stat_pct;  // chance of a random ring state change per core cycle, percent
-  int unsigned    collide_pct;  // chance of an event in the cycle of a W1C write
+  vtm_ring_stat_t stat_set[MaxRings];  // ring state the test wants driven
+  int unsigned evt_pct;  // chance of an event pulse per core cycle, percent
+  int unsigned stat_pct;  // chance of a random ring state change per core cycle, percent
+  int unsigned collide_pct;  // chance of an event in the cycle of a W1C write
   // A single event pulse asked by the test: bit 0 .. 3 IRQ kinds (0 done, 1 err: on ring
   // evt_ring), applied at the next falling edge.
-  bit             evt_force;
-  logic [3:0]     evt_force_kind;
-  int unsigned    evt_force_ring;
-  int unsigned    irq_high[4];
-  vtm_reg_rsp_t   dbg_next;
-  int unsigned    dbg_err_pct;
+  bit evt_force;
+  logic [3:0] evt_force_kind;
+  int unsigned evt_force_ring;
+  int unsigned irq_high[4];
+  vtm_reg_rsp_t dbg_next;
+  int unsigned dbg_err_pct;
 
   always @(posedge clk) dbg_regs_rsp <= dbg_next;
 
@@ -443,21 +456,39 @@ module tb_regs
     for (int r = 0; r < NUM_RINGS; r++) begin
       c = model.cfg(r);
       if (ring_cfg[r] !== c) begin
-        fail($sformatf({"ring %0d cfg base %h size %h prod %h step %b weight %h, ",
-                        "expected %h %h %h %b %h"}, r, ring_cfg[r].base, ring_cfg[r].size,
-                       ring_cfg[r].prod, ring_cfg[r].single_step, ring_cfg[r].weight, c.base,
-                       c.size, c.prod, c.single_step, c.weight));
+        fail($sformatf(
+             {
+               "ring %0d cfg base %h size %h prod %h step %b weight %h, ", "expected %h %h %h %b %h"
+             },
+             r,
+             ring_cfg[r].base,
+             ring_cfg[r].size,
+             ring_cfg[r].prod,
+             ring_cfg[r].single_step,
+             ring_cfg[r].weight,
+             c.base,
+             c.size,
+             c.prod,
+             c.single_step,
+             c.weight
+             ));
       end
       if (ring_cmd[r] !== model.cmd[r]) begin
         fail($sformatf("ring %0d control pulses %b, expected %b", r, ring_cmd[r], model.cmd[r]));
       end
     end
-    if (llr_inv !== model.ctrl[0]) fail($sformatf("LLR_INV output %b, expected %b", llr_inv,
-                                                  model.ctrl[0]));
+    if (llr_inv !== model.ctrl[0])
+      fail($sformatf("LLR_INV output %b, expected %b", llr_inv, model.ctrl[0]));
     if ({awprot, awcache, arprot, arcache} !==
         {model.attr[14:12], model.attr[11:8], model.attr[6:4], model.attr[3:0]}) begin
-      fail($sformatf("AXI attributes ar %h/%h aw %h/%h, AXI_ATTR %08h", arcache, arprot, awcache,
-                     awprot, model.attr));
+      fail($sformatf(
+           "AXI attributes ar %h/%h aw %h/%h, AXI_ATTR %08h",
+           arcache,
+           arprot,
+           awcache,
+           awprot,
+           model.attr
+           ));
     end
     irq = {irq_trace_full, irq_cnt_ovf, irq_error, irq_done};
     if (irq !== model.irq_out) begin
@@ -465,8 +496,13 @@ module tb_regs
     end
     for (int i = 0; i < 4; i++) if (irq[i] === 1'b1) irq_high[i]++;
     if (model.rsp_due && regs_cdc_rsp !== model.rsp) begin
-      fail($sformatf("vtm_regs response %08h/%b, expected %08h/%b", regs_cdc_rsp.rdata,
-                     regs_cdc_rsp.slverr, model.rsp.rdata, model.rsp.slverr));
+      fail($sformatf(
+           "vtm_regs response %08h/%b, expected %08h/%b",
+           regs_cdc_rsp.rdata,
+           regs_cdc_rsp.slverr,
+           model.rsp.rdata,
+           model.rsp.slverr
+           ));
     end
   endtask
 
@@ -531,7 +567,7 @@ module tb_regs
       core_drive_stat();
       core_drive_evt(w1c_req);
       dbg_next.slverr = (crnd() % 100) < dbg_err_pct;
-      dbg_next.rdata = dbg_next.slverr ? 32'h0 : crnd();
+      dbg_next.rdata  = dbg_next.slverr ? 32'h0 : crnd();
       for (int r = 0; r < MaxRings; r++) begin
         st[r] = (r < NUM_RINGS) ? ring_stat[r] : '0;
         ev[r] = (r < NUM_RINGS) ? ring_evt[r] : '0;
@@ -545,24 +581,35 @@ module tb_regs
       if (cdc_regs_req_valid === 1'b1) begin
         if (!ignore_xfer) begin
           if (issue_q.size() == 0) begin
-            fail($sformatf("register request %s 0x%03h with no APB transfer",
-                           cdc_regs_req.write ? "write" : "read", cdc_regs_req.addr));
+            fail($sformatf(
+                 "register request %s 0x%03h with no APB transfer",
+                 cdc_regs_req.write ? "write" : "read",
+                 cdc_regs_req.addr
+                 ));
           end else begin
             x = issue_q.pop_front();
             if (cdc_regs_req.write !== x.write || cdc_regs_req.addr !== x.addr ||
                 (x.write && (cdc_regs_req.wdata !== x.wdata || cdc_regs_req.strb !== x.strb)) ||
                 (!x.write && cdc_regs_req.strb !== 4'b0000)) begin
-              fail($sformatf("register request w%b 0x%03h %08h %b, APB transfer w%b 0x%03h %08h %b",
-                             cdc_regs_req.write, cdc_regs_req.addr, cdc_regs_req.wdata,
-                             cdc_regs_req.strb, x.write, x.addr, x.wdata, x.strb));
+              fail($sformatf(
+                   "register request w%b 0x%03h %08h %b, APB transfer w%b 0x%03h %08h %b",
+                   cdc_regs_req.write,
+                   cdc_regs_req.addr,
+                   cdc_regs_req.wdata,
+                   cdc_regs_req.strb,
+                   x.write,
+                   x.addr,
+                   x.wdata,
+                   x.strb
+                   ));
             end
           end
         end
       end else if (cdc_regs_req_valid !== 1'b0) begin
         fail($sformatf("register request valid %b", cdc_regs_req_valid));
       end
-      model.step(cdc_regs_req_valid === 1'b1, cdc_regs_req, st, ev, cnt_ovf, trace_full,
-                 dbg_next, e);
+      model.step(cdc_regs_req_valid === 1'b1, cdc_regs_req, st, ev, cnt_ovf, trace_full, dbg_next,
+                 e);
       if (cdc_regs_req_valid === 1'b1 && !ignore_xfer) exp_q.push_back(e);
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) ring_evt[r] = '0;
@@ -617,15 +664,14 @@ module tb_regs
     trace_xfer = $test$plusargs("TRACE");
     rng_test = 32'h2468_ACE1 ^ (seed * 32'h9E37_79B9);
     rng_core = 32'h1357_9BDF ^ (seed * 32'h85EB_CA6B);
-    rng_apb  = 32'hDEAD_BEEF ^ (seed * 32'hC2B2_AE35);
+    rng_apb = 32'hDEAD_BEEF ^ (seed * 32'hC2B2_AE35);
     if (rng_test == 0) rng_test = 1;
     if (rng_core == 0) rng_core = 1;
     if (rng_apb == 0) rng_apb = 1;
     errors = 0;
     core_cycle = 0;
     started = 1'b0;
-    model = new(NUM_QR, NUM_LANES, K_MAX, MOD_MAX, NUM_RINGS, AXI_DW, TRACE_DEPTH,
-                REORDER_DEPTH);
+    model = new(NUM_QR, NUM_LANES, K_MAX, MOD_MAX, NUM_RINGS, AXI_DW, TRACE_DEPTH, REORDER_DEPTH);
     for (int r = 0; r < MaxRings; r++) stat_set[r] = '0;
     evt_pct = 0;
     stat_pct = 0;
@@ -642,7 +688,7 @@ module tb_regs
     n_req_apb_rst = 0;
     foreach (irq_high[i]) irq_high[i] = 0;
     for (int r = 0; r < NUM_RINGS; r++) begin
-      ring_evt[r] = '0;
+      ring_evt[r]  = '0;
       ring_stat[r] = '0;
     end
     cnt_ovf = 1'b0;
@@ -654,7 +700,7 @@ module tb_regs
       $fatal(1, "tb_regs: clock set-up");
     end
     // Both resets from time 0 (the flops start from random values).
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     presetn = 1'b0;
     repeat (4) @(negedge pclk);
     repeat (4) @(negedge clk);
@@ -670,16 +716,15 @@ module tb_regs
       default: fail($sformatf("unknown test %s", name));
     endcase
     repeat (20) @(negedge pclk);
-    $display("tb_regs %s: %0d APB transfers (%0d lost to resets, %0d back to back)", name,
-             n_xfer, n_lost, b2b);
+    $display("tb_regs %s: %0d APB transfers (%0d lost to resets, %0d back to back)", name, n_xfer,
+             n_lost, b2b);
     $display("  longest access phase %0d APB cycles", max_wait);
     $display("  model: %0d requests (%0d reads, %0d writes, %0d accepted)", model.n_req,
              model.n_rd, model.n_wr, model.n_wr_ok);
     $display("  PSLVERR %0d (%0d unmapped, %0d read-only, %0d refused), %0d debug window",
              model.n_err, model.n_unmapped, model.n_ro_wr, model.n_refused, model.n_dbg);
     $display("  strobes: %0d partial, %0d zero; W1C clears %0d, event with clear %0d, events %0d",
-             model.n_part_strb, model.n_zero_strb, model.n_w1c_clr, model.n_collide,
-             model.n_evt);
+             model.n_part_strb, model.n_zero_strb, model.n_w1c_clr, model.n_collide, model.n_evt);
     $display("  pulses: enable_set %0d enable_clr %0d drain %0d abort %0d step %0d idx_clr %0d",
              model.n_pulse[0], model.n_pulse[1], model.n_pulse[2], model.n_pulse[3],
              model.n_pulse[4], model.n_pulse[5]);
