@@ -62,15 +62,17 @@ Limits of the design as built
   6 to 13).
 - QR engine latency: the specification's schedule estimate was about 181 cycles from the first
   input element to the first output vector (4 x 4, four y). Measured by ``make run-tb_qr_perf``
-  (seed 205, unit level, the same before and after the area changes of the RTL as it stands):
-  175 cycles for an isolated 4 x 4 tile with four y, up to 196 cycles on
-  a 40-cycle grid of such tiles and in a back-to-back stream (one tile every 40.00 cycles).
-  Both are within the targets (200 cycles, 40 cycles), with 4 cycles of latency margin. The
+  (seed 205, unit level, with the operand register that S4's 2D processor got for timing):
+  178 cycles for an isolated 4 x 4 tile with four y, up to 199 cycles on a 40-cycle grid of
+  such tiles and in a back-to-back stream (one tile every 40.00 cycles); at the top level
+  (``make run-top_qr_interval``) H-in to R-out at most 199 cycles. Both are within the targets
+  (200 cycles, 40 cycles), with 1 cycle of latency margin (175 and 196 before that register). The
   engine spaces first elements by the largest of the tile's busiest-stage operation count and
   ceil(L / 5) of each tile inside (L a per-size latency bound), so that its count of five tiles
   never holds a tile offered at the 40-cycle interval (:doc:`units/vtm_qr_engine`, "Global
   controller"). The bounds L are latencies measured by ``tb_qr_perf`` plus 24 cycles, not
-  derived from the schedule; smaller sizes back to back now go at 15 to 40 cycles per tile
+  derived from the schedule (measured before S4's operand register, which added up to 3
+  cycles; the 24-cycle margin covers them, the table was not measured again); smaller sizes back to back now go at 15 to 40 cycles per tile
   (10 to 35 with the earlier rule), for which no target exists.
 - QR engine size (target not met): the target is at most 130,000 cells for one engine in
   ``make syn-qr``; the macro-cell configuration has two engines. Best figure: 276,017 cells
@@ -214,8 +216,11 @@ Targets not met and checks not run
   ``taskset -c 0,1``, the other six cores and most of the memory busy with other builds; the
   README's build section gives the parts. On 8 cores: 1,689 s (28 minutes, green, 99 passed
   and the listed known failure) on a clean clone of a3db43e with an empty HOME, two syntheses
-  at low priority beside it (before the build changes: 2,122 s, clean clone of d187015). Two
-  attempts made; both targets are missed. What bounds the
+  at low priority beside it (before the build changes: 2,122 s, clean clone of d187015); with
+  the unit tests added since, 971 s (16 minutes, green, 166 passed and the listed known
+  failure) on a clean clone of e6c27d3, empty HOME, with ``make synth`` and a lane synthesis
+  beside it (a less loaded machine than the 1,689 s run had); the 2-core run was not repeated
+  with those tests. Two attempts made; both targets are missed. What bounds the
   run: on 2 cores the CPU time of all checks together (about 5,800 CPU seconds, of which the
   macro-cell simulator build 1,540 and the top-level test runs about 1,430); on 8 cores the
   macro-cell build (Verilator writes 258 MB of C++ for it, the four lanes' code once per lane

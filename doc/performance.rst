@@ -57,10 +57,11 @@ Unit-level measurements
 -----------------------
 
 - QR engine, ``make run-tb_qr_perf`` (seed 205, engine alone, MOD_MAX 256-QAM, TEST PASSED):
-  4 x 4 with four y vectors back to back, mean interval 39.33 cycles (target 40), latency from
-  the first input element to the first output vector up to 196 cycles in that stream (target
-  200); an isolated 4 x 4 tile with four y 175 cycles. 300 tiles of 4 x 4 with four y offered
-  every 40 cycles are taken without lag, latency up to 196 cycles.
+  4 x 4 with four y vectors back to back, mean interval 40.00 cycles (target 40), latency from
+  the first input element to the first output vector up to 199 cycles in that stream (target
+  200); an isolated 4 x 4 tile with four y 178 cycles. 300 tiles of 4 x 4 with four y offered
+  every 40 cycles are taken without lag, latency up to 199 cycles (RTL of ``ced925e``, with
+  S4's operand register).
 - Detection lane, ``make run-tb_lane_latency`` (seed 107): latency from the input FIFO pop to
   the lane output 143 to 144 cycles at 4 x 4 64-QAM K = 10 (target 157), 199 cycles at 4 x 4
   256-QAM K = 16 (target 211); 102 to 104 cycles at 4 x 4 64-QAM K = 4 (target 103), so the
@@ -117,7 +118,7 @@ Tile slots per engine
    A slot is held from the tile command to the tile's last element (TILE_H, to the QR engine) or
    vector (TILE_Y, to the replay). TILE_H: fetch (about 50 cycles: command, 40-cycle memory, beat
    path) plus 33 cycles of streaming, about 90 cycles. TILE_Y: its first vector waits for the
-   group's record, which the QR engine gives with R, about 175 cycles after the TILE_H tile's
+   group's record, which the QR engine gives with R, about 178 cycles after the TILE_H tile's
    first element entered it (``make run-tb_qr_perf``, isolated tile), plus 16 cycles for four
    vectors at the replay's rate: about 240 cycles for the first TILE_Y tile of a group and 250
    for the second. Per group and engine 90 + 240 + 250 = 580 slot-cycles every 60 cycles: about
@@ -135,7 +136,7 @@ Tile slots per engine
 
 Record entries per engine
    An entry is held from the TILE_H tile's dispatch to the group's last vector at the
-   distributor: fetch, the QR engine (about 175 cycles), the replay (129 cycles, the replay
+   distributor: fetch, the QR engine (about 178 cycles), the replay (129 cycles, the replay
    page) and the distributor's queues, about 400 cycles; at one group per 60 cycles about 7
    groups per engine: REC_DEPTH = 8 (the largest, a power of two) in both configurations.
    With 8 slots at most 6 entries of an engine were in use at one group per 78 cycles; scaled to

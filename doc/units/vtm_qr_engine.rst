@@ -226,13 +226,14 @@ Global controller (``vtm_qr_global_ctrl``)
    one up to 48 cycles after the previous; and 4 x 4 tiles admitted 33 to 36 cycles apart
    filled S4's backlog, which then held a tile 43 cycles (``make run-top_qr_interval``, seed
    112). With the rule above ``make run-top_qr_interval`` passes: no tile kept waiting past 40
-   cycles (40 the largest interval of a tile kept waiting), H-in to R-out at most 196 cycles.
-   ``make run-tb_qr_perf`` (seed 205): 4 x 4 with four y back to back at 40.00 cycles mean,
-   largest 40, latency at most 196 (the earlier rule: 38.03, largest 45, 192); the 40-cycle grid
-   as before (every tile taken in its grid cycle, latency at most 196); the smaller sizes back
-   to back at their spacing above (15 to 40 cycles; the earlier rule 10.0 to 35.1); stream
-   latencies within 2 cycles of the single-tile figures for NR below 4, up to 21 above them for
-   NR = 4.
+   cycles (40 the largest interval of a tile kept waiting), H-in to R-out at most 199 cycles
+   (196 before S4's operand register; the CI run of ``e6c27d3``).
+   ``make run-tb_qr_perf`` (seed 205, with S4's operand register): 4 x 4 with four y back to
+   back at 40.00 cycles mean, largest 40, latency at most 199 (the earlier rule: 38.03, largest
+   45, 192); the 40-cycle grid as before (every tile taken in its grid cycle, latency at most
+   199); the smaller sizes back to back at their spacing above (15 to 40 cycles; the earlier
+   rule 10.0 to 35.1); stream latencies within 4 cycles of the single-tile figures for NR below
+   4, up to 21 above them for NR = 4.
 
 Direction record
    Each tile's record (``vtm_dirrec_t``, layout in ``spec/qr``, "Direction record") lives in
@@ -274,9 +275,9 @@ Latency and interval (make run-tb_qr_perf)
    NR    NT=1   NT=2     NT=3     NT=4
    ====  =====  =======  =======  =======
    1     23/28
-   2     36/45  51/61
-   3     50/67  75/89    92/106
-   4     57/74  114/134  139/157  157/175
+   2     37/46  53/63
+   3     50/67  77/91    95/109
+   4     57/74  114/134  141/159  160/178
    ====  =====  =======  =======  =======
 
    Smaller NT has fewer passes (2 NT - 1 for NR = NT, 2 NT for NR > NT) and so less latency;
@@ -284,13 +285,16 @@ Latency and interval (make run-tb_qr_perf)
 
    Streams, same run (outputs always ready, every result compared bit for bit with the
    reference model): 300 full-size tiles (4 x 4, four y) offered on a 40-cycle grid, with and
-   without direction records: every first element taken in its grid cycle, latency at most 196.
+   without direction records: every first element taken in its grid cycle, latency at most 199.
    300 full-size tiles offered back to back: mean interval 38.03 cycles (largest 45), latency
    at most 192, with the earlier admission rule; with the present one (section "Global
-   controller") 40.00 cycles (largest 40), latency at most 196. Every smaller size back to back (40 tiles, one and four y): mean interval 8.0 to
-   35.1 cycles, latency in the stream at most 179 (4 x 3, four y). The targets (40 cycles, 200
-   cycles) are met with 4 cycles of latency margin (the 40-cycle grid); the margin is small,
-   and a schedule change of a few cycles per pass would use it up. (The RTL before the shared
+   controller") 40.00 cycles (largest 40), latency at most 199. Every smaller size back to
+   back (40 tiles, one and four y): mean interval 15.0 to 40.0 cycles, latency in the stream at
+   most 177 (4 x 3, four y). The targets (40 cycles, 200 cycles) are met with 1 cycle of latency
+   margin (the 40-cycle grid and the back-to-back stream); S4's operand register took 3 of the
+   4 cycles there were (one per S4 pass), and any further cycle per pass would miss the target.
+   The table and these figures are of the RTL with that register (``ced925e``); before it, 4 x 4
+   was 157/175 alone and 196 in the streams. (The RTL before the shared
    bank and the admission rules: 39.33 cycles, latency at most 196 back to back; the same
    single-tile latencies.)
 
@@ -381,7 +385,7 @@ Area (make syn-qr, and a generic synthesis per module)
      interval. S3 (33%) could run its 17 micro-rotations on 9 stages twice (about 14,000
      gates less), but RE 1 then issues at half rate and leaves later (by an estimate, not a
      run, S4's three dependent passes would start 10 to 15 cycles later), and the 40-cycle
-     grid's latency is 196 of 200.
+     grid's latency is 199 of 200.
    - Storage: five slots are the five tiles a 200-cycle latency holds at a 40-cycle interval;
      fewer slots hold the interval only with less latency.
    - Flop enables: asap7 has no enable flop, so each of the engine's flops with an enable

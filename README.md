@@ -137,13 +137,19 @@ top 1,916 s at -j 2, 1,540 CPU s, and the test chip 898 s at -j 1, 488 CPU s; `t
 ran beside it): 1,689 s (28 minutes), green, `99 passed, 1 failed` (the listed known failure);
 the macro-cell simulator built in 855 s (-j 8), then `top_dbg_trace` ran 832 s, which is the
 whole run's critical path; `make elab` 351 s (`vtm_top_macro` 1,371 instance modules merged
-into 329). Parts measured before on
+into 329). With the unit tests of the register file, DMAs, output reorder, distributor and job
+manager added (clean clone of e6c27d3, empty HOME, 8 cores; `make synth` and a lane synthesis,
+about 11 GB, ran beside it): 971 s (16 minutes), green, `166 passed, 1 failed` (the listed
+known failure); `make lint` 151 s, `make elab` 240 s; the shared simulators 668 s (the
+macro-cell top 537 s at -j 8); `top_dbg_trace` 303 s in the suite. Not measured on 2 cores
+since 8d1ce28. Parts measured before on
 cores 0 and 1 (wall and CPU seconds): `make lint JOBS=2` 100 s, 183 CPU s; `make -j 2
 elab-<top>` for every elaboration top but `vtm_top_macro` 173 s, 272 CPU s; the 73 tests other
 than the top-level ones (`run_suite.py --jobs 2`, as `make test` runs it), with their builds,
 902 s and 1,614 CPU s before, 1,181 CPU s for their simulator builds plus 195 for the suite
 after; the top-level test runs, each alone on one core, 1,430 CPU s (`top_dbg_trace` 527 of
-them). The targets, 12 minutes on 8 cores and 45 on 2, are not met (28 and 50 minutes).
+them). The targets, 12 minutes on 8 cores and 45 on 2, are not met (16 minutes on 8 cores
+with e6c27d3; 50 minutes on 2 cores with 8d1ce28, not measured again).
 
 ## Measured results
 
@@ -157,9 +163,9 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
   4,096 vectors in 10,304 cycles from the first one a lane took), every vector bit-exact; read
   utilisation 53.4 % and write 60.0 % at the target rate meet their targets (60 %, 75 %).
 - QR engines at the top with the replay running (`make run-top_qr_interval`): every tile is
-  taken within 40 cycles of its engine's previous tile, H-in to R-out latency at most 196
-  cycles (target 200). Engine alone (`make run-tb_qr_perf`): latency 175 cycles for an
-  isolated 4x4 tile, up to 196 on a 40-cycle grid; back to back one 4x4 tile every 40.00
+  taken within 40 cycles of its engine's previous tile, H-in to R-out latency at most 199
+  cycles (target 200). Engine alone (`make run-tb_qr_perf`): latency 178 cycles for an
+  isolated 4x4 tile, up to 199 on a 40-cycle grid; back to back one 4x4 tile every 40.00
   cycles.
 - Rotation replay alone (`make run-tb_replay_perf`): one y vector every 4.000 cycles for every
   size, 127 cycles from input to output.
