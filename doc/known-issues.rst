@@ -233,11 +233,14 @@ Targets not met and checks not run
 Verification not written
 ------------------------
 
-- Unit tests of the job manager: none exists; it is tested only through the top-level tests
-  (:doc:`testplan`). The register file with the APB crossing, the read DMA, the write DMA, the
-  output reorder and the distributor have unit tests now (``tb_regs_*``, ``tb_rddma_*``,
-  ``tb_wrdma_*``, ``tb_reorder_*``, ``tb_dist_*``), with these limits: no reset under traffic in
-  the write DMA and distributor tests; transfers after a reset of one domain alone are not
+- Unit tests: the register file with the APB crossing, the job manager, the read DMA, the write
+  DMA, the output reorder and the distributor have unit tests now (``tb_regs_*``,
+  ``tb_jobmgr_*``, ``tb_rddma_*``, ``tb_wrdma_*``, ``tb_reorder_*``, ``tb_dist_*``), with these
+  limits: no reset under traffic in the write DMA, distributor and job manager tests; the job
+  manager's share of tiles between rings is checked exactly only for single-tile groups (a
+  tile that waits for a record entry may lose its turn, and no share is specified then), the
+  lowest free tile slot and record-entry exhaustion are not targeted, errors while ABORTING
+  are not sent, and the register driver does not emulate PSTRB; transfers after a reset of one domain alone are not
   checked (that reset is not supported, :doc:`integration`); the debug window above 0x400 is
   checked for forwarding only; the read DMA's beat order across descriptors of one ring and the
   data on invalid lanes are not compared; the write DMA's AXI attributes change per seed, not

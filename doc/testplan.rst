@@ -108,6 +108,15 @@ Tests that exist
        and reused record entries, stalls on every input with full queues and exhausted credits,
        one vector per cycle, sequence wrap; bound checker ``vtm_rz_dist_chk``
      - in the suite
+   * - ``tb_jobmgr_desc``, ``_ring``, ``_ring_abort_end``, ``_wrr``, ``_tiles`` and the ``_tc`` of
+       each (``dv/mk/tb_jobmgr.mk``, ``dv/tests/jobmgr``)
+     - ``vtm_job_mgr`` with models of the read DMA, the tile buffers with the distributor and the
+       write DMA, and a scoreboard written from :doc:`descriptor`, :doc:`registers` and
+       :doc:`interfaces`: every descriptor validation rule and the descriptor read error; the
+       ring state table with job errors, single-step, drain and abort (also an ABORT in the cycle
+       a drain ends); exact weighted round-robin order, also under back-pressure; tile and fetch
+       generation for directed and random job shapes; bound checker ``vtm_job_mgr_chk``
+     - in the suite
    * - ``tb_reorder_random``, ``_window``, ``_kill``, ``_reset``, ``_wrap`` and the
        ``tb_reorder_d4_`` and ``tb_reorder_tc_`` of each (``dv/mk/tb_reorder.mk``,
        ``dv/tests/reorder``)
@@ -355,7 +364,5 @@ already over its time target.
 Planned
 -------
 
-- Unit tests of the job manager (ring state machine, weighted round-robin, drain and abort
-  rows), exercised today only through the top-level tests.
 - Trace events of failing jobs, aborts and the rotation replay (REP_DONE); the rotation
   replay's counters.
