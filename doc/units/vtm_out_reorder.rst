@@ -62,7 +62,8 @@ Latency and throughput
    write with the valid bit, RAM read, output FIFO); one vector in and one out per cycle.
 
 Checked
-   Verilator -Wall and slang lint and Yosys elaboration at both configurations. A throwaway
+   Verilator -Wall and slang lint and Yosys elaboration at both configurations. Unit tests
+   ``tb_reorder_*`` (:doc:`../testplan`). Earlier, before those tests, a throwaway
    harness (not in the project) connected ``vtm_rz_dist`` and this unit through lane models
    (input FIFO of LANE_DEPTH with credit pulses, 0 to 40 cycles per vector) with both checkers
    bound and ran 3,000 random tiles (7,559 vectors, random engine per tile, read errors, a killed

@@ -109,7 +109,8 @@ Latency and throughput
    with 383 of its 385 bursts 16 beats long and the W channel 59.7% busy.
 
 Checked
-   Verilator -Wall and slang lint and Yosys elaboration at both configurations. A throwaway
+   Verilator -Wall and slang lint and Yosys elaboration at both configurations. Unit tests
+   ``tb_wrdma_*`` (:doc:`../testplan`). Earlier, before those tests, a throwaway
    harness (not in the project) with a random subordinate (random AWREADY and WREADY, B after 2 to
    60 cycles in random order across IDs, SLVERR on an address window) ran 10,614 random items at
    AXI_DW 128 and 64 (two interleaved jobs, every NT x m byte count, starts at any byte and near
