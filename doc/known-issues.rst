@@ -150,16 +150,29 @@ Targets not met and checks not run
 ----------------------------------
 
 - Throughput target: see ``top_throughput`` above.
-- Detection lane synthesis: the lane's parts meet 2 ns on asap7 before placement, ``make
-  syn-lane-llr`` (the last-level and LLR unit alone, input ``lvl_llr_kb_i`` now registered)
-  +205.6 ps and ``make syn-lane-level`` (one level stage) +144.5 ps at the slow corner, but the
-  whole lane is not timed: ``make syn-unit UNIT=vtm_lane`` at the macro-cell parameters was
-  stopped by the out-of-memory killer after 65 minutes at 5.9 GB, on a machine whose memory the
-  other builds had used up (:doc:`units/vtm_lane`, section "Synthesis of the whole lane"); a
-  second run at the same parameters was stopped the same way at 7.4 GB when ABC's mapping of
-  the flat lane began; a run with the test-chip lane parameters found no free large-build slot
-  in time and was not made. The flat lane needs a machine with more free memory than a shared
-  one had, or a hierarchical synthesis of it (not tried).
+- Detection lane timing (not met): inside each lane of the macro-cell configuration the worst
+  register-to-register setup path fails at the slow corner, -337.2 ps with 8,334 failing
+  endpoints (``make synth``, the lane's hierarchical netlist timed alone with its clock,
+  :doc:`synthesis`, "Macro-cell top"), the worst from the LLR unit's ``u_calc/ch_q`` to its
+  sorter's ``list_q``; +868.2 ps at the fast corner. The LLR unit synthesized flat (``make
+  syn-lane-llr``) meets 2 ns with +205.6 ps and one level stage (``make syn-lane-level``)
+  +144.5 ps: in the hierarchical netlist (keep size 10,000) the sorter and the other large
+  submodules are kept, and nothing is optimised across their boundaries. Not fixed: a fix (a
+  register at the sorter's input, or flat synthesis of the lane's stages) needs another lane
+  synthesis, about 2 hours and 5.3 GB, which did not fit in the time left. Two attempts at the
+  whole lane before (flat, stopped by the out-of-memory killer at 5.9 and 7.4 GB).
+- Size of the block: 7.76 million cells on asap7 (``make synth``), of which the four lanes 6.28
+  million (1,569,447 each at K = 16, 256-QAM), the two QR engines 0.50 million (247,690 each,
+  against the target of 130,000 per engine, listed above), the two rotation replays 0.52
+  million, the two tile buffers 0.18 million (89,742 each: their 12 slots of four banks are RAM
+  wrappers of less than 4,096 bits each, so flops; one macro per bank across the slots would
+  hold them). No area target exists for the block as a whole; the lanes' size has not been
+  compared with a reference design.
+- Top-level timing margin: with the lanes by their timing models the block meets 2 ns before
+  placement with +8.3 ps at the slow corner, on a path from one lane's ``lane_rob_valid_o``
+  through the output reorder's arbitration to another lane's ``lane_rob_ready_i`` (the ready of
+  a lane depends on the valid of the others in the same cycle); wires and placement are not in
+  that figure.
 - Unit synthesis (``make syn-unit``, :doc:`synthesis`, "Results"): the job manager, write DMA,
   tile buffer, distributor, rotation replay, debug unit, register file and APB crossing were
   synthesized again on the RTL of the start of this release's work; the read DMA and the output
@@ -168,11 +181,12 @@ Targets not met and checks not run
   it meets 2 ns (+598.6 ps). The RTL of the QR engine, the distributor, the job manager's
   dispatcher and the debug unit changed after those runs. The DP unit alone was not
   synthesized.
-- ``make synth`` (macro-cell top): run three times, never finished. The third run (hierarchical
-  synthesis, 14 GB cap, peak 1.8 GB) was still in Yosys's coarse synthesis after 107 minutes on
-  the shared machine and was stopped; no cell count, RAM macro count or top-level path exists.
-  ``make pnr`` (test-chip top through the layout flow) has not been run. The APB crossing's
-  bounded constraints (``syn/vtm.sdc``) were checked on ``vtm_apb_cdc``'s netlist only.
+- ``make synth`` (macro-cell top): run 4 (bottom up) finished its top-level timing with no
+  failing path at either corner and fails on the lanes' internal paths (above). Its lane netlist
+  is that of ``make syn-unit UNIT=vtm_lane SYN_UNIT_HIER=1`` with the same settings on the same
+  lane RTL (the run's own lane synthesis was stopped in ABC to land in time); hold is reported,
+  not checked, before the clock tree (-1.9 ps at the fast corner into a RAM macro's write-data
+  pin). ``make pnr`` (test-chip top through the layout flow) has not been run.
 - Gate-level simulation: ``make netlist-qr`` (the QR unit tests on a Yosys gate netlist of the
   engine) and ``make netlist-lane`` (one lane test on a word-level netlist of the test-chip lane)
   pass (:doc:`synthesis`, "Netlist simulation"); the lane's gate netlist does not build in

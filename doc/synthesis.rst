@@ -23,11 +23,17 @@ Make targets
    boundary, so the cell count is higher and the slack lower than in the flat run; it is used
    for the breakdown only.
 ``make synth``
-   The macro-cell top ``vtm_top_macro``: hierarchical synthesis (modules above 10,000 NAND2
-   equivalents keep their boundaries, see Flow settings), then static timing of the netlist at
-   both corners with ``syn/vtm.sdc``, including the bounded clock domain crossing; fails on a
-   negative setup slack or an unbounded or failing crossing path. Build folder
-   ``build/syn/macro``.
+   The macro-cell top ``vtm_top_macro``, bottom up (see "make synth, bottom up" under Flow
+   settings): the large units synthesized once each, the rest of the top with those units as
+   black boxes, the netlists joined into one netlist of the whole block; then static timing of
+   that netlist at both corners with ``syn/vtm.sdc``, including the bounded clock domain crossing,
+   and the cells under each unit instance. Fails on a negative setup slack (at the top or inside
+   a unit timed by a model), an unbounded or failing crossing path, a unit instance whose
+   parameters differ from those its unit was synthesized with, or a black box without a
+   netlist. Two halves: ``make synth-units`` (front end, parameters, unit syntheses) and ``make
+   synth-link`` (timing models, joined netlist, database, timing); ``make synth`` runs both.
+   Build folder ``build/syn/macro`` (units in ``build/syn/macro/units/<unit>``, timing models
+   in ``build/syn/macro/abstract``).
 ``make pnr``
    The test-chip top ``vtm_top_testchip`` through the whole stock flow (synthesis, floorplan,
    placement, clock tree, routing, finish), then timing at both corners with the extracted
@@ -65,15 +71,51 @@ other units' packages or instantiate their cells); the front end elaborates only
 hierarchy.
 
 ``make synth`` (``macro.mk``) synthesizes hierarchically (``SYNTH_HIERARCHICAL = 1``,
-``SYNTH_MINIMUM_KEEP_SIZE = 10000``): ABC maps module-sized netlists instead of the whole
-block, and the cell report lists each kept module. The slang front end makes one module per
-instance (each lane and each QR engine is its own module), so a repeated unit is still mapped
-once per instance. Across a kept boundary nothing is optimised (constant inputs and unused
-outputs do not propagate into or out of the module): ``vtm_job_mgr`` synthesized with the
-platform's default keep size of 1,000 has 66,062 cells and -115.6 ps WC setup slack against
-56,846 cells and +145.3 ps flat (``make syn-unit UNIT=vtm_job_mgr`` with and without
-``SYN_UNIT_HIER=1``), which is why the macro-cell top keeps only modules above 10,000. The
-netlist is flattened when OpenROAD reads it, so its timing covers the whole design.
+``SYNTH_MINIMUM_KEEP_SIZE = 10000``): modules above 10,000 NAND2 equivalents keep their
+boundaries, ABC maps module-sized netlists instead of the whole block, and the cell report lists
+each kept module. Across a kept boundary nothing is optimised (constant inputs and unused outputs
+do not propagate into or out of the module): ``vtm_job_mgr`` synthesized with the platform's
+default keep size of 1,000 has 66,062 cells and -115.6 ps WC setup slack against 56,846 cells
+and +145.3 ps flat (``make syn-unit UNIT=vtm_job_mgr`` with and without ``SYN_UNIT_HIER=1``),
+which is why the macro-cell top keeps only modules above 10,000.
+
+make synth, bottom up. One Yosys process for the whole macro-cell top did not finish (three runs,
+see Results): the slang front end makes one module per instance, so the four lanes and the two
+QR engines and replays were each optimised and mapped again, one after the other. ``make synth``
+(``dv/mk/syn.mk``, ``syn/macro_units.py``) therefore:
+
+1. runs the flow's front end on the top with the units of ``SYN_MACRO_UNITS`` as black boxes
+   (the flow's ``SYNTH_BLACKBOXES``: ``vtm_lane``, ``vtm_qr_engine``, ``vtm_rot_replay``,
+   ``vtm_rz_dist``, ``vtm_dbg``, ``vtm_job_mgr``, ``vtm_tile_buf``, ``vtm_wr_dma``), and reads
+   from its result the parameters that each unit's module header declares, at each instance
+   (the same at every instance of a unit, or the target stops);
+2. synthesizes each of those units once, alone, with those parameters (``unit.mk``, the flow's
+   ``VERILOG_TOP_PARAMS``), hierarchically with the keep size of 10,000, and the rest of the
+   top (``macro.mk``) with the units as black boxes; ``SYN_MACRO_PAR`` (default 4) of these runs
+   at a time, the longest first;
+3. joins the netlists into the top's ``1_2_yosys.v``: each black-box instance must carry the
+   parameters its unit was synthesized with (its parameter list is then dropped), every black box
+   must have a netlist, no module may be defined twice;
+4. makes the flow's database from that netlist (OpenROAD flattens it when it reads it) and runs
+   the timing report on it, with the cells and macros under each unit instance.
+
+The units of ``SYN_MACRO_ABSTRACT`` (the lane) do not enter that netlist: a lane has about 1.6
+million cells, and the database of the block took 5 GB for 1.5 million cells, so four lanes
+would not fit the machine's 23 GB. Each such unit is timed alone instead (``syn/vtm_etm.tcl``
+in OpenSTA, its netlist with its clock at each corner: the worst register-to-register setup
+and hold paths and the count of failing setup endpoints, which ``make synth`` checks), and
+OpenSTA's ``write_timing_model`` writes a Liberty model of its ports per corner (setup and hold
+of each input against the clock, clock to output, port to port), which the top's database uses
+with a LEF abstract of the unit's pins (``syn/macro_units.py lef``; size and pin shapes are
+placeholders, the database is not placed). The paths between a lane and the rest of the block
+are timed with the model; a path inside a lane by the lane's own report.
+
+Each unit is mapped once and its netlist stands for every instance of it: the instances of one
+unit have the same parameters, so the front end would make the same module for each, and the
+kept boundaries are the units' own (every one of these units is above the keep size, so the
+single-process run would have kept them too). What this does not do: optimise across a unit's
+boundary (neither does the single-process hierarchical run) or size an instance for its own load
+(no synthesis run does before placement).
 
 RAM wrappers: in the flow, ``syn/ram/vtm_ram_1p.sv`` and ``syn/ram/vtm_ram_1r1w.sv`` replace the
 behavioural wrappers of ``rtl/common``. An array of up to 4,096 bits stays in flops; a larger one
@@ -265,36 +307,83 @@ unit's result.
 Macro-cell top (make synth)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` runs on the RTL of main at ``bf3b561``, so on that commit's QR engine (two
-engines of about 383,000 cells each in ``make syn-qr``), with this branch's flow files, under a
-virtual-memory cap of 14,000,000 KB (``ulimit -v``) and four flow cores. Runs so far:
+Runs 1 to 3 synthesized the whole top in one Yosys process (RTL of ``bf3b561``, 14 GB
+virtual-memory cap): run 1 stopped at elaboration (no 1R1W macro mapping above 128 words; fixed
+by the depth split under Flow settings), run 2 at the flow's memory check (the 5,842-bit flop
+FIFO of ``vtm_rz_dist``; limit raised to 16,384 bits, keep size to 10,000), and run 3 was
+stopped after 107 minutes of synthesis, still in the second coarse pass (peak 1.78 GB; the
+slang front end makes one module per instance, so each lane and engine was optimised again).
+``make synth`` was then made bottom up (Flow settings, "make synth, bottom up").
 
-- Run 1 (flow files ``2a9b532``): stopped at elaboration after 2.5 s. The layout-flow view of
-  the 1R1W RAM wrapper had no mapping for an array deeper than 128 words, and the debug trace is
-  2,048 entries deep ("vtm_ram_1r1w: no 1R1W macro mapping for more than 128 words"). Fixed by
-  the depth split described under Flow settings (``130ae03``).
-- Run 2 (``130ae03``, keep size 1,000): elaboration and canonicalisation 8 min 14 s, peak
-  1.53 GB; stopped 29 minutes into synthesis (peak 1.13 GB by then) because the flow's memory
-  check, which follows the coarse synthesis, refuses the 5,842-bit flop FIFO of ``vtm_rz_dist``
-  (the unit run had just stopped on it: "Synthesized memory size 4096 exceeds
-  SYNTH_MEMORY_MAX_BITS"). Fixed by raising the limit to 16,384 bits; the keep size was raised
-  to 10,000 at the same time (``c5834d6``).
-- Run 3 (``c5834d6``): elaboration and canonicalisation 12 min 32 s, peak 1.51 GB; synthesis
-  from 09:24 UTC. The first coarse pass over the whole design (every lane and engine its own
-  module) took until about 10:50; the flow then kept the modules above 10,000 NAND2 equivalents
-  and started the second coarse pass, which was at its seventh optimisation step when the run
-  was stopped at 11:11 UTC; peak resident memory 1.78 GB. On the shared machine (load average
-  20 to 28 on eight cores) the Yosys process got 40% to 55% of one core. The fine synthesis, the
-  technology mapping (ABC), the netlist database and the timing were still to run; at that pace
-  they would have needed several more hours.
+Run 4, bottom up, on the RTL of ``f8dad90`` (the fixes below included), quiet machine apart from
+the CI rehearsal, ``SYN_MACRO_PAR`` 4: front end of the top with black boxes and the parameters
+1 s; the units' syntheses in parallel, from 13:48 to 14:10 UTC for all but the lane (QR engine
+and rotation replay about 20 minutes each, peak 0.7 GB each); the lane's own run in this folder
+was stopped in ABC at 15:20 to land in time, and its netlist and cell report were taken from
+``make syn-unit UNIT=vtm_lane SYN_UNIT_HIER=1`` with ``SYNTH_MINIMUM_KEEP_SIZE=10000`` in the
+environment (``build/syn/unit/vtm_lane``, started 12:58 on ``59e7eee``, Yosys done at about
+15:12, peak 5.3 GB): the same flow settings and parameter values, and ``rtl/lane``,
+``rtl/pkg``, ``rtl/common``, ``rtl/vtm.f`` and the flow files unchanged between the two commits,
+so the same netlist; the folder records this in ``units/vtm_lane/FROM_SYN_UNIT.txt``. Then
+``make synth-link`` (15:24 to 15:39): the lane's timing models (OpenSTA, about 6 GB, 5 minutes
+per corner), the joined netlist, the database (OpenROAD, 5 GB) and the timing report.
 
-So ``make synth`` has produced no result yet: no cell count per unit, no RAM macro count and no
-worst paths of the macro-cell top; no failing top-level path is known. Up to where it was
-stopped, memory was no limit (14 GB cap, 1.78 GB used); what memory the mapping needs is not
-known. What would make it finish: synthesize each repeated unit once. The two QR engines and the
-four lanes are most of the design and have their own synthesis targets (``make syn-qr``,
-``make syn-unit UNIT=vtm_lane``); ``make synth`` could black-box them in the top (the flow's
-``SYNTH_BLACKBOXES``) and time the top's netlist linked with one netlist of each. Not done.
+Cells of each unit instance (the top's timing report; the lane from its synthesis report):
+
+=========================== ========= ========== ====== ========================================
+unit                        instances cells each macros
+=========================== ========= ========== ====== ========================================
+``vtm_lane``                4         1,569,447  0      timed by its model at the top
+``vtm_rot_replay``          2         262,324    0
+``vtm_qr_engine``           2         247,690    0      hierarchical; flat ``make syn-qr``
+                                                        276,017 on the earlier RTL
+``vtm_rz_dist``             1         122,980    12
+``vtm_tile_buf``            2         89,742     0      SLOTS = 12 (the syn-unit row above is
+                                                        the default, SLOTS = 2)
+``vtm_dbg``                 1         68,482     32
+``vtm_job_mgr``             1         55,739     0
+``vtm_wr_dma``              1         15,635     4
+rest of the top             1         about      6      register file, crossing, read DMA,
+                                      23,000            output reorder, reset synchronisers
+=========================== ========= ========== ====== ========================================
+
+The block: 1,485,398 standard cells outside the lanes (the timing report's count, which sees
+each lane as one block) and 4 x 1,569,447 in the lanes, 7.76 million cells in all, and 54 RAM
+macros (the report's 58 blocks less the four lane abstracts). The lanes are 81 % of the cells:
+per lane the seven level stages 895,404 cells (about 128,000 each: first-child, next-child,
+sorter and the level's registers), the discarded-path unit 379,059, the last-level and LLR unit
+285,876, the lane's own logic 9,108 (``units/vtm_lane/reports/asap7/vtm_lane/base/
+synth_stat.txt``, hierarchy part).
+
+Timing of the block (the lanes by their timing models), before placement, ideal clocks:
+
+- Slow corner (WC) setup: worst +8.3 ps, from lane 2's ``lane_rob_valid_o`` to lane 1's
+  ``lane_rob_ready_i`` (8 cells in the output reorder's arbitration between them, with the
+  lanes' modelled clock-to-output and setup); no failing endpoint. Fast corner (BC) setup
+  +1,038.6 ps on the same path; no failing endpoint.
+- Hold: +47.9 ps (WC) and -1.9 ps (BC), both from ``u_out_reorder.wr_vec_q[0]`` to a RAM
+  macro's write-data pin with no cell between; hold is not checked before the clock tree
+  (``make pnr`` checks it).
+- The APB crossing: 51 endpoints from the APB clock to the core clock and 35 back, all bounded,
+  worst slack against the 2,000 ps bound 1,849.8 and 1,850.1 ps (WC), 1,934.0 and 1,933.8 ps
+  (BC); no hold-checked crossing path.
+- Inside each lane (its netlist alone with its clock, ``abstract/vtm_lane_WC.rpt``): worst
+  register-to-register setup -337.2 ps at WC, from the LLR unit's ``u_calc/ch_q`` to its
+  sorter's ``list_q``, with 8,334 failing endpoints; +868.2 ps at BC (no failing endpoint).
+  This fails ``make synth``. The same LLR unit synthesized flat (``make syn-lane-llr``) met 2 ns
+  with +205.6 ps: in the hierarchical netlist the sorter is a kept module, and nothing is
+  optimised across its boundary. Not fixed (see :doc:`known-issues`).
+
+Failing path found and fixed in the RTL: the first pass of these steps (run by hand on the RTL
+of ``ced925e``'s parent, with the lane as an empty module) failed at WC with -206.7 ps, 32
+endpoints, total negative slack -2,632.1 ps, all into S4's 2D processor input registers
+(``u_s4/gen_proc2d.u_proc/p0_x_q``, ``p0_y_q``) of both QR engines, from S4's sequencer through
+the bank's read port, the stage's operand multiplexers and the coarse rotation's negation (46
+cells). S4's 2D processor now has an operand register in front of its input stage
+(``ced925e``, :doc:`units/vtm_qr_engine`); in run 4 no QR engine path fails. Two functional
+defects found by the new unit tests were fixed in the same RTL (:doc:`testplan`): the ring
+controller lost an ABORT written in the cycle in which a drain ended, and a register write of a
+ring's SIZE with PSTRB = 0 cleared PROD.
 
 Netlist simulation
 ------------------

@@ -18,6 +18,14 @@ and the timing report.
       unit into OUTNET. Checks that every black-box instance's header parameters are the ones
       its unit was synthesized with, drops the parameter lists (a gate netlist has none), and
       checks that no module is defined twice and that every black box has a netlist.
+  macro_units.py lef RTLIL UNIT OUT
+      A LEF abstract of the black box UNIT for the flow's database: a block with one pin per
+      port bit (names and widths from the black-box module in RTLIL), so that an instance
+      timed by a Liberty timing model of the unit (syn/vtm_etm.tcl) has a master. The block's
+      size and pin shapes are placeholders: the database is used for timing, not placement.
+  macro_units.py link [--abstract UNIT]... TOPNET OUTNET PARAMDIR UNITNET...
+      As above; a unit given with --abstract has no netlist: its instances stay cells of that
+      name, for the unit's timing model and LEF abstract.
 Exits non-zero with a message on any mismatch or unparsed input.
 """
 import os
@@ -129,10 +137,59 @@ def cmd_params(rtlil, workdir, outdir, units):
                   + (", ".join(f"{p}={first[p]}" for p in names) or "none"))
 
 
+def blackbox_ports(rtlil, unit):
+    """Ports of the black-box module UNIT in RTLIL: [(name, direction, width)] in port order."""
+    try:
+        with open(rtlil, encoding="utf-8") as f:
+            lines = f.read().splitlines()
+    except OSError as e:
+        fail(f"cannot read {rtlil}: {e}")
+    ports = []
+    inside = False
+    for line in lines:
+        line = line.strip()
+        if line == f"module \\{unit}":
+            inside = True
+            continue
+        if inside and line == "end":
+            break
+        if inside and line.startswith("wire "):
+            m = re.match(r"wire (?:width (\d+) )?(input|output|inout) (\d+) \\(\S+)$", line)
+            if not m:
+                fail(f"unparsed port of {unit} in {rtlil}: {line}")
+            ports.append((int(m.group(3)), m.group(4), m.group(2), int(m.group(1) or 1)))
+    if not ports:
+        fail(f"no black-box module {unit} with ports in {rtlil}")
+    return [(n, d, w) for _, n, d, w in sorted(ports)]
+
+
+def cmd_lef(rtlil, unit, out):
+    ports = blackbox_ports(rtlil, unit)
+    lines = ["VERSION 5.8 ;", 'BUSBITCHARS "[]" ;', 'DIVIDERCHAR "/" ;', "",
+             f"MACRO {unit}", "  CLASS BLOCK ;", "  ORIGIN 0 0 ;", f"  FOREIGN {unit} 0 0 ;",
+             "  SIZE 100 BY 100 ;", "  SYMMETRY X Y ;"]
+    k = 0
+    for name, direction, width in ports:
+        bits = [name] if width == 1 else [f"{name}[{b}]" for b in range(width)]
+        for bit in bits:
+            x = (k % 400) * 0.2
+            y = (k // 400) * 0.2
+            k += 1
+            lines += [f"  PIN {bit}", f"    DIRECTION {direction.upper()} ;",
+                      "    USE CLOCK ;" if name == "clk_i" else "    USE SIGNAL ;",
+                      "    PORT", "      LAYER M4 ;",
+                      f"        RECT {x:.3f} {y:.3f} {x + 0.05:.3f} {y + 0.05:.3f} ;",
+                      "    END", f"  END {bit}"]
+    lines += [f"END {unit}", "", "END LIBRARY", ""]
+    with open(out, "w", encoding="utf-8") as f:
+        f.write("\n".join(lines))
+    print(f"macro_units: wrote {out}: {unit}, {len(ports)} ports, {k} pins")
+
+
 MODULE_RE = re.compile(r"^module\s+(\\\S+|[A-Za-z_$][\w$]*)\s*\(", re.M)
 
 
-def cmd_link(topnet, outnet, paramdir, unitnets):
+def cmd_link(topnet, outnet, paramdir, unitnets, abstract=()):
     try:
         with open(os.path.join(paramdir, "instances.txt"), encoding="utf-8") as f:
             insts = [l.split(None, 1) for l in f.read().splitlines() if l.strip()]
@@ -185,7 +242,10 @@ def cmd_link(topnet, outnet, paramdir, unitnets):
             defined[name] = net
         parts.append(text)
     for u in units:
-        if u not in defined or defined[u] == topnet:
+        if u in abstract:
+            if u in defined:
+                fail(f"the abstract unit {u} is defined in {defined[u]}")
+        elif u not in defined or defined[u] == topnet:
             fail(f"no netlist defines the black box {u}")
     with open(outnet, "w", encoding="utf-8") as f:
         f.write("\n".join(parts))
@@ -196,8 +256,17 @@ def cmd_link(topnet, outnet, paramdir, unitnets):
 def main(argv):
     if len(argv) >= 5 and argv[1] == "params":
         cmd_params(argv[2], argv[3], argv[4], argv[5:])
-    elif len(argv) >= 6 and argv[1] == "link":
-        cmd_link(argv[2], argv[3], argv[4], argv[5:])
+    elif len(argv) == 5 and argv[1] == "lef":
+        cmd_lef(argv[2], argv[3], argv[4])
+    elif len(argv) >= 5 and argv[1] == "link":
+        args = argv[2:]
+        abstract = []
+        while len(args) >= 2 and args[0] == "--abstract":
+            abstract.append(args[1])
+            args = args[2:]
+        if len(args) < 3:
+            fail(__doc__)
+        cmd_link(args[0], args[1], args[2], args[3:], abstract)
     else:
         fail(__doc__)
 

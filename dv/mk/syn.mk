@@ -82,25 +82,40 @@ syn-unit:
 # make synth, bottom up (doc/synthesis.rst, "make synth"): the top's front end with the units of
 # SYN_MACRO_UNITS as black boxes gives each unit's parameters (syn/macro_units.py params); then
 # each of those units is synthesized once (hierarchically, keep size 10,000 as macro.mk) and the
-# rest of the top with the units as black boxes, SYN_MACRO_PAR of these runs at a time; the
-# netlists are joined (syn/macro_units.py link) into the top's 1_2_yosys.v, from which the flow
-# makes its database (do-1_synth: that step alone, without the flow's dependencies, which would
-# run Yosys again on the whole top if a source were newer than the front end's result), and the
-# timing report covers the whole block, with the cells of each unit instance. The longest runs
-# first.
+# rest of the top with the units as black boxes, SYN_MACRO_PAR of these runs at a time, the
+# longest first (make synth-units). make synth-link then joins the netlists (syn/macro_units.py
+# link) into the top's 1_2_yosys.v, from which the flow makes its database (do-1_synth: that
+# step alone, without the flow's dependencies, which would run Yosys again on the whole top if a
+# source were newer than the front end's result), and times the whole block, with the cells of
+# each unit instance. The units of SYN_MACRO_ABSTRACT (the lane: about 1.6 million cells each,
+# four of them would not fit one database in the machine's memory) enter the top as a Liberty
+# timing model per corner (syn/vtm_etm.tcl, OpenSTA's write_timing_model, which also reports
+# their internal register-to-register paths, checked here) and a LEF abstract; their cells are
+# counted from their own synthesis reports.
 SYN_MACRO_DIR = $(SYN_BUILD)/macro
 SYN_MACRO_UNITS ?= vtm_lane vtm_qr_engine vtm_rot_replay vtm_rz_dist vtm_dbg vtm_job_mgr \
   vtm_tile_buf vtm_wr_dma
+SYN_MACRO_ABSTRACT ?= vtm_lane
 SYN_MACRO_PAR ?= 4
 SYN_MACRO_RES = results/asap7/vtm_top_macro/base
 SYN_MACRO_RESD = $(SYN_MACRO_DIR)/$(SYN_MACRO_RES)
 SYN_MACRO_BB = SYNTH_BLACKBOXES="$(SYN_MACRO_UNITS)"
 SYN_MACRO_FE = $$PWD/$(SYN_MACRO_RES)/1_1_yosys_canonicalize.rtlil
-SYN_MACRO_NETS = $(foreach u,$(SYN_MACRO_UNITS),\
-  $(SYN_MACRO_DIR)/units/$(u)/results/asap7/$(u)/base/1_2_yosys.v)
-SYN_MACRO_TVARS = VTM_TIMING_UNITS=$(abspath $(SYN_MACRO_DIR))/units/instances.txt
+SYN_MACRO_UNET_OF = $(SYN_MACRO_DIR)/units/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+SYN_MACRO_NETS = $(foreach u,$(filter-out $(SYN_MACRO_ABSTRACT),$(SYN_MACRO_UNITS)),\
+  $(call SYN_MACRO_UNET_OF,$(u)))
+SYN_MACRO_ABS = $(abspath $(SYN_MACRO_DIR))/abstract
+SYN_MACRO_AVARS = VTM_ABSTRACT_LEFS="$(foreach u,$(SYN_MACRO_ABSTRACT),$(SYN_MACRO_ABS)/$(u).lef)" \
+  VTM_ABSTRACT_WC_LIBS="$(foreach u,$(SYN_MACRO_ABSTRACT),$(SYN_MACRO_ABS)/$(u)_WC.lib)" \
+  VTM_ABSTRACT_BC_LIBS="$(foreach u,$(SYN_MACRO_ABSTRACT),$(SYN_MACRO_ABS)/$(u)_BC.lib)"
+SYN_MACRO_TVARS = VTM_TIMING_UNITS=$(abspath $(SYN_MACRO_DIR))/units/instances_timed.txt \
+  $(SYN_MACRO_AVARS)
 SYN_MACRO_DB = 1_synth.odb 1_synth.sdc unplaced
-synth:
+.PHONY: synth synth-units synth-link
+synth: synth-units
+	@$(MAKE) --no-print-directory synth-link
+
+synth-units:
 	$(call syn_prepare,synth,$(SYN_MACRO_DIR))
 	@mkdir -p $(SYN_MACRO_DIR)/units
 	$(call syn_run_flow,synth,$(SYN_MACRO_DIR),macro,$(SYN_MACRO_BB),$(SYN_MACRO_FE),frontend.log)
@@ -108,15 +123,64 @@ synth:
 	  $(SYN_MACRO_DIR) $(SYN_MACRO_DIR)/units $(SYN_MACRO_UNITS) || { echo "synth: FAILED"; exit 1; }
 	@$(MAKE) --no-print-directory -j $(SYN_MACRO_PAR) \
 	  $(addprefix syn-macro-unit-,$(SYN_MACRO_UNITS)) syn-macro-top
-	@mv $(SYN_MACRO_RESD)/1_2_yosys.v $(SYN_MACRO_RESD)/1_2_yosys_top.v
-	@$(PYTHON) syn/macro_units.py link $(SYN_MACRO_RESD)/1_2_yosys_top.v \
-	  $(SYN_MACRO_RESD)/1_2_yosys.v $(SYN_MACRO_DIR)/units $(SYN_MACRO_NETS) \
+
+# Timing model and LEF abstract of one unit of SYN_MACRO_ABSTRACT, at both corners (one at a
+# time: a lane's netlist takes several GB in OpenSTA). Fails when OpenSTA fails or the report is
+# incomplete; a failing register-to-register setup path inside the unit fails make synth-link at
+# its end, after the top's timing report.
+SYN_ETM_LIBS = $(shell cd $(SYN_MACRO_DIR) && $(call syn_flow,macro,,print-$(1)_LIB_FILES) \
+  | sed -n 's/^$(1)_LIB_FILES: //p')
+SYN_ETM_OUT = $(SYN_MACRO_ABS)/$*_$$c
+syn-macro-abs-%:
+	@for c in WC BC; do \
+	  libs="$$(if [ $$c = WC ]; then echo '$(call SYN_ETM_LIBS,WC)'; \
+	    else echo '$(call SYN_ETM_LIBS,BC)'; fi)"; \
+	  test -n "$$libs" || { echo "synth: no $$c libraries from the flow"; exit 1; }; \
+	  echo "synth: timing model of $* at $$c, log $(SYN_ETM_OUT).log"; \
+	  VTM_ETM_LIBS="$$libs" VTM_ETM_NETLIST=$(call SYN_MACRO_UNET_OF,$*) VTM_ETM_CELL=$* \
+	    VTM_ETM_PERIOD=2000 VTM_ETM_CORNER=$$c VTM_ETM_LIB_OUT=$(SYN_ETM_OUT).lib \
+	    VTM_ETM_REPORT=$(SYN_ETM_OUT).rpt sta -no_init -exit syn/vtm_etm.tcl \
+	    > $(SYN_ETM_OUT).log 2>&1 && grep -qx 'vtm_etm: complete' $(SYN_ETM_OUT).rpt \
+	    || { tail -n 20 $(SYN_ETM_OUT).log; echo "synth: timing model of $* failed"; exit 1; }; \
+	  grep -E '^vtm_etm: (cell|internal|violations)' $(SYN_ETM_OUT).rpt \
+	    | sed 's/^vtm_etm:/synth: $*/'; \
+	done
+	@$(PYTHON) syn/macro_units.py lef $(SYN_MACRO_RESD)/1_1_yosys_canonicalize.rtlil $* \
+	  $(SYN_MACRO_ABS)/$*.lef
+
+synth-link:
+	@test -f $(SYN_MACRO_RESD)/1_2_yosys.v || { echo "synth: no top netlist, run make synth"; \
+	  echo "synth: FAILED"; exit 1; }
+	@mkdir -p $(SYN_MACRO_ABS)
+	@$(MAKE) --no-print-directory $(addprefix syn-macro-abs-,$(SYN_MACRO_ABSTRACT)) \
 	  || { echo "synth: FAILED"; exit 1; }
-	$(call syn_run_flow,synth,$(SYN_MACRO_DIR),macro,,do-1_synth,odb.log)
+	@test -f $(SYN_MACRO_RESD)/1_2_yosys_top.v \
+	  || mv $(SYN_MACRO_RESD)/1_2_yosys.v $(SYN_MACRO_RESD)/1_2_yosys_top.v
+	@$(PYTHON) syn/macro_units.py link $(foreach u,$(SYN_MACRO_ABSTRACT),--abstract $(u)) \
+	  $(SYN_MACRO_RESD)/1_2_yosys_top.v $(SYN_MACRO_RESD)/1_2_yosys.v $(SYN_MACRO_DIR)/units \
+	  $(SYN_MACRO_NETS) || { echo "synth: FAILED"; exit 1; }
+	@grep -v -E '^($(subst $(eval) ,|,$(strip $(SYN_MACRO_ABSTRACT)))) ' \
+	  $(SYN_MACRO_DIR)/units/instances.txt > $(SYN_MACRO_DIR)/units/instances_timed.txt
+	$(call syn_run_flow,synth,$(SYN_MACRO_DIR),macro,$(SYN_MACRO_AVARS),do-1_synth,odb.log)
 	$(call syn_run_timing,synth,$(SYN_MACRO_DIR),macro,$(SYN_MACRO_TVARS),$(SYN_MACRO_DB))
 	@awk '$$2 == "unit" { print "synth: unit", $$3, $$4, "cells", $$6, "macros", $$8 }' \
 	  $(SYN_MACRO_DIR)/timing.rpt
-	@syn/check_timing.sh synth $(SYN_MACRO_DIR)/timing.rpt setup
+	@for u in $(SYN_MACRO_ABSTRACT); do \
+	  n=$$(grep -c "^$$u " $(SYN_MACRO_DIR)/units/instances.txt); \
+	  c=$$(awk '/=== design hierarchy ===/ { h = 1 } h && $$NF == "cells" { print $$1; exit }' \
+	    $(SYN_MACRO_DIR)/units/$$u/reports/asap7/$$u/base/synth_stat.txt); \
+	  test -n "$$c" || { echo "synth: no cell count of $$u"; echo "synth: FAILED"; exit 1; }; \
+	  echo "synth: unit $$u $$n instance(s) of $$c cells each (its synthesis report; timed by" \
+	    "its model at the top)"; \
+	done
+	@rc=0; syn/check_timing.sh synth $(SYN_MACRO_DIR)/timing.rpt setup || rc=1; \
+	for u in $(SYN_MACRO_ABSTRACT); do for c in WC BC; do \
+	  awk -v u=$$u -v c=$$c '$$2 == "internal" && $$4 == "setup" { n++; \
+	    if ($$5 !~ /^-?[0-9.]+$$/ || $$5 < 0) { print "synth: " u " fails setup inside at " c; \
+	    bad = 1 } } END { if (n != 1) { print "synth: no internal setup line of " u; bad = 1 } \
+	    exit bad }' $(SYN_MACRO_ABS)/$${u}_$$c.rpt || rc=1; \
+	done; done; \
+	if [ $$rc -ne 0 ]; then echo "synth: FAILED"; exit 1; fi; echo "synth: PASSED"
 
 # The steps of make synth run in parallel: the top without its units, and each unit with the
 # parameters of its instances in the top.

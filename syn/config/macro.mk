@@ -21,3 +21,12 @@ export SDC_FILE = $(VTM_ROOT)/syn/vtm.sdc
 # OpenROAD reads it, so timing sees the whole design.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
+
+# Units that make synth times by a Liberty timing model and a LEF abstract instead of their
+# netlist (dv/mk/syn.mk, SYN_MACRO_ABSTRACT; empty otherwise).
+VTM_ABSTRACT_LEFS ?=
+VTM_ABSTRACT_WC_LIBS ?=
+VTM_ABSTRACT_BC_LIBS ?=
+export ADDITIONAL_LEFS += $(VTM_ABSTRACT_LEFS)
+export WC_LIB_FILES += $(VTM_ABSTRACT_WC_LIBS)
+export BC_LIB_FILES += $(VTM_ABSTRACT_BC_LIBS)

@@ -96,6 +96,7 @@ make formal  # SymbiYosys proofs of the common cells (FIFO, arbiters, credit cou
 make run-<test>   # one test, e.g. make run-tb_qr_perf; doc/testplan.rst lists them
 make netlist-qr   # the six QR engine tests on its Yosys netlist (large build; not in make test)
 make netlist-lane # tb_lane_tc_streams on the lane's Yosys netlist (not in make test)
+make synth        # macro-cell top bottom up on asap7, timing at both corners (hours; not in CI)
 ```
 
 The test command is `make test`; `.ci/run` runs `make lint`, `make elab` and `make test` side
@@ -181,6 +182,9 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
   corner (before the last admission change); the lane's level stage
   (`make syn-lane-level`) +144.5 ps and its LLR unit (`make syn-lane-llr`) +205.6 ps; the
   units of `make syn-unit` meet 2 ns (`doc/synthesis.rst`). The whole macro-cell top
-  (`make synth`) did not finish; `make pnr` has not been run.
+  (`make synth`, bottom up, the lanes by timing models): 7.76 million cells and 54 RAM macros;
+  the block's paths meet 2 ns at both corners (+8.3 ps at the slow corner), but inside each lane
+  8,334 register-to-register paths fail at the slow corner (worst -337.2 ps, in the LLR unit),
+  so `make synth` **fails**; `make pnr` has not been run.
 - Netlist simulation (`make netlist-qr`, `make netlist-lane`): the QR unit tests pass on a
   Yosys gate netlist of the engine, a lane test on a word-level netlist of the lane.
