@@ -154,7 +154,13 @@ Targets not met and checks not run
   register-to-register setup path fails at the slow corner, -337.2 ps with 8,334 failing
   endpoints (``make synth``, the lane's hierarchical netlist timed alone with its clock,
   :doc:`synthesis`, "Macro-cell top"), the worst from the LLR unit's ``u_calc/ch_q`` to its
-  sorter's ``list_q``; +868.2 ps at the fast corner. The LLR unit synthesized flat (``make
+  sorter's ``list_q``; +868.2 ps at the fast corner. All 8,334 failing endpoints start at that
+  one flop, the LLR calculation's chunk counter (``vtm_llr_calc``), whose last-chunk compare
+  reaches, through the unit's issue and hand-over logic, the enables of the sorter's list (3,712
+  endpoints), the LLR banks' tables (2,683), the fill stage's results (1,343), the sorter's
+  output pairs (464) and the next-child lists (118) (an OpenSTA listing of the failing
+  endpoints of the same netlist, run by hand); a registered last-chunk flag, or copies of the
+  enable per consumer group, would shorten it. The LLR unit synthesized flat (``make
   syn-lane-llr``) meets 2 ns with +205.6 ps and one level stage (``make syn-lane-level``)
   +144.5 ps: in the hierarchical netlist (keep size 10,000) the sorter and the other large
   submodules are kept, and nothing is optimised across their boundaries. Not fixed: a fix (a

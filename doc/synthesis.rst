@@ -369,7 +369,8 @@ Timing of the block (the lanes by their timing models), before placement, ideal 
   (BC); no hold-checked crossing path.
 - Inside each lane (its netlist alone with its clock, ``abstract/vtm_lane_WC.rpt``): worst
   register-to-register setup -337.2 ps at WC, from the LLR unit's ``u_calc/ch_q`` to its
-  sorter's ``list_q``, with 8,334 failing endpoints; +868.2 ps at BC (no failing endpoint).
+  sorter's ``list_q``, with 8,334 failing endpoints, all starting at that one flop (the LLR
+  calculation's chunk counter, :doc:`known-issues`); +868.2 ps at BC (no failing endpoint).
   This fails ``make synth``. The same LLR unit synthesized flat (``make syn-lane-llr``) met 2 ns
   with +205.6 ps: in the hierarchical netlist the sorter is a kept module, and nothing is
   optimised across its boundary. Not fixed (see :doc:`known-issues`).
