@@ -98,6 +98,20 @@ stopped by the out-of-memory killer at 7.4 GB resident when ABC's technology map
 flat lane began, while a whole ``.ci/run`` and other syntheses shared the machine: again no
 figure. The lane's parts are timed alone (above): each meets 2 ns.
 
+Third run, hierarchical: ``make syn-unit UNIT=vtm_lane SYN_UNIT_HIER=1`` with
+``SYNTH_MINIMUM_KEEP_SIZE=10000`` in the environment (the keep size of ``make synth``), macro-cell
+parameters, on a quiet machine: Yosys from 12:58 to about 15:12 UTC, peak 5.3 GB; 1,569,447
+cells (the seven level stages 895,404, about 128,000 each; the discarded-path unit 379,059; the
+last-level and LLR unit 285,876; the lane's own logic 9,108; no RAM macro). Its floorplan and
+timing step (OpenROAD, 7.8 GB) had not finished when this page was written, so the unit
+target's own report with port budgets is missing. The same netlist timed alone with its clock
+in ``make synth`` (OpenSTA, :doc:`../synthesis`, "Macro-cell top"): worst register-to-register
+setup -337.2 ps at the slow corner, 8,334 failing endpoints, all from the LLR calculation's
+chunk counter ``u_llr/u_calc/ch_q`` (through the LLR unit's issue and hand-over logic to the
+enables of the sorter's list, the LLR banks' tables, the fill stage's results, the sorter's
+output pairs and the next-child lists); +868.2 ps at the fast corner; hold +78.9 ps (WC) and
++36.7 ps (BC). Not fixed (:doc:`../known-issues`).
+
 What was run
 ------------
 
