@@ -236,15 +236,21 @@ vtm_rd_dma          9,500   0      849.5      earlier ``u_split.baddr_q[4]`` to 
                                                       jm_rd_fetch_ready_o (9)
 vtm_out_reorder     7,925   6      446.8      earlier input lane_rob_valid_i[2] to output
                                                       lane_rob_ready_o[2] (7)
-vtm_lane            --      --     --         bf3b561 not finished: Yosys stopped by the
-                                                      out-of-memory killer (see below)
+vtm_lane            1.57 M  0      -337.2     59e7eee hierarchical (SYN_UNIT_HIER=1, keep
+                                   (internal)         10,000), 1,569,447 cells; floorplan
+                                                      and port timing not finished;
+                                                      internal paths from ``make
+                                                      synth``: ``u_llr/u_calc/ch_q`` to the
+                                                      sorter's ``list_q`` (see below)
 =================== ======= ====== ========== ======= ============================================
 
-``vtm_lane`` (the whole detection lane, K_MAX = 16, 256-QAM, IN_DEPTH = 2): the run was stopped
-by the kernel's out-of-memory killer after 65 minutes, at 5.9 GB, in the technology mapping,
-while other builds had used up the machine's memory; its parts meet 2 ns alone (``make
-syn-lane-llr`` +205.6 ps, ``make syn-lane-level`` +144.5 ps at WC). Details in
-:doc:`units/vtm_lane`, section "Synthesis of the whole lane".
+``vtm_lane`` (the whole detection lane, K_MAX = 16, 256-QAM, IN_DEPTH = 2): two flat runs were
+stopped by the kernel's out-of-memory killer (5.9 and 7.4 GB, in the technology mapping, while
+other builds had used up the machine's memory); the hierarchical run above finished its
+synthesis (2 h 14 min, 5.3 GB), and its netlist fails inside at the slow corner (-337.2 ps,
+8,334 endpoints, all from one flop) where its parts alone meet 2 ns (``make syn-lane-llr``
++205.6 ps, ``make syn-lane-level`` +144.5 ps at WC). Details in :doc:`units/vtm_lane`, section
+"Synthesis of the whole lane".
 
 Slow-corner (WC) setup failed in one unit, ``vtm_rz_dist`` (run on c5834d6): six endpoints, all fed
 by the engine field of the tile order input (``jm_dist_order_i``), whose net has a fanout of 27 (123
