@@ -239,8 +239,9 @@ Targets not met and checks not run
   at low priority beside it (before the build changes: 2,122 s, clean clone of d187015); with
   the unit tests added since, 971 s (16 minutes, green, 166 passed and the listed known
   failure) on a clean clone of e6c27d3, empty HOME, with ``make synth`` and a lane synthesis
-  beside it (a less loaded machine than the 1,689 s run had); the 2-core run was not repeated
-  with those tests. Two attempts made; both targets are missed. What bounds the
+  beside it (a less loaded machine than the 1,689 s run had), and 868 s (14.5 minutes, green,
+  the same counts) on a clean clone of 606f050; the 2-core run was not repeated with those
+  tests. Two attempts made; both targets are missed. What bounds the
   run: on 2 cores the CPU time of all checks together (about 5,800 CPU seconds, of which the
   macro-cell simulator build 1,540 and the top-level test runs about 1,430); on 8 cores the
   macro-cell build (Verilator writes 258 MB of C++ for it, the four lanes' code once per lane

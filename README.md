@@ -142,15 +142,16 @@ into 329). With the unit tests of the register file, DMAs, output reorder, distr
 manager added (clean clone of e6c27d3, empty HOME, 8 cores; `make synth` and a lane synthesis,
 about 11 GB, ran beside it): 971 s (16 minutes), green, `166 passed, 1 failed` (the listed
 known failure); `make lint` 151 s, `make elab` 240 s; the shared simulators 668 s (the
-macro-cell top 537 s at -j 8); `top_dbg_trace` 303 s in the suite. Not measured on 2 cores
-since 8d1ce28. Parts measured before on
+macro-cell top 537 s at -j 8); `top_dbg_trace` 303 s in the suite. Again on 606f050 (a lane's
+timing in OpenROAD, 7.8 GB, beside it): 868 s, green, `166 passed, 1 failed`; `make lint`
+107 s, `make elab` 196 s. Not measured on 2 cores since 8d1ce28. Parts measured before on
 cores 0 and 1 (wall and CPU seconds): `make lint JOBS=2` 100 s, 183 CPU s; `make -j 2
 elab-<top>` for every elaboration top but `vtm_top_macro` 173 s, 272 CPU s; the 73 tests other
 than the top-level ones (`run_suite.py --jobs 2`, as `make test` runs it), with their builds,
 902 s and 1,614 CPU s before, 1,181 CPU s for their simulator builds plus 195 for the suite
 after; the top-level test runs, each alone on one core, 1,430 CPU s (`top_dbg_trace` 527 of
-them). The targets, 12 minutes on 8 cores and 45 on 2, are not met (16 minutes on 8 cores
-with e6c27d3; 50 minutes on 2 cores with 8d1ce28, not measured again).
+them). The targets, 12 minutes on 8 cores and 45 on 2, are not met (14.5 minutes on 8 cores
+with 606f050; 50 minutes on 2 cores with 8d1ce28, not measured again).
 
 ## Measured results
 
