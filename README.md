@@ -182,8 +182,9 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
   against an area target of 130,000 cells per engine (**not met**), +105.8 ps at the slow
   corner (before the last admission change); the lane's level stage
   (`make syn-lane-level`) +144.5 ps and its LLR unit (`make syn-lane-llr`) +205.6 ps; the
-  units of `make syn-unit` other than the whole lane meet 2 ns (`doc/synthesis.rst`). The whole macro-cell top
-  (`make synth`, bottom up, the lanes by timing models): 7.76 million cells and 54 RAM macros;
+  units of `make syn-unit` other than the whole lane meet 2 ns (`doc/synthesis.rst`). The
+  whole macro-cell top (`make synth`, bottom up, the lanes by timing models): 7.76 million
+  cells and 54 RAM macros;
   the block's paths meet 2 ns at both corners (+8.3 ps at the slow corner), but inside each lane
   8,334 register-to-register paths fail at the slow corner (worst -337.2 ps, in the LLR unit),
   so `make synth` **fails**; `make pnr` has not been run.
