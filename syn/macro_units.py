@@ -13,19 +13,18 @@ and the timing report.
       same at every instance, or the step fails). Writes OUTDIR/UNIT.params
       ("NAME VALUE ..." for the flow's VERILOG_TOP_PARAMS) and OUTDIR/instances.txt
       ("UNIT INSTANCE" per line).
-  macro_units.py link TOPNET OUTNET PARAMDIR UNITNET...
+  macro_units.py link [--abstract UNIT]... TOPNET OUTNET PARAMDIR UNITNET...
       Joins the top's netlist (black-box instances with their parameters) and one netlist per
       unit into OUTNET. Checks that every black-box instance's header parameters are the ones
       its unit was synthesized with, drops the parameter lists (a gate netlist has none), and
-      checks that no module is defined twice and that every black box has a netlist.
+      checks that no module is defined twice and that every black box has a netlist. A unit
+      given with --abstract has no netlist: its instances stay cells of that name, for the
+      unit's timing model and LEF abstract.
   macro_units.py lef RTLIL UNIT OUT
       A LEF abstract of the black box UNIT for the flow's database: a block with one pin per
       port bit (names and widths from the black-box module in RTLIL), so that an instance
       timed by a Liberty timing model of the unit (syn/vtm_etm.tcl) has a master. The block's
       size and pin shapes are placeholders: the database is used for timing, not placement.
-  macro_units.py link [--abstract UNIT]... TOPNET OUTNET PARAMDIR UNITNET...
-      As above; a unit given with --abstract has no netlist: its instances stay cells of that
-      name, for the unit's timing model and LEF abstract.
 Exits non-zero with a message on any mismatch or unparsed input.
 """
 import os
@@ -36,6 +35,15 @@ import sys
 def fail(msg):
     print(f"macro_units: {msg}", file=sys.stderr)
     sys.exit(1)
+
+
+def read_text(path):
+    """Contents of a text file; a file that cannot be read stops the step."""
+    try:
+        with open(path, encoding="utf-8") as f:
+            return f.read()
+    except OSError as e:
+        fail(f"cannot read {path}: {e}")
 
 
 def rtlil_value(text):
@@ -63,12 +71,7 @@ def verilog_value(text):
 
 def header_params(src_file, module):
     """Names of the parameters declared in the module header of src_file."""
-    try:
-        with open(src_file, encoding="utf-8") as f:
-            text = f.read()
-    except OSError as e:
-        fail(f"cannot read {src_file}: {e}")
-    text = re.sub(r"//[^\n]*", "", text)
+    text = re.sub(r"//[^\n]*", "", read_text(src_file))
     m = re.search(r"\bmodule\s+" + re.escape(module) + r"\b(.*?)\)\s*;", text, re.S)
     if not m:
         fail(f"no module header of {module} in {src_file}")
@@ -77,25 +80,24 @@ def header_params(src_file, module):
 
 
 def cmd_params(rtlil, workdir, outdir, units):
-    try:
-        with open(rtlil, encoding="utf-8") as f:
-            lines = f.read().splitlines()
-    except OSError as e:
-        fail(f"cannot read {rtlil}: {e}")
+    lines = read_text(rtlil).splitlines()
     src = {}
     cells = {u: [] for u in units}
+    # The source attribute of a module stands in the attribute lines just above it.
     attr_src = None
     i = 0
     while i < len(lines):
         line = lines[i].strip()
-        m = re.match(r'attribute \\src "([^":]+)', line)
-        if m:
-            attr_src = m.group(1)
+        if line.startswith("attribute "):
+            m = re.match(r'attribute \\src "([^":]+)', line)
+            if m:
+                attr_src = m.group(1)
+            i += 1
+            continue
         m = re.match(r"module \\(\S+)$", line)
-        if m:
-            if m.group(1) in cells and attr_src:
-                src[m.group(1)] = attr_src
-            attr_src = None
+        if m and m.group(1) in cells and attr_src:
+            src[m.group(1)] = attr_src
+        attr_src = None
         m = re.match(r"cell \\(\S+) (\S+)$", line)
         if m and m.group(1) in cells:
             params = {}
@@ -109,8 +111,6 @@ def cmd_params(rtlil, workdir, outdir, units):
             cells[m.group(1)].append((m.group(2), params))
             i = j
             continue
-        if not line.startswith("attribute"):
-            attr_src = None if not line.startswith("module") else attr_src
         i += 1
     os.makedirs(outdir, exist_ok=True)
     with open(os.path.join(outdir, "instances.txt"), "w", encoding="utf-8") as inst_f:
@@ -139,11 +139,7 @@ def cmd_params(rtlil, workdir, outdir, units):
 
 def blackbox_ports(rtlil, unit):
     """Ports of the black-box module UNIT in RTLIL: [(name, direction, width)] in port order."""
-    try:
-        with open(rtlil, encoding="utf-8") as f:
-            lines = f.read().splitlines()
-    except OSError as e:
-        fail(f"cannot read {rtlil}: {e}")
+    lines = read_text(rtlil).splitlines()
     ports = []
     inside = False
     for line in lines:
@@ -190,21 +186,16 @@ MODULE_RE = re.compile(r"^module\s+(\\\S+|[A-Za-z_$][\w$]*)\s*\(", re.M)
 
 
 def cmd_link(topnet, outnet, paramdir, unitnets, abstract=()):
-    try:
-        with open(os.path.join(paramdir, "instances.txt"), encoding="utf-8") as f:
-            insts = [l.split(None, 1) for l in f.read().splitlines() if l.strip()]
-    except OSError as e:
-        fail(f"cannot read the instance list: {e}")
+    insts = [l.split(None, 1) for l in
+             read_text(os.path.join(paramdir, "instances.txt")).splitlines() if l.strip()]
     units = sorted({u for u, _ in insts})
     expect = {}
     for u in units:
-        with open(os.path.join(paramdir, u + ".params"), encoding="utf-8") as f:
-            words = f.read().split()
+        words = read_text(os.path.join(paramdir, u + ".params")).split()
         if len(words) % 2:
             fail(f"{u}.params: odd word count")
         expect[u] = {words[k]: int(words[k + 1]) for k in range(0, len(words), 2)}
-    with open(topnet, encoding="utf-8") as f:
-        top = f.read()
+    top = read_text(topnet)
     # Black-box instances: "  UNIT #(\n    .P(v),\n ... ) NAME (" -> "  UNIT NAME ("
     inst_re = re.compile(r"^(\s*)(" + "|".join(re.escape(u) for u in units)
                          + r")\s+#\((.*?)\)\s*(\\\S+|[A-Za-z_]\w*)\s*\(", re.M | re.S)
@@ -234,8 +225,7 @@ def cmd_link(topnet, outnet, paramdir, unitnets, abstract=()):
     for name in MODULE_RE.findall(top):
         defined[name] = topnet
     for net in unitnets:
-        with open(net, encoding="utf-8") as f:
-            text = f.read()
+        text = read_text(net)
         for name in MODULE_RE.findall(text):
             if name in defined:
                 fail(f"module {name} is defined in {defined[name]} and in {net}")
