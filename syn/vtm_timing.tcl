@@ -37,6 +37,23 @@ if { $stage == "unplaced" } {
 
 out "design $::env(DESIGN_NAME) stage $stage database $::env(VTM_TIMING_ODB)"
 
+# Cells of each separately synthesized unit (make synth): VTM_TIMING_UNITS names a file of
+# "UNIT INSTANCE" lines (syn/macro_units.py); the cells and macros under each instance are
+# counted by the instance's hierarchical name, in the same pass and by the same rule as the
+# total below. An instance with no cell stops the report.
+set unit_insts {}
+if { [info exists ::env(VTM_TIMING_UNITS)] && $::env(VTM_TIMING_UNITS) != "" } {
+  set uf [open $::env(VTM_TIMING_UNITS) r]
+  while { [gets $uf line] >= 0 } {
+    if { [llength $line] == 2 } {
+      # The database escapes the brackets of a flattened instance name: gen_lane\[0\].u_lane.
+      set name [string map {"[" "\\[" "]" "\\]"} [lindex $line 1]]
+      lappend unit_insts [list [lindex $line 0] "$name/" 0 0 [lindex $line 1]]
+    }
+  }
+  close $uf
+}
+
 # Cell count: standard cells and macros, without physical-only cells (taps, fill, decap).
 set n_std 0
 set n_macro 0
@@ -44,6 +61,7 @@ foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
   if { [$master getType] == "BLOCK" } {
     incr n_macro
+    set field 3
   } elseif { ![$master isFiller] && ![$master isEndCap]
     && ![string match "CORE_WELLTAP" [$master getType]]
     && ![string match "CORE_ANTENNACELL" [$master getType]]
@@ -51,48 +69,26 @@ foreach inst [[ord::get_db_block] getInsts] {
     && ![string match "DECAP*" [$master getName]]
     && ![string match "FILLER*" [$master getName]] } {
     incr n_std
+    set field 2
+  } else {
+    continue
+  }
+  set iname [$inst getName]
+  set k 0
+  foreach u $unit_insts {
+    if { [string first [lindex $u 1] $iname] >= 0 } {
+      lset unit_insts $k $field [expr { [lindex $u $field] + 1 }]
+      break
+    }
+    incr k
   }
 }
 out "cells $n_std macros $n_macro"
-
-# Cells of each separately synthesized unit (make synth): VTM_TIMING_UNITS names a file of
-# "UNIT INSTANCE" lines (syn/macro_units.py); the cells and macros under each instance are
-# counted by the instance's hierarchical name. An instance with no cell stops the report.
-if { [info exists ::env(VTM_TIMING_UNITS)] && $::env(VTM_TIMING_UNITS) != "" } {
-  set uf [open $::env(VTM_TIMING_UNITS) r]
-  set unit_insts {}
-  while { [gets $uf line] >= 0 } {
-    if { [llength $line] == 2 } {
-      # The database escapes the brackets of a flattened instance name: gen_lane\[0\].u_lane.
-      set name [string map {"[" "\\[" "]" "\\]"} [lindex $line 1]]
-      lappend unit_insts [list [lindex $line 0] $name 0 0 [lindex $line 1]]
-    }
+foreach u $unit_insts {
+  if { [lindex $u 2] == 0 } {
+    error "vtm_timing: no cell under unit instance [lindex $u 4]"
   }
-  close $uf
-  foreach inst [[ord::get_db_block] getInsts] {
-    set iname [$inst getName]
-    set master [$inst getMaster]
-    if { [$master isFiller] || [$master isEndCap] } { continue }
-    set k 0
-    foreach u $unit_insts {
-      set pos [string first "[lindex $u 1]/" $iname]
-      if { $pos >= 0 } {
-        if { [$master getType] == "BLOCK" } {
-          lset unit_insts $k 3 [expr { [lindex $u 3] + 1 }]
-        } else {
-          lset unit_insts $k 2 [expr { [lindex $u 2] + 1 }]
-        }
-        break
-      }
-      incr k
-    }
-  }
-  foreach u $unit_insts {
-    if { [lindex $u 2] == 0 } {
-      error "vtm_timing: no cell under unit instance [lindex $u 4]"
-    }
-    out "unit [lindex $u 0] [lindex $u 4] cells [lindex $u 2] macros [lindex $u 3]"
-  }
+  out "unit [lindex $u 0] [lindex $u 4] cells [lindex $u 2] macros [lindex $u 3]"
 }
 
 # Worst path of one check at one corner: slack (ps), start, end, and logic depth (cells on the
