@@ -74,7 +74,10 @@ Offset      Name          Access  Reset        Content
 +0x20       ERR_ADDR_LO   RO      0x0000_0000  failing address bits 31:0
 +0x24       ERR_ADDR_HI   RO      0x0000_0000  failing address bits 39:32
 +0x28       DONE_COUNT    RO      0x0000_0000  completed jobs
-+0x2C-0x3C  (none)        -       -            not mapped
++0x2C       BW_RATE       RW      0x0000_0000  bandwidth regulation: enable and refill rate
++0x30       BW_BURST      RW      0x0000_0040  bandwidth regulation: bucket cap in beats
++0x34       BW_LEVEL      RO      0x0040_0000  bandwidth regulation: token level
++0x38-0x3C  (none)        -       -            not mapped
 ==========  ============  ======  ===========  ================================================
 
 Global registers
@@ -110,7 +113,17 @@ CTRL (0x010, RW)
    [0] LLR_INV: 0 = a positive LLR means bit 0 is more likely; 1 = the sign is inverted. The value
    is sampled when a job starts (its validated descriptor enters a job context and the ring's
    tile generator), so it applies to jobs that start after the write; a job in flight keeps the
-   value it started with. [31:1] reserved.
+   value it started with.
+
+   [1] CG_DIS: 1 = coarse clock gating off: the clocks of the QR engines with their rotation
+   replays and of the detection lanes run in every cycle; 0 (reset) = each of these units' clock
+   stops while the unit holds no work and is offered none, after a hang-over of a few cycles
+   (:doc:`integration`, "Clock gating"). Gating never changes a result or a cycle count; the bit
+   only changes power and the gated-cycle counters (engine counter GATED, lane counter GATED).
+   It applies from the fourth cycle after the write. The input ``test_mode_i`` = 1 also keeps
+   every clock on.
+
+   [31:2] reserved.
 
 AXI_ATTR (0x014, RW, reset 0x0000_0303)
    [3:0] ARCACHE (reset 0b0011, bufferable and modifiable), [6:4] ARPROT (reset 0),
@@ -250,13 +263,80 @@ DONE_COUNT (+0x28, RO)
    ST_ABORTED), counted when CONS advances; wraps at 2^32. Jobs halted by a descriptor error are
    not completed and not counted.
 
+BW_RATE (+0x2C, RW, reset 0x0000_0000)
+   ====== =========== ============================================================================
+   Bits   Field       Meaning
+   ====== =========== ============================================================================
+   16:0   RATE        tokens added per core cycle, unsigned Q1.16 AXI data beats: RATE / 65536
+                      beats per cycle, 0 .. 0x1_0000 (one beat per cycle, the whole bus). A step of
+                      1 is 1/65536 of the bus (0.0015 %); 1 % of the bus is 655 (0.9995 %).
+   30:17  (none)      reserved
+   31     EN          1 = the ring's bandwidth is regulated; 0 (reset) = it is not
+   ====== =========== ============================================================================
+
+   A write with RATE above 0x1_0000 is refused (PSLVERR) as a whole. The register may be written
+   in every ring state.
+
+BW_BURST (+0x30, RW, reset 0x0000_0040)
+   [15:0] BURST: the bucket's cap in AXI data beats, 64 .. 65535 (BW_BURST_MIN = 64 is above the
+   cost of the largest item of either configuration, so a full bucket always pays for the next
+   item). A write of a value below 64 is refused (PSLVERR). [31:16] reserved. The register may
+   be written in every ring state.
+
+BW_LEVEL (+0x34, RO, reset 0x0040_0000)
+   [31:0] the ring's token level, unsigned Q16.16 beats: [31:16] whole beats, [15:0] fraction.
+   Never above BURST * 65536 and never negative. It reads BURST * 65536 while EN is 0.
+
+Bandwidth regulation. Each ring has a token bucket that counts AXI data beats (one beat is
+AXI_DW bits: 16 bytes in the macro-cell configuration, 8 in the test chip).
+
+- While BW_RATE.EN is 0 the bucket is held full (level BURST) and the ring is never throttled:
+  the ring behaves exactly as without regulation, cycle for cycle.
+- While EN is 1 the level gains RATE / 65536 beats in every core cycle, up to BURST. When one
+  of the ring's items is dispatched its cost (whole beats, below) is subtracted in the same
+  cycle. An item may be dispatched only when the level is at least its cost, so the level
+  never goes negative. A ring whose level is below the cost of its next item is *throttled*:
+  its tile takes no turn in the weighted round-robin between rings (the other rings' tiles take
+  its turns, as for a ring whose tile cannot go for lack of a slot) and its next descriptor
+  read waits; the ring takes part again as soon as the level reaches the cost. Nothing of the
+  ring already dispatched is held, and no other ring waits for it.
+- Items and their costs, with B = AXI_DW / 8 bytes per beat and beats(a, n) =
+  floor(((a mod B) + n + B - 1) / B), the beats that a run of n bytes starting at byte address a
+  occupies:
+
+  - a descriptor read: 64 / B beats (4 in the macro-cell configuration, 8 in the test chip),
+    charged when the ring's descriptor request is taken;
+  - a tile, charged when the tile is dispatched (taken by the dispatcher): beats(H address,
+    4 * NR * NT) for a TILE_H tile; for its n y vectors beats(y address, 4 * NR * n) when the y
+    vectors are contiguous (Y_STRIDE = 4 * NR), else the sum of beats(y address + j * Y_STRIDE,
+    4 * NR) over j = 0 .. n - 1; beats(LLR address of the tile, n * NT * m) for its LLRs; and 1
+    beat for the status write when the tile is the job's last and the descriptor asks for
+    status write-back.
+
+  The costs are known when the item is dispatched, so the regulation needs nothing from the
+  AXI side. The LLR cost of a tile counts the tile's LLR bytes as if written alone; the write
+  DMA may share a beat between the LLRs of two tiles, so the beats written can be slightly
+  fewer than the beats charged.
+- A write of BW_RATE or BW_BURST takes effect within 4 cycles of the register write (the
+  register file and the job manager each register the configuration once). The level is kept:
+  a new RATE changes only the refill from then on, and a new BURST below the level lowers the
+  level to BURST (the cap drops the tokens above it, as it does for the refill). Setting EN to 0
+  fills the bucket; setting EN to 1 starts from a full bucket. No token is counted twice or lost
+  by a write otherwise.
+- DRAIN, ABORT, single-step and errors work on a throttled ring as on any other. A drained ring
+  finishes its jobs at its regulated rate. An abort kills the ring's jobs at once; tiles not yet
+  dispatched are never dispatched and cost nothing. In single-step mode a tile needs both the
+  step credit and its tokens.
+- The ring's throttled cycles are counted by counter THROTTLED of the ring (index 80 + r), and
+  its entries into and exits from the throttled state are trace events of kind THROTTLE.
+
 Performance counters
 --------------------
 
-The counter window holds one control register, three overflow registers and CNT_NUM (80)
+The counter window holds one control register, three overflow registers and CNT_NUM (88)
 counter indices. Every counter is 32 bits, RW, reset 0x0000_0000, at
 CNT0 + 4 * i = 0x500 + 4 * i. Indices 0 - 15 are global, 16 + 16 * e + n belong to QR engine e
-(its tile buffer, engine and rotation replay), 48 + 8 * l + n to lane l.
+(its tile buffer, engine and rotation replay), 48 + 8 * l + n to lane l, 80 + r to ring r.
 
 =============  ============  ======  ===========  ==============================================
 Offset         Name          Access  Reset        Content
@@ -265,10 +345,10 @@ Offset         Name          Access  Reset        Content
 0x404 - 0x40C  (none)        -       -            not mapped
 0x410          CNT_OVF0      W1C     0x0000_0000  overflow flags of counters 0 - 31
 0x414          CNT_OVF1      W1C     0x0000_0000  overflow flags of counters 32 - 63
-0x418          CNT_OVF2      W1C     0x0000_0000  [15:0] flags of counters 64 - 79
+0x418          CNT_OVF2      W1C     0x0000_0000  [23:0] flags of counters 64 - 87
 0x41C - 0x4FC  (none)        -       -            not mapped
 0x500 + 4i     CNT i         RW      0x0000_0000  counter i, i below (others not mapped)
-0x640 - 0x7FC  (none)        -       -            not mapped
+0x660 - 0x7FC  (none)        -       -            not mapped
 =============  ============  ======  ===========  ==============================================
 
 CNT_CTRL (0x400, RW and W1P)
@@ -324,7 +404,7 @@ Index  Name              Counts
 15     (none)            not mapped
 =====  ================  ===========================================================================
 
-Counters of QR engine e, index 16 + 16 * e + n (e = 0 .. NUM_QR-1; n = 10 .. 15 not mapped):
+Counters of QR engine e, index 16 + 16 * e + n (e = 0 .. NUM_QR-1; n = 11 .. 15 not mapped):
 
 =====  ================  ===========================================================================
 n      Name              Counts
@@ -346,13 +426,15 @@ n      Name              Counts
 8      REP_BLOCKED       cycles with a replay output offered and the distributor not ready
                          (rotation replay)
 9      QR_TILES          tiles delivered by the engine (last output vector taken)
+10     GATED             cycles in which the clock of the QR engine and its rotation replay is
+                         gated off (enable of the engine's clock gate low)
 =====  ================  ===========================================================================
 
 Counters 5 to 8 come from the rotation replay's handshakes (:doc:`units/vtm_dbg`). The replay
 accepts every direction record in the cycle it is offered (each record has an entry of its
 own), so QR_BLK_DIR stays 0 in this design.
 
-Counters of lane l, index 48 + 8 * l + n (l = 0 .. NUM_LANES-1; n = 7 not mapped):
+Counters of lane l, index 48 + 8 * l + n (l = 0 .. NUM_LANES-1):
 
 =====  ================  ===========================================================================
 n      Name              Counts
@@ -370,6 +452,21 @@ n      Name              Counts
                          a minimum-PED table entry)
 6      RELAXED           sum of ``relaxed_fills`` of the delivered vectors (entries filled by
                          the relaxed rule)
+7      GATED             cycles in which the lane's clock is gated off (enable of the lane's clock
+                         gate low)
+=====  ================  ===========================================================================
+
+The GATED counters of engines and lanes count the cycles whose rising clock edge the unit's
+clock gate suppresses. They stay 0 while CTRL.CG_DIS is 1 or ``test_mode_i`` is 1.
+
+Counters of ring r, index 80 + r (r = 0 .. NUM_RINGS-1; indices 80 + NUM_RINGS .. 87 not mapped):
+
+=====  ================  ===========================================================================
+Index  Name              Counts
+=====  ================  ===========================================================================
+80+r   THROTTLED         cycles in which ring r is throttled: its BW_RATE.EN is 1 and it has a tile
+                         offered to the dispatcher or a descriptor read to request, and its token
+                         level is below the cost of that item (of either, when it has both)
 =====  ================  ===========================================================================
 
 Trace
@@ -405,8 +502,11 @@ TRACE_CTRL (0x800, RW and W1P)
    emptied; reads 0. [31:3] reserved. The RAM contents are not cleared.
 
 TRACE_FILTER (0x804, RW, reset 0x00FF_01FF)
-   [15:0] KINDS: bit k = 1 records events of kind k (kinds 0 - 8, below; bits 15:9 are stored
-   and have no effect). [23:16] RINGS: bit r = 1 records events of ring r. [31:24] reserved. An
+   [15:0] KINDS: bit k = 1 records events of kind k (kinds 0 - 9, below; bits 15:10 are stored
+   and have no effect). The reset value records kinds 0 - 8 and not THROTTLE (kind 9): a
+   regulated ring enters and leaves the throttled state about once per item, so with the bit
+   set at reset its events would fill the trace and crowd out the job events; software that
+   studies the regulation sets bit 9. [23:16] RINGS: bit r = 1 records events of ring r. [31:24] reserved. An
    event is recorded when both its kind bit and its ring bit are 1. The filter applies when the
    event happens; it never removes an entry.
 
@@ -440,7 +540,7 @@ TRACE_DATA0 (0x820, RO)
 TRACE_DATA1 (0x824, RO)
    [3:0] KIND (below); [6:4] RING; [7] ENGINE (QR engine of kinds TILE, QR_DONE and
    REP_DONE, else 0); [15:8] reserved (0); [31:16] TAG: bits 15:0 of the job's descriptor word
-   JOB_TAG (0 for kinds ABORT and STATE). For DESC and for the ERROR of a failed descriptor
+   JOB_TAG (0 for kinds ABORT, STATE and THROTTLE). For DESC and for the ERROR of a failed descriptor
    the TAG is the JOB_TAG word as the descriptor read returned it (after ST_DESC_ERR, whatever
    the failing read returned for that word).
 
@@ -467,6 +567,9 @@ Kind  Name        Event                                           Argument
 7     ABORT       a ring abort was accepted (the ring entered     0
                   ABORTING)
 8     STATE       a ring's STATE changed                          [2:0] new state, [6:4] old
+9     THROTTLE    a ring entered or left the throttled state      [0]: 1 entered, 0 left
+                  (its THROTTLED counter's condition became 1
+                  or 0)
 ====  ==========  ==============================================  ==============================
 
 The job events DONE and ERROR come from the completion of a job in ring order (CONS advances):
@@ -479,7 +582,7 @@ event.
 Events that happen in one cycle. The events fall into classes, each with one queue register:
 DESC, START, END (DONE and ERROR of a job that completed), ABORT (ABORT, and ERROR of a
 descriptor that failed: the two never fall in one cycle of one ring), TILE, QR_DONE of each
-engine, REP_DONE of each engine, and STATE. A round-robin arbiter writes one queued event per
+engine, REP_DONE of each engine, STATE and THROTTLE. A round-robin arbiter writes one queued event per
 cycle into the RAM, so a queue register waits at most one cycle per class. An event whose class
 register is still full, or a second event of the same class in the same cycle (for example two
 rings changing state together: the lowest ring is queued), is dropped and counted in
@@ -574,6 +677,12 @@ Ring set-up (ring r configurable)
    2. Write BASE_LO (base bits 31:6), BASE_HI (base bits 39:32), SIZE. PROD and CONS are now 0.
    3. Read DONE_COUNT: the reference from which completed jobs are counted.
    4. Write CTRL with WEIGHT and ENABLE = 1. The ring is RUNNING and empty.
+
+Bandwidth regulation of ring r (any ring state)
+   1. Write BW_BURST with the cap in beats (64 .. 65535).
+   2. Write BW_RATE with EN = 1 and RATE = the ring's share of the bus times 65536 (for example
+      655 for 1 %, 6554 for 10 %). The bucket starts full.
+   3. To end the regulation write BW_RATE with EN = 0 (the bucket fills at once).
 
 Job submission
    1. Read CONS and check that the ring is not full: PROD + 1 (wrapped at SIZE) differs from

@@ -364,9 +364,13 @@ int vtm_cnt_built(const vtm_dev_t *dev, unsigned idx) {
     off = idx - VTM_CNT_ENGINE_BASE;
     return off / VTM_CNT_ENGINE_STRIDE < dev->num_qr && off % VTM_CNT_ENGINE_STRIDE < VTM_CNT_E_NUM;
   }
-  if (idx < VTM_CNT_NUM) {
+  if (idx < VTM_CNT_RING_BASE) {
     off = idx - VTM_CNT_LANE_BASE;
     return off / VTM_CNT_LANE_STRIDE < dev->num_lanes && off % VTM_CNT_LANE_STRIDE < VTM_CNT_L_NUM;
+  }
+  if (idx < VTM_CNT_NUM) {
+    off = idx - VTM_CNT_RING_BASE;
+    return off / VTM_CNT_RING_STRIDE < dev->num_rings && off % VTM_CNT_RING_STRIDE < VTM_CNT_R_NUM;
   }
   return 0;
 }

@@ -53,7 +53,10 @@
 #define VTM_CONFIG2_REORDER_MSB    7
 
 /* CTRL fields */
-#define VTM_CTRL_LLR_INV           (1u << 0)
+#define VTM_REG_CTRL_LLR_INV_BIT   0u
+#define VTM_REG_CTRL_CG_DIS_BIT    1u /* 1: coarse clock gating off */
+#define VTM_CTRL_LLR_INV           (1u << VTM_REG_CTRL_LLR_INV_BIT)
+#define VTM_CTRL_CG_DIS            (1u << VTM_REG_CTRL_CG_DIS_BIT)
 
 /* AXI_ATTR fields */
 #define VTM_AXI_ATTR_ARCACHE_LSB   0
@@ -89,6 +92,9 @@
 #define VTM_RR_ERR_ADDR_LO  0x20u /* RO */
 #define VTM_RR_ERR_ADDR_HI  0x24u /* RO */
 #define VTM_RR_DONE_COUNT   0x28u /* RO */
+#define VTM_RR_BW_RATE      0x2Cu /* RW: [16:0] rate Q1.16 beats per cycle, [31] enable */
+#define VTM_RR_BW_BURST     0x30u /* RW: [15:0] bucket cap in beats, BW_BURST_MIN..65535 */
+#define VTM_RR_BW_LEVEL     0x34u /* RO: token level, Q16.16 beats */
 
 #define VTM_RING_BASE_LO_MASK      0xFFFFFFC0u
 #define VTM_RING_BASE_HI_MASK      0x000000FFu
@@ -105,6 +111,18 @@
 #define VTM_RCTRL_WEIGHT_LSB       8
 #define VTM_RCTRL_WEIGHT_MSB       11
 
+/* Bandwidth regulation: BW_RATE, BW_BURST, BW_LEVEL */
+#define VTM_RR_BW_RATE_EN_BIT      31u
+#define VTM_BW_RATE_EN             (1u << VTM_RR_BW_RATE_EN_BIT)
+#define VTM_BW_FRAC_W              16u /* fraction bits of RATE and LEVEL */
+#define VTM_BW_RATE_W              17u
+#define VTM_BW_BURST_W             16u
+#define VTM_BW_LEVEL_W             32u
+#define VTM_BW_RATE_MAX            0x10000u /* 1.0 beat per cycle */
+#define VTM_BW_BURST_MIN           64u
+#define VTM_BW_BURST_RESET         64u
+#define VTM_BW_COST_W              7u
+
 /* Ring states (STATE [2:0]) */
 #define VTM_RING_IDLE              0u
 #define VTM_RING_RUNNING           1u
@@ -118,12 +136,12 @@
 #define VTM_REG_CNT_CTRL             0x400u /* [0] run, [1] clear (W1P) */
 #define VTM_REG_CNT_OVF0             0x410u /* overflow flags 0..31, W1C */
 #define VTM_REG_CNT_OVF1             0x414u /* overflow flags 32..63, W1C */
-#define VTM_REG_CNT_OVF2             0x418u /* overflow flags 64..79, W1C */
+#define VTM_REG_CNT_OVF2             0x418u /* overflow flags 64..87, W1C */
 #define VTM_REG_CNT0                 0x500u /* counter 0; counters are RW (preload) */
 #define VTM_CNT_CTRL_RUN_BIT         0u
 #define VTM_CNT_CTRL_CLEAR_BIT       1u
 #define VTM_CNT_WIDTH                32u
-#define VTM_CNT_NUM                  80u /* counter indices 0 .. CNT_NUM-1 */
+#define VTM_CNT_NUM                  88u /* counter indices 0 .. CNT_NUM-1 */
 #define VTM_CNT_OVF_REGS             3u
 /* Global counter indices */
 #define VTM_CNT_CYCLES               0u /* cycles while running */
@@ -154,7 +172,8 @@
 #define VTM_CNT_E_REP_STARVED        7u /* replay ready, no y vector offered */
 #define VTM_CNT_E_REP_BLOCKED        8u /* replay output valid, distributor not ready */
 #define VTM_CNT_E_QR_TILES           9u /* tiles the engine delivered */
-#define VTM_CNT_E_NUM                10u
+#define VTM_CNT_E_GATED              10u /* engine and replay clock gated off */
+#define VTM_CNT_E_NUM                11u
 #define VTM_CNT_LANE_BASE            48u
 #define VTM_CNT_LANE_STRIDE          8u
 #define VTM_CNT_L_BUSY               0u /* the lane holds a vector */
@@ -164,7 +183,12 @@
 #define VTM_CNT_L_VECTORS            4u /* vectors delivered */
 #define VTM_CNT_L_DP_USED            5u /* sum of vtm_lane_out_t.dp_used */
 #define VTM_CNT_L_RELAXED            6u /* sum of vtm_lane_out_t.relaxed_fills */
-#define VTM_CNT_L_NUM                7u
+#define VTM_CNT_L_GATED              7u /* lane clock gated off */
+#define VTM_CNT_L_NUM                8u
+#define VTM_CNT_RING_BASE            80u
+#define VTM_CNT_RING_STRIDE          1u
+#define VTM_CNT_R_THROTTLED          0u /* ring has work and too few tokens */
+#define VTM_CNT_R_NUM                1u
 
 /* ---- Trace (window 0x800 - 0xBFF) ------------------------------------------------------------ */
 #define VTM_REG_TRACE_CTRL           0x800u /* [0] enable [1] wrap [2] clear */
@@ -201,6 +225,8 @@
 #define VTM_TRC_KIND_ERROR           6u
 #define VTM_TRC_KIND_ABORT           7u
 #define VTM_TRC_KIND_STATE           8u
+#define VTM_TRC_KIND_THROTTLE        9u /* argument [0]: 1 entered, 0 left */
+#define VTM_TRC_ARG_THR_IN_BIT       0u
 
 /* ---- Capture (window 0xC00 - 0xFFF) ---------------------------------------------------------- */
 #define VTM_REG_CAP_CTRL             0xC00u /* [0] arm (W1P), [1] disarm (W1P) */
@@ -231,6 +257,8 @@
   (VTM_CNT_ENGINE_BASE + VTM_CNT_ENGINE_STRIDE * (uint32_t)(e) + (off))
 #define VTM_CNT_LANE(l, off) \
   (VTM_CNT_LANE_BASE + VTM_CNT_LANE_STRIDE * (uint32_t)(l) + (off))
+#define VTM_CNT_RING(r, off) \
+  (VTM_CNT_RING_BASE + VTM_CNT_RING_STRIDE * (uint32_t)(r) + (off))
 #define VTM_CNT_OVF_REG(i)          (VTM_REG_CNT_OVF0 + 4u * ((uint32_t)(i) / 32u))
 #define VTM_CNT_OVF_BIT(i)          (1u << ((uint32_t)(i) % 32u))
 #define VTM_CAP_R_REG(i, j)         (VTM_REG_CAP_R0 + 16u * (uint32_t)(i) + 4u * (uint32_t)(j))

@@ -270,7 +270,8 @@ module vtm_dbg
 
   vtm_dbg_cnt #(
       .NUM_QR   (NUM_QR),
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_RINGS(NUM_RINGS)
   ) u_cnt (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -15,7 +15,8 @@ module vtm_dbg_cnt
   import vtm_dbg_pkg::*;
 #(
     parameter int unsigned NUM_QR    = 2,
-    parameter int unsigned NUM_LANES = 4
+    parameter int unsigned NUM_LANES = 4,
+    parameter int unsigned NUM_RINGS = 8
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -38,6 +39,9 @@ module vtm_dbg_cnt
   if (NUM_LANES < 1 || NUM_LANES > LANES_LIMIT) begin : gen_lanes_check
     $error("vtm_dbg_cnt: NUM_LANES must be 1..LANES_LIMIT");
   end
+  if (NUM_RINGS < 1 || NUM_RINGS > RINGS_LIMIT) begin : gen_rings_check
+    $error("vtm_dbg_cnt: NUM_RINGS must be 1..RINGS_LIMIT");
+  end
   if (CNT_NUM > 32 * CNT_OVF_REGS) begin : gen_ovf_check
     $error("vtm_dbg_cnt: CNT_OVF_REGS registers cannot hold CNT_NUM flags");
   end
@@ -48,7 +52,7 @@ module vtm_dbg_cnt
   function automatic logic [CNT_NUM-1:0] mapped_set();
     logic [CNT_NUM-1:0] m;
     for (int unsigned i = 0; i < CNT_NUM; i++) begin
-      m[i] = vtm_cnt_mapped(i, NUM_QR, NUM_LANES);
+      m[i] = vtm_cnt_mapped(i, NUM_QR, NUM_LANES, NUM_RINGS);
     end
     return m;
   endfunction

@@ -15,10 +15,10 @@ package vtm_dbg_pkg;
   localparam int unsigned TRC_TIME_W = 32;
   localparam int unsigned TRC_KINDS = 16;  // TRACE_FILTER kind bits
 
-  // A counter index is built when it is a global counter other than 15, or an engine or lane
-  // counter of an engine or lane that exists.
+  // A counter index is built when it is a global counter other than 15, or an engine, lane or
+  // ring counter of an engine, lane or ring that exists.
   function automatic logic vtm_cnt_mapped(int unsigned idx, int unsigned num_qr,
-                                          int unsigned num_lanes);
+                                          int unsigned num_lanes, int unsigned num_rings);
     int unsigned off;
     if (idx < CNT_ENGINE_BASE) begin
       return idx <= CNT_JM_DESCS;
@@ -27,9 +27,13 @@ package vtm_dbg_pkg;
       off = idx - CNT_ENGINE_BASE;
       return ((off / CNT_ENGINE_STRIDE) < num_qr) && ((off % CNT_ENGINE_STRIDE) < CNT_E_NUM);
     end
-    if (idx < CNT_NUM) begin
+    if (idx < CNT_RING_BASE) begin
       off = idx - CNT_LANE_BASE;
       return ((off / CNT_LANE_STRIDE) < num_lanes) && ((off % CNT_LANE_STRIDE) < CNT_L_NUM);
+    end
+    if (idx < CNT_NUM) begin
+      off = idx - CNT_RING_BASE;
+      return ((off / CNT_RING_STRIDE) < num_rings) && ((off % CNT_RING_STRIDE) < CNT_R_NUM);
     end
     return 1'b0;
   endfunction
@@ -50,7 +54,9 @@ package vtm_dbg_pkg;
   } vtm_trc_entry_t;
 
   // Event classes: one queue register each. Classes with one source per ring take the lowest
-  // ring of a cycle; the QR_DONE and REP_DONE classes of engine e follow the fixed ones.
+  // ring of a cycle; the QR_DONE and REP_DONE classes of engine e follow the fixed ones, and the
+  // THROTTLE class (one source per ring) comes last, at TRC_CLS_QR0 + 2 * NUM_QR, so that the
+  // arbitration order of the other classes is the same with and without it.
   localparam int unsigned TRC_CLS_DESC = 0;
   localparam int unsigned TRC_CLS_START = 1;
   localparam int unsigned TRC_CLS_END = 2;
@@ -58,6 +64,11 @@ package vtm_dbg_pkg;
   localparam int unsigned TRC_CLS_TILE = 4;
   localparam int unsigned TRC_CLS_STATE = 5;
   localparam int unsigned TRC_CLS_QR0 = 6;  // QR_DONE of engine e: TRC_CLS_QR0 + e
+
+  // Index of the THROTTLE class of a debug unit with num_qr engines.
+  function automatic int unsigned vtm_trc_cls_throttle(int unsigned num_qr);
+    return TRC_CLS_QR0 + 2 * num_qr;
+  endfunction
 
   // Observed handshakes and status of one QR engine's path: tile commands, the tile buffer's
   // QR and replay ports, the QR engine's output and direction records, the replay's output.
@@ -79,6 +90,7 @@ package vtm_dbg_pkg;
     logic rep_dist_valid;   // replay z vector offered to the distributor
     logic rep_dist_ready;
     logic rep_dist_last;    // last vector of a tile
+    logic gated;            // the clock of the QR engine and its replay is off this cycle
   } vtm_dbg_eng_evt_t;
 
   // Observed handshakes and status of one detection lane.
@@ -90,6 +102,7 @@ package vtm_dbg_pkg;
     logic [DP_CNT_W-1:0] relaxed_fills;    // of the offered result
     logic                starved;          // lane_dbg_starved_o
     logic                dp_hold;          // lane_dbg_dp_hold_o
+    logic                gated;            // the lane's clock is off this cycle
   } vtm_dbg_lane_evt_t;
 
   // Everything the counters count, and the handshakes the trace and the capture share with
@@ -111,6 +124,7 @@ package vtm_dbg_pkg;
     logic                                dist_no_slot;    // dist_dbg_no_slot_o
     vtm_dbg_eng_evt_t [QR_LIMIT-1:0]     eng;
     vtm_dbg_lane_evt_t [LANES_LIMIT-1:0] lane;
+    logic [RINGS_LIMIT-1:0]              throttled;       // ring r has work, too few tokens
   } vtm_dbg_evt_t;
 
 endpackage

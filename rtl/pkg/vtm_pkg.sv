@@ -165,7 +165,7 @@ package vtm_pkg;
   localparam logic [APB_AW-1:0] REG_VERSION = 12'h004;
   localparam logic [APB_AW-1:0] REG_CONFIG = 12'h008;  // shipped configuration, read-only
   localparam logic [APB_AW-1:0] REG_CONFIG2 = 12'h00C;
-  localparam logic [APB_AW-1:0] REG_CTRL = 12'h010;  // [0] LLR sign invert
+  localparam logic [APB_AW-1:0] REG_CTRL = 12'h010;  // [0] LLR sign invert, [1] gating off
   localparam logic [APB_AW-1:0] REG_AXI_ATTR = 12'h014;  // ARCACHE, ARPROT, AWCACHE, AWPROT
   localparam logic [APB_AW-1:0] REG_IRQ_STATUS = 12'h020;  // write 1 to clear
   localparam logic [APB_AW-1:0] REG_IRQ_ENABLE = 12'h024;
@@ -187,6 +187,32 @@ package vtm_pkg;
   localparam logic [APB_AW-1:0] RR_ERR_ADDR_LO = 12'h20;
   localparam logic [APB_AW-1:0] RR_ERR_ADDR_HI = 12'h24;
   localparam logic [APB_AW-1:0] RR_DONE_COUNT = 12'h28;  // completed jobs, wraps
+  localparam logic [APB_AW-1:0] RR_BW_RATE = 12'h2C;  // [16:0] rate, [31] regulation enable
+  localparam logic [APB_AW-1:0] RR_BW_BURST = 12'h30;  // [15:0] bucket cap in beats
+  localparam logic [APB_AW-1:0] RR_BW_LEVEL = 12'h34;  // token level, read-only
+
+  // Global CTRL register fields.
+  localparam int unsigned REG_CTRL_LLR_INV_BIT = 0;  // invert the LLR sign of jobs started
+  localparam int unsigned REG_CTRL_CG_DIS_BIT = 1;  // 1: coarse clock gating off (clocks run)
+
+  // Per-ring bandwidth regulation (specification, chapter "Registers", ring registers BW_RATE,
+  // BW_BURST and BW_LEVEL). A token bucket per ring counts AXI data beats: it gains RATE / 2^16
+  // beats per core cycle up to BURST beats, and a fetch or tile is charged its beats when it is
+  // dispatched. RATE is unsigned Q1.16 beats per cycle, 0 .. BW_RATE_MAX (one beat per cycle);
+  // a step of 2^-16 is 0.0015 % of the bus. The level is unsigned Q16.16 beats.
+  localparam int unsigned RR_BW_RATE_EN_BIT = 31;
+  localparam int unsigned BW_FRAC_W = 16;
+  localparam int unsigned BW_RATE_W = 17;  // BW_RATE [16:0]
+  localparam int unsigned BW_BURST_W = 16;  // BW_BURST [15:0]
+  localparam int unsigned BW_LEVEL_W = 32;  // BW_LEVEL [31:0]: BW_BURST_W + BW_FRAC_W bits
+  localparam int unsigned BW_RATE_MAX = 'h10000;  // 1.0 beat per cycle
+  // Smallest BURST a write may set: above the cost of the largest item of either
+  // configuration (a 64-bit bus tile: 9 H, 12 y, 17 LLR and 1 status beat), so that a full
+  // bucket always pays for the next item.
+  localparam int unsigned BW_BURST_MIN = 64;
+  localparam int unsigned BW_BURST_RESET = 64;
+  localparam int unsigned BW_COST_W = 7;  // cost of one item in beats, 0 .. 127
+
   localparam logic [APB_AW-1:0] REG_CNT_BASE = 12'h400;  // performance counter window
   localparam logic [APB_AW-1:0] REG_TRACE_BASE = 12'h800;  // trace window
   localparam logic [APB_AW-1:0] REG_CAP_BASE = 12'hC00;  // capture window
@@ -197,12 +223,12 @@ package vtm_pkg;
   localparam logic [APB_AW-1:0] REG_CNT_CTRL = 12'h400;  // [0] run, [1] clear (W1P)
   localparam logic [APB_AW-1:0] REG_CNT_OVF0 = 12'h410;  // overflow flags 0..31, W1C
   localparam logic [APB_AW-1:0] REG_CNT_OVF1 = 12'h414;  // overflow flags 32..63, W1C
-  localparam logic [APB_AW-1:0] REG_CNT_OVF2 = 12'h418;  // overflow flags 64..79, W1C
+  localparam logic [APB_AW-1:0] REG_CNT_OVF2 = 12'h418;  // overflow flags 64..87, W1C
   localparam logic [APB_AW-1:0] REG_CNT0 = 12'h500;  // counter 0; counters are RW (preload)
   localparam int unsigned CNT_CTRL_RUN_BIT = 0;
   localparam int unsigned CNT_CTRL_CLEAR_BIT = 1;
   localparam int unsigned CNT_WIDTH = 32;
-  localparam int unsigned CNT_NUM = 80;  // counter indices 0 .. CNT_NUM-1
+  localparam int unsigned CNT_NUM = 88;  // counter indices 0 .. CNT_NUM-1
   localparam int unsigned CNT_OVF_REGS = 3;
   // Global counters.
   localparam int unsigned CNT_CYCLES = 0;  // cycles while running
@@ -235,7 +261,8 @@ package vtm_pkg;
   localparam int unsigned CNT_E_REP_STARVED = 7;  // replay ready, no y vector offered
   localparam int unsigned CNT_E_REP_BLOCKED = 8;  // replay output valid, distributor not ready
   localparam int unsigned CNT_E_QR_TILES = 9;  // tiles the engine delivered
-  localparam int unsigned CNT_E_NUM = 10;
+  localparam int unsigned CNT_E_GATED = 10;  // the clock of engine and replay is gated off
+  localparam int unsigned CNT_E_NUM = 11;
   // Counters of lane l: CNT_LANE_BASE + CNT_LANE_STRIDE * l + offset.
   localparam int unsigned CNT_LANE_BASE = 48;
   localparam int unsigned CNT_LANE_STRIDE = 8;
@@ -246,7 +273,13 @@ package vtm_pkg;
   localparam int unsigned CNT_L_VECTORS = 4;  // vectors delivered
   localparam int unsigned CNT_L_DP_USED = 5;  // sum of vtm_lane_out_t.dp_used
   localparam int unsigned CNT_L_RELAXED = 6;  // sum of vtm_lane_out_t.relaxed_fills
-  localparam int unsigned CNT_L_NUM = 7;
+  localparam int unsigned CNT_L_GATED = 7;  // the lane's clock is gated off
+  localparam int unsigned CNT_L_NUM = 8;
+  // Counters of ring r: CNT_RING_BASE + CNT_RING_STRIDE * r + offset.
+  localparam int unsigned CNT_RING_BASE = 80;
+  localparam int unsigned CNT_RING_STRIDE = 1;
+  localparam int unsigned CNT_R_THROTTLED = 0;  // the ring has work and too few tokens for it
+  localparam int unsigned CNT_R_NUM = 1;
 
   // Trace window (specification, chapter "Registers", section "Trace").
   localparam logic [APB_AW-1:0] REG_TRACE_CTRL = 12'h800;  // [0] enable [1] wrap [2] clear
@@ -264,6 +297,9 @@ package vtm_pkg;
   localparam int unsigned TRC_CTRL_CLEAR_BIT = 2;
   localparam int unsigned TRC_FILTER_KIND_LSB = 0;
   localparam int unsigned TRC_FILTER_RING_LSB = 16;
+  // Reset filter: kinds 0 .. 8 and every ring. THROTTLE (kind 9) is off at reset: a regulated
+  // ring enters and leaves the throttled state about once per item, which would fill the trace
+  // with its events; software that studies the regulation sets bit 9.
   localparam logic [31:0] TRC_FILTER_RESET = 32'h00FF_01FF;
   localparam int unsigned TRC_STATUS_FULL_BIT = 0;
   localparam int unsigned TRC_STATUS_WRAPPED_BIT = 1;
@@ -284,8 +320,11 @@ package vtm_pkg;
     TRC_KIND_DONE     = 4'd5,  // job completed with ST_OK; argument: status
     TRC_KIND_ERROR    = 4'd6,  // job completed with an error, or descriptor error; argument: status
     TRC_KIND_ABORT    = 4'd7,  // ring abort accepted; argument 0
-    TRC_KIND_STATE    = 4'd8   // ring state change; argument [2:0] new, [6:4] old state
+    TRC_KIND_STATE    = 4'd8,  // ring state change; argument [2:0] new, [6:4] old state
+    TRC_KIND_THROTTLE = 4'd9   // ring entered or left the throttled state; argument [0]:
+                               // 1 entered, 0 left
   } vtm_trc_kind_e;
+  localparam int unsigned TRC_ARG_THR_IN_BIT = 0;  // THROTTLE argument: 1 entered, 0 left
 
   // Capture window (specification, chapter "Registers", section "Capture").
   localparam logic [APB_AW-1:0] REG_CAP_CTRL = 12'hC00;  // [0] arm (W1P), [1] disarm (W1P)

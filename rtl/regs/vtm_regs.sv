@@ -6,8 +6,9 @@
 //   answered by the debug unit, which sees the same request. Reads of an unmapped offset and
 //   writes to read-only registers answer slverr with read data 0. Writes that the ring's state
 //   does not allow are refused with slverr: BASE_LO, BASE_HI and SIZE while the ring is active,
-//   SIZE below 2, PROD not below SIZE, CTRL with enable = 1 while SIZE is below 2. Byte strobes:
-//   unstrobed bytes keep RW fields and write 0 into W1C and W1P fields.
+//   SIZE below 2, PROD not below SIZE, CTRL with enable = 1 while SIZE is below 2, BW_RATE above
+//   one beat per cycle, BW_BURST below BW_BURST_MIN. Byte strobes: unstrobed bytes keep RW
+//   fields and write 0 into W1C and W1P fields.
 // Latency: one request per cycle, answered in the next cycle; register writes and the ring
 //   control pulses take effect one cycle after the request; interrupt outputs are registered
 //   (one cycle after the status or enable changes).
@@ -89,6 +90,9 @@ module vtm_regs
   localparam int RingIdxW = (NUM_RINGS > 1) ? $clog2(NUM_RINGS) : 1;
   localparam logic [RingSelW-1:0] RingCount = RingSelW'(NUM_RINGS);
   localparam logic [RING_IDX_W-1:0] SizeMin = 2;
+  localparam logic [BW_RATE_W-1:0] BwRateMax = BW_RATE_W'(BW_RATE_MAX);
+  localparam logic [BW_BURST_W-1:0] BwBurstMin = BW_BURST_W'(BW_BURST_MIN);
+  localparam logic [BW_BURST_W-1:0] BwBurstReset = BW_BURST_W'(BW_BURST_RESET);
 
   localparam logic [31:0] ConfigValue = {
     8'($clog2(TRACE_DEPTH)),
@@ -237,10 +241,10 @@ module vtm_regs
     ring_map   = 1'b1;
     ring_ro    = 1'b0;
     case (ring_reg)
-      RR_BASE_LO: ring_rdata = {sel_cfg.base[31:RING_BASE_LSB], {RING_BASE_LSB{1'b0}}};
-      RR_BASE_HI: ring_rdata = 32'(sel_cfg.base[AXI_AW-1:32]);
-      RR_SIZE:    ring_rdata = 32'(sel_cfg.size);
-      RR_PROD:    ring_rdata = 32'(sel_cfg.prod);
+      RR_BASE_LO:  ring_rdata = {sel_cfg.base[31:RING_BASE_LSB], {RING_BASE_LSB{1'b0}}};
+      RR_BASE_HI:  ring_rdata = 32'(sel_cfg.base[AXI_AW-1:32]);
+      RR_SIZE:     ring_rdata = 32'(sel_cfg.size);
+      RR_PROD:     ring_rdata = 32'(sel_cfg.prod);
       RR_CONS: begin
         ring_rdata = 32'(sel_stat.cons);
         ring_ro    = 1'b1;
@@ -271,7 +275,16 @@ module vtm_regs
         ring_rdata = sel_stat.done_count;
         ring_ro    = 1'b1;
       end
-      default:    ring_map = 1'b0;
+      RR_BW_RATE: begin
+        ring_rdata                    = 32'(sel_cfg.bw_rate);
+        ring_rdata[RR_BW_RATE_EN_BIT] = sel_cfg.bw_en;
+      end
+      RR_BW_BURST: ring_rdata = 32'(sel_cfg.bw_burst);
+      RR_BW_LEVEL: begin
+        ring_rdata = sel_stat.bw_level;
+        ring_ro    = 1'b1;
+      end
+      default:     ring_map = 1'b0;
     endcase
   end
 
@@ -284,6 +297,8 @@ module vtm_regs
       RR_SIZE:    ring_refuse = ~sel_config_open || (wdata_idx < SizeMin);
       RR_PROD:    ring_refuse = (wdata_idx >= sel_cfg.size);
       RR_CTRL:    ring_refuse = wdata[RingCtrlEnable] && (sel_cfg.size < SizeMin);
+      RR_BW_RATE: ring_refuse = (wdata[BW_RATE_W-1:0] > BwRateMax);
+      RR_BW_BURST: ring_refuse = (wdata[BW_BURST_W-1:0] < BwBurstMin);
       default:    ring_refuse = 1'b0;
     endcase
   end
@@ -363,8 +378,8 @@ module vtm_regs
     for (int unsigned r = 0; r < NUM_RINGS; r++) begin
       if (req_wr && ring_hit && (ring_idx == RingIdxW'(r)) && !ring_refuse) begin
         case (ring_reg)
-          RR_BASE_LO: ring_cfg_d[r].base[31:RING_BASE_LSB] = wdata[31:RING_BASE_LSB];
-          RR_BASE_HI: ring_cfg_d[r].base[AXI_AW-1:32] = wdata[AXI_AW-33:0];
+          RR_BASE_LO:  ring_cfg_d[r].base[31:RING_BASE_LSB] = wdata[31:RING_BASE_LSB];
+          RR_BASE_HI:  ring_cfg_d[r].base[AXI_AW-1:32] = wdata[AXI_AW-33:0];
           // A write with PSTRB = 0 changes nothing (register map, general rules), so it does
           // not clear PROD and the consumer index either.
           RR_SIZE: begin
@@ -374,7 +389,12 @@ module vtm_regs
               ring_cmd_d[r].idx_clr = 1'b1;
             end
           end
-          RR_PROD:    ring_cfg_d[r].prod = wdata_idx;
+          RR_PROD:     ring_cfg_d[r].prod = wdata_idx;
+          RR_BW_RATE: begin
+            ring_cfg_d[r].bw_en   = wdata[RR_BW_RATE_EN_BIT];
+            ring_cfg_d[r].bw_rate = wdata[BW_RATE_W-1:0];
+          end
+          RR_BW_BURST: ring_cfg_d[r].bw_burst = wdata[BW_BURST_W-1:0];
           RR_CTRL: begin
             ring_enable_d[r]          = wdata[RingCtrlEnable];
             ring_cfg_d[r].single_step = wdata[RingCtrlStep];
@@ -386,7 +406,7 @@ module vtm_regs
             ring_cmd_d[r].abort_req   = wdata[RingCtrlAbort];
             ring_cmd_d[r].step_req    = wdata[RingCtrlStepPulse];
           end
-          default:    ;
+          default:     ;
         endcase
       end
     end
@@ -397,7 +417,10 @@ module vtm_regs
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ring_cfg_q    <= '0;
+      for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+        ring_cfg_q[r]          <= '0;
+        ring_cfg_q[r].bw_burst <= BwBurstReset;
+      end
       ring_enable_q <= '0;
       ring_cmd_q    <= '0;
       ring_done_q   <= '0;

@@ -48,6 +48,9 @@ package vtm_regs_pkg;
     logic [RING_IDX_W-1:0]         prod;         // producer index, 0..size-1
     logic                          single_step;  // CTRL[3]
     logic [WEIGHT_W-1:0]           weight;       // tiles per round-robin turn, 0 counts as 1
+    logic                          bw_en;        // BW_RATE[31]: bandwidth regulation on
+    logic [BW_RATE_W-1:0]          bw_rate;      // BW_RATE[16:0]: Q1.16 beats per cycle
+    logic [BW_BURST_W-1:0]         bw_burst;     // BW_BURST[15:0]: bucket cap in beats
   } vtm_ring_cfg_t;
 
   // Ring control pulses, one cycle each, from a write of the ring's CTRL register.
@@ -67,6 +70,7 @@ package vtm_regs_pkg;
     vtm_status_e           err_code;    // status code of the last halt
     logic [AXI_AW-1:0]     err_addr;    // failing address of the last halt
     logic [31:0]           done_count;  // jobs completed, any status, wraps
+    logic [BW_LEVEL_W-1:0] bw_level;    // token level, Q16.16 beats (BW_LEVEL)
   } vtm_ring_stat_t;
 
   // Ring interrupt events, one cycle each.

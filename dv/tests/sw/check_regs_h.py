@@ -3,7 +3,8 @@
 
 Reads the register offsets, ring register offsets, descriptor word offsets, status codes, ring
 states, constellations, interrupt bits, identification values and release limits from the
-package, the debug windows' offsets, bit positions, counter indices and trace event kinds,
+package, the bandwidth regulation fields, the debug windows' offsets, bit positions, counter
+indices and trace event kinds,
 compiles a small C program that prints the header's macros of the same meaning, and
 compares the two. A missing macro, a package line that does not parse or a different value
 fails. Prints one line per mismatch and "regs header check: N values match" on success.
@@ -41,7 +42,7 @@ def package_values(path):
             want[name if name.startswith("VTM_") else "VTM_" + name] = sv_int(val)
         elif name in ("NT_MAX", "NR_MAX", "G_MAX", "Y_PER_TILE", "K_LIMIT", "DESC_BYTES"):
             want["VTM_" + name] = sv_int(val)
-        elif name.startswith(("CNT_", "TRC_", "CAP_")):
+        elif name.startswith(("CNT_", "TRC_", "CAP_", "BW_")):
             want["VTM_" + name] = sv_int(val)
         elif name.startswith("IRQ_") and name != "IRQ_NUM":
             want["VTM_" + name] = 1 << sv_int(val)

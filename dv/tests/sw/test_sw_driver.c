@@ -351,8 +351,17 @@ static void test_debug(int cfg) {
   from = fk.nlog;
   CHECK(vtm_cnt_read(&dev, 60, &vals[0]) == (cfg ? VTM_E_ARG : VTM_OK), "lane 1 counter");
   CHECK(vtm_cnt_read(&dev, 15, &vals[0]) == VTM_E_ARG, "index 15 is not a counter");
-  CHECK(vtm_cnt_read(&dev, 16 + 10, &vals[0]) == VTM_E_ARG, "engine offset 10 is not a counter");
+  CHECK(vtm_cnt_read(&dev, 16 + 11, &vals[0]) == VTM_E_ARG, "engine offset 11 is not a counter");
+  CHECK(vtm_cnt_read(&dev, 88, &vals[0]) == VTM_E_ARG, "index 88 is not a counter");
   CHECK(fk.nlog == from + (cfg ? 0u : 1u), "no access for a counter that is not built");
+  /* Gated-cycle counters (engine offset 10, lane offset 7) and the throttled counter of ring r
+   * (80 + r): ring 2 exists only in the macro-cell configuration. */
+  from = fk.nlog;
+  CHECK(vtm_cnt_read(&dev, 16 + 10, &vals[0]) == VTM_OK, "engine 0 gated counter");
+  CHECK(vtm_cnt_read(&dev, 48 + 7, &vals[0]) == VTM_OK, "lane 0 gated counter");
+  CHECK(vtm_cnt_read(&dev, 80 + 1, &vals[0]) == VTM_OK, "ring 1 throttled counter");
+  CHECK(vtm_cnt_read(&dev, 80 + 2, &vals[0]) == (cfg ? VTM_E_ARG : VTM_OK), "ring 2 counter");
+  CHECK(fk.nlog == from + (cfg ? 3u : 4u), "one access per built counter");
   {
     const exp_t e[] = {{'W', 0x4FC + 4, 0xFFFFFFF0u}, {'W', 0x400, 3}};
     from = fk.nlog;

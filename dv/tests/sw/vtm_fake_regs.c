@@ -233,11 +233,13 @@ enum {
   O_CAP_PARAMS = 0xC14, O_CAP_COUNTS = 0xC18, O_CAP_SEQ = 0xC1C
 };
 
-/* Counter index built: 0..14, engine e < num_qr at 16 + 16e + 0..9, lane l at 48 + 8l + 0..6. */
+/* Counter index built: 0..14, engine e < num_qr at 16 + 16e + 0..10, lane l at 48 + 8l + 0..7,
+ * ring r < num_rings at 80 + r. */
 static int cnt_mapped(const fake_t *f, uint32_t i) {
   if (i < 16) return i <= 14;
-  if (i < 48) return (i - 16) / 16 < f->num_qr && (i - 16) % 16 < 10;
-  if (i < 80) return (i - 48) / 8 < f->num_lanes && (i - 48) % 8 < 7;
+  if (i < 48) return (i - 16) / 16 < f->num_qr && (i - 16) % 16 < 11;
+  if (i < 80) return (i - 48) / 8 < f->num_lanes;
+  if (i < 88) return i - 80 < f->num_rings;
   return 0;
 }
 
@@ -246,7 +248,7 @@ static int dbg_read(fake_t *f, uint32_t off, uint32_t *v, int *err) {
   if (off < 0x400) return 0;
   *v = 0;
   *err = 0;
-  if (off >= O_CNT0 && off < O_CNT0 + 4 * 80 && cnt_mapped(f, (off - O_CNT0) / 4)) {
+  if (off >= O_CNT0 && off < O_CNT0 + 4 * 88 && cnt_mapped(f, (off - O_CNT0) / 4)) {
     *v = f->cnt[(off - O_CNT0) / 4];
   } else if (off == O_CNT_CTRL) {
     *v = f->cnt_run;
@@ -303,7 +305,7 @@ static int dbg_read(fake_t *f, uint32_t off, uint32_t *v, int *err) {
 static int dbg_write(fake_t *f, uint32_t off, uint32_t v, int *err) {
   if (off < 0x400) return 0;
   *err = 0;
-  if (off >= O_CNT0 && off < O_CNT0 + 4 * 80 && cnt_mapped(f, (off - O_CNT0) / 4)) {
+  if (off >= O_CNT0 && off < O_CNT0 + 4 * 88 && cnt_mapped(f, (off - O_CNT0) / 4)) {
     f->cnt[(off - O_CNT0) / 4] = v;
   } else if (off == O_CNT_CTRL) {
     if (v & ~3u) violation(f, "CNT_CTRL reserved bits", off, v);

@@ -46,7 +46,7 @@ typedef struct {
   fake_ring_t ring[FAKE_RINGS];
   /* debug windows: counters, trace, capture (chapter "Registers") */
   unsigned num_qr, num_lanes, trace_depth;
-  uint32_t cnt[80], cnt_run, cnt_ovf[3];
+  uint32_t cnt[88], cnt_run, cnt_ovf[3];
   uint32_t trc_en, trc_wrap, trc_filter, trc_count, trc_wptr, trc_wrapped, trc_dropped, trc_rptr;
   uint32_t trc_ent[2048][3];
   uint32_t cap_ring, cap_tag, cap_vec, cap_status, cap_params, cap_counts, cap_seq;
