@@ -92,7 +92,7 @@ python3 and git; the EDA tools are expected on the machine.
 make lint    # Verilator -Wall and slang on every lint top, Verible format check
 make elab    # Yosys read_slang: no latch, combinational loop, undriven or multiply driven net
 make test    # every self-checking test in TESTS, fixed seeds, one summary line
-make formal  # SymbiYosys proofs of the common cells (FIFO, arbiters, credit counter, crossing)
+make formal  # SymbiYosys proofs of the common cells (FIFO, arbiters, credit counter, crossing); in CI
 make run-<test>   # one test, e.g. make run-tb_qr_perf; doc/testplan.rst lists them
 make netlist-qr   # the six QR engine tests on its Yosys netlist (large build; not in make test)
 make netlist-lane # tb_lane_tc_streams on the lane's Yosys netlist (not in make test)
