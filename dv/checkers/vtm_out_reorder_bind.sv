@@ -16,5 +16,7 @@ bind vtm_out_reorder vtm_out_reorder_chk #(
     .wr_slot         (wr_slot_q),
     .slot_valid      (slot_valid_q),
     .out_push        (rd_inflight_q),
-    .out_in_ready    (out_in_ready)
+    .out_in_ready    (out_in_ready),
+    .head            (head_q),
+    .rd_go           (rd_go)
 );

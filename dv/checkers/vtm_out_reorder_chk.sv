@@ -2,7 +2,8 @@
 // Function: handshake rules on every lane input and on the output; the lane grant is one-hot or
 //   zero; a lane result is written only into a free slot (the distributor reserved it); the
 //   output FIFO never refuses a read-ahead entry; vectors leave in sequence order (the n-th
-//   vector out of reset has seq n, modulo 2^SEQ_W, as the distributor numbers them from 0).
+//   vector out of reset has seq n, modulo 2^SEQ_W, as the distributor numbers them from 0); the
+//   next vector in order is read within WaitMax cycles while the write DMA is ready.
 module vtm_out_reorder_chk
   import vtm_pkg::*;
 #(
@@ -23,8 +24,27 @@ module vtm_out_reorder_chk
     input logic          [$clog2(DEPTH)-1:0] wr_slot,
     input logic          [        DEPTH-1:0] slot_valid,
     input logic                              out_push,
-    input logic                              out_in_ready
+    input logic                              out_in_ready,
+    // Internal: the in-order read (head slot and its read)
+    input logic          [$clog2(DEPTH)-1:0] head,
+    input logic                              rd_go
 );
+
+  // Cycles the head slot may hold a vector unread while the write DMA is ready (the same bound
+  // as p_head_progress of dv/formal/vtm_out_reorder_fv.sv).
+  localparam int unsigned WaitMax = 3;
+
+  logic [2:0] head_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_wait_q <= '0;
+    end else if (slot_valid[head] && !rd_go && rob_wr_ready_i) begin
+      head_wait_q <= head_wait_q + 1'b1;
+    end else begin
+      head_wait_q <= '0;
+    end
+  end
 
   logic [SEQ_W-1:0] out_seq_q;
 
@@ -84,6 +104,10 @@ module vtm_out_reorder_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) rob_wr_valid_o |->
       (rob_wr_vec_o.tag.seq == out_seq_q))
   else $error("%m: vector released out of sequence order");
+
+  a_head_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_wait_q < 3'(WaitMax))
+  else $error("%m: next vector in order not read with the write DMA ready");
 
   a_free_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(rob_dist_free_o))
