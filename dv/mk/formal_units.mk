@@ -5,10 +5,16 @@
 # bound checker in simulation, where the test-bench can observe it (the formal wrappers say
 # which).
 #   make formal-reorder   vtm_out_reorder: in-order retire, data kept, freed slots accepted,
-#                         bounded wait of the next vector, lane grants (two lanes, four slots)
+#                         bounded wait of the next vector, lane grants (two lanes, four slots);
+#                         simulation: vtm_out_reorder_chk
+#   make formal-dist      vtm_rz_dist: no vector to a lane without a credit, lane and reorder
+#                         credits conserved, one lane per cycle (one engine, two lanes of two
+#                         credits, four reorder slots); simulation: vtm_rz_dist_chk's credit
+#                         model and vtm_lane_chk's no-overflow assertion
 
 $(eval $(call common_formal,reorder,vtm_out_reorder.sby,prove cover))
+$(eval $(call common_formal,dist,vtm_rz_dist.sby,prove cover))
 
 .PHONY: formal-units
-formal-units: formal-reorder
+formal-units: formal-reorder formal-dist
 formal: formal-units
