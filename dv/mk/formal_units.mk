@@ -1,0 +1,20 @@
+# Formal proofs of rules local to a unit above the common cells (SymbiYosys, dv/formal), with the
+# common_formal macro of dv/mk/common.mk: each target passes only when every task listed has its
+# PASS marker, under the wall-clock limit of COMMON_FORMAL_LIMIT; an undecided (UNKNOWN) or
+# timed-out proof fails. Each property of a proof is also a concurrent assertion of the unit's
+# bound checker in simulation, where the test-bench can observe it (the formal wrappers say
+# which).
+#   make formal-reorder   vtm_out_reorder: in-order retire, data kept, freed slots accepted,
+#                         bounded wait of the next vector, lane grants (two lanes, four slots);
+#                         simulation: vtm_out_reorder_chk
+#   make formal-dist      vtm_rz_dist: no vector to a lane without a credit, lane and reorder
+#                         credits conserved, one lane per cycle (one engine, two lanes of two
+#                         credits, four reorder slots); simulation: vtm_rz_dist_chk's credit
+#                         model and vtm_lane_chk's no-overflow assertion
+
+$(eval $(call common_formal,reorder,vtm_out_reorder.sby,prove cover))
+$(eval $(call common_formal,dist,vtm_rz_dist.sby,prove cover))
+
+.PHONY: formal-units
+formal-units: formal-reorder formal-dist
+formal: formal-units
