@@ -59,6 +59,15 @@ struct Result {
   bool internal_error;
 };
 
+// The lists of every level that run() passes through, recorded when a Trace is given: K_l in
+// key order (for level 2NT the survivor list), DP_l in key order (levels 2 .. 2NT-1) and the
+// last level's expansion in announcement order. Recording changes nothing that run() computes.
+struct Trace {
+  std::vector<Path> kb[kLevelsMax];
+  std::vector<Path> dp[kLevelsMax];
+  std::vector<Path> expanded;
+};
+
 // Section "Real-valued decomposition and level order".
 int layer_of(const Job& job, int level) { return job.nt - 1 - (level - 1) / 2; }
 bool is_imag(int level) { return (level & 1) != 0; }
@@ -224,8 +233,15 @@ int bit_byte(const Job& job, int level, int t) {
   return i * job.m + j;
 }
 
-bool run(const Job& job, Result* res) {
+bool run(const Job& job, Result* res, Trace* trace = nullptr) {
   const int levels = 2 * job.nt;
+  if (trace != nullptr) {
+    for (int lv = 0; lv < kLevelsMax; ++lv) {
+      trace->kb[lv].clear();
+      trace->dp[lv].clear();
+    }
+    trace->expanded.clear();
+  }
   res->dp_used = 0;
   res->relaxed_fills = 0;
   res->internal_error = false;
@@ -240,10 +256,15 @@ bool run(const Job& job, Result* res) {
   std::vector<Path> chosen;  // chosen-DP list in DP id order
   // Level 1: the root's children in SE order, the first min(K, M).
   if (!expand(job, {root}, 1, job.k, &kbest, nullptr)) return false;
+  if (trace != nullptr) trace->kb[0] = kbest;
   // Levels 2 .. 2NT-1: K-Best and the discarded-path unit.
   for (int level = 2; level <= levels - 1; ++level) {
     std::vector<Path> parents = kbest;
     if (!expand(job, parents, level, job.k, &kbest, &level_dp)) return false;
+    if (trace != nullptr) {
+      trace->kb[level - 1] = kbest;
+      trace->dp[level - 1] = level_dp;
+    }
     // 1. ZF completion of the list.
     for (Path& dp : chosen) {
       if (!zf_complete(job, &dp, level)) return false;
@@ -297,6 +318,10 @@ bool run(const Job& job, Result* res) {
   }
   res->surv.assign(expanded.begin(),
                    expanded.begin() + std::min<size_t>(job.k, expanded.size()));
+  if (trace != nullptr) {
+    trace->kb[last - 1] = res->surv;
+    trace->expanded = expanded;
+  }
   // Step 3: relaxed rule with the chosen DPs in (PED, DP id) order.
   std::vector<int> order(chosen.size());
   for (size_t n = 0; n < chosen.size(); ++n) {
@@ -379,9 +404,18 @@ void write_surv(const Job& job, const Result& res, int* surv, int* counts) {
   }
 }
 
+// Writes paths in the layout of vtm_model_detect_levels: VTM_PATH_WORDS ints per path, the
+// symbol of level l at word l-1 (0 above the path's level and above 2NT), the PED last.
+void write_paths(const std::vector<Path>& paths, int* out) {
+  for (size_t e = 0; e < paths.size(); ++e) {
+    for (int lv = 0; lv < kLevelsMax; ++lv) out[e * kSurvStride + lv] = paths[e].sym[lv];
+    out[e * kSurvStride + kLevelsMax] = static_cast<int>(paths[e].ped);
+  }
+}
+
 // Runs the model; on an internal inconsistency prints it and returns false.
-bool run_checked(const Job& job, Result* res) {
-  if (!run(job, res)) {
+bool run_checked(const Job& job, Result* res, Trace* trace = nullptr) {
+  if (!run(job, res, trace)) {
     std::fprintf(stderr, "vtm_model_det: internal error (SE order not monotone)\n");
     return false;
   }
@@ -443,5 +477,44 @@ extern "C" int vtm_model_detect(int nt, int modu, int k, int scale, int clip, in
     if (llr != nullptr) llr[b] = v;
   }
   write_surv(job, res, surv, counts);
+  return 0;
+}
+
+extern "C" int vtm_model_detect_levels(int nt, int modu, int k, const int* r, const int* z,
+                                       int* kb, int* kb_cnt, int* dp, int* dp_cnt, int* exp,
+                                       int* exp_cnt) {
+  Job job;
+  if (!make_job(nt, modu, k, r, z, &job)) return -1;
+  static thread_local Result res;
+  static thread_local Trace trace;
+  if (!run_checked(job, &res, &trace)) return -2;
+  if (kb != nullptr) {
+    for (int w = 0; w < VTM_LEVELS_KB_WORDS; ++w) kb[w] = 0;
+  }
+  if (dp != nullptr) {
+    for (int w = 0; w < VTM_LEVELS_DP_WORDS; ++w) dp[w] = 0;
+  }
+  if (exp != nullptr) {
+    for (int w = 0; w < VTM_LEVELS_EXP_WORDS; ++w) exp[w] = 0;
+  }
+  for (int lv = 0; lv < kLevelsMax; ++lv) {
+    const std::vector<Path>& kl = trace.kb[lv];
+    const std::vector<Path>& dl = trace.dp[lv];
+    if (kl.size() > static_cast<size_t>(VTM_K_LIMIT) ||
+        dl.size() > static_cast<size_t>(VTM_K_LIMIT - 1)) {
+      std::fprintf(stderr, "vtm_model_det: internal error (list longer than its bound)\n");
+      return -2;
+    }
+    if (kb != nullptr) write_paths(kl, kb + lv * VTM_K_LIMIT * kSurvStride);
+    if (kb_cnt != nullptr) kb_cnt[lv] = static_cast<int>(kl.size());
+    if (dp != nullptr) write_paths(dl, dp + lv * (VTM_K_LIMIT - 1) * kSurvStride);
+    if (dp_cnt != nullptr) dp_cnt[lv] = static_cast<int>(dl.size());
+  }
+  if (trace.expanded.size() > static_cast<size_t>(VTM_EXP_MAX)) {
+    std::fprintf(stderr, "vtm_model_det: internal error (expansion longer than 2K-1)\n");
+    return -2;
+  }
+  if (exp != nullptr) write_paths(trace.expanded, exp);
+  if (exp_cnt != nullptr) *exp_cnt = static_cast<int>(trace.expanded.size());
   return 0;
 }

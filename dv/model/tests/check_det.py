@@ -12,7 +12,8 @@ of the specification (spec/detect).
     order and PEDs recomputed independently, the best path's entries, LLR signs and the LLR
     formula, clip, sign inversion, counter bounds, determinism).
 (c) A second, independent implementation of the chapter in plain Python (full sort instead of
-    the on-demand merge): LLRs, survivors and counters must be identical.
+    the on-demand merge): LLRs, survivors and counters must be identical, and so must the lists
+    of every level that vtm_model_detect_levels returns (K_l, DP_l, the last-level expansion).
 Prints TEST PASSED or TEST FAILED; exits non-zero on failure.
 """
 import argparse
@@ -40,6 +41,8 @@ class Model:
         self.lib.vtm_model_detect.restype = ctypes.c_int
         self.lib.vtm_model_detect_raw.argtypes = [ctypes.c_int] * 3 + [ip] * 7
         self.lib.vtm_model_detect_raw.restype = ctypes.c_int
+        self.lib.vtm_model_detect_levels.argtypes = [ctypes.c_int] * 3 + [ip] * 8
+        self.lib.vtm_model_detect_levels.restype = ctypes.c_int
 
     @staticmethod
     def _arr(n, init=None):
@@ -61,6 +64,27 @@ class Model:
         surv, cnt = self._arr(SURV_WORDS), self._arr(2)
         rc = self.lib.vtm_model_detect_raw(nt, modu, k, ra, za, p0, p1, fl, surv, cnt)
         return rc, list(p0), list(p1), list(fl), list(surv), list(cnt)
+
+    def levels(self, nt, modu, k, r, z):
+        """Lists of every level: {'kb': [[(sym, ped)] per level 1..8], 'dp': likewise,
+        'exp': [(sym, ped)]}, symbols of every level 1..8 (0 where not decided)."""
+        ra, za = self._arr(NT_MAX * NT_MAX * 2, r), self._arr(NT_MAX * 2, z)
+        lv_max, pw = 2 * NT_MAX, 2 * NT_MAX + 1
+        kb, kbc = self._arr(lv_max * K_LIMIT * pw), self._arr(lv_max)
+        dp, dpc = self._arr(lv_max * (K_LIMIT - 1) * pw), self._arr(lv_max)
+        ex, exc = self._arr((2 * K_LIMIT - 1) * pw), self._arr(1)
+        rc = self.lib.vtm_model_detect_levels(nt, modu, k, ra, za, kb, kbc, dp, dpc, ex, exc)
+
+        def paths(buf, base, n):
+            return [(list(buf[(base + e) * pw:(base + e) * pw + lv_max]),
+                     buf[(base + e) * pw + lv_max]) for e in range(n)]
+        out = {"kb": [paths(kb, lv * K_LIMIT, kbc[lv]) for lv in range(lv_max)],
+               "dp": [paths(dp, lv * (K_LIMIT - 1), dpc[lv]) for lv in range(lv_max)],
+               "exp": paths(ex, 0, exc[0]),
+               "unused_zero": all(kb[(lv * K_LIMIT + e) * pw + w] == 0
+                                  for lv in range(lv_max) for e in range(kbc[lv], K_LIMIT)
+                                  for w in range(pw))}
+        return rc, out
 
 
 # ------------------------------------------------------------------------------------------
@@ -208,9 +232,13 @@ def se_children(fx, big_m, level, parent_sym, parent_ped):
     return [(min(parent_ped + inc_of(lv - d * c), PED_MAX), c) for c in order]
 
 
-def reference(fx, nt, p, k):
+def reference(fx, nt, p, k, trace=None):
     """Returns the table {(byte, value): PED}, survivors [(sym, ped)], dp_used, relaxed fills
-    and the number of chosen DPs."""
+    and the number of chosen DPs. A dict `trace` receives the lists of every level: 'kb' and
+    'dp' {level: [(sym, ped)]} and 'exp' [(sym, ped)], symbols by level."""
+    if trace is None:
+        trace = {}
+    trace["kb"], trace["dp"] = {}, {}
     big_m = 1 << p
     m = 2 * p
     levels = 2 * nt
@@ -229,6 +257,7 @@ def reference(fx, nt, p, k):
                 yield bit_byte(nt, m, level, t), v
 
     kb = [(s, pd) for _, s, pd in level_children([([], 0)], 1)[:k]]
+    trace["kb"][1] = list(kb)
     chosen = []  # [sym, ped] in DP id order
     for level in range(2, levels):
         parents = kb
@@ -247,6 +276,8 @@ def reference(fx, nt, p, k):
                 if nxt:
                     dps.append(min(nxt, key=lambda x: x[0]))
             dps.sort(key=lambda x: x[0])
+        trace["kb"][level] = list(kb)
+        trace["dp"][level] = [(s, pd) for _, s, pd in dps]
         for dp in chosen:
             cped, c = se_children(fx, big_m, level, dp[0], dp[1])[0]
             dp[0] = dp[0] + [c]
@@ -273,6 +304,8 @@ def reference(fx, nt, p, k):
         for t, v in enumerate(gray_bits(s[levels - 1], p)):
             table.setdefault((bit_byte(nt, m, levels, t), v), pd)
     surv = [(s, pd) for _, s, pd in expanded[:k]]
+    trace["kb"][levels] = list(surv)
+    trace["exp"] = [(s, pd) for _, s, pd in expanded]
     for dp in chosen:
         cped, c = se_children(fx, big_m, levels, dp[0], dp[1])[0]
         dp[0] = dp[0] + [c]
@@ -388,6 +421,8 @@ class Checker:
         self.fails = 0
         self.count = 0
         self.by_check = {}
+        self.n_levels = 0  # vectors whose per-level lists were compared in (c)
+        self.n_level_dp = 0  # DP_l paths among them
 
     def fail(self, what, ctx):
         self.fails += 1
@@ -521,7 +556,8 @@ class Checker:
         p = modu + 1
         m = 2 * p
         fx = Fx(nt, r, z)
-        table, surv_ref, dp_used, fills, n_chosen = reference(fx, nt, p, k)
+        trace = {}
+        table, surv_ref, dp_used, fills, n_chosen = reference(fx, nt, p, k, trace)
         scale = int(rng.integers(0, 65536))
         clip = int(rng.integers(1, 128))
         inv = int(rng.integers(0, 2))
@@ -539,6 +575,27 @@ class Checker:
             self.fail("survivors differ from the independent implementation", ctx)
         if cnt != [dp_used, fills]:
             self.fail("counters %s, independent %s" % (cnt, [dp_used, fills]), ctx)
+        # The lists of every level (vtm_model_detect_levels), symbols padded to 2 NT_MAX levels.
+        rc, lv = self.model.levels(nt, modu, k, r, z)
+        if rc != 0:
+            self.fail("levels rc %d" % rc, ctx)
+            return dp_used, n_chosen
+
+        def pad(paths):
+            return [(list(s) + [0] * (2 * NT_MAX - len(s)), pd) for s, pd in paths]
+        for level in range(1, 2 * NT_MAX + 1):
+            want_kb = pad(trace["kb"].get(level, []))
+            want_dp = pad(trace["dp"].get(level, []))
+            if lv["kb"][level - 1] != want_kb:
+                self.fail("level %d: K-Best list differs from the independent one" % level, ctx)
+            if lv["dp"][level - 1] != want_dp:
+                self.fail("level %d: DP list differs from the independent one" % level, ctx)
+        if lv["exp"] != pad(trace["exp"]):
+            self.fail("last-level expansion differs from the independent one", ctx)
+        if not lv["unused_zero"]:
+            self.fail("levels: words beyond a list's length not zero", ctx)
+        self.n_levels += 1
+        self.n_level_dp += sum(len(x) for x in trace["dp"].values())
         return dp_used, n_chosen
 
 
@@ -638,9 +695,13 @@ def main():
     if dp_seen < 10 or relaxed_seen < 10 or unused_seen < 3:
         chk.fail("only %d vectors used DPs, %d relaxed fills, %d with a chosen DP unused" %
                  (dp_seen, relaxed_seen, unused_seen), "coverage")
+    if chk.n_levels != args.independent or chk.n_level_dp == 0:
+        chk.fail("per-level lists compared for %d of %d vectors, %d DP_l paths" %
+                 (chk.n_levels, args.independent, chk.n_level_dp), "coverage")
     print("checked %d vectors: %d exhaustive (a), %d random (b, %d with DPs used), "
-          "%d independent (c, %d with a chosen DP unused)" %
-          (chk.count, n_a, args.random, dp_seen, args.independent, unused_seen))
+          "%d independent (c, %d with a chosen DP unused; per-level lists of %d, %d DP_l paths)" %
+          (chk.count, n_a, args.random, dp_seen, args.independent, unused_seen, chk.n_levels,
+           chk.n_level_dp))
     if chk.fails:
         print("%d failure(s); by check: %s" %
               (chk.fails, ", ".join("%s %d" % kv for kv in sorted(chk.by_check.items()))))
