@@ -67,7 +67,9 @@ Tests that exist
    * - ``model_det`` (``dv/mk/model_det.mk``)
      - the detection reference model: exhaustive sizes against a NumPy max-log search, random
        vectors against structural facts, and a second, independent Python implementation of
-       ``spec/detect`` (``dv/model/tests/check_det.py``)
+       ``spec/detect`` (``dv/model/tests/check_det.py``): LLRs, survivors, counters, and the
+       lists of every level that ``vtm_model_detect_levels`` returns (K_l, DP_l, the last-level
+       expansion)
      - in the suite
    * - ``sw_driver`` (``dv/mk/sw.mk``)
      - ``sw/vtm_regs.h`` value by value against ``rtl/pkg/vtm_pkg.sv``; the driver compiled with
@@ -100,6 +102,27 @@ Tests that exist
        ``tb_lane_tc_latency``; ``tb_lane`` (all lane tests on one seed)
      - the lane's interval and latency against the contract of ``spec/detect``
      - in the suite; ``tb_lane`` by name only
+   * - Path check of every lane test: ``tb_lane_sizes``, ``_streams``, ``_interval``,
+       ``_corners``, ``_ties``, ``_pressure``, ``_latency``, ``_dp_hold`` and the ``tb_lane_tc_``
+       of each, no plusarg (``dv/tests/lane/lane_path_sb.svh``, monitor ``tb_lane_kb_mon``
+       bound to the ports of every ``vtm_kb_level``)
+     - the paths leaving every level stage against ``vtm_model_detect_levels``, per vector (in
+       vector order, with its lane-local vid) and per level: on the K-Best output (``dn_kb_*``;
+       from the last stage, the input of the last-level/LLR unit) the count n_l, the rank
+       order, and per path vid, level, rank, last flag, dp_cnt (\|DP_l\| on the last path),
+       PED and the symbols of every layer (0 where not decided); on the discarded-path output
+       (``lvl_dp_dp_*``) the paths of DP_l in key order with vid, level, index, last flag, PED
+       and symbols. Every expected list must be seen; a test that compared no K-Best path
+       fails; the counts compared are printed (``path check:`` line). Not observed: the
+       last-level expansion, which is internal to the last-level/LLR unit (its first min(K, E)
+       paths are the survivor list, compared with the outputs; the other K-1 show only through
+       the LLRs), the chosen-DP list and the DP unit's completions (only through the
+       chosen-DP count, counters and LLRs), the order inside the sorter and NC loop before a
+       path leaves the stage (the bound ``vtm_kb_level_chk`` asserts their sortedness), and
+       nothing at all in ``netlist-lane`` (a flat netlist has no level stage; the test says
+       so). ``model_det`` compares the model's lists of every level with the independent
+       Python implementation
+     - in the suite (part of each test)
    * - ``tb_dist_random``, ``_kill``, ``_backpressure``, ``_rate`` and the ``_tc`` of each
        (``dv/mk/tb_dist.mk``, ``dv/tests/dist``)
      - ``vtm_rz_dist`` at the macro-cell and test-chip parameters against a cycle-level reference
@@ -301,7 +324,9 @@ A zero or rank-deficient H column reaching CORDIC vectoring
    At the top level, planned (no top-level test builds such an H).
 Equal PEDs across the sorter with a fixed tie order
    ``tb_lane_ties`` and ``tb_lane_tc_ties`` (in the suite): equal-PED constructions, survivor
-   order and LLRs against the model; the ties the sorters saw are counted and must not be 0.
+   order and LLRs against the model; the ties the sorters saw are counted and must not be 0; the
+   K-Best list of every level, in rank order, and DP_l against the model (path check), so that
+   a tie decided the wrong way at an upper level fails even where the LLRs do not change.
 Back-to-back jobs changing NT, constellation and K in the same pipeline
    ``tb_lane_streams`` and ``tb_lane_sizes`` (in the suite): size changes from vector to vector
    without a drain, at lane level. At the top level ``top_random_jobs`` mixes sizes between
@@ -348,8 +373,10 @@ the netlist and the checker list cut to the checkers of the unit's ports.
    stage ready, survivor list and chosen-DP port of the LLR unit) are made output ports of the
    netlist before optimisation and appear in the wrapper under their RTL names. Bound:
    ``vtm_lane_chk`` and the testbench top's handshake checker. Left out: the checkers of the
-   level stages (``vtm_kb_level_chk``), of the DP unit and of the LLR unit, and the testbench's
-   tie counter in the sorters (read only by the ``ties`` test), which bind inside the lane.
+   level stages (``vtm_kb_level_chk``), of the DP unit and of the LLR unit, the testbench's
+   tie counter in the sorters (read only by the ``ties`` test) and its path monitor on the level
+   stages' ports (the path check is not run there, and the test prints so), which bind inside
+   the lane.
 ``netlist-selftest``
    ``dv/netlist/selftest``: a module that widens a bit-select and a part-select of a signed
    typedef'd vector. Its test (every input, against the zero-extended value) must pass on the RTL

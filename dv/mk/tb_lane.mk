@@ -1,6 +1,8 @@
 # Lane unit testbench (dv/tests/lane): class-based environment, bit-exact scoreboard against the
-# detection reference model over DPI (LLRs, counters, survivor list), every bound checker of the
-# lane (dv/common/common_chk.f, dv/tests/lane/tb_lane_chk.f), a cycle watchdog.
+# detection reference model over DPI (LLRs, counters, survivor list; and, in every test, the
+# K-Best and discarded paths leaving every level stage against the model's lists of every level,
+# seen by a monitor bound to the ports of vtm_kb_level), every bound checker of the lane
+# (dv/common/common_chk.f, dv/tests/lane/tb_lane_chk.f), a cycle watchdog.
 #   make run-tb_lane_<test>     one test on its fixed seed (list below; tb_lane_tc_<test> are the
 #                               same tests on the test-chip set); run-tb_lane_dp_hold prints, per
 #                               DP-bound size, how often a vector holds a DP place beyond I

@@ -1,5 +1,6 @@
 // lane_env: the lane testbench environment: stimulus, credit driver, kill-mask driver, output
-// monitor and scoreboard, connected by mailboxes, started by run().
+// monitor and scoreboard (with its path scoreboard, fed by the monitors bound to the level
+// stages), connected by mailboxes, started by run().
 class lane_env;
   lane_stim stim;
   lane_driver drv;

@@ -1,6 +1,7 @@
 // lane_item: one vector for the lane: sizes, LLR parameters, R and z codes (the reference
 // model's int layout), tag, the expected result from vtm_model_detect (LLRs, survivor list,
-// counters) and what the scoreboard saw of it (FIFO pop and output cycles, chosen DPs).
+// counters) and from vtm_model_detect_levels (the path lists of every level), its lane-local
+// number, and what the scoreboard saw of it (FIFO pop and output cycles, chosen DPs).
 class lane_item;
   int unsigned nt;
   int unsigned modu;
@@ -16,6 +17,17 @@ class lane_item;
   int exp_llr[LLR_PER_VEC_MAX];
   int exp_surv[SURV_INTS];
   int exp_counts[2];
+  // Expected path lists of every level (layout of vtm_model_detect_levels): K_l, |K_l|, DP_l,
+  // |DP_l|, the last-level expansion and its length.
+  int exp_kb[LV_KB_INTS];
+  int exp_kb_cnt[LEVELS_MAX];
+  int exp_dp[LV_DP_INTS];
+  int exp_dp_cnt[LEVELS_MAX];
+  int exp_lexp[LV_EXP_INTS];
+  int exp_lexp_cnt;
+  // Lane-local vector number (vid): the lane numbers the vectors it pops, from 0 after reset,
+  // and pops them in the order they were sent.
+  int unsigned vid;
   // Kill-mask observations of the scoreboard while the vector is in the lane.
   bit kill_seen;  // the context's kill-mask bit was high on some cycle
   bit kill_always = 1'b1;  // ... and on every cycle
@@ -33,6 +45,33 @@ class lane_item;
   function int predict();
     return vtm_model_detect(nt, modu, k, scale, clip, int'(llr_inv), r, z, exp_llr, exp_surv,
                             exp_counts);
+  endfunction
+
+  // Runs vtm_model_detect_levels; returns its status (0 on success).
+  function int predict_levels();
+    return vtm_model_detect_levels(nt, modu, k, r, z, exp_kb, exp_kb_cnt, exp_dp, exp_dp_cnt,
+                                   exp_lexp, exp_lexp_cnt);
+  endfunction
+
+  // Level 1 .. 2 NT_MAX - 1 of this vector at level stage st (index of vtm_kb_level's ST); 0 or
+  // below where the vector passes the stage.
+  function int level_at(int unsigned st);
+    return int'(st) + 1 - 2 * (NT_MAX - int'(nt));
+  endfunction
+
+  // Expected PED and symbol of level lv (1 .. 2 NT_MAX) of path e of level l's K-Best list
+  // (dp = 0) or DP list (dp = 1).
+  function int exp_path_word(bit dp, int l, int e, int w);
+    if (dp) return exp_dp[((l-1)*DP_LEVEL_MAX+e)*SURV_STRIDE+w];
+    return exp_kb[((l-1)*K_LIMIT+e)*SURV_STRIDE+w];
+  endfunction
+
+  // Expected symbol of layer j, real (re = 1) or imaginary part, of that path: the imaginary
+  // part is decided at level 2 (NT-1-j) + 1, the real part at the level after; 0 for a layer
+  // at or above NT and for a level the path has not reached (the model writes 0 there).
+  function int exp_path_sym(bit dp, int l, int e, int j, bit re);
+    if (j >= int'(nt)) return 0;
+    return exp_path_word(dp, l, e, 2 * (int'(nt) - 1 - j) + (re ? 1 : 0));
   endfunction
 
   function vtm_lane_in_t pack();

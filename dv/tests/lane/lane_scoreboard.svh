@@ -7,12 +7,16 @@
 // context's kill-mask bit was high on every cycle the vector was in the lane (the lane samples
 // the mask once, inside that time), must be clear when the bit was never high and may be either
 // otherwise. With lat_check set (isolated vectors, no back-pressure) it also compares each
-// vector's latency, input FIFO pop to output valid, with the specification's target.
+// vector's latency, input FIFO pop to output valid, with the specification's target. Every sent
+// vector is also given, in send order, to its path scoreboard (lane_path_sb), which compares the
+// paths leaving every level stage with the model's lists of every level; its mismatches are
+// scoreboard errors too (counted apart).
 class lane_scoreboard;
   virtual tb_lane_if vif;
   mailbox #(lane_item) sent;
   mailbox #(lane_obs) got;
   lane_kill_driver kill;
+  lane_path_sb paths;
   lane_item pending[$];
   longint unsigned cycle;
   int unsigned errors;
@@ -33,6 +37,7 @@ class lane_scoreboard;
     this.sent = sent;
     this.got = got;
     this.kill = kill;
+    paths = new();
     cycle = 0;
     errors = 0;
     n_checked = 0;
@@ -192,9 +197,11 @@ class lane_scoreboard;
       )) begin
         it.sent_cycle = cycle;
         if (it.predict() != 0) error({"reference model rejected ", it.sprint()});
+        paths.expect_vec(it);
         pending.push_back(it);
         kill.outstanding[it.tag.ctx]++;
       end
+      paths.collect();
       foreach (pending[n]) begin
         if (vif.kill_mask[pending[n].tag.ctx]) pending[n].kill_seen = 1;
         else pending[n].kill_always = 0;

@@ -20,9 +20,11 @@
 //             one per cycle) beyond I = max(K, 4) cycles, printed; checked: the transfers are
 //             max(1, ceil(A/2)) for A chosen DPs and never above the worst-case interval;
 //   all       every one of the above in turn (dp_hold not included).
-// Every test compares every output with the model (LLRs, counters, survivor list, tag) and
-// passes when every vector came back and matched, no credit or hold error occurred and its own
-// checks held.
+// Every test compares every output with the model (LLRs, counters, survivor list, tag) and the
+// paths leaving every level stage (K-Best lists in rank order and discarded-path lists, per
+// vector and level) with the model's lists of every level (lane_path_sb), and passes when every
+// vector came back and matched, every expected path list was seen and matched, at least one
+// K-Best path was compared, no credit or hold error occurred and its own checks held.
 class lane_test;
   lane_env env;
   virtual tb_lane_if vif;
@@ -400,11 +402,13 @@ class lane_test;
     if (env.sb.n_checked != env.drv.n_sent || env.sb.n_checked == 0) begin
       error($sformatf("%0d vectors checked of %0d sent", env.sb.n_checked, env.drv.n_sent));
     end
-    $display("lane test %s: %0d vectors checked, %0d killed, %0d scoreboard errors", name,
-             env.sb.n_checked, env.sb.n_killed, env.sb.errors);
+    void'(env.sb.paths.finish());
+    $display("lane test %s: %0d vectors checked, %0d killed, %0d scoreboard errors %s", name,
+             env.sb.n_checked, env.sb.n_killed, env.sb.errors + env.sb.paths.errors,
+             $sformatf("(outputs %0d, paths %0d)", env.sb.errors, env.sb.paths.errors));
   endtask
 
   function bit passed();
-    return errors == 0 && env.sb.errors == 0;
+    return errors == 0 && env.sb.errors == 0 && env.sb.paths.errors == 0;
   endfunction
 endclass

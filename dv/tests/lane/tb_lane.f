@@ -5,4 +5,6 @@ dv/tests/lane/tb_lane_if.sv
 dv/tests/lane/tb_lane_pkg.sv
 dv/tests/lane/tb_lane_tie_mon.sv
 dv/tests/lane/tb_lane_tie_bind.sv
+dv/tests/lane/tb_lane_kb_mon.sv
+dv/tests/lane/tb_lane_kb_bind.sv
 dv/tests/lane/tb_lane.sv
