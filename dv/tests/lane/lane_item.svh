@@ -59,8 +59,8 @@ class lane_item;
     return int'(st) + 1 - 2 * (NT_MAX - int'(nt));
   endfunction
 
-  // Expected PED and symbol of level lv (1 .. 2 NT_MAX) of path e of level l's K-Best list
-  // (dp = 0) or DP list (dp = 1).
+  // Word w of path e of level l's K-Best list (dp = 0) or DP list (dp = 1) in the model's
+  // layout: the symbol of level w + 1 for w < 2 NT_MAX, the PED at w = SURV_STRIDE - 1.
   function int exp_path_word(bit dp, int l, int e, int w);
     if (dp) return exp_dp[((l-1)*DP_LEVEL_MAX+e)*SURV_STRIDE+w];
     return exp_kb[((l-1)*K_LIMIT+e)*SURV_STRIDE+w];
