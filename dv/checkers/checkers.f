@@ -23,6 +23,8 @@ dv/checkers/vtm_kb_level_bind.sv
 dv/checkers/vtm_apb_cdc_chk.sv
 dv/checkers/vtm_regs_chk.sv
 dv/checkers/vtm_job_mgr_chk.sv
+// The ring controller's state-table properties: the formal proof's module, bound in simulation too
+dv/formal/vtm_ring_ctrl_fv.sv
 dv/checkers/vtm_tile_buf_chk.sv
 dv/checkers/vtm_qr_engine_chk.sv
 dv/checkers/vtm_qr_engine_stage_chk.sv

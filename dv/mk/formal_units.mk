@@ -11,10 +11,16 @@
 #                         credits conserved, one lane per cycle (one engine, two lanes of two
 #                         credits, four reorder slots); simulation: vtm_rz_dist_chk's credit
 #                         model and vtm_lane_chk's no-overflow assertion
+#   make formal-ring      vtm_ring_ctrl: every state change is a row of the ring state table,
+#                         ABORTING and DRAINING end once nothing is in flight, no fetch or start
+#                         outside RUNNING, every busy context killed while ABORTING (ring 0,
+#                         every input free); simulation: the same module, bound by
+#                         dv/checkers/checkers.f and the job manager's unit testbench
 
 $(eval $(call common_formal,reorder,vtm_out_reorder.sby,prove cover))
 $(eval $(call common_formal,dist,vtm_rz_dist.sby,prove cover))
+$(eval $(call common_formal,ring,vtm_ring_ctrl.sby,prove cover))
 
 .PHONY: formal-units
-formal-units: formal-reorder formal-dist
+formal-units: formal-reorder formal-dist formal-ring
 formal: formal-units

@@ -20,8 +20,10 @@ TB_JM_VL_EXTRA ?=
 # C++ at -O0 throughout: measured on the macro-cell build at a machine load of about 12, the
 # build took 187 s wall at the suite's -O1 and 38 s at -O0; each test then runs in under 1 s.
 TB_JM_VL_FLAGS = -j 2 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 $(TB_JM_VL_EXTRA)
-# Bound checker of the unit (its bind statement is at the end of the file); a test fails without it.
-TB_JM_CHK := $(wildcard dv/checkers/vtm_job_mgr_chk.sv)
+# Bound checkers of the unit (each bind statement is at the end of its file): the job manager's
+# checker and the state-table properties of each ring controller (the proof's own module, also
+# run in simulation); a test fails without them.
+TB_JM_CHK := $(wildcard dv/checkers/vtm_job_mgr_chk.sv) dv/formal/vtm_ring_ctrl_fv.sv
 
 # tb_jm_bin: $(1) build name, $(2) Verilator sources and options.
 define tb_jm_bin
