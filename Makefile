@@ -26,7 +26,14 @@ VL_OPT_GLOBAL ?= -O1
 # VL_SIM_BASE: the same without the build (a rule that compiles the C++ itself uses it with
 # --cc --exe --main).
 VL_SIM_BASE = --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -CFLAGS -std=c++17
+  --x-initial unique --x-assign unique -CFLAGS -std=c++17 $(VL_COV_FLAGS)
+# Code coverage (make coverage, dv/mk/coverage.mk): COVERAGE=1 builds every simulator with
+# Verilator's line and branch coverage points, and vl_cov_run, $(1) the test, gives each unit
+# test's run its own data file (the top-level tests write theirs in their run folders).
+COVERAGE ?= 0
+VL_COV_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line)
+vl_cov_run = $(if $(filter 1,$(COVERAGE)),\
+  +verilator+coverage+file+$(abspath $(BUILD))/cov-data/$(1).dat)
 VL_SIM_FLAGS = --binary $(VL_SIM_BASE) \
   -MAKEFLAGS OPT_FAST=$(VL_OPT_FAST) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) \
   -MAKEFLAGS OPT_GLOBAL=$(VL_OPT_GLOBAL)

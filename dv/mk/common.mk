@@ -61,7 +61,8 @@ run-$(1):
 	  && $(MAKE) --no-print-directory -C $(COMMON_BUILD)/$(1) -f V$(2).mk $(COMMON_MAKE_OPT); } \
 	  >$(COMMON_BUILD)/$(1)/build.log 2>&1 \
 	  || { cat $(COMMON_BUILD)/$(1)/build.log; echo "TEST FAILED (build)"; exit 1; }
-	@$(COMMON_BUILD)/$(1)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(4) \
+	@$(COMMON_BUILD)/$(1)/V$(1) +verilator+rand+reset+2 \
+	  $(call vl_cov_run,$(strip $(1))) +verilator+seed+$(4) \
 	  || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
 
@@ -107,7 +108,7 @@ formal-$(1):
 	      || { echo "formal-$(1): task $$$$t not proved, see $(1).log"; exit 1; }; \
 	  done; \
 	  test $$$$rc -eq 0 || { echo "formal-$(1): sby exit status $$$$rc"; exit 1; }; \
-	  echo "formal-$(1): proved ($(3))"
+	  echo "formal-$(1): every task passed ($(3))"
 endef
 
 $(eval $(call common_formal,fifo,vtm_fifo.sby,d1 d2 d4 d5))

@@ -16,11 +16,17 @@
 #                         outside RUNNING, every busy context killed while ABORTING (ring 0,
 #                         every input free); simulation: the same module, bound by
 #                         dv/checkers/checkers.f and the job manager's unit testbench
+#   make formal-wrdma     vtm_wr_dma (64-bit data): a bounded check, 14 cycles from reset, not a
+#                         proof: W beats after their AW with WLAST on the burst's last beat, no
+#                         AW on an ID still outstanding, a vector retired only after the B of
+#                         the burst that carried its last byte; simulation: the write DMA
+#                         unit tests' scoreboard matches each retire with answered bursts
 
 $(eval $(call common_formal,reorder,vtm_out_reorder.sby,prove cover))
 $(eval $(call common_formal,dist,vtm_rz_dist.sby,prove cover))
 $(eval $(call common_formal,ring,vtm_ring_ctrl.sby,prove cover))
+$(eval $(call common_formal,wrdma,vtm_wr_dma.sby,bmc cover))
 
 .PHONY: formal-units
-formal-units: formal-reorder formal-dist formal-ring
+formal-units: formal-reorder formal-dist formal-ring formal-wrdma
 formal: formal-units

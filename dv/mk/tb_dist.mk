@@ -40,7 +40,7 @@ run-$(strip $(1)):
 	@$(MAKE) --no-print-directory tb-dist-build-$(strip $(2)) \
 	  || { echo "$(1): build failed"; echo "TEST FAILED (build)"; exit 1; }
 	@$(TB_DIST_BUILD)/$(strip $(2))/V$(strip $(2)) +TEST=$(strip $(1)) +SEED=$(strip $(3)) \
-	  +verilator+rand+reset+2 +verilator+seed+$(strip $(3)) \
+	  +verilator+rand+reset+2 $(call vl_cov_run,$(strip $(1))) +verilator+seed+$(strip $(3)) \
 	  || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
 

@@ -55,7 +55,8 @@ run-$(1):
 	@flock $(TB_LANE_BUILD)/$(2).lock $(MAKE) --no-print-directory $(TB_LANE_BUILD)/$(2)/Vtb_lane \
 	  || { echo "TEST FAILED (build)"; exit 1; }
 	@echo "run $(1): set $(2), +TEST=$(3), seed $(4), watchdog $(5) cycles"
-	@$(TB_LANE_BUILD)/$(2)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+$(4) +TEST=$(3) \
+	@$(TB_LANE_BUILD)/$(2)/Vtb_lane +verilator+rand+reset+2 \
+	  $(call vl_cov_run,$(strip $(1))) +verilator+seed+$(4) +TEST=$(3) \
 	  +WATCHDOG=$(5) || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
 

@@ -49,6 +49,7 @@ run-$(1):
 	@$(MAKE) --no-print-directory tb-qr-build-$(2) \
 	  || { echo "$(1): build of $(4) failed"; echo "TEST FAILED (build)"; exit 1; }
 	@$(TB_QR_BUILD)/$(2)/V$(2) +TEST=$(1) +SEED=$(5) +verilator+rand+reset+2 \
+	  $(call vl_cov_run,$(strip $(1))) \
 	  +verilator+seed+$(5) || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
 

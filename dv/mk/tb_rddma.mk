@@ -38,6 +38,7 @@ run-$(1):
 	@$(MAKE) --no-print-directory tb-rddma-build-$(2) \
 	  || { echo "$(1): build failed"; echo "TEST FAILED (build)"; exit 1; }
 	@$(TB_RDDMA_BUILD)/$(2)/V$(2) +TEST=$(1) +SEED=$(3) +verilator+rand+reset+2 \
+	  $(call vl_cov_run,$(strip $(1))) \
 	  +verilator+seed+$(3) || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
 

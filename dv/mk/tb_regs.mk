@@ -48,6 +48,7 @@ run-$(1):
 	@$(MAKE) --no-print-directory tb-regs-build-$(2) \
 	  || { echo "$(1): build failed"; echo "TEST FAILED (build)"; exit 1; }
 	@$(TB_REGS_BUILD)/$(2)/V$(2) +TEST=$(3) +SEED=$(4) $(5) +verilator+rand+reset+2 \
+	  $(call vl_cov_run,$(strip $(1))) \
 	  +verilator+seed+$(4) || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
 

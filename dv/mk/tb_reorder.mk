@@ -51,7 +51,8 @@ run-$(1):
 	@flock $(TB_REORDER_BUILD)/$(2).lock $(MAKE) --no-print-directory \
 	  $(TB_REORDER_BUILD)/$(2)/Vtb_out_reorder || { echo "TEST FAILED (build)"; exit 1; }
 	@echo "run $(1): set $(2), +TEST=$(3), seed $(4), watchdog $(5) cycles"
-	@$(TB_REORDER_BUILD)/$(2)/Vtb_out_reorder +verilator+rand+reset+2 +verilator+seed+$(4) \
+	@$(TB_REORDER_BUILD)/$(2)/Vtb_out_reorder +verilator+rand+reset+2 \
+	  $(call vl_cov_run,$(strip $(1))) +verilator+seed+$(4) \
 	  +TEST=$(3) +SEED=$(4) +WATCHDOG=$(5) || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
 

@@ -1,0 +1,29 @@
+# Code coverage of the design: every simulator of make test built with Verilator's line and
+# branch coverage points (COVERAGE=1, the Makefile's VL_COV_FLAGS) in $(COV_BUILD), the whole
+# make test suite run on them (each unit test writes $(COV_BUILD)/cov-data/<test>.dat, each
+# top-level test its run folder's coverage.dat), and the points summed per unit of rtl/ by
+# dv/scripts/vtm_cov.py with the exclusions of dv/coverage/exclusions.tsv (code that cannot be
+# reached in the shipped configurations, each with its reason).
+#   make coverage          build, run the suite, report; fails when a test fails, when a data
+#                          file can't be read or when a unit is below COV_TARGET % of its lines
+#                          or of its branches
+#   make coverage-report   the report of the data there is ($(COV_BUILD)/report: coverage.rst
+#                          the per-unit table, files.txt per file, missed/<unit>.txt each line
+#                          and branch not hit)
+COV_BUILD ?= $(BUILD)/cov
+COV_TARGET ?= 90
+COV_EXCL := dv/coverage/exclusions.tsv
+
+.PHONY: coverage coverage-report
+coverage:
+	@rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/report
+	@mkdir -p $(COV_BUILD)/cov-data
+	@$(MAKE) --no-print-directory BUILD=$(COV_BUILD) COVERAGE=1 test; rc=$$?; \
+	  $(MAKE) --no-print-directory coverage-report; rc2=$$?; \
+	  test $$rc -eq 0 || echo "coverage: make test failed under coverage (exit status $$rc)"; \
+	  test $$rc -eq 0 && test $$rc2 -eq 0
+
+coverage-report:
+	@$(PYTHON) dv/scripts/vtm_cov.py --data '$(COV_BUILD)/cov-data/*.dat' \
+	  '$(COV_BUILD)/dv-top/*/*/coverage.dat' --exclude $(COV_EXCL) --out $(COV_BUILD)/report \
+	  --target $(COV_TARGET)
