@@ -208,13 +208,18 @@ Targets not met and checks not run
   as the testbench top is named. The hierarchical references of the tests into ``vtm_top``,
   which hierarchical verilation does not allow either, are replaced by the bound probe
   ``vtm_top_probe``.
-- Coverage (90 % of lines and branches) and the mutation run (30 planted faults drawn with shuf)
-  are not set up. Formal proofs exist for the FIFO, the round-robin and weighted round-robin
-  arbiters, the credit counter, the crossing handshake, the skid buffer, the pipeline register
-  and the two synchronisers (``make formal``), not for any unit above the common cells; they
-  are not in ``make test``. SymbiYosys did not exit on a failing proof when several tasks ran in
-  parallel (``make -j``, ``sby -j``); each formal target therefore runs sby under a wall-clock
-  limit of 900 s, which fails the target. The
+- Formal: ``make formal`` (in ``.ci/run`` beside lint and elab, its exit status counts) proves
+  the common cells (FIFO, round-robin and weighted round-robin arbiters, credit counter,
+  crossing handshake, skid buffer, pipeline register, synchronisers) and, above them, the output
+  reorder (``make formal-reorder``), the distributor's credits (``make formal-dist``) and the ring
+  controller's state table (``make formal-ring``), each by k-induction. The write DMA's response
+  counting (``make formal-wrdma``) is a bounded check of 14 cycles from reset, not a proof: the
+  check's model (the whole write DMA at 64-bit data with an AXI environment model) did not
+  finish step 15 within 800 s of the solver, and the first retire of the tracked vector is
+  reachable at step 13, so the check covers one vector's path from the reorder to its retire;
+  no induction invariants were written for it. SymbiYosys did not exit on a failing proof when
+  several tasks ran in parallel (``make -j``, ``sby -j``); each formal target therefore runs sby
+  under a wall-clock limit of 900 s, which fails the target. The
   covergroups of the top-level environment are reported by ``make dv-top-coverage``; after a
   whole ``make test`` (clean clone of a3db43e) every ring state is hit (6 of 6: idle, running,
   draining, aborting, stopped, halted) and NT x constellation x K 256 of 256 bins; not hit:
