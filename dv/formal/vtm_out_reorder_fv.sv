@@ -48,7 +48,7 @@ module vtm_out_reorder_fv
     input logic                          rd_go,
     input logic                          free_q,
     // RAM and output queue
-    input vtm_wr_vec_t                   ram_mem_q    [   DEPTH],
+    input vtm_wr_vec_t                   ram_mem_q       [   DEPTH],
     input vtm_wr_vec_t                   ram_rdata_q,
     input logic                          oq_head_valid_q,
     input vtm_wr_vec_t                   oq_head_data_q,
@@ -56,7 +56,7 @@ module vtm_out_reorder_fv
     input logic          [  BufCntW-1:0] oq_buf_count_q,
     input logic          [  BufPtrW-1:0] oq_buf_rd_ptr_q,
     input logic          [  BufPtrW-1:0] oq_buf_wr_ptr_q,
-    input vtm_wr_vec_t                   oq_buf_mem_q [BufDepth]
+    input vtm_wr_vec_t                   oq_buf_mem_q    [BufDepth]
 );
 
   localparam int unsigned WaitMax = 3;  // cycles the head slot may wait, output ready
@@ -74,17 +74,17 @@ module vtm_out_reorder_fv
     return data_ok(w);
   endfunction
 
-  logic                   init_q = 1'b1;
-  logic                   past_ok_q = 1'b0;
-  logic [      SEQ_W-1:0] free_cnt_q;  // rob_dist_free_o pulses: the distributor's F
-  logic [      SEQ_W-1:0] ret_cnt_q;  // vectors that left
-  logic [      SEQ_W-1:0] rd_cnt;  // RAM reads issued: F plus the pulse on its way
-  logic [      DEPTH-1:0] acc_q;  // slot holds an accepted vector, not yet freed
-  logic [  NUM_LANES-1:0] take;
-  logic [      DEPTH-1:0] acc_set;
-  logic                   pop;
-  logic [            2:0] wait_q;
-  logic [      SlotW-1:0] free_slot;
+  logic                 init_q = 1'b1;
+  logic                 past_ok_q = 1'b0;
+  logic [    SEQ_W-1:0] free_cnt_q;  // rob_dist_free_o pulses: the distributor's F
+  logic [    SEQ_W-1:0] ret_cnt_q;  // vectors that left
+  logic [    SEQ_W-1:0] rd_cnt;  // RAM reads issued: F plus the pulse on its way
+  logic [    DEPTH-1:0] acc_q;  // slot holds an accepted vector, not yet freed
+  logic [NUM_LANES-1:0] take;
+  logic [    DEPTH-1:0] acc_set;
+  logic                 pop;
+  logic [          2:0] wait_q;
+  logic [    SlotW-1:0] free_slot;
 
   assign take = lane_rob_valid_i & lane_rob_ready_o;
   assign pop = rob_wr_valid_o & rob_wr_ready_i;
@@ -140,8 +140,7 @@ module vtm_out_reorder_fv
       end
     end
     always_ff @(posedge clk_i) begin
-      if (rst_ni && past_ok_q && $past(rst_ni && lane_rob_valid_i[l] && !lane_rob_ready_o[l]))
-      begin
+      if (rst_ni && past_ok_q && $past(rst_ni && lane_rob_valid_i[l] && !lane_rob_ready_o[l])) begin
         assume (lane_rob_valid_i[l]);
         assume (lane_rob_data_i[l] == $past(lane_rob_data_i[l]));
       end
@@ -214,29 +213,41 @@ module vtm_out_reorder_fv
     && oq_buf_wr_ptr_q == BufPtrW'(oq_buf_rd_ptr_q + BufPtrW'(oq_buf_count_q)));
   inv_wr_stage :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !wr_valid_q || (wr_vec_q.tag.seq == slot_seq(free_cnt_q, wr_slot_q) && data_ok(wr_vec_q)
-                    && wr_vec_q.tag.seq[SlotW-1:0] == wr_slot_q && !slot_valid_q[wr_slot_q]
-                    && !(free_q && wr_slot_q == free_slot) && acc_q[wr_slot_q]));
+    !wr_valid_q || (wr_vec_q.tag.seq == slot_seq(
+      free_cnt_q, wr_slot_q
+  ) && data_ok(
+      wr_vec_q
+  ) && wr_vec_q.tag.seq[SlotW-1:0] == wr_slot_q && !slot_valid_q[wr_slot_q] &&
+      !(free_q && wr_slot_q == free_slot) && acc_q[wr_slot_q]));
   inv_rd_reg :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !rd_inflight_q || (ram_rdata_q.tag.seq == rd_cnt - 1'b1 && data_ok(ram_rdata_q)));
+    !rd_inflight_q || (ram_rdata_q.tag.seq == rd_cnt - 1'b1 && data_ok(
+      ram_rdata_q
+  )));
   inv_queue_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !oq_head_valid_q || (oq_head_data_q.tag.seq == ret_cnt_q && data_ok(oq_head_data_q)));
+    !oq_head_valid_q || (oq_head_data_q.tag.seq == ret_cnt_q && data_ok(
+      oq_head_data_q
+  )));
   for (genvar k = 0; k < BufDepth; k++) begin : gen_inv_buf
     logic [BufPtrW-1:0] ptr;
     assign ptr = BufPtrW'(oq_buf_rd_ptr_q + BufPtrW'(k));
     inv_queue_buf :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(BufCntW'(k) < oq_buf_count_q)
-      || (oq_buf_mem_q[ptr].tag.seq == ret_cnt_q + SEQ_W'(k + 1) && data_ok(oq_buf_mem_q[ptr])));
+      || (oq_buf_mem_q[ptr].tag.seq == ret_cnt_q + SEQ_W'(k + 1) && data_ok(
+        oq_buf_mem_q[ptr]
+    )));
   end
   for (genvar i = 0; i < DEPTH; i++) begin : gen_inv_slot
     inv_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !slot_valid_q[i]
-      || (ram_mem_q[i].tag.seq == slot_seq(rd_cnt, SlotW'(i)) && data_ok(ram_mem_q[i])
-          && acc_q[i] && !(free_q && SlotW'(i) == free_slot)));
+      || (ram_mem_q[i].tag.seq == slot_seq(
+        rd_cnt, SlotW'(i)
+    ) && data_ok(
+        ram_mem_q[i]
+    ) && acc_q[i] && !(free_q && SlotW'(i) == free_slot)));
     inv_acc :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !acc_q[i] || slot_valid_q[i] || (wr_valid_q && wr_slot_q == SlotW'(i))

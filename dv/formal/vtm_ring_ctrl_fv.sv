@@ -27,9 +27,9 @@ module vtm_ring_ctrl_fv
     input vtm_ring_stat_t                stat_o,
     input logic                          fetch_req_o,
     input logic                          gen_start_o,
-    input logic          [NumSlots-1:0]  kill_o,
+    input logic           [NumSlots-1:0] kill_o,
     // Internal: busy contexts, error pending, nothing in flight
-    input logic          [NumSlots-1:0]  ctx_busy_q,
+    input logic           [NumSlots-1:0] ctx_busy_q,
     input logic                          halt_q,
     input logic                          quiet,
     input logic                          err_now
@@ -49,11 +49,11 @@ module vtm_ring_ctrl_fv
   assign moved = past_ok_q && (st != st_q);
 
   always_ff @(posedge clk_i) begin
-    init_q       <= 1'b0;
-    past_ok_q    <= rst_ni;
-    st_q         <= st;
-    cmd_q        <= cmd_i;
-    halt_prev_q  <= halt_q;
+    init_q <= 1'b0;
+    past_ok_q <= rst_ni;
+    st_q <= st;
+    cmd_q <= cmd_i;
+    halt_prev_q <= halt_q;
     quiet_prev_q <= quiet;
     abort_prev_q <= cmd_i.abort_req && (st == RING_RUNNING || st == RING_DRAINING) && !halt_q
                     && !err_now;

@@ -21,26 +21,26 @@ module vtm_rz_dist_fv
     localparam int unsigned LaneCntW = $clog2(LANE_DEPTH + 1),
     localparam int unsigned RobCntW = $clog2(REORDER_DEPTH + 1)
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
+    input logic                               clk_i,
+    input logic                               rst_ni,
     // Ports of the unit
-    input logic [NUM_LANES-1:0]                dist_lane_valid_o,
-    input logic [NUM_LANES-1:0]                lane_dist_credit_i,
-    input logic                                rob_dist_free_i,
+    input logic [NUM_LANES-1:0]               dist_lane_valid_o,
+    input logic [NUM_LANES-1:0]               lane_dist_credit_i,
+    input logic                               rob_dist_free_i,
     // Internal state: credit counters and the two output stages
     input logic [NUM_LANES-1:0][LaneCntW-1:0] lane_count,
-    input logic [  RobCntW-1:0]                rob_count,
-    input logic [NUM_LANES-1:0]                valid_s1_q
+    input logic [  RobCntW-1:0]               rob_count,
+    input logic [NUM_LANES-1:0]               valid_s1_q
 );
 
   localparam int unsigned CntW = 8;
 
-  logic                                init_q = 1'b1;
-  logic                                past_ok_q = 1'b0;
-  logic         [NUM_LANES-1:0]        lane_pop;  // the lane pops a held vector
-  logic         [NUM_LANES-1:0]        pop_req;  // free: the lane would pop
-  logic         [NUM_LANES-1:0]        credit_q;  // credit pulse on its way (pop last cycle)
-  logic         [     CntW-1:0]        rob_held_q;  // vectors sent to the lanes, not freed
+  logic                 init_q = 1'b1;
+  logic                 past_ok_q = 1'b0;
+  logic [NUM_LANES-1:0] lane_pop;  // the lane pops a held vector
+  logic [NUM_LANES-1:0] pop_req;  // free: the lane would pop
+  logic [NUM_LANES-1:0] credit_q;  // credit pulse on its way (pop last cycle)
+  logic [     CntW-1:0] rob_held_q;  // vectors sent to the lanes, not freed
 
   always_ff @(posedge clk_i) begin
     init_q    <= 1'b0;
@@ -54,7 +54,7 @@ module vtm_rz_dist_fv
   end
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_pop
-    (* anyseq *)logic pop;
+    (* anyseq *) logic pop;
     assign pop_req[l] = pop;
   end
 

@@ -19,77 +19,77 @@ module vtm_wr_dma_fv
     localparam int unsigned BeatBytes = AXI_DW / 8,
     localparam int unsigned OffW = $clog2(BeatBytes)
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input vtm_ctx_mask_t             kill_mask_i,
-    input logic                      rob_wr_valid_i,
-    input logic                      rob_wr_ready_o,
-    input vtm_wr_vec_t               rob_wr_vec_i,
-    input logic                      jm_wr_status_valid_i,
-    input logic                      jm_wr_status_ready_o,
-    input vtm_status_wr_t            jm_wr_status_i,
-    input logic                      wr_jm_retire_valid_o,
-    input vtm_retire_t               wr_jm_retire_o,
-    input logic      [AXI_WID_W-1:0] m_axi_awid_o,
-    input logic      [   AXI_AW-1:0] m_axi_awaddr_o,
-    input logic      [          7:0] m_axi_awlen_o,
-    input logic                      m_axi_awvalid_o,
-    input logic                      m_axi_awready_i,
-    input logic      [ AXI_DW/8-1:0] m_axi_wstrb_o,
-    input logic                      m_axi_wlast_o,
-    input logic                      m_axi_wvalid_o,
-    input logic                      m_axi_wready_i,
-    input logic      [AXI_WID_W-1:0] m_axi_bid_i,
-    input logic                      m_axi_bvalid_i,
-    input logic                      m_axi_bready_o
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input vtm_ctx_mask_t                  kill_mask_i,
+    input logic                           rob_wr_valid_i,
+    input logic                           rob_wr_ready_o,
+    input vtm_wr_vec_t                    rob_wr_vec_i,
+    input logic                           jm_wr_status_valid_i,
+    input logic                           jm_wr_status_ready_o,
+    input vtm_status_wr_t                 jm_wr_status_i,
+    input logic                           wr_jm_retire_valid_o,
+    input vtm_retire_t                    wr_jm_retire_o,
+    input logic           [AXI_WID_W-1:0] m_axi_awid_o,
+    input logic           [   AXI_AW-1:0] m_axi_awaddr_o,
+    input logic           [          7:0] m_axi_awlen_o,
+    input logic                           m_axi_awvalid_o,
+    input logic                           m_axi_awready_i,
+    input logic           [ AXI_DW/8-1:0] m_axi_wstrb_o,
+    input logic                           m_axi_wlast_o,
+    input logic                           m_axi_wvalid_o,
+    input logic                           m_axi_wready_i,
+    input logic           [AXI_WID_W-1:0] m_axi_bid_i,
+    input logic                           m_axi_bvalid_i,
+    input logic                           m_axi_bready_o
 );
 
   localparam int unsigned Ids = AXI_WR_IDS;
   localparam int unsigned QW = $clog2(Ids + 1);
   localparam int unsigned CntW = 12;
 
-  logic                   init_q = 1'b1;
-  logic                   past_ok_q = 1'b0;
+  logic                             init_q = 1'b1;
+  logic                             past_ok_q = 1'b0;
   // The tracked address and context: registers that hold their value, with no reset and no
   // initial value, so that the solver picks them once (read_slang does not take anyconst).
-  logic [AXI_AW-1:0]      trk_addr;
-  logic [CTX_W-1:0]       trk_ctx;
-  logic                   vec_take;
-  logic                   vec_of_c;
-  logic                   vec_covers;
-  logic                   vec_is_trk;
-  logic [AXI_AW:0]        vec_end;  // one past the vector's last byte
-  logic                   aw_take;
-  logic                   w_take;
-  logic                   b_take;
+  logic [AXI_AW-1:0]                trk_addr;
+  logic [ CTX_W-1:0]                trk_ctx;
+  logic                             vec_take;
+  logic                             vec_of_c;
+  logic                             vec_covers;
+  logic                             vec_is_trk;
+  logic [  AXI_AW:0]                vec_end;  // one past the vector's last byte
+  logic                             aw_take;
+  logic                             w_take;
+  logic                             b_take;
   // Environment model of the AXI side: AW order queue (ID, AWLEN) and per-ID state.
-  logic [Ids-1:0][AXI_WID_W-1:0] awq_id_q;
-  logic [Ids-1:0][7:0]    awq_len_q;
-  logic [Ids-1:0][AXI_AW-1:0] awq_addr_q;
-  logic [QW-1:0]          awq_n_q;  // AWs whose W beats are not all sent
-  logic [7:0]             w_beat_q;  // beats sent of the head burst
-  logic [Ids-1:0]         id_aw_q;  // ID has an accepted AW, not yet answered
-  logic [Ids-1:0]         id_wdone_q;  // its last W beat has been sent
-  logic [Ids-1:0]         id_holds_a_q;  // its W carried byte A
+  logic [   Ids-1:0][AXI_WID_W-1:0] awq_id_q;
+  logic [   Ids-1:0][          7:0] awq_len_q;
+  logic [   Ids-1:0][   AXI_AW-1:0] awq_addr_q;
+  logic [    QW-1:0]                awq_n_q;  // AWs whose W beats are not all sent
+  logic [       7:0]                w_beat_q;  // beats sent of the head burst
+  logic [   Ids-1:0]                id_aw_q;  // ID has an accepted AW, not yet answered
+  logic [   Ids-1:0]                id_wdone_q;  // its last W beat has been sent
+  logic [   Ids-1:0]                id_holds_a_q;  // its W carried byte A
   // The tracked vector.
-  logic                   trk_seen_q;  // accepted
-  logic [CntW-1:0]        c_acc_q;  // vectors of C accepted
-  logic [CntW-1:0]        trk_idx_q;  // its place among them
-  logic [CntW-1:0]        c_ret_q;  // vectors of C retired
-  logic                   a_answered_q;  // the burst that carried A has had its B
-  logic [AXI_AW-1:0]      w_addr;
-  logic                   w_has_a;
+  logic                             trk_seen_q;  // accepted
+  logic [  CntW-1:0]                c_acc_q;  // vectors of C accepted
+  logic [  CntW-1:0]                trk_idx_q;  // its place among them
+  logic [  CntW-1:0]                c_ret_q;  // vectors of C retired
+  logic                             a_answered_q;  // the burst that carried A has had its B
+  logic [AXI_AW-1:0]                w_addr;
+  logic                             w_has_a;
 
-  assign vec_take   = rob_wr_valid_i & rob_wr_ready_o;
-  assign vec_of_c   = rob_wr_vec_i.tag.ctx == trk_ctx;
-  assign vec_end    = {1'b0, rob_wr_vec_i.tag.llr_addr} + (AXI_AW + 1)'(rob_wr_vec_i.tag.llr_bytes);
+  assign vec_take = rob_wr_valid_i & rob_wr_ready_o;
+  assign vec_of_c = rob_wr_vec_i.tag.ctx == trk_ctx;
+  assign vec_end = {1'b0, rob_wr_vec_i.tag.llr_addr} + (AXI_AW + 1)'(rob_wr_vec_i.tag.llr_bytes);
   assign vec_covers = ({1'b0, trk_addr} >= {1'b0, rob_wr_vec_i.tag.llr_addr})
                       && ({1'b0, trk_addr} < vec_end);
   assign vec_is_trk = vec_of_c && vec_end == {1'b0, trk_addr} + 1'b1;
-  assign aw_take    = m_axi_awvalid_o & m_axi_awready_i;
-  assign w_take     = m_axi_wvalid_o & m_axi_wready_i;
-  assign b_take     = m_axi_bvalid_i & m_axi_bready_o;
-  assign w_addr     = awq_addr_q[0] + (AXI_AW'(w_beat_q) << OffW);
+  assign aw_take = m_axi_awvalid_o & m_axi_awready_i;
+  assign w_take = m_axi_wvalid_o & m_axi_wready_i;
+  assign b_take = m_axi_bvalid_i & m_axi_bready_o;
+  assign w_addr = awq_addr_q[0] + (AXI_AW'(w_beat_q) << OffW);
   assign w_has_a    = (w_addr[AXI_AW-1:OffW] == trk_addr[AXI_AW-1:OffW])
                       && m_axi_wstrb_o[trk_addr[OffW-1:0]];
 
@@ -158,9 +158,9 @@ module vtm_wr_dma_fv
         w_beat_q <= w_beat_q + 1'b1;
       end
       if (aw_take) begin
-        awq_id_q[QW'(awq_n_q - QW'(w_take && m_axi_wlast_o))]   <= m_axi_awid_o;
-        awq_len_q[QW'(awq_n_q - QW'(w_take && m_axi_wlast_o))]  <= m_axi_awlen_o;
-        awq_addr_q[QW'(awq_n_q - QW'(w_take && m_axi_wlast_o))] <= m_axi_awaddr_o;
+        awq_id_q[QW'(awq_n_q-QW'(w_take&&m_axi_wlast_o))]   <= m_axi_awid_o;
+        awq_len_q[QW'(awq_n_q-QW'(w_take&&m_axi_wlast_o))]  <= m_axi_awlen_o;
+        awq_addr_q[QW'(awq_n_q-QW'(w_take&&m_axi_wlast_o))] <= m_axi_awaddr_o;
       end
       awq_n_q <= awq_n_q + QW'(aw_take) - QW'(w_take && m_axi_wlast_o);
       for (int unsigned i = 0; i < Ids; i++) begin

@@ -16,7 +16,7 @@ COV_EXCL := dv/coverage/exclusions.tsv
 
 .PHONY: coverage coverage-report
 coverage:
-	@rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/report
+	@rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/report $(COV_BUILD)/dv-top/*/*/coverage.dat
 	@mkdir -p $(COV_BUILD)/cov-data
 	@$(MAKE) --no-print-directory BUILD=$(COV_BUILD) COVERAGE=1 test; rc=$$?; \
 	  $(MAKE) --no-print-directory coverage-report; rc2=$$?; \
