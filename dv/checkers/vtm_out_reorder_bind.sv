@@ -18,5 +18,7 @@ bind vtm_out_reorder vtm_out_reorder_chk #(
     .out_push        (rd_inflight_q),
     .out_in_ready    (out_in_ready),
     .head            (head_q),
-    .rd_go           (rd_go)
+    .rd_go           (rd_go),
+    .ent_valid       (ent_valid_q),
+    .ent_grant       (arb_grant)
 );

@@ -1,6 +1,8 @@
 // vtm_out_reorder_chk: concurrent assertions on vtm_out_reorder, bound into every instance.
-// Function: handshake rules on every lane input and on the output; the lane grant is one-hot or
-//   zero; a lane result is written only into a free slot (the distributor reserved it); the
+// Function: handshake rules on every lane input and on the output; the grant among the lane
+//   entries is one-hot or zero, goes to a full entry, is given whenever an entry is full, and an
+//   entry waits at most NUM_LANES-1 cycles for it; a lane whose entry is empty is accepted; a
+//   lane result is written only into a free slot (the distributor reserved it); the
 //   output FIFO never refuses a read-ahead entry; vectors leave in sequence order (the n-th
 //   vector out of reset has seq n, modulo 2^SEQ_W, as the distributor numbers them from 0); the
 //   next vector in order is read within WaitMax cycles while the write DMA is ready.
@@ -27,7 +29,10 @@ module vtm_out_reorder_chk
     input logic                              out_in_ready,
     // Internal: the in-order read (head slot and its read)
     input logic          [$clog2(DEPTH)-1:0] head,
-    input logic                              rd_go
+    input logic                              rd_go,
+    // Internal: the lane entries and the grant among them
+    input logic          [    NUM_LANES-1:0] ent_valid,
+    input logic          [    NUM_LANES-1:0] ent_grant
 );
 
   // Cycles the head slot may hold a vector unread while the write DMA is ready (the same bound
@@ -78,19 +83,40 @@ module vtm_out_reorder_chk
       .data_i (rob_wr_vec_o)
   );
 
+  // Cycles each full entry has waited for its grant.
+  logic [NUM_LANES-1:0][3:0] ent_wait_q;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : gen_ent_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ent_wait_q[l] <= '0;
+      end else if (ent_valid[l] && !ent_grant[l]) begin
+        ent_wait_q[l] <= ent_wait_q[l] + 1'b1;
+      end else begin
+        ent_wait_q[l] <= '0;
+      end
+    end
+
+    a_ent_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ent_wait_q[l]) < NUM_LANES)
+    else $error("%m: lane %0d's entry waits NUM_LANES cycles for its grant", l);
+
+    a_empty_accepts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !ent_valid[l] |-> lane_rob_ready_o[l])
+    else $error("%m: lane %0d not accepted with its entry empty", l);
+  end
+
   a_grant_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_rob_ready_o))
-  else $error("%m: more than one lane granted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ent_grant))
+  else $error("%m: more than one lane entry granted");
 
   a_grant_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (lane_rob_ready_o & ~lane_rob_valid_i) == '0)
-  else $error("%m: grant to a lane that does not request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ent_grant & ~ent_valid) == '0)
+  else $error("%m: grant to an empty lane entry");
 
   a_grant_some :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (lane_rob_valid_i != '0) |-> (lane_rob_ready_o != '0))
-  else $error("%m: no lane accepted while lanes offer results");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ent_valid != '0) |-> (ent_grant != '0))
+  else $error("%m: no lane entry granted while entries are full");
 
   a_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid |-> !slot_valid[wr_slot])

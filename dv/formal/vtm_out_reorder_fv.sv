@@ -11,10 +11,11 @@
 // Properties: vectors leave strictly in sequence order (the n-th vector out carries number n)
 // with their data (a killed vector retires like any other and keeps its flag for the write DMA,
 // which writes nothing for it); a freed slot held an accepted vector; with the write DMA ready,
-// the next vector in order is read within a bound; a lane's ready is a grant to a lane that
-// offers, and some lane is granted whenever one offers. The inv_* properties are the invariants
-// that make the induction go through (where each accepted vector is: write stage, RAM slot, RAM
-// read register, output queue), over the unit's internal state.
+// the next vector in order is read within a bound; a lane whose entry is empty is accepted; the
+// grant among the lane entries is one-hot, goes to a full entry, and some entry is granted
+// whenever one is full. The inv_* properties are the invariants
+// that make the induction go through (where each accepted vector is: lane entry, write stage,
+// RAM slot, RAM read register, output queue), over the unit's internal state.
 // Latency: none (checker). Handshakes: observes the lane and write DMA valid/ready.
 module vtm_out_reorder_fv
   import vtm_pkg::*;
@@ -38,7 +39,10 @@ module vtm_out_reorder_fv
     input logic                          rob_wr_ready_i,
     input vtm_wr_vec_t                   rob_wr_vec_o,
     input logic                          rob_dist_free_o,
-    // Internal state: write stage, slot valid bits, in-order read
+    // Internal state: lane entries and their grant, write stage, slot valid bits, in-order read
+    input logic          [NUM_LANES-1:0] ent_valid_q,
+    input vtm_wr_vec_t   [NUM_LANES-1:0] ent_q,
+    input logic          [NUM_LANES-1:0] arb_grant,
     input logic                          wr_valid_q,
     input logic          [    SlotW-1:0] wr_slot_q,
     input vtm_wr_vec_t                   wr_vec_q,
@@ -187,13 +191,13 @@ module vtm_out_reorder_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rob_dist_free_o || acc_q[free_slot]);
   p_head_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < 3'(WaitMax));
-  p_ready_is_grant :
+  p_grant_is_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (lane_rob_ready_o & ~lane_rob_valid_i) == '0
-    && (lane_rob_ready_o & (lane_rob_ready_o - 1'b1)) == '0);
-  p_grant_when_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_rob_valid_i == '0 || lane_rob_ready_o != '0);
+    (arb_grant & ~ent_valid_q) == '0 && (arb_grant & (arb_grant - 1'b1)) == '0);
+  p_grant_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ent_valid_q == '0 || arb_grant != '0);
+  p_empty_accepts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (~ent_valid_q & ~lane_rob_ready_o) == '0);
 
   // Invariants: where each accepted vector is.
   inv_head :
@@ -239,6 +243,33 @@ module vtm_out_reorder_fv
         oq_buf_mem_q[ptr]
     )));
   end
+  // Slots held by the lane entries.
+  logic [DEPTH-1:0] ent_hold;
+  always_comb begin
+    ent_hold = '0;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      if (ent_valid_q[l]) begin
+        ent_hold[ent_q[l].tag.seq[SlotW-1:0]] = 1'b1;
+      end
+    end
+  end
+  for (genvar l = 0; l < NUM_LANES; l++) begin : gen_inv_ent
+    logic [SlotW-1:0] eslot;
+    assign eslot = ent_q[l].tag.seq[SlotW-1:0];
+    inv_ent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ent_valid_q[l] || (ent_q[l].tag.seq == slot_seq(
+        free_cnt_q, eslot
+    ) && data_ok(
+        ent_q[l]
+    ) && acc_q[eslot] && !slot_valid_q[eslot] && !(wr_valid_q && wr_slot_q == eslot) &&
+        !(free_q && eslot == free_slot)));
+    for (genvar m = l + 1; m < NUM_LANES; m++) begin : gen_inv_pair
+      inv_ent_pair :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(ent_valid_q[l] && ent_valid_q[m] && eslot == ent_q[m].tag.seq[SlotW-1:0]));
+    end
+  end
   for (genvar i = 0; i < DEPTH; i++) begin : gen_inv_slot
     inv_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -251,7 +282,7 @@ module vtm_out_reorder_fv
     inv_acc :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !acc_q[i] || slot_valid_q[i] || (wr_valid_q && wr_slot_q == SlotW'(i))
-      || (free_q && SlotW'(i) == free_slot));
+      || (free_q && SlotW'(i) == free_slot) || ent_hold[i]);
   end
 
   c_two_out_in_a_row :
@@ -277,6 +308,9 @@ bind vtm_out_reorder vtm_out_reorder_fv #(
     .rob_wr_ready_i  (rob_wr_ready_i),
     .rob_wr_vec_o    (rob_wr_vec_o),
     .rob_dist_free_o (rob_dist_free_o),
+    .ent_valid_q     (ent_valid_q),
+    .ent_q           (ent_q),
+    .arb_grant       (arb_grant),
     .wr_valid_q      (wr_valid_q),
     .wr_slot_q       (wr_slot_q),
     .wr_vec_q        (wr_vec_q),

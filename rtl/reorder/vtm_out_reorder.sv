@@ -1,18 +1,20 @@
 // vtm_out_reorder: output reorder buffer between the detection lanes and the write DMA.
 // Function: DEPTH slots in a vtm_ram_1r1w, indexed by the low bits of tag.seq, with a valid flop
-//   per slot. Lanes deliver results in any order through a round-robin arbiter onto the single
-//   write port: the distributor sends at most one vector per cycle, so the lanes together
-//   deliver at most one per cycle on average, and one write port suffices (a lane waits at most
-//   NUM_LANES-1 cycles for its grant); a write port per lane would need NUM_LANES times the RAM
-//   ports for no throughput gain. Every slot was reserved by the distributor before the vector
-//   was sent, so a lane never waits for space. The slot of the next sequence number is read as
-//   soon as its valid bit is set, and vectors leave strictly in sequence order; each read frees
-//   its slot with one rob_dist_free_o pulse.
-// Latency: lane handshake to RAM write 1 cycle, valid bit 1 cycle later, RAM read 1 cycle, output
-//   FIFO 1 cycle: a vector that is next in order leaves 4 cycles after its lane handshake.
-// Throughput: one vector in and one out per cycle.
-// Handshakes: lane_rob valid/ready per lane (ready is the arbiter grant); rob_wr valid/ready
-//   from a FIFO with registered outputs; rob_dist_free_o single-cycle pulse.
+//   per slot. Each lane hands its result to an entry register of its own (tag and LLRs), so a
+//   lane's ready depends only on flops (its entry and the grant among the entries), never on
+//   another lane's valid in the same cycle. A round-robin arbiter over the full entries drives
+//   the single write port: the distributor sends at most one vector per cycle, so the lanes
+//   deliver at most one per cycle on average (an entry waits at most NUM_LANES-1 cycles for its
+//   grant). Every slot was reserved by the distributor before the vector was sent, so an entry
+//   never waits for space. The slot of the next sequence number is read as soon as its valid bit
+//   is set, and vectors leave strictly in sequence order; each read frees its slot with one
+//   rob_dist_free_o pulse.
+// Latency: lane handshake to entry 1 cycle, grant to RAM write 1 cycle, valid bit 1 cycle later,
+//   RAM read 1 cycle, output FIFO 1 cycle: a vector that is next in order and finds no other
+//   entry full leaves 5 cycles after its lane handshake.
+// Throughput: one vector in per cycle and lane while its entry is granted; one out per cycle.
+// Handshakes: lane_rob valid/ready per lane (ready: entry empty or granted in this cycle);
+//   rob_wr valid/ready from a FIFO with registered outputs; rob_dist_free_o single-cycle pulse.
 module vtm_out_reorder
   import vtm_pkg::*;
 #(
@@ -49,14 +51,14 @@ module vtm_out_reorder
     $error("vtm_out_reorder: DEPTH must be a power of two, 2..REORDER_LIMIT");
   end
 
-  // Lane arbitration and write stage.
+  // Lane entries, arbitration and write stage.
+  logic          [NUM_LANES-1:0] ent_valid_q;
+  vtm_wr_vec_t   [NUM_LANES-1:0] ent_q;
+  logic          [NUM_LANES-1:0] ent_load;
   logic          [NUM_LANES-1:0] arb_grant;
   logic          [ LaneIdxW-1:0] arb_grant_idx;
   logic                          arb_take;
-  // The lanes' path statistics are for the performance counters and are not stored.
-  // verilator lint_off UNUSEDSIGNAL
-  vtm_lane_out_t                 arb_data;
-  // verilator lint_on UNUSEDSIGNAL
+  vtm_wr_vec_t                   arb_data;
   logic                          wr_valid_q;
   logic          [    SlotW-1:0] wr_slot_q;
   vtm_wr_vec_t                   wr_vec_q;
@@ -75,24 +77,45 @@ module vtm_out_reorder
   logic          [  OutCntW-1:0] out_count;
   logic                          free_q;
 
+  // A lane's entry takes its result when empty or granted in this cycle. The lanes' path
+  // statistics are for the performance counters (read at the lane port) and are not stored.
+  assign lane_rob_ready_o = ~ent_valid_q | arb_grant;
+  assign ent_load         = lane_rob_valid_i & lane_rob_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_valid_q <= '0;
+    end else begin
+      ent_valid_q <= ent_load | (ent_valid_q & ~arb_grant);
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : gen_ent
+    always_ff @(posedge clk_i) begin
+      if (ent_load[l]) begin
+        ent_q[l].tag <= lane_rob_data_i[l].tag;
+        ent_q[l].llr <= lane_rob_data_i[l].llr;
+      end
+    end
+  end
+
   vtm_rr_arb #(
       .N(NUM_LANES)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (lane_rob_valid_i),
+      .req_i      (ent_valid_q),
       .grant_o    (arb_grant),
       .grant_idx_o(arb_grant_idx),
       .advance_i  (arb_take)
   );
 
   always_comb begin
-    arb_take         = |arb_grant;
-    arb_data         = lane_rob_data_i[arb_grant_idx];
-    lane_rob_ready_o = arb_grant;
+    arb_take = |arb_grant;
+    arb_data = ent_q[arb_grant_idx];
   end
 
-  // Write stage register: the lane mux is kept out of the RAM's input timing.
+  // Write stage register: the entry mux is kept out of the RAM's input timing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_q <= 1'b0;
@@ -103,9 +126,8 @@ module vtm_out_reorder
 
   always_ff @(posedge clk_i) begin
     if (arb_take) begin
-      wr_slot_q    <= arb_data.tag.seq[SlotW-1:0];
-      wr_vec_q.tag <= arb_data.tag;
-      wr_vec_q.llr <= arb_data.llr;
+      wr_slot_q <= arb_data.tag.seq[SlotW-1:0];
+      wr_vec_q  <= arb_data;
     end
   end
 

@@ -9,9 +9,10 @@
 // Checked every cycle: every vector out against the queue head (also while it waits for
 //   ready); no vector out that the unit has not accepted; frees never exceed the vectors
 //   accepted in sequence order from the head, nor the vectors handed out plus the three entries
-//   of the output FIFO; at most REORDER_DEPTH slots in use; a lane offering alone is accepted in
-//   the same cycle, no lane waits more than NUM_LANES - 1 cycles for its grant, some lane is
-//   accepted whenever one offers; no output valid and no free pulse in reset; no X on the outputs.
+//   of the output FIFO; at most REORDER_DEPTH slots in use; a lane (which hands its result to an
+//   entry of its own) is accepted at once when it offers NUM_LANES + 1 or more cycles after its
+//   previous acceptance (its entry has been granted by then), and no lane waits more than
+//   NUM_LANES - 1 cycles; no output valid and no free pulse in reset; no X on the outputs.
 //   After each drain: every vector sent has left and has freed its slot exactly once.
 // Tests (+TEST=<name>): random, window, kill, reset, wrap (see run_* below). Seed +SEED=<n>;
 //   cycle watchdog +WATCHDOG=<cycles>: a test that has not finished by then fails.
@@ -23,7 +24,7 @@ module tb_out_reorder #(
   import vtm_pkg::*;
 
   localparam int unsigned OutFifo = 3;  // output FIFO entries of the unit page (read-ahead)
-  localparam int unsigned HsLatency = 4;  // lane handshake to vector valid, next in order
+  localparam int unsigned HsLatency = 5;  // lane handshake to vector valid, next in order
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned LaneOutW = $bits(vtm_lane_out_t);
   localparam int unsigned RandW = ((LaneOutW + 31) / 32) * 32;
@@ -77,6 +78,8 @@ module tb_out_reorder #(
   int unsigned n_free;  // free pulses
   int unsigned credits;  // distributor's free-slot count
   int unsigned lane_wait[NUM_LANES];
+  bit lane_acc_seen[NUM_LANES];  // the lane has had a result accepted since reset
+  int unsigned lane_acc_cycle[NUM_LANES];  // cycle of its last acceptance
   bit head_seen;
 
   // Knobs, set by the test sequence at the falling edge.
@@ -168,6 +171,7 @@ module tb_out_reorder #(
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       lane_q[l].delete();
       lane_wait[l] = 0;
+      lane_acc_seen[l] = 1'b0;
     end
     for (int unsigned i = 0; i < SeqN; i++) acc_ring[i] = 1'b0;
     hs_cycle.delete();
@@ -270,16 +274,22 @@ module tb_out_reorder #(
       if (lane_valid[l]) offering++;
     end
     if (offering >= 2) contention++;
-    if (offering != 0 && (lane_ready & lane_valid) == '0) begin
-      fail($sformatf("lanes %b offer, none accepted (ready %b)", lane_valid, lane_ready));
-    end
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       if (!lane_valid[l]) continue;
-      if (offering == 1 && !lane_ready[l]) begin
-        fail($sformatf("lane %0d offers alone and is not accepted", l));
+      if (!lane_ready[l] && lane_acc_seen[l] && cycle > lane_acc_cycle[l] + NUM_LANES) begin
+        fail($sformatf(
+             "lane %0d offers %0d cycles after its last acceptance and is not accepted",
+             l,
+             cycle - lane_acc_cycle[l]
+             ));
+      end
+      if (!lane_ready[l] && !lane_acc_seen[l]) begin
+        fail($sformatf("lane %0d offers its first result and is not accepted", l));
       end
       if (lane_ready[l]) begin
         lane_item_t it;
+        lane_acc_seen[l]  = 1'b1;
+        lane_acc_cycle[l] = cycle;
         it = lane_q[l].pop_front();
         n_acc++;
         lane_wait[l] = 0;
