@@ -156,9 +156,13 @@ Bank (``vtm_llr_bank``, one per loop)
    minimum for the bits of levels 1 .. 2NT-1 (its parent's symbols): a first fill, no comparator,
    two per cycle as in the thesis, Fig. 4.18. Step 2: each announcement fills the empty flags of
    its last-level bits; the first K announcements are the survivor list. The bank is complete
-   with the loop's last announcement; its outputs include that cycle's announcement, so the
-   relaxed fill can take the bank in the same cycle and the loop can start its next vector then
-   (a loop period of E cycles, not E + 2).
+   in the cycle after the loop's last announcement and its outputs come from flops; the loop
+   starts its next vector in the cycle the relaxed fill takes the bank (a loop period of E + 1
+   cycles, at most 2K). The take and the loop's start are decided from flops only (the bank's
+   state, the fill's and the survivor queue's room, the loop's idle flag, the sorter's count):
+   the start reaches the enables of the sorter's list, the loop's list and the bank's table,
+   thousands of flops, so no decision computed in the same cycle (an announcement, the LLR
+   block's ready) may sit in front of it.
 
 Relaxed fill (``vtm_llr_fill``)
    The sorted chosen DPs of a vector (two per transfer) fill a DP table of their own with the

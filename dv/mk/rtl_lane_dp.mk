@@ -10,15 +10,26 @@
 #                      $(BUILD)/rtl-lane-dp/syn/timing.rpt, checked by syn/check_timing.sh
 #                      (fails on negative setup slack). A missing tool, a failed step or an
 #                      incomplete report fails the target.
+#   make syn-lane-llr SYN_LLR_HIER=1
+#                      the same unit synthesized hierarchically as make synth builds the lane
+#                      (the flow's SYNTH_HIERARCHICAL=1, SYNTH_MINIMUM_KEEP_SIZE=SYN_LLR_KEEP,
+#                      default 10,000: submodules above the keep size stay separate modules and
+#                      are not optimised across their boundaries), in
+#                      $(BUILD)/rtl-lane-dp/syn-hier; the flow's cell report
+#                      (reports/asap7/vtm_llr_unit/base/synth_stat.txt there) gives the cells of
+#                      each kept submodule.
 LINT_TOPS += vtm_dp_unit vtm_llr_unit
 ELAB_TOPS += vtm_dp_unit vtm_llr_unit
 
-SYN_LLR_WORK = $(CURDIR)/$(BUILD)/rtl-lane-dp/syn
+SYN_LLR_HIER ?=
+SYN_LLR_KEEP ?= 10000
+SYN_LLR_WORK = $(CURDIR)/$(BUILD)/rtl-lane-dp/$(if $(SYN_LLR_HIER),syn-hier,syn)
 SYN_LLR_CONFIG = $(CURDIR)/syn/lane/llr_config.mk
 SYN_LLR_CORES ?= 2
+SYN_LLR_VARS = $(if $(SYN_LLR_HIER),SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(SYN_LLR_KEEP))
 SYN_LLR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES TMPDIR=/tmp \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(SYN_LLR_WORK) \
-  DESIGN_CONFIG=$(SYN_LLR_CONFIG) NUM_CORES=$(SYN_LLR_CORES)
+  DESIGN_CONFIG=$(SYN_LLR_CONFIG) NUM_CORES=$(SYN_LLR_CORES) $(SYN_LLR_VARS)
 
 .PHONY: syn-lane-llr
 syn-lane-llr:

@@ -7,9 +7,9 @@
 //   so no comparison is needed. Step 2: each announced path of the last-level expansion fills
 //   the still empty flags of its last-level bits (layer 0, real part), and the first K
 //   announcements are the survivor list. The bank is complete with the loop's last announcement.
-// Latency: done_o, tab_o and surv_o include the current cycle's announcement, so the relaxed
-//   fill can take the bank in the cycle of the last announcement and the loop can start its next
-//   vector in the same cycle (free_o follows take_i).
+// Latency: done_o rises in the cycle after the loop's last announcement, and tab_o, info_o and
+//   surv_o come from flops: the relaxed fill takes the bank from registers, and the loop can
+//   start its next vector in the cycle of the take (free_o follows take_i).
 // Throughput: one hand-over pair and one announcement per cycle.
 // Handshakes: start_i only while free_o; take_i only while done_o.
 module vtm_llr_bank
@@ -57,7 +57,6 @@ module vtm_llr_bank
   bank_e                     state_q;
   vtm_llr_info_t             info_q;
   vtm_llr_tab_t              tab_q;
-  vtm_llr_tab_t              tab_cur;  // the current vector's table after this cycle
   vtm_llr_tab_t              tab_d;
   vtm_path_t     [K_MAX-1:0] surv_q;
   logic          [K_MAX-1:0] surv_vld_q;
@@ -69,7 +68,11 @@ module vtm_llr_bank
   assign ann_fire = ann_valid_i & (state_q == BANK_BUSY);
   assign ann_end  = ann_fire & ann_i.last;
   assign surv_wr  = ann_fire & (ann_cnt_q < info_q.params.k);
-  assign done_o   = (state_q == BANK_DONE) | ann_end;
+  // The hand-over to the relaxed fill is decided from flops (the bank's state, the fill's and the
+  // survivor queue's room), and so is the release that lets the loop start its next vector: the
+  // start reaches thousands of enables (sorter, loop, table), so nothing computed in the same
+  // cycle from a loop's announcement or from the LLR block may sit in front of it.
+  assign done_o   = (state_q == BANK_DONE);
   assign free_o   = (state_q == BANK_FREE) | (done_o & take_i);
 
   // This cycle's hand-over entries and announcement. Their flags are disjoint: the ZF paths'
@@ -88,21 +91,21 @@ module vtm_llr_bank
   always_comb begin
     vtm_llr_tab_t  t;
     vtm_path_sym_t last_sym;
-    t              = tab_q;
     last_sym       = '0;
     last_sym[0].re = ann_i.path.sym[0].re;
-    if (ho_i && !start_i) begin
-      t = fill_ho(t, ho_pair_i, ho_two_i, info_q.params.modu);
-    end
-    if (ann_fire) begin
-      t = tab_fill(t, path_occ(last_sym, info_q.params.modu), ann_i.path.ped);
-    end
-    tab_cur = t;
     if (start_i) begin
       t        = tab_q;
       t.filled = '0;
       if (ho_i) begin
         t = fill_ho(t, ho_pair_i, ho_two_i, start_info_i.params.modu);
+      end
+    end else begin
+      t = tab_q;
+      if (ho_i) begin
+        t = fill_ho(t, ho_pair_i, ho_two_i, info_q.params.modu);
+      end
+      if (ann_fire) begin
+        t = tab_fill(t, path_occ(last_sym, info_q.params.modu), ann_i.path.ped);
       end
     end
     tab_d = t;
@@ -140,15 +143,11 @@ module vtm_llr_bank
   end
 
   assign info_o = info_q;
-  assign tab_o  = tab_cur;
+  assign tab_o  = tab_q;
 
   always_comb begin
     for (int unsigned e = 0; e < K_MAX; e++) begin
-      if (surv_wr && (ann_cnt_q == CNT_W'(e))) begin
-        surv_o[e] = ann_i.path;
-      end else begin
-        surv_o[e] = surv_vld_q[e] ? surv_q[e] : '0;
-      end
+      surv_o[e] = surv_vld_q[e] ? surv_q[e] : '0;
     end
   end
 

@@ -9,10 +9,10 @@
 //   taken from the tag queue with killed ORed with its context's kill mask bit, and the survivor
 //   list rides along from its queue.
 // Latency: ceil(NT/2) + 4 cycles from the table to the output register.
-// Throughput: one vector every ceil(NT/2) cycles.
-// Handshakes: res valid/ready; tag_valid_i / tag_pop_o (pop only while valid); out valid/ready
-//   with out_o from a register and surv_o from the survivor queue head (surv_pop_o with the
-//   output transfer).
+// Throughput: one vector every ceil(NT/2) cycles (one more when the output stalls).
+// Handshakes: res valid/ready (res_ready_o from flops); tag_valid_i / tag_pop_o (pop only while
+//   valid); out valid/ready with out_o from a register and surv_o from the survivor queue head
+//   (surv_pop_o with the output transfer).
 module vtm_llr_calc
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -88,28 +88,46 @@ module vtm_llr_calc
   // Input register and chunk issue.
   // ---------------------------------------------------------------------------------------------
   logic adv;  // the chunk pipeline moves
+  logic asm_full_q;  // the assembly register holds a complete vector
   logic in_valid_q;
   vtm_llr_res_t in_q;
   logic [CH_W-1:0] ch_q;
+  logic ch_last_q;  // chunk ch_q is the vector's last (layers at and above NT skipped)
+  logic in_load;
   logic issue;
   logic issue_last;
-  logic ch_end;  // chunk ch_q is the vector's last (layers at and above NT skipped)
+  logic [CH_W-1:0] ch_next;
 
+  // The last-chunk decision is a flop, set when the vector is loaded and when a chunk issues,
+  // and the input ready comes from flops only: the register is empty, or its last chunk issues
+  // in this cycle with the assembly register free (then adv is 1 whatever the output side
+  // does). The ready reaches the relaxed fill's hand-over and, through it, the enables of the
+  // fill's bank register and of the DP table; a ready computed from the chunk count, the
+  // output's ready and the tag queue was a long path into thousands of enables. A vector whose
+  // last chunk waits for a full assembly register is taken one cycle after the chunk issues.
   assign issue       = in_valid_q & adv;
-  assign ch_end      = (ch_q == CH_W'((in_q.info.params.nt - NT_ONE) >> 1));
-  assign issue_last  = issue & ch_end;
-  assign res_ready_o = ~in_valid_q | issue_last;
+  assign issue_last  = issue & ch_last_q;
+  assign res_ready_o = ~in_valid_q | (ch_last_q & ~asm_full_q);
+  assign in_load     = res_valid_i & res_ready_o;
+  assign ch_next     = ch_q + CH_ONE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
       ch_q       <= '0;
+      ch_last_q  <= 1'b0;
     end else begin
       if (res_ready_o) begin
         in_valid_q <= res_valid_i;
+      end else if (issue_last) begin
+        in_valid_q <= 1'b0;
       end
-      if (issue) begin
-        ch_q <= issue_last ? '0 : (ch_q + CH_ONE);
+      if (in_load) begin
+        ch_q      <= '0;
+        ch_last_q <= (CH_W'((res_i.info.params.nt - NT_ONE) >> 1) == '0);
+      end else if (issue) begin
+        ch_q      <= ch_next;
+        ch_last_q <= (CH_W'((in_q.info.params.nt - NT_ONE) >> 1) == ch_next);
       end
     end
   end
@@ -173,7 +191,7 @@ module vtm_llr_calc
     if (issue) begin
       s1_q        <= s1_d;
       s1_c_q.ch   <= ch_q;
-      s1_c_q.last <= ch_end;
+      s1_c_q.last <= ch_last_q;
       s1_c_q.res  <= '{info: in_q.info, dp_used: dp_used, relaxed_fills: relaxed_fills};
     end
   end
@@ -239,7 +257,6 @@ module vtm_llr_calc
   // ---------------------------------------------------------------------------------------------
   // Assembly register (bit order q) and the output register (memory order).
   // ---------------------------------------------------------------------------------------------
-  logic                      asm_full_q;
   llr_t          [QBITS-1:0] asm_q;
   meta_t                     asm_res_q;
   logic                      asm_move;

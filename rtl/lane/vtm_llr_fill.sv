@@ -10,7 +10,7 @@
 //   so the join costs one cycle whatever the number of DPs. A vector with NT = 1 has no DPs.
 // Latency: the result is offered the cycle after the bank is taken (when the vector's DP table
 //   is complete by then).
-// Throughput: one DP transfer per cycle; one vector per cycle at the join.
+// Throughput: one DP transfer per cycle; one vector per two cycles at the join.
 // Handshakes: bank_valid_i / bank_take_o (take only while valid); cdp and res valid/ready;
 //   cdp_ready_o is low while the DP table holds a complete vector that was not joined yet.
 module vtm_llr_fill
@@ -137,7 +137,10 @@ module vtm_llr_fill
   assign res_valid_o = (state_q == FILL_HOLD) & (no_dp | dfull_q);
   assign handoff     = res_valid_o & res_ready_i;
   assign dp_join     = handoff & ~no_dp;
-  assign bank_take_o = bank_valid_i & ((state_q == FILL_IDLE) | handoff);
+  // The bank is taken only into an idle register, so the take (and the bank's release, which
+  // starts the next vector of its NC loop) does not wait on the LLR block's ready in the same
+  // cycle; a bank complete in the cycle of a hand-over is taken one cycle later.
+  assign bank_take_o = bank_valid_i & (state_q == FILL_IDLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

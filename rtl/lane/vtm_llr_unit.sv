@@ -307,6 +307,7 @@ module vtm_llr_unit
   // ---------------------------------------------------------------------------------------------
   logic                      ho_sel_q;
   logic                      ho_busy_q;  // a hand-over is in progress
+  logic          [      1:0] loop_busy;
   logic                      start_ok;
   logic          [      1:0] start;
   logic          [      1:0] can_start;
@@ -322,7 +323,12 @@ module vtm_llr_unit
   logic          [  K_W-1:0] start_k;
   logic          [LVL_W-1:0] start_level;
 
-  assign start_ok = pair_valid & ~ho_busy_q & can_start[ho_sel_q] & bank_free[ho_sel_q] & vec_valid;
+  // The start fans out to the enables of the sorter's list, the loop's list and the bank's table,
+  // so it is decided from flops and from the bank's release (itself decided from flops): the
+  // loop's own idle flag, not its can-start output (which includes the announcement of this
+  // cycle; the bank of that vector is complete only in the next cycle anyway).
+  assign start_ok = pair_valid & ~ho_busy_q & ~loop_busy[ho_sel_q] & bank_free[ho_sel_q] &
+                    vec_valid;
   assign start = {start_ok & ho_sel_q, start_ok & ~ho_sel_q};
   assign vec_pop = start_ok;
   assign pair_take = |take;
@@ -345,7 +351,6 @@ module vtm_llr_unit
   end
 
   // The loops' DP outputs are not used at the last level.
-  logic      [1:0]             loop_busy;
   logic      [1:0]             loop_dp;
   logic      [1:0]             loop_dp_load;
   vtm_path_t [1:0][ K_MAX-2:0] loop_dp_path;
@@ -489,7 +494,7 @@ module vtm_llr_unit
 
   assign _ = ^{
       row_count, vec_count, tag_count, dpm_count, surv_count, sorter_count, kbr_count, surv_valid,
-      row.vid, tag.vid, row.level, loop_busy, loop_dp, loop_dp_load, loop_dp_path, loop_dp_cnt
+      row.vid, tag.vid, row.level, can_start, loop_dp, loop_dp_load, loop_dp_path, loop_dp_cnt
   };
 
 endmodule
