@@ -155,21 +155,25 @@ Bank (``vtm_llr_bank``, one per loop)
    children at level 2NT) in ascending key order, so the first one with bit q = v gives the
    minimum for the bits of levels 1 .. 2NT-1 (its parent's symbols): a first fill, no comparator,
    two per cycle as in the thesis, Fig. 4.18. Step 2: each announcement fills the empty flags of
-   its last-level bits; the first K announcements are the survivor list. The bank is complete
-   in the cycle after the loop's last announcement and its outputs come from flops; the loop
-   starts its next vector in the cycle the relaxed fill takes the bank (a loop period of E + 1
-   cycles, at most 2K). The take and the loop's start are decided from flops only (the bank's
-   state, the fill's and the survivor queue's room, the loop's idle flag, the sorter's count):
-   the start reaches the enables of the sorter's list, the loop's list and the bank's table,
-   thousands of flops, so no decision computed in the same cycle (an announcement, the LLR
-   block's ready) may sit in front of it.
+   its last-level bits; the first K announcements are the survivor list (with their number,
+   min(K, E); the entries above it are zeroed once, at the survivor queue's output). The bank is
+   complete in the cycle after the loop's last announcement and its outputs come from flops; the
+   loop starts its next vector in the cycle the bank is taken (a loop period of E + 1 cycles, at
+   most 2K). The take and the loop's start are decided from flops only (the bank's state, the
+   relaxed fill's and the survivor queue's room, the loop's idle flag, the sorter's count): the
+   start reaches the enables of the sorter's list, the loop's list and the
+   bank's table, thousands of flops, so no decision computed in the same cycle (an
+   announcement, the LLR block's chunk count or its output's ready) may sit in front of it.
 
 Relaxed fill (``vtm_llr_fill``)
    The sorted chosen DPs of a vector (two per transfer) fill a DP table of their own with the
    first-fill rule, the first of a pair winning a flag both would fill, and note per flag the
    position of the DP that filled it; this happens while the vector's loop still expands. When
-   the bank is complete the fill takes it (the survivor list enters its queue, three vectors) and
-   joins the two in the next cycle: a flag empty in the bank takes the DP table's entry. That is
+   the bank is complete the fill takes it into its own register, if that is free (the survivor
+   list enters its queue, three vectors), and joins the two in the next cycle: a flag empty in
+   the bank takes the DP table's entry. The take waits for the register to be free, not for the
+   LLR block's ready, so that it is decided from flops; a bank complete in the cycle of a
+   hand-over to the LLR block is taken one cycle later. That is
    what applying the DPs one by one to the still empty flags gives, since the first DP with a
    flag is the one that would fill it. The join passes two masks: the flags filled by the rule
    (relaxed_fills counts them) and the positions of the DPs that filled at least one (dp_used
@@ -178,13 +182,17 @@ Relaxed fill (``vtm_llr_fill``)
    next vector wait in the DP sorter until the join.
 
 LLR and output (``vtm_llr_calc``)
-   Sixteen bits (two layers) per cycle in three stages: D = PED_1 - PED_0 and \|D\|, the 16 x 20
-   multiplies S \|D\|, then (S \|D\| + 2^17) >> 18 as the upper bits plus the rounding bit, the
-   clip, and one negation for the sign (the sign of D, or +C / -C for a single hypothesis, XOR
-   llr_inv). ceil(NT/2) cycles per vector (the layers at and above NT are skipped), so the block
-   has slack at the shortest interval (4 cycles). The two counters are the counts of the fill's
-   masks, taken beside the first stage. The bytes go to an assembly register and then, in memory
-   order and with the tag, to the output register.
+   Sixteen bits (two layers) per cycle in three stages: D = PED_1 - PED_0 (one subtraction; its
+   borrow is the sign, \|D\| its two's complement when set), the 16 x 20 multiplies S \|D\|,
+   then (S \|D\| + 2^17) >> 18 as the upper bits plus the rounding bit, the clip, and one
+   negation for the sign (the sign of D, or +C / -C for a single hypothesis, XOR llr_inv).
+   ceil(NT/2) cycles per vector (the layers at and above NT are skipped), so the block has slack
+   at the shortest interval (4 cycles). The last-chunk decision is a flop, and the input ready
+   comes from flops (the input register is empty, or its last chunk issues with the assembly
+   register free): the ready reaches the fill's hand-over and the DP table's enables. The two
+   counters are the counts of the fill's masks, taken beside
+   the first stage. The bytes go to an assembly register and then, in memory order and with the
+   tag, to the output register.
 
 Throughput, latency and buffering
 ---------------------------------
@@ -192,9 +200,10 @@ Throughput, latency and buffering
 - DP stage: per vector max(1, ceil(A_in/2), n_l, \|DP_l\|, ceil(A_out/2)) cycles, which is at
   most I except for the DP-bound combinations of the specification (A_out <= W <= 2I for all
   other sizes).
-- LLR unit: a loop needs 1 + E <= 2K cycles per vector and there are two; the relaxed fill's
-  DP table max(1, ceil(A/2)) cycles (it takes the next vector's first DPs in the join cycle);
-  the LLR block ceil(NT/2).
+- LLR unit: a loop needs 1 + E <= 2K cycles per vector and there are two (one loop announces
+  one path per cycle, so it would need up to 2K cycles per vector against an interval of K);
+  the relaxed fill's DP table max(1, ceil(A/2)) cycles (it takes the next vector's first DPs in
+  the join cycle), its bank register two cycles; the LLR block ceil(NT/2).
 - Latency (design figures): DP stage about 7 cycles after the later of its list and its DP_l
   (ZF 5, the CMP queue, the merge and the output packer; the table's token comes from the ZF tap
   3 cycles after the list's last pair, so the chosen paths are tagged while the completed list
@@ -211,7 +220,9 @@ Throughput, latency and buffering
   cycles for the parents to arrive, 8 for the first-child block, the sorter and the hand-over,
   2K - 1 announcements, one for the join and NT + 4 for the LLR block (one layer per cycle in
   that measurement; two since) and the output register; one more cycle since for the input
-  register of K_(2NT-1) (not measured again by the probe).
+  register of K_(2NT-1), and one more for the bank's completion from flops (the bank is
+  complete in the cycle after the last announcement, section "Bank"); neither measured again by
+  the probe. The lane's latency with the bank's registered completion: section "Checks run".
   The specification's latency formula gives the last level and the LLR unit (I + 6) + (I - 1) +
   20 = 2K + 25 cycles, which the unit exceeds for K > 10 (by 6 cycles at K = 16): the last
   level's expansion cannot start before its last parent is in the sorter, so its 2K - 1

@@ -42,7 +42,8 @@ module vtm_llr_bank
     output logic                      done_o,
     output vtm_llr_info_t             info_o,
     output vtm_llr_tab_t              tab_o,
-    output vtm_path_t     [K_MAX-1:0] surv_o
+    output vtm_path_t     [K_MAX-1:0] surv_o,        // entries at and above surv_cnt_o are stale
+    output logic          [  K_W-1:0] surv_cnt_o     // survivors: min(K, announcements)
 );
 
   localparam int unsigned CNT_W = K_W;  // announcements 0 .. 2K-1
@@ -59,7 +60,6 @@ module vtm_llr_bank
   vtm_llr_tab_t              tab_q;
   vtm_llr_tab_t              tab_d;
   vtm_path_t     [K_MAX-1:0] surv_q;
-  logic          [K_MAX-1:0] surv_vld_q;
   logic          [CNT_W-1:0] ann_cnt_q;
   logic                      ann_fire;
   logic                      ann_end;
@@ -128,27 +128,24 @@ module vtm_llr_bank
       tab_q <= tab_d;
     end
     if (start_i) begin
-      info_q     <= start_info_i;
-      ann_cnt_q  <= '0;
-      surv_vld_q <= '0;
+      info_q    <= start_info_i;
+      ann_cnt_q <= '0;
     end else if (ann_fire) begin
       ann_cnt_q <= ann_cnt_q + CNT_ONE;
       for (int unsigned e = 0; e < K_MAX; e++) begin
         if (surv_wr && (ann_cnt_q == CNT_W'(e))) begin
-          surv_q[e]     <= ann_i.path;
-          surv_vld_q[e] <= 1'b1;
+          surv_q[e] <= ann_i.path;
         end
       end
     end
   end
 
-  assign info_o = info_q;
-  assign tab_o  = tab_q;
+  assign info_o     = info_q;
+  assign tab_o      = tab_q;
 
-  always_comb begin
-    for (int unsigned e = 0; e < K_MAX; e++) begin
-      surv_o[e] = surv_vld_q[e] ? surv_q[e] : '0;
-    end
-  end
+  // The entries a vector did not write hold an earlier vector's paths; the count goes along and
+  // the unit zeroes them once, at the survivor queue's output.
+  assign surv_o     = surv_q;
+  assign surv_cnt_o = (ann_cnt_q < info_q.params.k) ? ann_cnt_q : info_q.params.k;
 
 endmodule

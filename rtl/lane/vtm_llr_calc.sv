@@ -39,6 +39,7 @@ module vtm_llr_calc
 );
 
   localparam int unsigned CH_LAYERS = 2;  // layers per cycle
+  localparam int unsigned CH_SHIFT = $clog2(CH_LAYERS);
   localparam int unsigned LANES = CH_LAYERS * MBITS_MAX;  // bits per cycle
   localparam int unsigned CHUNKS = NT_MAX / CH_LAYERS;
   localparam int unsigned PROD_BITS = LLR_SCALE_W + PED_W;  // S * |D|
@@ -124,10 +125,10 @@ module vtm_llr_calc
       end
       if (in_load) begin
         ch_q      <= '0;
-        ch_last_q <= (CH_W'((res_i.info.params.nt - NT_ONE) >> 1) == '0);
+        ch_last_q <= (CH_W'((res_i.info.params.nt - NT_ONE) >> CH_SHIFT) == '0);
       end else if (issue) begin
         ch_q      <= ch_next;
-        ch_last_q <= (CH_W'((in_q.info.params.nt - NT_ONE) >> 1) == ch_next);
+        ch_last_q <= (CH_W'((in_q.info.params.nt - NT_ONE) >> CH_SHIFT) == ch_next);
       end
     end
   end
@@ -163,19 +164,25 @@ module vtm_llr_calc
   d_t   [LANES-1:0] s1_d;
   d_t   [LANES-1:0] s1_q;
 
+  // One subtraction per lane: its borrow is the sign of D, and |D| is its two's complement when
+  // the borrow is set.
   always_comb begin
     logic        [PED_W-1:0] p0;
     logic        [PED_W-1:0] p1;
+    logic        [  PED_W:0] d;
+    logic                    zero;
     int unsigned             q;
     for (int unsigned j = 0; j < LANES; j++) begin
       q             = 32'(ch_q) * LANES + j;
       p0            = in_q.tab.ped[2*q];
       p1            = in_q.tab.ped[2*q+1];
+      d             = {1'b0, p1} - {1'b0, p0};
+      zero          = (d == '0);
       s1_d[j].f0    = in_q.tab.filled[2*q];
       s1_d[j].f1    = in_q.tab.filled[2*q+1];
-      s1_d[j].pos   = (p1 > p0);
-      s1_d[j].zero  = (p1 == p0);
-      s1_d[j].mag_d = (p1 > p0) ? (p1 - p0) : (p0 - p1);
+      s1_d[j].pos   = ~d[PED_W] & ~zero;
+      s1_d[j].zero  = zero;
+      s1_d[j].mag_d = d[PED_W] ? (~d[PED_W-1:0] + PED_W'(1'b1)) : d[PED_W-1:0];
     end
   end
 

@@ -68,6 +68,12 @@ module vtm_llr_unit
 
   typedef vtm_path_t [K_MAX-1:0] surv_t;
 
+  // A survivor list and the number of its valid entries (the others are zeroed at the output).
+  typedef struct packed {
+    logic [K_W-1:0] cnt;
+    surv_t          list;
+  } surv_ent_t;
+
   logic          [ $clog2(ROW_DEPTH+1)-1:0] row_count;
   logic          [ $clog2(VEC_DEPTH+1)-1:0] vec_count;
   logic          [ $clog2(TAG_DEPTH+1)-1:0] tag_count;
@@ -305,23 +311,24 @@ module vtm_llr_unit
   // Two NC loops take the vectors in turn; ho_sel_q is the loop of the sorter's next (or
   // current) hand-over.
   // ---------------------------------------------------------------------------------------------
-  logic                      ho_sel_q;
-  logic                      ho_busy_q;  // a hand-over is in progress
-  logic          [      1:0] loop_busy;
-  logic                      start_ok;
-  logic          [      1:0] start;
-  logic          [      1:0] can_start;
-  logic          [      1:0] take;
-  logic          [      1:0] ann_valid;
-  vtm_lane_kb_t  [      1:0] ann;
-  logic          [      1:0] bank_free;
-  logic          [      1:0] bank_done;
-  logic          [      1:0] bank_take;
-  vtm_llr_info_t [      1:0] bank_info;
-  vtm_llr_tab_t  [      1:0] bank_tab;
-  surv_t         [      1:0] bank_surv;
-  logic          [  K_W-1:0] start_k;
-  logic          [LVL_W-1:0] start_level;
+  logic                               ho_sel_q;
+  logic                               ho_busy_q;  // a hand-over is in progress
+  logic          [      1:0]          loop_busy;
+  logic                               start_ok;
+  logic          [      1:0]          start;
+  logic          [      1:0]          can_start;
+  logic          [      1:0]          take;
+  logic          [      1:0]          ann_valid;
+  vtm_lane_kb_t  [      1:0]          ann;
+  logic          [      1:0]          bank_free;
+  logic          [      1:0]          bank_done;
+  logic          [      1:0]          bank_take;
+  vtm_llr_info_t [      1:0]          bank_info;
+  vtm_llr_tab_t  [      1:0]          bank_tab;
+  surv_t         [      1:0]          bank_surv;
+  logic          [      1:0][K_W-1:0] bank_surv_cnt;
+  logic          [  K_W-1:0]          start_k;
+  logic          [LVL_W-1:0]          start_level;
 
   // The start fans out to the enables of the sorter's list, the loop's list and the bank's table,
   // so it is decided from flops and from the bank's release (itself decided from flops): the
@@ -404,24 +411,28 @@ module vtm_llr_unit
         .done_o      (bank_done[b]),
         .info_o      (bank_info[b]),
         .tab_o       (bank_tab[b]),
-        .surv_o      (bank_surv[b])
+        .surv_o      (bank_surv[b]),
+        .surv_cnt_o  (bank_surv_cnt[b])
     );
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Relaxed fill (banks in turn), survivor queue, LLRs and output.
+  // Relaxed fill (banks in turn), survivor queue, LLRs and output. The complete bank, the fill's
+  // room and the survivor queue's room are flops, so the take that releases the bank (and lets
+  // its loop start) is decided from registers.
   // ---------------------------------------------------------------------------------------------
-  logic                             rsel_q;
-  logic                             fill_bank_valid;
-  logic                             fill_take;
-  logic                             surv_in_ready;
-  logic                             surv_valid;
-  logic                             surv_pop;
-  logic         [$bits(surv_t)-1:0] surv_bits;
-  surv_t                            surv;
-  logic                             res_valid;
-  logic                             res_ready;
-  vtm_llr_res_t                     res;
+  logic                                 rsel_q;
+  logic                                 fill_bank_valid;
+  logic                                 fill_take;
+  logic                                 surv_in_ready;
+  logic                                 surv_valid;
+  logic                                 surv_pop;
+  surv_ent_t                            surv_in;
+  logic         [$bits(surv_ent_t)-1:0] surv_bits;
+  surv_ent_t                            surv;
+  logic                                 res_valid;
+  logic                                 res_ready;
+  vtm_llr_res_t                         res;
 
   assign fill_bank_valid = bank_done[rsel_q] & surv_in_ready;
   assign bank_take       = {fill_take & rsel_q, fill_take & ~rsel_q};
@@ -453,14 +464,14 @@ module vtm_llr_unit
   );
 
   vtm_fifo #(
-      .WIDTH($bits(surv_t)),
+      .WIDTH($bits(surv_ent_t)),
       .DEPTH(SURV_DEPTH)
   ) u_surv_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (fill_take),
       .in_ready_o (surv_in_ready),
-      .in_data_i  ($bits(surv_t)'(bank_surv[rsel_q])),
+      .in_data_i  (surv_in),
       .out_valid_o(surv_valid),
       .out_ready_i(surv_pop),
       .out_data_o (surv_bits),
@@ -483,12 +494,16 @@ module vtm_llr_unit
       .out_o      (llr_rob_data_o)
   );
 
-  assign surv = surv_t'(surv_bits);
+  assign surv_in.cnt  = bank_surv_cnt[rsel_q];
+  assign surv_in.list = bank_surv[rsel_q];
+  assign surv         = surv_ent_t'(surv_bits);
 
   always_comb begin
     llr_cap_surv_o = '0;
     for (int unsigned e = 0; e < K_MAX; e++) begin
-      llr_cap_surv_o[e] = surv[e];
+      if (K_W'(e) < surv.cnt) begin
+        llr_cap_surv_o[e] = surv.list[e];
+      end
     end
   end
 
