@@ -1,8 +1,12 @@
 // vtm_llr_unit_chk: concurrent assertions on vtm_llr_unit, bound into every instance.
 // Function: handshake rules (vtm_hs_chk) on the context, path and DP inputs and on the output
 //   (data and survivor list); the paths (out of the unit's input register) belong to the context
-//   at the head of the FC queue; a loop starts only with a free bank and at most one loop takes
-//   a sorter pair per cycle (and only while one is offered); a bank is taken only when complete;
+//   at the head of the FC queue; a loop starts (a registered decision) only when the sorter
+//   offers a vector, a context waits, the loop is idle and its bank free, with no hand-over pair
+//   of the earlier vector still to be filled in; at most one loop takes a sorter pair per cycle
+//   (and only while one is offered); a bank is taken (registered) only when complete, into a
+//   free fill register, with room in the survivor queue; the fill hands a result (registered)
+//   to the LLR block only when it holds a complete one and the LLR block has room;
 //   the DP transfers of a vector carry one vid and are joined with the bank of that vector;
 //   every used bit of a final table has at least one filled value (the specification proves
 //   it); the output joins a tag and an LLR result of the same vector and has its survivor list;
@@ -36,6 +40,9 @@ module vtm_llr_unit_chk
     input logic                      row_valid,
     input logic          [VID_W-1:0] row_vid,
     input logic                      pair_valid,
+    input logic                      vec_valid,
+    input logic          [      1:0] loop_busy,
+    input logic          [      1:0] hor_valid,
     input logic          [      1:0] take,
     input logic          [      1:0] start,
     input logic          [      1:0] bank_free,
@@ -46,6 +53,10 @@ module vtm_llr_unit_chk
     input logic          [VID_W-1:0] dp_vid,
     input logic                      dp_join,
     input logic          [VID_W-1:0] fill_vid,
+    input logic                      fill_take,
+    input logic                      fill_idle,
+    input logic                      fill_ready,
+    input logic                      surv_in_ready,
     input logic                      res_valid,
     input logic                      res_ready,
     // verilator lint_off UNUSEDSIGNAL
@@ -113,6 +124,19 @@ module vtm_llr_unit_chk
       start
   ) && ((start & ~bank_free) == '0))
   else $error("%m: loop started without a free bank");
+
+  a_start_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (start != '0) |-> pair_valid && vec_valid && ((start & (loop_busy | hor_valid)) == '0))
+  else $error("%m: loop started without a sorter vector or a context, or while busy");
+
+  a_fill_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_take |-> fill_idle && surv_in_ready)
+  else $error("%m: bank taken into a busy fill register or a full survivor queue");
+
+  a_res_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid |-> fill_ready && res_ready)
+  else $error("%m: result handed to the LLR block while incomplete or without room");
 
   a_take_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

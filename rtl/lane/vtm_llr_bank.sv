@@ -3,15 +3,17 @@
 // Function: cleared when its loop starts a vector. Step 1: the sorter hands the vector's ZF
 //   paths (the first children of K_(2NT-1) at the last level) to the loop two per cycle in
 //   ascending key order; the first of them with bit q = v fills flag 2q + v of the bits of
-//   levels 1 .. 2NT-1 (the parent's symbols): in ascending order the first fill is the minimum,
-//   so no comparison is needed. Step 2: each announced path of the last-level expansion fills
-//   the still empty flags of its last-level bits (layer 0, real part), and the first K
-//   announcements are the survivor list. The bank is complete with the loop's last announcement.
-// Latency: done_o rises in the cycle after the loop's last announcement, and tab_o, info_o and
-//   surv_o come from flops: the relaxed fill takes the bank from registers, and the loop can
-//   start its next vector in the cycle of the take (free_o follows take_i).
+//   levels 1 .. 2NT-1 (in ascending order the first fill is the minimum: no comparison). The
+//   pairs' flags are registered first and fill the table one cycle later, from flops. Step 2:
+//   each announced path fills the still empty flags of its last-level bits (layer 0, real
+//   part), and the first K announcements are the survivor list.
+// Latency: done_o rises in the cycle after the loop's last announcement (the last pair's fill
+//   is in by then: it is taken at least one announcement before the last); tab_o, info_o and
+//   surv_o come from flops. free_o follows take_i; done_next_o and free_next_o are the two
+//   flags of the next cycle, for the unit's registered take and start.
 // Throughput: one hand-over pair and one announcement per cycle.
-// Handshakes: start_i only while free_o; take_i only while done_o.
+// Handshakes: start_i only while free_o; take_i only while done_o; take_next_i only while
+//   done_next_o.
 module vtm_llr_bank
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -22,7 +24,7 @@ module vtm_llr_bank
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    // The loop starts a vector
+    // The loop starts a vector (from a flop of the unit)
     input  logic                      start_i,
     input  vtm_llr_info_t             start_info_i,
     // Hand-over pairs of the sorter to this bank's loop (ZF paths, ascending key)
@@ -36,10 +38,13 @@ module vtm_llr_bank
     // verilator lint_off UNUSEDSIGNAL
     input  vtm_lane_kb_t              ann_i,         // last and path are read
     // verilator lint_on UNUSEDSIGNAL
-    // The relaxed fill takes the complete bank
+    // The relaxed fill takes the complete bank (take_i from a flop; take_next_i is its D input)
     input  logic                      take_i,
+    input  logic                      take_next_i,
     output logic                      free_o,
+    output logic                      free_next_o,
     output logic                      done_o,
+    output logic                      done_next_o,
     output vtm_llr_info_t             info_o,
     output vtm_llr_tab_t              tab_o,
     output vtm_path_t     [K_MAX-1:0] surv_o,        // entries at and above surv_cnt_o are stale
@@ -55,60 +60,80 @@ module vtm_llr_bank
     BANK_DONE = 2'd2   // complete, waiting for the relaxed fill
   } bank_e;
 
-  bank_e                     state_q;
-  vtm_llr_info_t             info_q;
-  vtm_llr_tab_t              tab_q;
-  vtm_llr_tab_t              tab_d;
-  vtm_path_t     [K_MAX-1:0] surv_q;
-  logic          [CNT_W-1:0] ann_cnt_q;
-  logic                      ann_fire;
-  logic                      ann_end;
-  logic                      surv_wr;
+  bank_e                                state_q;
+  vtm_llr_info_t                        info_q;
+  vtm_occ_t                             filled_q;
+  logic          [OCC_W-1:0][PED_W-1:0] ped_q;
+  vtm_path_t     [K_MAX-1:0]            surv_q;
+  logic          [CNT_W-1:0]            ann_cnt_q;
+  logic                                 ann_fire;
+  logic                                 ann_end;
+  logic                                 surv_wr;
+  // The hand-over pair of the previous cycle: its flags (the second entry's only when it
+  // belongs to the vector) and PEDs.
+  logic                                 hor_valid_q;
+  vtm_occ_t      [      1:0]            hor_occ_q;
+  logic          [      1:0][PED_W-1:0] hor_ped_q;
+  vtm_occ_t                             ann_occ;
+  vtm_occ_t                             wr;
+  logic          [OCC_W-1:0][PED_W-1:0] wr_ped;
 
-  assign ann_fire = ann_valid_i & (state_q == BANK_BUSY);
-  assign ann_end  = ann_fire & ann_i.last;
-  assign surv_wr  = ann_fire & (ann_cnt_q < info_q.params.k);
-  // The hand-over to the relaxed fill is decided from flops (the bank's state, the fill's and the
-  // survivor queue's room), and so is the release that lets the loop start its next vector: the
-  // start reaches thousands of enables (sorter, loop, table), so nothing computed in the same
-  // cycle from a loop's announcement or from the LLR block may sit in front of it.
-  assign done_o   = (state_q == BANK_DONE);
-  assign free_o   = (state_q == BANK_FREE) | (done_o & take_i);
+  assign ann_fire    = ann_valid_i & (state_q == BANK_BUSY);
+  assign ann_end     = ann_fire & ann_i.last;
+  assign surv_wr     = ann_fire & (ann_cnt_q < info_q.params.k);
+  // The hand-over to the relaxed fill and the loop's start are registered in the unit; these
+  // flags (from the bank's state, this cycle's take and announcement) are their D inputs only.
+  assign done_o      = (state_q == BANK_DONE);
+  assign free_o      = (state_q == BANK_FREE) | (done_o & take_i);
+  assign done_next_o = (done_o & ~take_i) | ann_end;
+  assign free_next_o = (free_o & ~start_i) | take_next_i;
 
-  // This cycle's hand-over entries and announcement. Their flags are disjoint: the ZF paths'
-  // parents have no last-level symbol, an announcement sets only its last-level bits. The
-  // hand-over pairs in a start cycle belong to the new vector.
-  function automatic vtm_llr_tab_t fill_ho(vtm_llr_tab_t t, vtm_kb_ent_t [1:0] pair, logic two,
-                                           logic [1:0] mlog);
-    vtm_llr_tab_t o;
-    o = tab_fill(t, path_occ(pair[0].path, mlog), pair[0].ped);
-    if (two) begin
-      o = tab_fill(o, path_occ(pair[1].path, mlog), pair[1].ped);
+  // The pair's flags are taken in the cycle of the hand-over and fill the table in the next one,
+  // so the loop's take (an announcement of this cycle) reaches only these registers and not the
+  // table's enables. The pairs in a start cycle belong to the new vector.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hor_valid_q <= 1'b0;
+    end else begin
+      hor_valid_q <= ho_i;
     end
-    return o;
-  endfunction
+  end
 
+  always_ff @(posedge clk_i) begin
+    if (ho_i) begin
+      hor_occ_q[0] <= path_occ(
+          ho_pair_i[0].path, start_i ? start_info_i.params.modu : info_q.params.modu
+      );
+      hor_occ_q[1] <= ho_two_i ? path_occ(
+          ho_pair_i[1].path, start_i ? start_info_i.params.modu : info_q.params.modu
+      ) : '0;
+      hor_ped_q[0] <= ho_pair_i[0].ped;
+      hor_ped_q[1] <= ho_pair_i[1].ped;
+    end
+  end
+
+  // Fills: the registered pair (the first entry wins a flag both have) and the announcement.
+  // Their flags are disjoint: the ZF paths' parents have no last-level symbol, an announcement
+  // sets only its last-level bits.
   always_comb begin
-    vtm_llr_tab_t  t;
     vtm_path_sym_t last_sym;
     last_sym       = '0;
     last_sym[0].re = ann_i.path.sym[0].re;
-    if (start_i) begin
-      t        = tab_q;
-      t.filled = '0;
-      if (ho_i) begin
-        t = fill_ho(t, ho_pair_i, ho_two_i, start_info_i.params.modu);
+    ann_occ        = ann_fire ? path_occ(last_sym, info_q.params.modu) : '0;
+    for (int unsigned f = 0; f < OCC_W; f++) begin
+      wr[f]     = 1'b0;
+      wr_ped[f] = ann_i.path.ped;
+      if (hor_valid_q && hor_occ_q[0][f]) begin
+        wr[f]     = 1'b1;
+        wr_ped[f] = hor_ped_q[0];
+      end else if (hor_valid_q && hor_occ_q[1][f]) begin
+        wr[f]     = 1'b1;
+        wr_ped[f] = hor_ped_q[1];
+      end else if (ann_occ[f]) begin
+        wr[f] = 1'b1;
       end
-    end else begin
-      t = tab_q;
-      if (ho_i) begin
-        t = fill_ho(t, ho_pair_i, ho_two_i, info_q.params.modu);
-      end
-      if (ann_fire) begin
-        t = tab_fill(t, path_occ(last_sym, info_q.params.modu), ann_i.path.ped);
-      end
+      wr[f] = wr[f] & ~filled_q[f];
     end
-    tab_d = t;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,9 +148,15 @@ module vtm_llr_bank
     end
   end
 
+  // One enable per flag: a start clears the flags, a fill sets one and stores its PED.
   always_ff @(posedge clk_i) begin
-    if (start_i || ho_i || ann_fire) begin
-      tab_q <= tab_d;
+    for (int unsigned f = 0; f < OCC_W; f++) begin
+      if (start_i) begin
+        filled_q[f] <= 1'b0;
+      end else if (wr[f]) begin
+        filled_q[f] <= 1'b1;
+        ped_q[f]    <= wr_ped[f];
+      end
     end
     if (start_i) begin
       info_q    <= start_info_i;
@@ -140,12 +171,13 @@ module vtm_llr_bank
     end
   end
 
-  assign info_o     = info_q;
-  assign tab_o      = tab_q;
+  assign info_o       = info_q;
+  assign tab_o.filled = filled_q;
+  assign tab_o.ped    = ped_q;
 
   // The entries a vector did not write hold an earlier vector's paths; the count goes along and
   // the unit zeroes them once, at the survivor queue's output.
-  assign surv_o     = surv_q;
-  assign surv_cnt_o = (ann_cnt_q < info_q.params.k) ? ann_cnt_q : info_q.params.k;
+  assign surv_o       = surv_q;
+  assign surv_cnt_o   = (ann_cnt_q < info_q.params.k) ? ann_cnt_q : info_q.params.k;
 
 endmodule

@@ -10,9 +10,10 @@
 //   list rides along from its queue.
 // Latency: ceil(NT/2) + 4 cycles from the table to the output register.
 // Throughput: one vector every ceil(NT/2) cycles (one more when the output stalls).
-// Handshakes: res valid/ready (res_ready_o from flops); tag_valid_i / tag_pop_o (pop only while
-//   valid); out valid/ready with out_o from a register and surv_o from the survivor queue head
-//   (surv_pop_o with the output transfer).
+// Handshakes: res_load_i (a flop of the relaxed fill) loads res_i, only when res_ready_next_o
+//   said in the cycle before that the input register has room; tag_valid_i / tag_pop_o (pop
+//   only while valid); out valid/ready with out_o from a register and the survivor list from
+//   its queue's head (surv_pop_o with the output transfer).
 module vtm_llr_calc
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -21,9 +22,9 @@ module vtm_llr_calc
 (
     input  logic          clk_i,
     input  logic          rst_ni,
-    // Final table and counters of a vector
-    input  logic          res_valid_i,
-    output logic          res_ready_o,
+    // Final table and counters of a vector: loaded in this cycle; room in the next cycle
+    input  logic          res_load_i,
+    output logic          res_ready_next_o,
     input  vtm_llr_res_t  res_i,
     // Tag queue (vectors in lane order)
     input  logic          tag_valid_i,
@@ -98,19 +99,40 @@ module vtm_llr_calc
   logic issue;
   logic issue_last;
   logic [CH_W-1:0] ch_next;
+  logic in_valid_d;
+  logic ch_last_d;
+  logic asm_full_d;
 
-  // The last-chunk decision is a flop, set when the vector is loaded and when a chunk issues,
-  // and the input ready comes from flops only: the register is empty, or its last chunk issues
-  // in this cycle with the assembly register free (then adv is 1 whatever the output side
-  // does). The ready reaches the relaxed fill's hand-over and, through it, the enables of the
-  // fill's bank register and of the DP table; a ready computed from the chunk count, the
-  // output's ready and the tag queue was a long path into thousands of enables. A vector whose
-  // last chunk waits for a full assembly register is taken one cycle after the chunk issues.
-  assign issue       = in_valid_q & adv;
-  assign issue_last  = issue & ch_last_q;
-  assign res_ready_o = ~in_valid_q | (ch_last_q & ~asm_full_q);
-  assign in_load     = res_valid_i & res_ready_o;
-  assign ch_next     = ch_q + CH_ONE;
+  // Chunk ch holds the vector's last layer NT-1.
+  function automatic logic ch_is_last(logic [NT_W-1:0] nt, logic [CH_W-1:0] ch);
+    return CH_W'((nt - NT_ONE) >> CH_SHIFT) == ch;
+  endfunction
+
+  // The last-chunk decision is a flop, set when the vector is loaded and when a chunk issues.
+  // The input register has room when it is empty, or when its last chunk issues with the
+  // assembly register free (then adv is 1 whatever the output side does); the relaxed fill
+  // reads that room one cycle ahead (res_ready_next_o, from the D inputs of these flops) and
+  // loads the register with a flop of its own, so neither the chunk count nor the output's
+  // ready reaches the enables of this register or of the fill's DP table in the same cycle.
+  // A vector whose last chunk waits for a full assembly register is loaded one cycle after
+  // that chunk issues.
+  assign issue      = in_valid_q & adv;
+  assign issue_last = issue & ch_last_q;
+  assign in_load    = res_load_i;
+  assign ch_next    = ch_q + CH_ONE;
+  assign in_valid_d = in_load | (in_valid_q & ~issue_last);
+
+  always_comb begin
+    if (in_load) begin
+      ch_last_d = ch_is_last(res_i.info.params.nt, '0);
+    end else if (issue) begin
+      ch_last_d = ch_is_last(in_q.info.params.nt, ch_next);
+    end else begin
+      ch_last_d = ch_last_q;
+    end
+  end
+
+  assign res_ready_next_o = ~in_valid_d | (ch_last_d & ~asm_full_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,23 +140,18 @@ module vtm_llr_calc
       ch_q       <= '0;
       ch_last_q  <= 1'b0;
     end else begin
-      if (res_ready_o) begin
-        in_valid_q <= res_valid_i;
-      end else if (issue_last) begin
-        in_valid_q <= 1'b0;
-      end
+      in_valid_q <= in_valid_d;
+      ch_last_q  <= ch_last_d;
       if (in_load) begin
-        ch_q      <= '0;
-        ch_last_q <= (CH_W'((res_i.info.params.nt - NT_ONE) >> CH_SHIFT) == '0);
+        ch_q <= '0;
       end else if (issue) begin
-        ch_q      <= ch_next;
-        ch_last_q <= (CH_W'((in_q.info.params.nt - NT_ONE) >> CH_SHIFT) == ch_next);
+        ch_q <= ch_next;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_valid_i && res_ready_o) begin
+    if (in_load) begin
       in_q <= res_i;
     end
   end
@@ -271,18 +288,17 @@ module vtm_llr_calc
   vtm_lane_out_t             out_q;
   vtm_llr_vec_t              llr_mem;
 
-  assign asm_move  = asm_full_q & tag_valid_i & (~out_valid_q | out_ready_i);
-  assign adv       = ~asm_full_q | asm_move;
-  assign tag_pop_o = asm_move;
+  assign asm_move   = asm_full_q & tag_valid_i & (~out_valid_q | out_ready_i);
+  assign adv        = ~asm_full_q | asm_move;
+  assign asm_full_d = adv ? (s2_valid_q & s2_c_q.last) : asm_full_q;
+  assign tag_pop_o  = asm_move;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       asm_full_q  <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
-      if (adv) begin
-        asm_full_q <= s2_valid_q & s2_c_q.last;
-      end
+      asm_full_q <= asm_full_d;
       if (~out_valid_q | out_ready_i) begin
         out_valid_q <= asm_move;
       end

@@ -8,11 +8,13 @@
 //   flags filled so (relaxed_fills) and the DPs that filled at least one (dp_used) are passed as
 //   masks and counted by the LLR block. The DP table fills while the bank's loop still expands,
 //   so the join costs one cycle whatever the number of DPs. A vector with NT = 1 has no DPs.
-// Latency: the result is offered the cycle after the bank is taken (when the vector's DP table
-//   is complete by then).
+// Latency: the result is loaded into the LLR block the cycle after the bank is taken (when the
+//   vector's DP table is complete by then and the LLR block has room).
 // Throughput: one DP transfer per cycle; one vector per two cycles at the join.
-// Handshakes: bank_valid_i / bank_take_o (take only while valid); cdp and res valid/ready;
-//   cdp_ready_o is low while the DP table holds a complete vector that was not joined yet.
+// Handshakes: bank_take_i (from a flop of the unit) only while the register is free, which
+//   free_next_o announces one cycle ahead; cdp valid/ready (cdp_ready_o from flops; low while
+//   the DP table holds a complete vector that was not joined yet); res_load_o, a flop, loads
+//   res_o into the LLR block, set only when res_ready_next_i said it has room in that cycle.
 module vtm_llr_fill
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -21,9 +23,10 @@ module vtm_llr_fill
 (
     input  logic          clk_i,
     input  logic          rst_ni,
-    // The next complete bank, in vector order
-    input  logic          bank_valid_i,
-    output logic          bank_take_o,
+    // The next complete bank, in vector order: taken in this cycle; the register is free in the
+    // next cycle
+    input  logic          bank_take_i,
+    output logic          free_next_o,
     input  vtm_llr_info_t bank_info_i,
     input  vtm_llr_tab_t  bank_tab_i,
     // Constellation of each vector with NT >= 2, in vector order (popped with its last DP)
@@ -34,11 +37,12 @@ module vtm_llr_fill
     input  logic          cdp_valid_i,
     output logic          cdp_ready_o,
     // verilator lint_off UNUSEDSIGNAL
-    input  vtm_lane_cdp_t cdp_i,         // id0 is for the bound checker
+    input  vtm_lane_cdp_t cdp_i,             // id0 is for the bound checker
     // verilator lint_on UNUSEDSIGNAL
-    // Final table and the masks of the relaxed fill
-    output logic          res_valid_o,
-    input  logic          res_ready_i,
+    // Final table and the masks of the relaxed fill: loaded into the LLR block in this cycle; the
+    // LLR block can take one in the next cycle
+    output logic          res_load_o,
+    input  logic          res_ready_next_i,
     output vtm_llr_res_t  res_o
 );
 
@@ -131,29 +135,45 @@ module vtm_llr_fill
   fill_e state_q;
   bank_t res_q;
   logic  no_dp;
-  logic  handoff;
+  logic  no_dp_next;
+  logic  hold_next;
+  logic  dfull_next;
+  logic  res_load_q;
+  logic  hold;  // the register holds a bank
 
+  // The hand-over to the LLR block is a registered event (res_load_q): it reaches the enables of
+  // the LLR block's input register and of the DP table, so its D input is decided one cycle
+  // ahead from the next cycle's state: the register holds a bank, the DP table is complete (or
+  // the vector has none), and the LLR block has room. That is the cycle a hand-over decided in
+  // its own cycle from those flags would take.
+  assign hold        = (state_q == FILL_HOLD);
   assign no_dp       = (res_q.info.params.nt == NT_ONE);
-  assign res_valid_o = (state_q == FILL_HOLD) & (no_dp | dfull_q);
-  assign handoff     = res_valid_o & res_ready_i;
-  assign dp_join     = handoff & ~no_dp;
-  // The bank is taken only into an idle register, so the take (and the bank's release, which
-  // starts the next vector of its NC loop) does not wait on the LLR block's ready in the same
-  // cycle; a bank complete in the cycle of a hand-over is taken one cycle later.
-  assign bank_take_o = bank_valid_i & (state_q == FILL_IDLE);
+  assign no_dp_next  = bank_take_i ? (bank_info_i.params.nt == NT_ONE) : no_dp;
+  assign hold_next   = bank_take_i | (hold & ~res_load_q);
+  assign dfull_next  = cdp_fire ? cdp_i.last : (dfull_q & ~dp_join);
+  assign res_load_o  = res_load_q;
+  assign dp_join     = res_load_q & ~no_dp;
+  // The bank is taken only into a free register, so the take (and the bank's release, which
+  // starts the next vector of its NC loop) does not wait on the LLR block in the same cycle; a
+  // bank complete in the cycle of a hand-over to the LLR block is taken one cycle later.
+  assign free_next_o = (~hold & ~bank_take_i) | (hold & res_load_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= FILL_IDLE;
-    end else if (bank_take_o) begin
-      state_q <= FILL_HOLD;
-    end else if (handoff) begin
-      state_q <= FILL_IDLE;
+      state_q    <= FILL_IDLE;
+      res_load_q <= 1'b0;
+    end else begin
+      res_load_q <= hold_next & (no_dp_next | dfull_next) & res_ready_next_i;
+      if (bank_take_i) begin
+        state_q <= FILL_HOLD;
+      end else if (res_load_q) begin
+        state_q <= FILL_IDLE;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (bank_take_o) begin
+    if (bank_take_i) begin
       res_q.info <= bank_info_i;
       res_q.tab  <= bank_tab_i;
     end

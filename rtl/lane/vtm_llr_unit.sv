@@ -80,8 +80,8 @@ module vtm_llr_unit
   logic          [ $clog2(TAG_DEPTH+1)-1:0] dpm_count;
   logic          [$clog2(SURV_DEPTH+1)-1:0] surv_count;
   logic          [                KCNT_W:0] sorter_count;
-  // Values no logic reads (fill levels, for the bound checker); slang exempts the name _ from
-  // its unused checks.
+  // Values no logic reads (fill levels and flags, for the bound checker); slang exempts the name
+  // _ from its unused checks.
   // verilator lint_off UNUSEDSIGNAL
   logic                                     _;
   // verilator lint_on UNUSEDSIGNAL
@@ -315,14 +315,20 @@ module vtm_llr_unit
   logic                               ho_busy_q;  // a hand-over is in progress
   logic          [      1:0]          loop_busy;
   logic                               start_ok;
+  logic          [      1:0]          start_q;
   logic          [      1:0]          start;
   logic          [      1:0]          can_start;
   logic          [      1:0]          take;
   logic          [      1:0]          ann_valid;
   vtm_lane_kb_t  [      1:0]          ann;
   logic          [      1:0]          bank_free;
+  logic          [      1:0]          bank_free_next;
   logic          [      1:0]          bank_done;
+  logic          [      1:0]          bank_done_next;
   logic          [      1:0]          bank_take;
+  logic          [      1:0]          take_d;
+  logic          [      1:0]          start_d;
+  logic                               pair_valid_next;
   vtm_llr_info_t [      1:0]          bank_info;
   vtm_llr_tab_t  [      1:0]          bank_tab;
   surv_t         [      1:0]          bank_surv;
@@ -330,14 +336,30 @@ module vtm_llr_unit
   logic          [  K_W-1:0]          start_k;
   logic          [LVL_W-1:0]          start_level;
 
-  // The start fans out to the enables of the sorter's list, the loop's list and the bank's table,
-  // so it is decided from flops and from the bank's release (itself decided from flops): the
-  // loop's own idle flag, not its can-start output (which includes the announcement of this
-  // cycle; the bank of that vector is complete only in the next cycle anyway).
-  assign start_ok = pair_valid & ~ho_busy_q & ~loop_busy[ho_sel_q] & bank_free[ho_sel_q] &
-                    vec_valid;
-  assign start = {start_ok & ho_sel_q, start_ok & ~ho_sel_q};
-  assign vec_pop = start_ok;
+  // The start is a registered event: it reaches the enables of the sorter's list, the loop's
+  // list and the bank (thousands of flops), so it comes straight from a flop (start_q) whose D
+  // input is decided one cycle ahead. A start in cycle t+1 needs, in cycle t: no start and no
+  // hand-over in progress (then nothing takes a sorter pair in cycle t, and the sorter still
+  // offers its vector in cycle t+1, or offers it then because its last first child enters in
+  // cycle t), a context, the loop idle in cycle t+1 (idle now or announcing its last path) and
+  // the bank free in cycle t+1 (free now, or taken by the relaxed fill in cycle t+1). The
+  // start is as early as the one decided in its own cycle, except after a hand-over: the next
+  // one is decided in the cycle after its last pair (a cycle later, within the interval).
+  assign pair_valid_next = pair_valid | (fc_out_valid & fc_out_ready & fc_out_last);
+  assign start_ok = ~|start_q & ~ho_busy_q & pair_valid_next & vec_valid &
+                    can_start[ho_sel_q] & bank_free_next[ho_sel_q];
+  assign start_d = {start_ok & ho_sel_q, start_ok & ~ho_sel_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else begin
+      start_q <= start_d;
+    end
+  end
+
+  assign start = start_q;
+  assign vec_pop = |start_q;
   assign pair_take = |take;
   assign start_k = K_W'({vec.info.params.k, 1'b0} - 1);  // E <= 2K - 1
   assign start_level = {vec.info.params.nt, 1'b0};
@@ -346,7 +368,7 @@ module vtm_llr_unit
     if (!rst_ni) begin
       ho_sel_q  <= 1'b0;
       ho_busy_q <= 1'b0;
-    end else if (start_ok) begin
+    end else if (|start) begin
       ho_busy_q <= ~pair_last;
       if (pair_last) begin
         ho_sel_q <= ~ho_sel_q;
@@ -407,8 +429,11 @@ module vtm_llr_unit
         .ann_valid_i (ann_valid[b]),
         .ann_i       (ann[b]),
         .take_i      (bank_take[b]),
+        .take_next_i (take_d[b]),
         .free_o      (bank_free[b]),
+        .free_next_o (bank_free_next[b]),
         .done_o      (bank_done[b]),
+        .done_next_o (bank_done_next[b]),
         .info_o      (bank_info[b]),
         .tab_o       (bank_tab[b]),
         .surv_o      (bank_surv[b]),
@@ -417,50 +442,68 @@ module vtm_llr_unit
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Relaxed fill (banks in turn), survivor queue, LLRs and output. The complete bank, the fill's
-  // room and the survivor queue's room are flops, so the take that releases the bank (and lets
-  // its loop start) is decided from registers.
+  // Relaxed fill (banks in turn), survivor queue, LLRs and output. The take of a complete bank
+  // is a registered event (take_q: the fill's bank register, the bank's release and the
+  // survivor queue's write), decided one cycle ahead from the bank's, the fill's and the
+  // survivor queue's state in the next cycle; it is as early as a take decided in its own
+  // cycle from those flags.
   // ---------------------------------------------------------------------------------------------
-  logic                                 rsel_q;
-  logic                                 fill_bank_valid;
-  logic                                 fill_take;
-  logic                                 surv_in_ready;
-  logic                                 surv_valid;
-  logic                                 surv_pop;
-  surv_ent_t                            surv_in;
-  logic         [$bits(surv_ent_t)-1:0] surv_bits;
-  surv_ent_t                            surv;
-  logic                                 res_valid;
-  logic                                 res_ready;
-  vtm_llr_res_t                         res;
+  localparam logic [$clog2(SURV_DEPTH+1)-1:0] SURV_FULL = $clog2(SURV_DEPTH + 1)'(SURV_DEPTH);
 
-  assign fill_bank_valid = bank_done[rsel_q] & surv_in_ready;
-  assign bank_take       = {fill_take & rsel_q, fill_take & ~rsel_q};
+  logic                                    rsel_q;
+  logic                                    rsel_next;
+  logic                                    take_ok;
+  logic         [                     1:0] take_q;
+  logic                                    fill_take;
+  logic                                    fill_free_next;
+  logic                                    surv_in_ready;
+  logic                                    surv_valid;
+  logic                                    surv_pop;
+  logic         [$clog2(SURV_DEPTH+1)-1:0] surv_count_next;
+  surv_ent_t                               surv_in;
+  logic         [   $bits(surv_ent_t)-1:0] surv_bits;
+  surv_ent_t                               surv;
+  logic                                    res_load;
+  logic                                    res_ready_next;
+  vtm_llr_res_t                            res;
+
+  assign fill_take = |take_q;
+  assign bank_take = take_q;
+  assign rsel_next = rsel_q ^ fill_take;
+  assign surv_count_next = surv_count + $bits(
+      surv_count
+  )'(fill_take) - $bits(
+      surv_count
+  )'(surv_pop);
+  assign take_ok = bank_done_next[rsel_next] & fill_free_next & (surv_count_next != SURV_FULL);
+  assign take_d = {take_ok & rsel_next, take_ok & ~rsel_next};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      take_q <= '0;
       rsel_q <= 1'b0;
-    end else if (fill_take) begin
-      rsel_q <= ~rsel_q;
+    end else begin
+      take_q <= take_d;
+      rsel_q <= rsel_next;
     end
   end
 
   vtm_llr_fill u_fill (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .bank_valid_i(fill_bank_valid),
-      .bank_take_o (fill_take),
-      .bank_info_i (bank_info[rsel_q]),
-      .bank_tab_i  (bank_tab[rsel_q]),
-      .dpm_valid_i (dpm_valid),
-      .dpm_pop_o   (dpm_pop),
-      .dpm_modu_i  (vtm_mod_e'(dpm_modu)),
-      .cdp_valid_i (dp_llr_cdp_valid_i),
-      .cdp_ready_o (dp_llr_cdp_ready_o),
-      .cdp_i       (dp_llr_cdp_i),
-      .res_valid_o (res_valid),
-      .res_ready_i (res_ready),
-      .res_o       (res)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bank_take_i     (fill_take),
+      .free_next_o     (fill_free_next),
+      .bank_info_i     (bank_info[rsel_q]),
+      .bank_tab_i      (bank_tab[rsel_q]),
+      .dpm_valid_i     (dpm_valid),
+      .dpm_pop_o       (dpm_pop),
+      .dpm_modu_i      (vtm_mod_e'(dpm_modu)),
+      .cdp_valid_i     (dp_llr_cdp_valid_i),
+      .cdp_ready_o     (dp_llr_cdp_ready_o),
+      .cdp_i           (dp_llr_cdp_i),
+      .res_load_o      (res_load),
+      .res_ready_next_i(res_ready_next),
+      .res_o           (res)
   );
 
   vtm_fifo #(
@@ -479,19 +522,19 @@ module vtm_llr_unit
   );
 
   vtm_llr_calc u_calc (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .res_valid_i(res_valid),
-      .res_ready_o(res_ready),
-      .res_i      (res),
-      .tag_valid_i(tag_valid),
-      .tag_pop_o  (tag_pop),
-      .tag_i      (tag.tag),
-      .kill_mask_i(kill_mask_i),
-      .surv_pop_o (surv_pop),
-      .out_valid_o(llr_rob_valid_o),
-      .out_ready_i(llr_rob_ready_i),
-      .out_o      (llr_rob_data_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .res_load_i      (res_load),
+      .res_ready_next_o(res_ready_next),
+      .res_i           (res),
+      .tag_valid_i     (tag_valid),
+      .tag_pop_o       (tag_pop),
+      .tag_i           (tag.tag),
+      .kill_mask_i     (kill_mask_i),
+      .surv_pop_o      (surv_pop),
+      .out_valid_o     (llr_rob_valid_o),
+      .out_ready_i     (llr_rob_ready_i),
+      .out_o           (llr_rob_data_o)
   );
 
   assign surv_in.cnt  = bank_surv_cnt[rsel_q];
@@ -508,8 +551,9 @@ module vtm_llr_unit
   end
 
   assign _ = ^{
-      row_count, vec_count, tag_count, dpm_count, surv_count, sorter_count, kbr_count, surv_valid,
-      row.vid, tag.vid, row.level, can_start, loop_dp, loop_dp_load, loop_dp_path, loop_dp_cnt
+      row_count, vec_count, tag_count, dpm_count, sorter_count, kbr_count, surv_valid,
+      row.vid, tag.vid, row.level, loop_busy, surv_in_ready, bank_free, bank_done, loop_dp,
+      loop_dp_load, loop_dp_path, loop_dp_cnt
   };
 
 endmodule
