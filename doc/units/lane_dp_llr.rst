@@ -150,49 +150,94 @@ First children and loops (``vtm_llr_unit``)
    started with k = 2K-1, so a loop announces E = min(2K-1, n M) paths in key order and has two
    intervals per vector. The unit tracks which loop receives the sorter's pairwise hand-over.
 
+Registered events
+   No decision computed in a cycle drives the enables of a large register in that cycle. The
+   three hand-overs of the unit are flops whose D inputs are decided one cycle ahead, from the
+   state the blocks will have in the next cycle:
+
+   - the loop's start (``start_q``, one per loop), which reaches the sorter's list, the loop's
+     list and the bank: decided in the cycle before from "no start and no hand-over in this
+     cycle" (then no loop takes a sorter pair, and the sorter still offers its vector in the
+     next cycle, or offers it then because its last first child enters now), a context in its
+     queue, the loop idle in the next cycle (idle, or announcing its last path) and the bank
+     free in the next cycle (free, or taken then);
+   - the relaxed fill's take of a complete bank (``take_q``), which loads the fill's bank
+     register, releases the bank and writes the survivor queue: decided from the bank complete
+     in the next cycle (complete and not taken now, or its loop's last announcement now), the
+     fill's register free in the next cycle (free and not taken now, or handing over now) and the
+     survivor queue's fill level in the next cycle;
+   - the fill's hand-over to the LLR block (``res_load_q`` in ``vtm_llr_fill``), which loads the
+     LLR block's input register and releases the DP table: decided from the fill's register
+     holding a bank in the next cycle, its DP table complete then (or no DPs) and the LLR
+     block's room in the next cycle (``res_ready_next_o``, from the D inputs of its input flag,
+     last-chunk flag and assembly flag).
+
+   Each prediction gives the cycle that a decision taken in its own cycle from flops would give,
+   so the unit's cycle counts are those of that design, except that a start after a hand-over is
+   decided in the cycle after the hand-over's last pair (one cycle later than the earliest
+   possible start, well inside the interval: the next vector's start needs its own parents in
+   the sorter and a free loop, which in a stream come later). The bound checker asserts, in the
+   cycle of each event, the conditions it was predicted from (``a_start_ready``,
+   ``a_start_free``, ``a_fill_take``, ``a_take_done``, ``a_res_load``).
+
+Minimum-PED table (``vtm_llr_pkg``)
+   The first path of the last-level expansion (the lowest-PED ZF path: the head of the sorter's
+   hand-over and the first announcement, entry 0 of the survivor list) fills one value of every
+   bit with its own PED before any other path can: in step 1 it is the first entry of the first
+   pair, in step 2 the first announcement, and the relaxed rule fills only empty entries. So the
+   table keeps that path's PED and bit values once and, per bit, only the other value's entry: 32
+   entries of a filled flag and a PED instead of 64, plus 20 + 32 bits (724 bits instead of
+   1,344). Entry 2q + v of the specification's table is (filled, PED of the first path) for v
+   equal to the first path's bit and the kept entry for the other value; the LLR block computes
+   D = PED_1 - PED_0 from the pair with one subtraction as before. The tables of the two banks,
+   the fill's bank register and the LLR block's input register have this form. The bound checker
+   asserts that a bank's first announcement carries the PED and bit values its table took at the
+   start (``a_first_path``), which is what makes the form exact.
+
 Bank (``vtm_llr_bank``, one per loop)
-   Cleared when its loop starts a vector. Step 1: the hand-over pairs are the ZF paths (first
-   children at level 2NT) in ascending key order, so the first one with bit q = v gives the
-   minimum for the bits of levels 1 .. 2NT-1 (its parent's symbols): a first fill, no comparator,
-   two per cycle as in the thesis, Fig. 4.18. Step 2: each announcement fills the empty flags of
-   its last-level bits; the first K announcements are the survivor list (with their number,
-   min(K, E); the entries above it are zeroed once, at the survivor queue's output). The bank is
-   complete in the cycle after the loop's last announcement and its outputs come from flops; the
-   loop starts its next vector in the cycle the bank is taken (a loop period of E + 1 cycles, at
-   most 2K). The take and the loop's start are decided from flops only (the bank's state, the
-   relaxed fill's and the survivor queue's room, the loop's idle flag, the sorter's count): the
-   start reaches the enables of the sorter's list, the loop's list and the
-   bank's table, thousands of flops, so no decision computed in the same cycle (an
-   announcement, the LLR block's chunk count or its output's ready) may sit in front of it.
+   Cleared when its loop starts a vector; the start takes the first path (the head of the
+   hand-over with its last-level symbol) into the table. Step 1: the hand-over pairs are the ZF
+   paths (first children at level 2NT) in ascending key order, so the first one with bit q = v
+   gives the minimum for the bits of levels 1 .. 2NT-1 (its parent's symbols): a first fill, no
+   comparator, two per cycle as in the thesis, Fig. 4.18. A pair's flags and PEDs are registered
+   in the cycle of the hand-over and fill the table in the next cycle, so the loop's take (an
+   announcement of that cycle) reaches only those registers; the last pair is taken at least one
+   announcement before the last one, so its fill is in before the bank is complete. Step 2: each
+   announcement fills the empty entries of its last-level bits; the first K announcements are
+   the survivor list (with their number, min(K, E); the entries above it are zeroed once, at the
+   survivor queue's output). The bank is complete in the cycle after the loop's last
+   announcement and its outputs come from flops; the loop starts its next vector in the cycle the
+   bank is taken (a loop period of E + 1 cycles, at most 2K).
 
 Relaxed fill (``vtm_llr_fill``)
-   The sorted chosen DPs of a vector (two per transfer) fill a DP table of their own with the
-   first-fill rule, the first of a pair winning a flag both would fill, and note per flag the
-   position of the DP that filled it; this happens while the vector's loop still expands. When
-   the bank is complete the fill takes it into its own register, if that is free (the survivor
-   list enters its queue, three vectors), and joins the two in the next cycle: a flag empty in
-   the bank takes the DP table's entry. The take waits for the register to be free, not for the
-   LLR block's ready, so that it is decided from flops; a bank complete in the cycle of a
-   hand-over to the LLR block is taken one cycle later. That is
-   what applying the DPs one by one to the still empty flags gives, since the first DP with a
-   flag is the one that would fill it. The join passes two masks: the flags filled by the rule
-   (relaxed_fills counts them) and the positions of the DPs that filled at least one (dp_used
-   counts them). The constellation of each vector with NT >= 2 comes from a queue filled at the
-   context input (the DP transfers carry no sizes). The DP table holds one vector: the DPs of the
-   next vector wait in the DP sorter until the join.
+   The sorted chosen DPs of a vector (two per transfer) fill a DP table of their own (64 flags:
+   the first path of the vector is not known to it) with the first-fill rule, the first of a pair
+   winning a flag both would fill, and note per flag the position of the DP that filled it; this
+   happens while the vector's loop still expands. When the bank is complete the fill takes it
+   into its own register, if that is free (the survivor list enters its queue, three vectors),
+   and joins the two in the next cycle: a bit whose kept entry is empty in the bank takes the DP
+   table's entry of the flag of that value. The take waits for the register to be free, not for
+   the LLR block, so that it is decided ahead from flops; a bank complete in the cycle of a
+   hand-over to the LLR block is taken one cycle later. That is what applying the DPs one by one
+   to the still empty entries gives, since the first DP with a flag is the one that would fill
+   it. The join passes two masks: the entries filled by the rule (relaxed_fills counts them) and
+   the positions of the DPs that filled at least one (dp_used counts them). The constellation of
+   each vector with NT >= 2 comes from a queue filled at the context input (the DP transfers
+   carry no sizes). The DP table holds one vector: the DPs of the next vector wait in the DP
+   sorter until the join.
 
 LLR and output (``vtm_llr_calc``)
-   Sixteen bits (two layers) per cycle in three stages: D = PED_1 - PED_0 (one subtraction; its
-   borrow is the sign, \|D\| its two's complement when set), the 16 x 20 multiplies S \|D\|,
-   then (S \|D\| + 2^17) >> 18 as the upper bits plus the rounding bit, the clip, and one
-   negation for the sign (the sign of D, or +C / -C for a single hypothesis, XOR llr_inv).
-   ceil(NT/2) cycles per vector (the layers at and above NT are skipped), so the block has slack
-   at the shortest interval (4 cycles). The last-chunk decision is a flop, and the input ready
-   comes from flops (the input register is empty, or its last chunk issues with the assembly
-   register free): the ready reaches the fill's hand-over and the DP table's enables. The two
-   counters are the counts of the fill's masks, taken beside
-   the first stage. The bytes go to an assembly register and then, in memory order and with the
-   tag, to the output register.
+   Sixteen bits (two layers) per cycle in three stages: x = PED_other - PED_first (one
+   subtraction; D = PED_1 - PED_0 is x or -x by the first path's bit, \|D\| is \|x\|, x's two's
+   complement when its borrow is set), the 16 x 20 multiplies S \|D\|, then
+   (S \|D\| + 2^17) >> 18 as the upper bits plus the rounding bit, the clip, and one negation for
+   the sign (the sign of D, or +C / -C for a single hypothesis, XOR llr_inv). ceil(NT/2) cycles
+   per vector (the layers at and above NT are skipped), so the block has slack at the shortest
+   interval (4 cycles). The last-chunk decision is a flop; the input register has room when it
+   is empty or its last chunk issues with the assembly register free, and the block tells the
+   fill that room one cycle ahead. The two counters are the counts of the fill's masks, taken
+   beside the first stage. The bytes go to an assembly register and then, in memory order and
+   with the tag, to the output register.
 
 Throughput, latency and buffering
 ---------------------------------
@@ -222,7 +267,9 @@ Throughput, latency and buffering
   that measurement; two since) and the output register; one more cycle since for the input
   register of K_(2NT-1), and one more for the bank's completion from flops (the bank is
   complete in the cycle after the last announcement, section "Bank"); neither measured again by
-  the probe. The lane's latency with the bank's registered completion: section "Checks run".
+  the probe. The registered start, take and hand-over (section "Registered events") keep these
+  counts (the lane test's latencies are the same cycle for cycle). The lane's latency with the
+  bank's registered completion: section "Checks run".
   The specification's latency formula gives the last level and the LLR unit (I + 6) + (I - 1) +
   20 = 2K + 25 cycles, which the unit exceeds for K > 10 (by 6 cycles at K = 16): the last
   level's expansion cannot start before its last parent is in the sorter, so its 2K - 1
@@ -257,6 +304,14 @@ Decisions
   DPs to the bank after the expansion: the result is the same (the first DP in (PED, DP id)
   order with a flag is the one that fills it when the flag is empty), and the DPs' cycles
   overlap the expansion.
+- The minimum-PED table keeps the first path's entry once (section "Minimum-PED table"): it is
+  the same entry in every bit, so 32 entries suffice where the specification's table has 64. The
+  relaxed fill's DP table keeps 64 flags: the DPs of a vector may arrive before its bank knows
+  its first path, and waiting for it would tie the DP input to the loops' start.
+- The hand-overs inside the unit are registered events decided one cycle ahead (section
+  "Registered events") rather than decisions of their own cycle: each reaches the enables of a
+  register of hundreds to thousands of flops, which the hierarchical synthesis of make synth
+  (no optimisation across kept modules) could not fit in one cycle behind a decision.
 
 Synthesis
 ---------
@@ -292,6 +347,26 @@ checked by ``syn/check_timing.sh``; work folder ``build/rtl-lane-dp/syn``.
   worst register-to-register setup slack +374.2 ps (WC, an NC loop's head into its list, depth
   34); hold +87.1 ps (WC), +40.6 ps (BC), both a FIFO pointer's own feedback. The target PASSED:
   the unit meets 2 ns at both corners, and no RTL change was needed.
+- In the hierarchical netlist of ``make synth`` (keep size 10,000) the same RTL failed inside
+  the lane: -337.2 ps at WC, 8,334 endpoints, all from the LLR block's chunk counter through the
+  issue and hand-over logic to the enables of the sorter's list, the banks' tables and the
+  fill's register (:doc:`../synthesis`). ``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1``
+  (hierarchical, the platform's keep size 1,000, ``syn/unit.sdc``) on that RTL: 285,560 cells,
+  of them (the flow's ``synth_stat.txt``, hierarchy part) ``u_calc`` 44,773, ``u_sorter``
+  42,085, the NC loops 36,561 and 34,822 (each with its ``vtm_kb_sib`` of 1,456), ``u_fc``
+  25,312, the banks 24,001 and 25,844, ``u_fill`` 22,374, the survivor queue 10,619, the tag
+  queue 5,987, ``u_row`` 1,194 and 11,988 in the unit itself (the small queues among them). Its
+  timing was not completed: the run was stopped in the floorplan's timing repair to free the
+  synthesis lock for other runs; the flow's own report before that repair (``floorplan`` step,
+  ``2_1_floorplan.log`` of the work folder, not ``syn/vtm_timing.tcl``) gave WNS -485.0 ps with
+  14,945 violating endpoints, the worst ``u_fill/res_q[1278]`` (the fill's bank register; the
+  log names the endpoint only).
+- The registered events and the compact table (sections "Registered events" and "Minimum-PED
+  table") are the answer to that failure and the first step of the unit's area: the tables of the
+  banks, the fill's register and the LLR block's input register halve, and so does the fill logic
+  of the banks and the join. ``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1`` on this RTL was
+  queued behind other syntheses and had not run when this page was written: no cell count or
+  slack of the new RTL is measured yet.
 
 Checks run
 ----------
@@ -318,5 +393,16 @@ Checks run
 - The latency split above was measured earlier (before the level stage's shorter first-child
   block and before the two-layer LLR block) with a cycle probe bound into a copy of the lane
   test build (``build/rtl-lane-dp/probe2``, not a make target).
+- On the RTL of this page for the LLR unit (registered start, take and hand-over; compact
+  table), the eight lane tests of the macro-cell set, ``make run-tb_lane_<test>`` for sizes,
+  streams, interval, corners, ties, pressure, latency and dp_hold: all TEST PASSED with 0
+  scoreboard errors; every latency of the latency test and every interval of the interval test
+  the same, cycle for cycle, as before the change (201 cycles at 4 x 4 256-QAM K = 16, target
+  211; 145 at 64-QAM K = 10, target 157). The test-chip set: see the end of this section.
+- Planted bugs, each in a copy of the RTL in the build folder, each run on one test-chip lane
+  test: the sign of D inverted in the LLR block's first stage (``run-tb_lane_tc_sizes``: TEST
+  FAILED, 1,171 scoreboard errors). Removing the no-hand-over term from the loops' start
+  decision passed ``run-tb_lane_tc_streams``: the term is implied by the loop's own can-start
+  flag (the loop of a hand-over in progress is running), so that copy was not a bug.
 - Synthesis: see section "Synthesis".
 

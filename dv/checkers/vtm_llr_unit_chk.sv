@@ -6,66 +6,68 @@
 //   of the earlier vector still to be filled in; at most one loop takes a sorter pair per cycle
 //   (and only while one is offered); a bank is taken (registered) only when complete, into a
 //   free fill register, with room in the survivor queue; the fill hands a result (registered)
-//   to the LLR block only when it holds a complete one and the LLR block has room;
-//   the DP transfers of a vector carry one vid and are joined with the bank of that vector;
-//   every used bit of a final table has at least one filled value (the specification proves
-//   it); the output joins a tag and an LLR result of the same vector and has its survivor list;
-//   dp_used <= relaxed_fills <= LLR_PER_VEC_MAX.
+//   to the LLR block only when it holds a complete one and the LLR block has room; the DP
+//   transfers of a vector carry one vid and are joined with the bank of that vector; a bank's
+//   first announcement is the first path its compact table took at the start; the output joins
+//   a tag and an LLR result of the same vector and has its survivor list; dp_used <=
+//   relaxed_fills <= LLR_PER_VEC_MAX.
 module vtm_llr_unit_chk
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
   import vtm_dp_pkg::*;
   import vtm_llr_pkg::*;
 (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      lvl_llr_ctx_valid_i,
-    input logic                      lvl_llr_ctx_ready_o,
-    input vtm_lane_ctx_t             lvl_llr_ctx_i,
-    input logic                      lvl_llr_kb_valid_i,
-    input logic                      lvl_llr_kb_ready_o,
-    input vtm_lane_kb_t              lvl_llr_kb_i,
-    input logic                      dp_llr_cdp_valid_i,
-    input logic                      dp_llr_cdp_ready_o,
-    input vtm_lane_cdp_t             dp_llr_cdp_i,
-    input logic                      llr_rob_valid_o,
-    input logic                      llr_rob_ready_i,
-    input vtm_lane_out_t             llr_rob_data_o,
-    input vtm_llr_surv_t             llr_cap_surv_o,
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 lvl_llr_ctx_valid_i,
+    input logic                                 lvl_llr_ctx_ready_o,
+    input vtm_lane_ctx_t                        lvl_llr_ctx_i,
+    input logic                                 lvl_llr_kb_valid_i,
+    input logic                                 lvl_llr_kb_ready_o,
+    input vtm_lane_kb_t                         lvl_llr_kb_i,
+    input logic                                 dp_llr_cdp_valid_i,
+    input logic                                 dp_llr_cdp_ready_o,
+    input vtm_lane_cdp_t                        dp_llr_cdp_i,
+    input logic                                 llr_rob_valid_o,
+    input logic                                 llr_rob_ready_i,
+    input vtm_lane_out_t                        llr_rob_data_o,
+    input vtm_llr_surv_t                        llr_cap_surv_o,
     // Internal: the paths out of the input register, FC queue head, loops and banks, relaxed
     // fill, output join
-    input logic                      kbr_valid,
-    input logic                      kbr_ready,
-    input logic          [VID_W-1:0] kbr_vid,
-    input logic                      row_valid,
-    input logic          [VID_W-1:0] row_vid,
-    input logic                      pair_valid,
-    input logic                      vec_valid,
-    input logic          [      1:0] loop_busy,
-    input logic          [      1:0] hor_valid,
-    input logic          [      1:0] take,
-    input logic          [      1:0] start,
-    input logic          [      1:0] bank_free,
-    input logic          [      1:0] bank_done,
-    input logic          [      1:0] bank_take,
-    input logic                      cdp_fire,
-    input logic                      cdp_first,
-    input logic          [VID_W-1:0] dp_vid,
-    input logic                      dp_join,
-    input logic          [VID_W-1:0] fill_vid,
-    input logic                      fill_take,
-    input logic                      fill_idle,
-    input logic                      fill_ready,
-    input logic                      surv_in_ready,
-    input logic                      res_valid,
-    input logic                      res_ready,
-    // verilator lint_off UNUSEDSIGNAL
-    input vtm_llr_res_t              res,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic                      tag_pop,
-    input logic          [VID_W-1:0] tag_vid,
-    input logic          [VID_W-1:0] asm_vid,
-    input logic                      surv_valid
+    input logic                                 kbr_valid,
+    input logic                                 kbr_ready,
+    input logic          [VID_W-1:0]            kbr_vid,
+    input logic                                 row_valid,
+    input logic          [VID_W-1:0]            row_vid,
+    input logic                                 pair_valid,
+    input logic                                 vec_valid,
+    input logic          [      1:0]            loop_busy,
+    input logic          [      1:0]            hor_valid,
+    input logic          [      1:0]            take,
+    input logic          [      1:0]            start,
+    input logic          [      1:0]            bank_free,
+    input logic          [      1:0]            bank_done,
+    input logic          [      1:0]            bank_take,
+    input logic                                 cdp_fire,
+    input logic                                 cdp_first,
+    input logic          [VID_W-1:0]            dp_vid,
+    input logic                                 dp_join,
+    input logic          [VID_W-1:0]            fill_vid,
+    input logic                                 fill_take,
+    input logic                                 fill_idle,
+    input logic                                 fill_ready,
+    input logic                                 surv_in_ready,
+    input logic          [      1:0]            bank_first,
+    input vtm_lane_kb_t  [      1:0]            ann,
+    input vtm_mod_e      [      1:0]            bank_modu,
+    input logic          [      1:0][PED_W-1:0] bank_ml_ped,
+    input logic          [      1:0][QBITS-1:0] bank_ml_bit,
+    input logic                                 res_valid,
+    input logic                                 res_ready,
+    input logic                                 tag_pop,
+    input logic          [VID_W-1:0]            tag_vid,
+    input logic          [VID_W-1:0]            asm_vid,
+    input logic                                 surv_valid
 );
 
   vtm_hs_chk #(
@@ -153,27 +155,19 @@ module vtm_llr_unit_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) dp_join |-> (dp_vid == fill_vid))
   else $error("%m: relaxed fill joins a bank with the DPs of another vector");
 
-  // Every bit of the vector has at least one hypothesis in its final table.
-  logic res_hole;
+  // The compact table (vtm_llr_pkg) keeps the entry of the first path's value once for all
+  // bits; it equals the specification's table only if the first announcement of a bank is the
+  // path its table took at the start (the head of the hand-over): same PED, same bit values.
+  for (genvar b = 0; b < 2; b++) begin : gen_first
+    logic [QBITS-1:0] ann_bit;
 
-  always_comb begin
-    int unsigned m;
-    m        = 2 * (32'(res.info.params.modu) + 1);
-    res_hole = 1'b0;
-    for (int unsigned i = 0; i < NT_MAX; i++) begin
-      for (int unsigned j = 0; j < MBITS_MAX; j++) begin
-        if ((i < 32'(res.info.params.nt)) && (j < m)) begin
-          if (!res.tab.filled[2*(i*MBITS_MAX+j)] && !res.tab.filled[2*(i*MBITS_MAX+j)+1]) begin
-            res_hole = 1'b1;
-          end
-        end
-      end
-    end
+    assign ann_bit = occ_bits(path_occ(ann[b].path.sym, bank_modu[b]));
+
+    a_first_path :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_first[b] |-> (ann[b].path.ped == bank_ml_ped[b]) && (ann_bit == bank_ml_bit[b]))
+    else $error("%m: first announcement differs from the first path of the bank's table");
   end
-
-  a_no_hole :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid && res_ready |-> !res_hole)
-  else $error("%m: a bit of the final table has no hypothesis");
 
   a_join_vid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_pop |-> (tag_vid == asm_vid))

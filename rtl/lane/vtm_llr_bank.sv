@@ -4,9 +4,11 @@
 //   paths (the first children of K_(2NT-1) at the last level) to the loop two per cycle in
 //   ascending key order; the first of them with bit q = v fills flag 2q + v of the bits of
 //   levels 1 .. 2NT-1 (in ascending order the first fill is the minimum: no comparison). The
-//   pairs' flags are registered first and fill the table one cycle later, from flops. Step 2:
-//   each announced path fills the still empty flags of its last-level bits (layer 0, real
-//   part), and the first K announcements are the survivor list.
+//   first ZF path is also the first announcement, so it fills one value of every bit: the table
+//   (vtm_llr_pkg) keeps it once, taken at the start, and per bit the other value's entry. The
+//   pairs' flags are registered and fill the table one cycle later. Step 2: each announced path
+//   fills the still empty entries of its last-level bits (layer 0, real part), and the first K
+//   announcements are the survivor list.
 // Latency: done_o rises in the cycle after the loop's last announcement (the last pair's fill
 //   is in by then: it is taken at least one announcement before the last); tab_o, info_o and
 //   surv_o come from flops. free_o follows take_i; done_next_o and free_next_o are the two
@@ -62,21 +64,25 @@ module vtm_llr_bank
 
   bank_e                                state_q;
   vtm_llr_info_t                        info_q;
-  vtm_occ_t                             filled_q;
-  logic          [OCC_W-1:0][PED_W-1:0] ped_q;
+  logic          [PED_W-1:0]            ml_ped_q;
+  logic          [QBITS-1:0]            ml_bit_q;
+  logic          [QBITS-1:0]            filled_q;
+  logic          [QBITS-1:0][PED_W-1:0] ped_q;
   vtm_path_t     [K_MAX-1:0]            surv_q;
   logic          [CNT_W-1:0]            ann_cnt_q;
   logic                                 ann_fire;
   logic                                 ann_end;
   logic                                 surv_wr;
-  // The hand-over pair of the previous cycle: its flags (the second entry's only when it
-  // belongs to the vector) and PEDs.
+  // The hand-over pair of the previous cycle: per entry the bits whose value differs from the
+  // first path's (none for the second entry when it is not the vector's) and the PED.
   logic                                 hor_valid_q;
-  vtm_occ_t      [      1:0]            hor_occ_q;
+  logic          [QBITS-1:0]            ml_bit_now;
+  logic          [      1:0][QBITS-1:0] hor_other_d;
+  logic          [      1:0][QBITS-1:0] hor_other_q;
   logic          [      1:0][PED_W-1:0] hor_ped_q;
-  vtm_occ_t                             ann_occ;
-  vtm_occ_t                             wr;
-  logic          [OCC_W-1:0][PED_W-1:0] wr_ped;
+  logic          [QBITS-1:0]            ann_other;
+  logic          [QBITS-1:0]            wr;
+  logic          [QBITS-1:0][PED_W-1:0] wr_ped;
 
   assign ann_fire    = ann_valid_i & (state_q == BANK_BUSY);
   assign ann_end     = ann_fire & ann_i.last;
@@ -87,6 +93,14 @@ module vtm_llr_bank
   assign free_o      = (state_q == BANK_FREE) | (done_o & take_i);
   assign done_next_o = (done_o & ~take_i) | ann_end;
   assign free_next_o = (free_o & ~start_i) | take_next_i;
+
+  // The symbols of a hand-over entry's path at the last level: its parent's and its own.
+  function automatic vtm_path_sym_t first_path(vtm_path_sym_t par, vtm_sym_t sym);
+    vtm_path_sym_t p;
+    p       = par;
+    p[0].re = sym;
+    return p;
+  endfunction
 
   // The pair's flags are taken in the cycle of the hand-over and fill the table in the next one,
   // so the loop's take (an announcement of this cycle) reaches only these registers and not the
@@ -99,40 +113,47 @@ module vtm_llr_bank
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ho_i) begin
-      hor_occ_q[0] <= path_occ(
-          ho_pair_i[0].path, start_i ? start_info_i.params.modu : info_q.params.modu
-      );
-      hor_occ_q[1] <= ho_two_i ? path_occ(
-          ho_pair_i[1].path, start_i ? start_info_i.params.modu : info_q.params.modu
-      ) : '0;
-      hor_ped_q[0] <= ho_pair_i[0].ped;
-      hor_ped_q[1] <= ho_pair_i[1].ped;
+  // The first path's bit values for this cycle's pair: those of the pair's head at a start (the
+  // first path itself), else the table's.
+  always_comb begin
+    logic [1:0] modu;
+    modu = start_i ? start_info_i.params.modu : info_q.params.modu;
+    ml_bit_now = start_i ?
+        occ_bits(path_occ(first_path(ho_pair_i[0].path, ho_pair_i[0].sym), modu)) : ml_bit_q;
+    for (int unsigned k = 0; k < 2; k++) begin
+      hor_other_d[k] = occ_other(path_occ(ho_pair_i[k].path, modu), ml_bit_now);
+    end
+    if (!ho_two_i) begin
+      hor_other_d[1] = '0;
     end
   end
 
-  // Fills: the registered pair (the first entry wins a flag both have) and the announcement.
-  // Their flags are disjoint: the ZF paths' parents have no last-level symbol, an announcement
-  // sets only its last-level bits.
+  always_ff @(posedge clk_i) begin
+    if (ho_i) begin
+      hor_other_q <= hor_other_d;
+      hor_ped_q   <= {ho_pair_i[1].ped, ho_pair_i[0].ped};
+    end
+  end
+
+  // Fills of the other value's entries: the registered pair (the first entry wins a bit both
+  // have) and the announcement. Their bits are disjoint: the ZF paths' parents have no
+  // last-level symbol, an announcement sets only its last-level bits. The first path's own
+  // flags select no entry, so its pair and its announcement fill nothing.
   always_comb begin
     vtm_path_sym_t last_sym;
     last_sym       = '0;
     last_sym[0].re = ann_i.path.sym[0].re;
-    ann_occ        = ann_fire ? path_occ(last_sym, info_q.params.modu) : '0;
-    for (int unsigned f = 0; f < OCC_W; f++) begin
-      wr[f]     = 1'b0;
-      wr_ped[f] = ann_i.path.ped;
-      if (hor_valid_q && hor_occ_q[0][f]) begin
-        wr[f]     = 1'b1;
-        wr_ped[f] = hor_ped_q[0];
-      end else if (hor_valid_q && hor_occ_q[1][f]) begin
-        wr[f]     = 1'b1;
-        wr_ped[f] = hor_ped_q[1];
-      end else if (ann_occ[f]) begin
-        wr[f] = 1'b1;
+    ann_other      = ann_fire ? occ_other(path_occ(last_sym, info_q.params.modu), ml_bit_q) : '0;
+    for (int unsigned q = 0; q < QBITS; q++) begin
+      if (hor_valid_q && hor_other_q[0][q]) begin
+        wr_ped[q] = hor_ped_q[0];
+      end else if (hor_valid_q && hor_other_q[1][q]) begin
+        wr_ped[q] = hor_ped_q[1];
+      end else begin
+        wr_ped[q] = ann_i.path.ped;
       end
-      wr[f] = wr[f] & ~filled_q[f];
+      wr[q] = ((hor_valid_q & (hor_other_q[0][q] | hor_other_q[1][q])) | ann_other[q]) &
+              ~filled_q[q];
     end
   end
 
@@ -148,18 +169,21 @@ module vtm_llr_bank
     end
   end
 
-  // One enable per flag: a start clears the flags, a fill sets one and stores its PED.
+  // One enable per entry: a start clears the entries and takes the first path (the head of the
+  // hand-over, with its last-level symbol), a fill sets one and stores its PED.
   always_ff @(posedge clk_i) begin
-    for (int unsigned f = 0; f < OCC_W; f++) begin
+    for (int unsigned q = 0; q < QBITS; q++) begin
       if (start_i) begin
-        filled_q[f] <= 1'b0;
-      end else if (wr[f]) begin
-        filled_q[f] <= 1'b1;
-        ped_q[f]    <= wr_ped[f];
+        filled_q[q] <= 1'b0;
+      end else if (wr[q]) begin
+        filled_q[q] <= 1'b1;
+        ped_q[q]    <= wr_ped[q];
       end
     end
     if (start_i) begin
-      info_q    <= start_info_i;
+      info_q <= start_info_i;
+      ml_ped_q <= ho_pair_i[0].ped;
+      ml_bit_q <= ml_bit_now;
       ann_cnt_q <= '0;
     end else if (ann_fire) begin
       ann_cnt_q <= ann_cnt_q + CNT_ONE;
@@ -172,6 +196,8 @@ module vtm_llr_bank
   end
 
   assign info_o       = info_q;
+  assign tab_o.ml_ped = ml_ped_q;
+  assign tab_o.ml_bit = ml_bit_q;
   assign tab_o.filled = filled_q;
   assign tab_o.ped    = ped_q;
 

@@ -4,7 +4,7 @@
 //   C), LLR = sign(D) mag; only PED_0 filled: +C; only PED_1 filled: -C; then negated when
 //   llr_inv. S = scale (Q8.8), C = clip. Sixteen bits (two layers) per cycle in three stages
 //   (difference, 16 x 20 multiplies, rounding and clip), ceil(NT/2) cycles per vector. The
-//   counters are the counts of the relaxed fill's masks (flags filled, DPs that filled one). The
+//   counters are the counts of the relaxed fill's masks (entries filled, DPs that filled one). The
 //   bytes are placed in memory order (byte layer * m + j, 0 at and above NT * m), the tag is
 //   taken from the tag queue with killed ORed with its context's kill mask bit, and the survivor
 //   list rides along from its queue.
@@ -157,7 +157,7 @@ module vtm_llr_calc
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Counters of the relaxed fill: the flags it filled and the DPs that filled at least one.
+  // Counters of the relaxed fill: the entries it filled and the DPs that filled at least one.
   // ---------------------------------------------------------------------------------------------
   logic [DP_CNT_W-1:0] relaxed_fills;
   logic [DP_CNT_W-1:0] dp_used;
@@ -165,8 +165,8 @@ module vtm_llr_calc
   always_comb begin
     relaxed_fills = '0;
     dp_used       = '0;
-    for (int unsigned f = 0; f < OCC_W; f++) begin
-      relaxed_fills = relaxed_fills + DP_CNT_W'(in_q.relax[f]);
+    for (int unsigned q = 0; q < QBITS; q++) begin
+      relaxed_fills = relaxed_fills + DP_CNT_W'(in_q.relax[q]);
     end
     for (int unsigned d = 0; d < DP_LIST_MAX; d++) begin
       dp_used = dp_used + DP_CNT_W'(in_q.dp_hit[d]);
@@ -181,25 +181,28 @@ module vtm_llr_calc
   d_t   [LANES-1:0] s1_d;
   d_t   [LANES-1:0] s1_q;
 
-  // One subtraction per lane: its borrow is the sign of D, and |D| is its two's complement when
-  // the borrow is set.
+  // One subtraction per lane, x = PED_other - PED_first (the table keeps the first path's value
+  // and PED once and per bit the other value's entry, vtm_llr_pkg): D = PED_1 - PED_0 is x when
+  // the first path's bit is 0 and -x when it is 1, so |D| is |x| (x's two's complement when its
+  // borrow is set) and D > 0 when x is nonzero and its borrow equals the first path's bit. The
+  // first path's value is filled in every bit.
   always_comb begin
-    logic        [PED_W-1:0] p0;
-    logic        [PED_W-1:0] p1;
-    logic        [  PED_W:0] d;
-    logic                    zero;
-    int unsigned             q;
+    logic        [PED_W:0] x;
+    logic                  ml;
+    logic                  oth;
+    logic                  zero;
+    int unsigned           q;
     for (int unsigned j = 0; j < LANES; j++) begin
       q             = 32'(ch_q) * LANES + j;
-      p0            = in_q.tab.ped[2*q];
-      p1            = in_q.tab.ped[2*q+1];
-      d             = {1'b0, p1} - {1'b0, p0};
-      zero          = (d == '0);
-      s1_d[j].f0    = in_q.tab.filled[2*q];
-      s1_d[j].f1    = in_q.tab.filled[2*q+1];
-      s1_d[j].pos   = ~d[PED_W] & ~zero;
+      ml            = in_q.tab.ml_bit[q];
+      oth           = in_q.tab.filled[q];
+      x             = {1'b0, in_q.tab.ped[q]} - {1'b0, in_q.tab.ml_ped};
+      zero          = (x == '0);
+      s1_d[j].f0    = ml ? oth : 1'b1;
+      s1_d[j].f1    = ml ? 1'b1 : oth;
+      s1_d[j].pos   = ~zero & ~(x[PED_W] ^ ml);
       s1_d[j].zero  = zero;
-      s1_d[j].mag_d = d[PED_W] ? (~d[PED_W-1:0] + PED_W'(1'b1)) : d[PED_W-1:0];
+      s1_d[j].mag_d = x[PED_W] ? (~x[PED_W-1:0] + PED_W'(1'b1)) : x[PED_W-1:0];
     end
   end
 

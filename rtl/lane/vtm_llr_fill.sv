@@ -3,11 +3,11 @@
 // Function: the vector's chosen DPs, completed to the last level, arrive two per cycle in
 //   ascending (PED, DP id) order and fill a DP table of their own with the first-fill rule (of a
 //   pair the first one wins), noting per flag the position of the DP that filled it. When the
-//   vector's bank (steps 1 and 2) is complete, the two are joined: a flag empty in the bank takes
-//   the DP table's entry, which is what applying the DPs one by one to the empty flags gives; the
-//   flags filled so (relaxed_fills) and the DPs that filled at least one (dp_used) are passed as
-//   masks and counted by the LLR block. The DP table fills while the bank's loop still expands,
-//   so the join costs one cycle whatever the number of DPs. A vector with NT = 1 has no DPs.
+//   vector's bank is complete, the two are joined: an entry empty in the bank (a bit's value
+//   that the first path does not have) takes the DP table's entry, which is what applying the
+//   DPs one by one to the empty entries gives; the entries filled so (relaxed_fills) and the DPs
+//   that filled at least one (dp_used) go as masks to the LLR block, which counts them. The DP
+//   table fills while the loop still expands, so the join costs one cycle. NT = 1: no DPs.
 // Latency: the result is loaded into the LLR block the cycle after the bank is taken (when the
 //   vector's DP table is complete by then and the LLR block has room).
 // Throughput: one DP transfer per cycle; one vector per two cycles at the join.
@@ -179,23 +179,29 @@ module vtm_llr_fill
     end
   end
 
-  // Join: flags empty in the bank take the DP table's entry (none for NT = 1).
+  // Join: an entry empty in the bank takes the DP table's entry of the same flag (none for
+  // NT = 1). The bank's entries are those of the value that the first path does not have (its
+  // own value is filled in every bit), so each bit reads the DP table's flag of that value.
   always_comb begin
-    vtm_occ_t new_f;
-    new_f        = no_dp ? '0 : (dfill_q & ~res_q.tab.filled);
+    logic [QBITS-1:0] new_q;
+    logic [QBITS-1:0][DP_ID_W-1:0] pos_q;
     res_o.info   = res_q.info;
     res_o.tab    = res_q.tab;
-    res_o.relax  = new_f;
     res_o.dp_hit = '0;
-    for (int unsigned f = 0; f < OCC_W; f++) begin
-      if (new_f[f]) begin
-        res_o.tab.filled[f] = 1'b1;
-        res_o.tab.ped[f]    = dped_q[f];
+    for (int unsigned q = 0; q < QBITS; q++) begin
+      int unsigned f;
+      f        = 2 * q + 32'(!res_q.tab.ml_bit[q]);
+      new_q[q] = ~no_dp & dfill_q[f] & ~res_q.tab.filled[q];
+      pos_q[q] = dpos_tab_q[f];
+      if (new_q[q]) begin
+        res_o.tab.filled[q] = 1'b1;
+        res_o.tab.ped[q]    = dped_q[f];
       end
     end
+    res_o.relax = new_q;
     for (int unsigned d = 0; d < DP_LIST_MAX; d++) begin
-      for (int unsigned f = 0; f < OCC_W; f++) begin
-        if (new_f[f] && (dpos_tab_q[f] == DP_ID_W'(d))) begin
+      for (int unsigned q = 0; q < QBITS; q++) begin
+        if (new_q[q] && (pos_q[q] == DP_ID_W'(d))) begin
           res_o.dp_hit[d] = 1'b1;
         end
       end

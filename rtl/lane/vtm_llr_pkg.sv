@@ -1,7 +1,7 @@
 // vtm_llr_pkg: definitions inside the last-level/LLR unit.
-// Function: the minimum-PED table with its first-fill rule (specification, chapter "Soft-output
-//   K-Best detection", section "Last-level and LLR unit"), the survivor list, and the vector
-//   information and result that pass between the unit's blocks.
+// Function: the minimum-PED table in its compact form with its first-fill rule (specification,
+//   chapter "Soft-output K-Best detection", section "Last-level and LLR unit"), the survivor
+//   list, and the vector information and result that pass between the unit's blocks.
 // Latency: none (package).
 // Handshakes: none; the interfaces that carry these types are described in the user modules.
 package vtm_llr_pkg;
@@ -10,10 +10,17 @@ package vtm_llr_pkg;
   import vtm_lane_pkg::*;
   import vtm_dp_pkg::*;
 
-  // Minimum-PED table: per flag 2q + v (vtm_dp_pkg) the filled bit and the PED.
+  // Minimum-PED table. The first path of the last-level expansion (the lowest-PED ZF path, the
+  // head of the sorter's hand-over and entry 0 of the survivor list) fills one value of every
+  // bit with its own PED before any other path can, so that entry is the same for all bits: the
+  // table keeps that path's PED and its bit values once, and per bit q only the other value's
+  // entry (filled flag and PED). Entry 2q + v of the specification's table is (1, ml_ped) for
+  // v = ml_bit[q] and (filled[q], ped[q]) for the other value. Unused bits have ml_bit = 0.
   typedef struct packed {
-    vtm_occ_t                    filled;
-    logic [OCC_W-1:0][PED_W-1:0] ped;
+    logic [PED_W-1:0]            ml_ped;
+    logic [QBITS-1:0]            ml_bit;
+    logic [QBITS-1:0]            filled;
+    logic [QBITS-1:0][PED_W-1:0] ped;
   } vtm_llr_tab_t;
 
   // Final survivor list: entry e is the e-th path of the last-level expansion (0 = hard
@@ -26,25 +33,31 @@ package vtm_llr_pkg;
     vtm_det_params_t  params;
   } vtm_llr_info_t;
 
-  // A vector's final minimum-PED table, from the relaxed fill to the LLR block, with the flags
+  // A vector's final minimum-PED table, from the relaxed fill to the LLR block, with the entries
   // that the relaxed rule filled (relaxed_fills counts them) and, by position in the vector's
   // (PED, DP id) order, the DPs that filled at least one (dp_used counts them).
   typedef struct packed {
     vtm_llr_info_t          info;
     vtm_llr_tab_t           tab;
-    vtm_occ_t               relax;
+    logic [QBITS-1:0]       relax;
     logic [DP_LIST_MAX-1:0] dp_hit;
   } vtm_llr_res_t;
 
-  // First fill: every flag of occ that is still empty is filled with ped (no comparison).
-  function automatic vtm_llr_tab_t tab_fill(vtm_llr_tab_t t, vtm_occ_t occ, logic [PED_W-1:0] ped);
-    vtm_llr_tab_t o;
-    o = t;
-    for (int unsigned f = 0; f < OCC_W; f++) begin
-      if (occ[f] && !t.filled[f]) begin
-        o.filled[f] = 1'b1;
-        o.ped[f]    = ped;
-      end
+  // The first path's value of each bit, from its flags (vtm_dp_pkg): 0 where it has none.
+  function automatic logic [QBITS-1:0] occ_bits(vtm_occ_t occ);
+    logic [QBITS-1:0] b;
+    for (int unsigned q = 0; q < QBITS; q++) begin
+      b[q] = occ[2*q+1];
+    end
+    return b;
+  endfunction
+
+  // The bits of a path's flags whose value differs from the first path's (the only entries of
+  // the table that the path can still fill).
+  function automatic logic [QBITS-1:0] occ_other(vtm_occ_t occ, logic [QBITS-1:0] ml_bit);
+    logic [QBITS-1:0] o;
+    for (int unsigned q = 0; q < QBITS; q++) begin
+      o[q] = occ[2*q+32'(!ml_bit[q])];
     end
     return o;
   endfunction
