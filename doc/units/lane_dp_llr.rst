@@ -398,11 +398,21 @@ Checks run
   streams, interval, corners, ties, pressure, latency and dp_hold: all TEST PASSED with 0
   scoreboard errors; every latency of the latency test and every interval of the interval test
   the same, cycle for cycle, as before the change (201 cycles at 4 x 4 256-QAM K = 16, target
-  211; 145 at 64-QAM K = 10, target 157). The test-chip set: see the end of this section.
+  211; 145 at 64-QAM K = 10, target 157). The eight tests of the test-chip set,
+  ``make run-tb_lane_tc_<test>``: all TEST PASSED with 0 scoreboard errors; largest interval
+  4.03 cycles for 4 (NT = 3 16-QAM K = 4), largest latency 96 cycles (4 x 4 64-QAM K = 4,
+  target 103). The combined ``make run-tb_lane`` on seeds 1 and 7 (``TB_LANE_SEED``): TEST
+  PASSED, 12,199 vectors each, 0 scoreboard errors.
 - Planted bugs, each in a copy of the RTL in the build folder, each run on one test-chip lane
   test: the sign of D inverted in the LLR block's first stage (``run-tb_lane_tc_sizes``: TEST
-  FAILED, 1,171 scoreboard errors). Removing the no-hand-over term from the loops' start
-  decision passed ``run-tb_lane_tc_streams``: the term is implied by the loop's own can-start
-  flag (the loop of a hand-over in progress is running), so that copy was not a bug.
+  FAILED, 1,171 scoreboard errors); the bank's first PED taken from the second entry of the
+  start pair (``run-tb_lane_tc_sizes``: TEST FAILED, stopped by ``a_first_path``). Two copies
+  were not bugs: without the no-hand-over term in the loops' start decision
+  (``run-tb_lane_tc_streams`` passed: the loop of a hand-over in progress is running, so its
+  can-start flag already forbids the start) and without the LLR block's room in the fill's
+  hand-over decision (``run-tb_lane_tc_pressure`` passed: the survivor queue's three lists
+  bound the vectors between the take and the output, which seems to leave the LLR block room
+  whenever the fill holds a complete result; not proven). Both terms stay, so that the
+  decisions do not rest on those properties of other blocks.
 - Synthesis: see section "Synthesis".
 
