@@ -406,7 +406,9 @@ Checks run
 - Planted bugs, each in a copy of the RTL in the build folder, each run on one test-chip lane
   test: the sign of D inverted in the LLR block's first stage (``run-tb_lane_tc_sizes``: TEST
   FAILED, 1,171 scoreboard errors); the bank's first PED taken from the second entry of the
-  start pair (``run-tb_lane_tc_sizes``: TEST FAILED, stopped by ``a_first_path``). Two copies
+  start pair (``run-tb_lane_tc_sizes``: TEST FAILED, stopped by ``a_first_path``); the take's
+  decision without the fill register's next-cycle room (``run-tb_lane_tc_streams``: TEST
+  FAILED, stopped by ``a_fill_take``). Two copies
   were not bugs: without the no-hand-over term in the loops' start decision
   (``run-tb_lane_tc_streams`` passed: the loop of a hand-over in progress is running, so its
   can-start flag already forbids the start) and without the LLR block's room in the fill's
