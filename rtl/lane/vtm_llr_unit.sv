@@ -448,33 +448,30 @@ module vtm_llr_unit
   // survivor queue's state in the next cycle; it is as early as a take decided in its own
   // cycle from those flags.
   // ---------------------------------------------------------------------------------------------
-  localparam logic [$clog2(SURV_DEPTH+1)-1:0] SURV_FULL = $clog2(SURV_DEPTH + 1)'(SURV_DEPTH);
+  localparam int unsigned SURV_CW = $clog2(SURV_DEPTH + 1);  // survivor queue fill level
+  localparam logic [SURV_CW-1:0] SURV_FULL = SURV_CW'(SURV_DEPTH);
 
-  logic                                    rsel_q;
-  logic                                    rsel_next;
-  logic                                    take_ok;
-  logic         [                     1:0] take_q;
-  logic                                    fill_take;
-  logic                                    fill_free_next;
-  logic                                    surv_in_ready;
-  logic                                    surv_valid;
-  logic                                    surv_pop;
-  logic         [$clog2(SURV_DEPTH+1)-1:0] surv_count_next;
-  surv_ent_t                               surv_in;
-  logic         [   $bits(surv_ent_t)-1:0] surv_bits;
-  surv_ent_t                               surv;
-  logic                                    res_load;
-  logic                                    res_ready_next;
-  vtm_llr_res_t                            res;
+  logic                                 rsel_q;
+  logic                                 rsel_next;
+  logic                                 take_ok;
+  logic         [                  1:0] take_q;
+  logic                                 fill_take;
+  logic                                 fill_free_next;
+  logic                                 surv_in_ready;
+  logic                                 surv_valid;
+  logic                                 surv_pop;
+  logic         [          SURV_CW-1:0] surv_count_next;
+  surv_ent_t                            surv_in;
+  logic         [$bits(surv_ent_t)-1:0] surv_bits;
+  surv_ent_t                            surv;
+  logic                                 res_load;
+  logic                                 res_ready_next;
+  vtm_llr_res_t                         res;
 
   assign fill_take = |take_q;
   assign bank_take = take_q;
   assign rsel_next = rsel_q ^ fill_take;
-  assign surv_count_next = surv_count + $bits(
-      surv_count
-  )'(fill_take) - $bits(
-      surv_count
-  )'(surv_pop);
+  assign surv_count_next = surv_count + SURV_CW'(fill_take) - SURV_CW'(surv_pop);
   assign take_ok = bank_done_next[rsel_next] & fill_free_next & (surv_count_next != SURV_FULL);
   assign take_d = {take_ok & rsel_next, take_ok & ~rsel_next};
 
