@@ -366,7 +366,11 @@ checked by ``syn/check_timing.sh``; work folder ``build/rtl-lane-dp/syn``.
   banks, the fill's register and the LLR block's input register halve, and so does the fill logic
   of the banks and the join. ``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1`` on this RTL was
   queued behind other syntheses and had not run when this page was written: no cell count or
-  slack of the new RTL is measured yet.
+  slack of the new RTL is measured yet. Storage only, by a Yosys elaboration run by hand (not a
+  make target: ``read_slang`` of ``rtl/vtm.f`` with top ``vtm_llr_unit``, ``proc``,
+  ``opt_clean``, ``stat -width``, whole unit flattened, flop bits summed over the flop cells'
+  widths): 26,951 flop bits and 3,584 memory bits (the queues' buffers) on the RTL measured
+  above, 24,628 and 3,594 on this RTL (2,313 bits fewer, mostly the four 64-entry tables).
 
 Checks run
 ----------
