@@ -205,7 +205,10 @@ Bank (``vtm_llr_bank``, one per loop)
    announcement before the last one, so its fill is in before the bank is complete. Step 2: each
    announcement fills the empty entries of its last-level bits; the first K announcements are
    the survivor list (with their number, min(K, E); the entries above it are zeroed once, at the
-   survivor queue's output). The bank is complete in the cycle after the loop's last
+   survivor queue's output). A survivor path is stored without its symbols' least significant
+   bits (a decided symbol is odd, so that bit is 1): 52 bits instead of 60 per path, in the banks
+   and the survivor queue; the queue's output restores them and sets the symbols of the layers at
+   and above NT to 0 (``vtm_llr_spath_t``). The bank is complete in the cycle after the loop's last
    announcement and its outputs come from flops; the loop starts its next vector in the cycle the
    bank is taken (a loop period of E + 1 cycles, at most 2K).
 
@@ -370,7 +373,8 @@ checked by ``syn/check_timing.sh``; work folder ``build/rtl-lane-dp/syn``.
   make target: ``read_slang`` of ``rtl/vtm.f`` with top ``vtm_llr_unit``, ``proc``,
   ``opt_clean``, ``stat -width``, whole unit flattened, flop bits summed over the flop cells'
   widths): 26,951 flop bits and 3,584 memory bits (the queues' buffers) on the RTL measured
-  above, 24,628 and 3,594 on this RTL (2,313 bits fewer, mostly the four 64-entry tables).
+  above, 24,628 and 3,594 with the compact table (2,313 bits fewer, mostly the four 64-entry
+  tables), 24,247 and 3,344 with the survivor paths stored in 52 bits (631 fewer again).
 
 Checks run
 ----------
@@ -398,8 +402,9 @@ Checks run
   block and before the two-layer LLR block) with a cycle probe bound into a copy of the lane
   test build (``build/rtl-lane-dp/probe2``, not a make target).
 - On the RTL of this page for the LLR unit (registered start, take and hand-over; compact
-  table), the eight lane tests of the macro-cell set, ``make run-tb_lane_<test>`` for sizes,
-  streams, interval, corners, ties, pressure, latency and dp_hold: all TEST PASSED with 0
+  table; before the survivor paths were stored in 52 bits), the eight lane tests of the
+  macro-cell set, ``make run-tb_lane_<test>`` for sizes, streams, interval, corners, ties,
+  pressure, latency and dp_hold: all TEST PASSED with 0
   scoreboard errors; every latency of the latency test and every interval of the interval test
   the same, cycle for cycle, as before the change (201 cycles at 4 x 4 256-QAM K = 16, target
   211; 145 at 64-QAM K = 10, target 157). The eight tests of the test-chip set,
@@ -407,6 +412,10 @@ Checks run
   4.03 cycles for 4 (NT = 3 16-QAM K = 4), largest latency 96 cycles (4 x 4 64-QAM K = 4,
   target 103). The combined ``make run-tb_lane`` on seeds 1 and 7 (``TB_LANE_SEED``): TEST
   PASSED, 12,199 vectors each, 0 scoreboard errors.
+- With the survivor paths stored in 52 bits (the RTL of this page), all 16 lane tests again
+  (``make run-tb_lane_<test>``, ``make run-tb_lane_tc_<test>``): TEST PASSED, 0 scoreboard
+  errors (the survivor lists are compared with the model's word for word), latencies and
+  intervals of the macro-cell set the same as before.
 - Planted bugs, each in a copy of the RTL in the build folder, each run on one test-chip lane
   test: the sign of D inverted in the LLR block's first stage (``run-tb_lane_tc_sizes``: TEST
   FAILED, 1,171 scoreboard errors); the bank's first PED taken from the second entry of the

@@ -24,33 +24,33 @@ module vtm_llr_bank
 #(
     parameter int unsigned K_MAX = 16
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // The loop starts a vector (from a flop of the unit)
-    input  logic                      start_i,
-    input  vtm_llr_info_t             start_info_i,
+    input  logic                       start_i,
+    input  vtm_llr_info_t              start_info_i,
     // Hand-over pairs of the sorter to this bank's loop (ZF paths, ascending key)
-    input  logic                      ho_i,
+    input  logic                       ho_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  vtm_kb_ent_t   [      1:0] ho_pair_i,     // ped and parent path are read
+    input  vtm_kb_ent_t    [      1:0] ho_pair_i,     // ped and parent path are read
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                      ho_two_i,
+    input  logic                       ho_two_i,
     // Announcements of the loop (last-level expansion, ascending key)
-    input  logic                      ann_valid_i,
+    input  logic                       ann_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  vtm_lane_kb_t              ann_i,         // last and path are read
+    input  vtm_lane_kb_t               ann_i,         // last and path are read
     // verilator lint_on UNUSEDSIGNAL
     // The relaxed fill takes the complete bank (take_i from a flop; take_next_i is its D input)
-    input  logic                      take_i,
-    input  logic                      take_next_i,
-    output logic                      free_o,
-    output logic                      free_next_o,
-    output logic                      done_o,
-    output logic                      done_next_o,
-    output vtm_llr_info_t             info_o,
-    output vtm_llr_tab_t              tab_o,
-    output vtm_path_t     [K_MAX-1:0] surv_o,        // entries at and above surv_cnt_o are stale
-    output logic          [  K_W-1:0] surv_cnt_o     // survivors: min(K, announcements)
+    input  logic                       take_i,
+    input  logic                       take_next_i,
+    output logic                       free_o,
+    output logic                       free_next_o,
+    output logic                       done_o,
+    output logic                       done_next_o,
+    output vtm_llr_info_t              info_o,
+    output vtm_llr_tab_t               tab_o,
+    output vtm_llr_spath_t [K_MAX-1:0] surv_o,        // entries at and above surv_cnt_o are stale
+    output logic           [  K_W-1:0] surv_cnt_o     // survivors: min(K, announcements)
 );
 
   localparam int unsigned CNT_W = K_W;  // announcements 0 .. 2K-1
@@ -62,27 +62,27 @@ module vtm_llr_bank
     BANK_DONE = 2'd2   // complete, waiting for the relaxed fill
   } bank_e;
 
-  bank_e                                state_q;
-  vtm_llr_info_t                        info_q;
-  logic          [PED_W-1:0]            ml_ped_q;
-  logic          [QBITS-1:0]            ml_bit_q;
-  logic          [QBITS-1:0]            filled_q;
-  logic          [QBITS-1:0][PED_W-1:0] ped_q;
-  vtm_path_t     [K_MAX-1:0]            surv_q;
-  logic          [CNT_W-1:0]            ann_cnt_q;
-  logic                                 ann_fire;
-  logic                                 ann_end;
-  logic                                 surv_wr;
+  bank_e                                 state_q;
+  vtm_llr_info_t                         info_q;
+  logic           [PED_W-1:0]            ml_ped_q;
+  logic           [QBITS-1:0]            ml_bit_q;
+  logic           [QBITS-1:0]            filled_q;
+  logic           [QBITS-1:0][PED_W-1:0] ped_q;
+  vtm_llr_spath_t [K_MAX-1:0]            surv_q;
+  logic           [CNT_W-1:0]            ann_cnt_q;
+  logic                                  ann_fire;
+  logic                                  ann_end;
+  logic                                  surv_wr;
   // The hand-over pair of the previous cycle: per entry the bits whose value differs from the
   // first path's (none for the second entry when it is not the vector's) and the PED.
-  logic                                 hor_valid_q;
-  logic          [QBITS-1:0]            ml_bit_now;
-  logic          [      1:0][QBITS-1:0] hor_other_d;
-  logic          [      1:0][QBITS-1:0] hor_other_q;
-  logic          [      1:0][PED_W-1:0] hor_ped_q;
-  logic          [QBITS-1:0]            ann_other;
-  logic          [QBITS-1:0]            wr;
-  logic          [QBITS-1:0][PED_W-1:0] wr_ped;
+  logic                                  hor_valid_q;
+  logic           [QBITS-1:0]            ml_bit_now;
+  logic           [      1:0][QBITS-1:0] hor_other_d;
+  logic           [      1:0][QBITS-1:0] hor_other_q;
+  logic           [      1:0][PED_W-1:0] hor_ped_q;
+  logic           [QBITS-1:0]            ann_other;
+  logic           [QBITS-1:0]            wr;
+  logic           [QBITS-1:0][PED_W-1:0] wr_ped;
 
   assign ann_fire    = ann_valid_i & (state_q == BANK_BUSY);
   assign ann_end     = ann_fire & ann_i.last;
@@ -189,7 +189,7 @@ module vtm_llr_bank
       ann_cnt_q <= ann_cnt_q + CNT_ONE;
       for (int unsigned e = 0; e < K_MAX; e++) begin
         if (surv_wr && (ann_cnt_q == CNT_W'(e))) begin
-          surv_q[e] <= ann_i.path;
+          surv_q[e] <= spath_pack(ann_i.path);
         end
       end
     end

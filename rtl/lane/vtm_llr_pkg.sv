@@ -23,6 +23,42 @@ package vtm_llr_pkg;
     logic [QBITS-1:0][PED_W-1:0] ped;
   } vtm_llr_tab_t;
 
+  // A survivor path as the unit stores it: a decided symbol is odd, so its least significant bit
+  // (1) is not stored; the symbols of the layers at and above NT (not decided, 0) are restored
+  // from NT at the output.
+  typedef struct packed {
+    logic [PED_W-1:0]                  ped;
+    logic [NT_MAX-1:0][1:0][SYM_W-2:0] sym;  // per layer: [1] imaginary, [0] real part
+  } vtm_llr_spath_t;
+
+  // The symbols' least significant bits are not stored (always 1 where a symbol is decided).
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic vtm_llr_spath_t spath_pack(vtm_path_t p);
+    // verilator lint_on UNUSEDSIGNAL
+    vtm_llr_spath_t s;
+    s.ped = p.ped;
+    for (int unsigned i = 0; i < NT_MAX; i++) begin
+      s.sym[i][1] = unsigned'(p.sym[i].im[SYM_W-1:1]);
+      s.sym[i][0] = unsigned'(p.sym[i].re[SYM_W-1:1]);
+    end
+    return s;
+  endfunction
+
+  // A stored survivor path of a vector with nt layers, back in vtm_path_t form.
+  function automatic vtm_path_t spath_unpack(vtm_llr_spath_t s, logic [NT_W-1:0] nt);
+    vtm_path_t p;
+    p.ped = s.ped;
+    for (int unsigned i = 0; i < NT_MAX; i++) begin
+      if (i < 32'(nt)) begin
+        p.sym[i].im = vtm_sym_t'({s.sym[i][1], 1'b1});
+        p.sym[i].re = vtm_sym_t'({s.sym[i][0], 1'b1});
+      end else begin
+        p.sym[i] = '0;
+      end
+    end
+    return p;
+  endfunction
+
   // Final survivor list: entry e is the e-th path of the last-level expansion (0 = hard
   // decision); entries at and above min(K, E) are zero.
   typedef vtm_path_t [K_LIMIT-1:0] vtm_llr_surv_t;

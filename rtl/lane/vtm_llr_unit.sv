@@ -66,12 +66,14 @@ module vtm_llr_unit
     vtm_vec_tag_t     tag;
   } tag_t;
 
-  typedef vtm_path_t [K_MAX-1:0] surv_t;
+  typedef vtm_llr_spath_t [K_MAX-1:0] surv_t;
 
-  // A survivor list and the number of its valid entries (the others are zeroed at the output).
+  // A survivor list (symbols without their least significant bits), the number of its valid
+  // entries and the vector's NT: the output restores the symbols and zeroes the other entries.
   typedef struct packed {
-    logic [K_W-1:0] cnt;
-    surv_t          list;
+    logic [K_W-1:0]  cnt;
+    logic [NT_W-1:0] nt;
+    surv_t           list;
   } surv_ent_t;
 
   logic          [ $clog2(ROW_DEPTH+1)-1:0] row_count;
@@ -535,6 +537,7 @@ module vtm_llr_unit
   );
 
   assign surv_in.cnt  = bank_surv_cnt[rsel_q];
+  assign surv_in.nt   = bank_info[rsel_q].params.nt;
   assign surv_in.list = bank_surv[rsel_q];
   assign surv         = surv_ent_t'(surv_bits);
 
@@ -542,7 +545,7 @@ module vtm_llr_unit
     llr_cap_surv_o = '0;
     for (int unsigned e = 0; e < K_MAX; e++) begin
       if (K_W'(e) < surv.cnt) begin
-        llr_cap_surv_o[e] = surv.list[e];
+        llr_cap_surv_o[e] = spath_unpack(surv.list[e], surv.nt);
       end
     end
   end
