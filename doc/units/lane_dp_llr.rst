@@ -415,7 +415,8 @@ Checks run
 - With the survivor paths stored in 52 bits (the RTL of this page), all 16 lane tests again
   (``make run-tb_lane_<test>``, ``make run-tb_lane_tc_<test>``): TEST PASSED, 0 scoreboard
   errors (the survivor lists are compared with the model's word for word), latencies and
-  intervals of the macro-cell set the same as before.
+  intervals of the macro-cell set the same as before; ``make run-tb_lane`` (seed 1): TEST
+  PASSED, 12,199 vectors, 0 scoreboard errors.
 - Planted bugs, each in a copy of the RTL in the build folder, each run on one test-chip lane
   test: the sign of D inverted in the LLR block's first stage (``run-tb_lane_tc_sizes``: TEST
   FAILED, 1,171 scoreboard errors); the bank's first PED taken from the second entry of the
