@@ -4,15 +4,16 @@
 //   C), LLR = sign(D) mag; only PED_0 filled: +C; only PED_1 filled: -C; then negated when
 //   llr_inv. S = scale (Q8.8), C = clip. Sixteen bits (two layers) per cycle in three stages
 //   (difference, 16 x 20 multiplies, rounding and clip), ceil(NT/2) cycles per vector. The
-//   counters are the counts of the relaxed fill's masks (flags filled, DPs that filled one). The
+//   counters are the counts of the relaxed fill's masks (entries filled, DPs that filled one). The
 //   bytes are placed in memory order (byte layer * m + j, 0 at and above NT * m), the tag is
 //   taken from the tag queue with killed ORed with its context's kill mask bit, and the survivor
 //   list rides along from its queue.
 // Latency: ceil(NT/2) + 4 cycles from the table to the output register.
-// Throughput: one vector every ceil(NT/2) cycles.
-// Handshakes: res valid/ready; tag_valid_i / tag_pop_o (pop only while valid); out valid/ready
-//   with out_o from a register and surv_o from the survivor queue head (surv_pop_o with the
-//   output transfer).
+// Throughput: one vector every ceil(NT/2) cycles (one more when the output stalls).
+// Handshakes: res_load_i (a flop of the relaxed fill) loads res_i, only when res_ready_next_o
+//   said in the cycle before that the input register has room; tag_valid_i / tag_pop_o (pop
+//   only while valid); out valid/ready with out_o from a register and the survivor list from
+//   its queue's head (surv_pop_o with the output transfer).
 module vtm_llr_calc
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -21,9 +22,9 @@ module vtm_llr_calc
 (
     input  logic          clk_i,
     input  logic          rst_ni,
-    // Final table and counters of a vector
-    input  logic          res_valid_i,
-    output logic          res_ready_o,
+    // Final table and counters of a vector: loaded in this cycle; room in the next cycle
+    input  logic          res_load_i,
+    output logic          res_ready_next_o,
     input  vtm_llr_res_t  res_i,
     // Tag queue (vectors in lane order)
     input  logic          tag_valid_i,
@@ -39,6 +40,7 @@ module vtm_llr_calc
 );
 
   localparam int unsigned CH_LAYERS = 2;  // layers per cycle
+  localparam int unsigned CH_SHIFT = $clog2(CH_LAYERS);
   localparam int unsigned LANES = CH_LAYERS * MBITS_MAX;  // bits per cycle
   localparam int unsigned CHUNKS = NT_MAX / CH_LAYERS;
   localparam int unsigned PROD_BITS = LLR_SCALE_W + PED_W;  // S * |D|
@@ -88,40 +90,74 @@ module vtm_llr_calc
   // Input register and chunk issue.
   // ---------------------------------------------------------------------------------------------
   logic adv;  // the chunk pipeline moves
+  logic asm_full_q;  // the assembly register holds a complete vector
   logic in_valid_q;
   vtm_llr_res_t in_q;
   logic [CH_W-1:0] ch_q;
+  logic ch_last_q;  // chunk ch_q is the vector's last (layers at and above NT skipped)
+  logic in_load;
   logic issue;
   logic issue_last;
-  logic ch_end;  // chunk ch_q is the vector's last (layers at and above NT skipped)
+  logic [CH_W-1:0] ch_next;
+  logic in_valid_d;
+  logic ch_last_d;
+  logic asm_full_d;
 
-  assign issue       = in_valid_q & adv;
-  assign ch_end      = (ch_q == CH_W'((in_q.info.params.nt - NT_ONE) >> 1));
-  assign issue_last  = issue & ch_end;
-  assign res_ready_o = ~in_valid_q | issue_last;
+  // Chunk ch holds the vector's last layer NT-1.
+  function automatic logic ch_is_last(logic [NT_W-1:0] nt, logic [CH_W-1:0] ch);
+    return CH_W'((nt - NT_ONE) >> CH_SHIFT) == ch;
+  endfunction
+
+  // The last-chunk decision is a flop, set when the vector is loaded and when a chunk issues.
+  // The input register has room when it is empty, or when its last chunk issues with the
+  // assembly register free (then adv is 1 whatever the output side does); the relaxed fill
+  // reads that room one cycle ahead (res_ready_next_o, from the D inputs of these flops) and
+  // loads the register with a flop of its own, so neither the chunk count nor the output's
+  // ready reaches the enables of this register or of the fill's DP table in the same cycle.
+  // A vector whose last chunk waits for a full assembly register is loaded one cycle after
+  // that chunk issues.
+  assign issue      = in_valid_q & adv;
+  assign issue_last = issue & ch_last_q;
+  assign in_load    = res_load_i;
+  assign ch_next    = ch_q + CH_ONE;
+  assign in_valid_d = in_load | (in_valid_q & ~issue_last);
+
+  always_comb begin
+    if (in_load) begin
+      ch_last_d = ch_is_last(res_i.info.params.nt, '0);
+    end else if (issue) begin
+      ch_last_d = ch_is_last(in_q.info.params.nt, ch_next);
+    end else begin
+      ch_last_d = ch_last_q;
+    end
+  end
+
+  assign res_ready_next_o = ~in_valid_d | (ch_last_d & ~asm_full_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
       ch_q       <= '0;
+      ch_last_q  <= 1'b0;
     end else begin
-      if (res_ready_o) begin
-        in_valid_q <= res_valid_i;
-      end
-      if (issue) begin
-        ch_q <= issue_last ? '0 : (ch_q + CH_ONE);
+      in_valid_q <= in_valid_d;
+      ch_last_q  <= ch_last_d;
+      if (in_load) begin
+        ch_q <= '0;
+      end else if (issue) begin
+        ch_q <= ch_next;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_valid_i && res_ready_o) begin
+    if (in_load) begin
       in_q <= res_i;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Counters of the relaxed fill: the flags it filled and the DPs that filled at least one.
+  // Counters of the relaxed fill: the entries it filled and the DPs that filled at least one.
   // ---------------------------------------------------------------------------------------------
   logic [DP_CNT_W-1:0] relaxed_fills;
   logic [DP_CNT_W-1:0] dp_used;
@@ -129,8 +165,8 @@ module vtm_llr_calc
   always_comb begin
     relaxed_fills = '0;
     dp_used       = '0;
-    for (int unsigned f = 0; f < OCC_W; f++) begin
-      relaxed_fills = relaxed_fills + DP_CNT_W'(in_q.relax[f]);
+    for (int unsigned q = 0; q < QBITS; q++) begin
+      relaxed_fills = relaxed_fills + DP_CNT_W'(in_q.relax[q]);
     end
     for (int unsigned d = 0; d < DP_LIST_MAX; d++) begin
       dp_used = dp_used + DP_CNT_W'(in_q.dp_hit[d]);
@@ -145,19 +181,28 @@ module vtm_llr_calc
   d_t   [LANES-1:0] s1_d;
   d_t   [LANES-1:0] s1_q;
 
+  // One subtraction per lane, x = PED_other - PED_first (the table keeps the first path's value
+  // and PED once and per bit the other value's entry, vtm_llr_pkg): D = PED_1 - PED_0 is x when
+  // the first path's bit is 0 and -x when it is 1, so |D| is |x| (x's two's complement when its
+  // borrow is set) and D > 0 when x is nonzero and its borrow equals the first path's bit. The
+  // first path's value is filled in every bit.
   always_comb begin
-    logic        [PED_W-1:0] p0;
-    logic        [PED_W-1:0] p1;
-    int unsigned             q;
+    logic        [PED_W:0] x;
+    logic                  ml;
+    logic                  oth;
+    logic                  zero;
+    int unsigned           q;
     for (int unsigned j = 0; j < LANES; j++) begin
       q             = 32'(ch_q) * LANES + j;
-      p0            = in_q.tab.ped[2*q];
-      p1            = in_q.tab.ped[2*q+1];
-      s1_d[j].f0    = in_q.tab.filled[2*q];
-      s1_d[j].f1    = in_q.tab.filled[2*q+1];
-      s1_d[j].pos   = (p1 > p0);
-      s1_d[j].zero  = (p1 == p0);
-      s1_d[j].mag_d = (p1 > p0) ? (p1 - p0) : (p0 - p1);
+      ml            = in_q.tab.ml_bit[q];
+      oth           = in_q.tab.filled[q];
+      x             = {1'b0, in_q.tab.ped[q]} - {1'b0, in_q.tab.ml_ped};
+      zero          = (x == '0);
+      s1_d[j].f0    = ml ? oth : 1'b1;
+      s1_d[j].f1    = ml ? 1'b1 : oth;
+      s1_d[j].pos   = ~zero & ~(x[PED_W] ^ ml);
+      s1_d[j].zero  = zero;
+      s1_d[j].mag_d = x[PED_W] ? (~x[PED_W-1:0] + PED_W'(1'b1)) : x[PED_W-1:0];
     end
   end
 
@@ -173,7 +218,7 @@ module vtm_llr_calc
     if (issue) begin
       s1_q        <= s1_d;
       s1_c_q.ch   <= ch_q;
-      s1_c_q.last <= ch_end;
+      s1_c_q.last <= ch_last_q;
       s1_c_q.res  <= '{info: in_q.info, dp_used: dp_used, relaxed_fills: relaxed_fills};
     end
   end
@@ -239,7 +284,6 @@ module vtm_llr_calc
   // ---------------------------------------------------------------------------------------------
   // Assembly register (bit order q) and the output register (memory order).
   // ---------------------------------------------------------------------------------------------
-  logic                      asm_full_q;
   llr_t          [QBITS-1:0] asm_q;
   meta_t                     asm_res_q;
   logic                      asm_move;
@@ -247,18 +291,17 @@ module vtm_llr_calc
   vtm_lane_out_t             out_q;
   vtm_llr_vec_t              llr_mem;
 
-  assign asm_move  = asm_full_q & tag_valid_i & (~out_valid_q | out_ready_i);
-  assign adv       = ~asm_full_q | asm_move;
-  assign tag_pop_o = asm_move;
+  assign asm_move   = asm_full_q & tag_valid_i & (~out_valid_q | out_ready_i);
+  assign adv        = ~asm_full_q | asm_move;
+  assign asm_full_d = adv ? (s2_valid_q & s2_c_q.last) : asm_full_q;
+  assign tag_pop_o  = asm_move;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       asm_full_q  <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
-      if (adv) begin
-        asm_full_q <= s2_valid_q & s2_c_q.last;
-      end
+      asm_full_q <= asm_full_d;
       if (~out_valid_q | out_ready_i) begin
         out_valid_q <= asm_move;
       end

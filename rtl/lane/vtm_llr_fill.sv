@@ -3,16 +3,18 @@
 // Function: the vector's chosen DPs, completed to the last level, arrive two per cycle in
 //   ascending (PED, DP id) order and fill a DP table of their own with the first-fill rule (of a
 //   pair the first one wins), noting per flag the position of the DP that filled it. When the
-//   vector's bank (steps 1 and 2) is complete, the two are joined: a flag empty in the bank takes
-//   the DP table's entry, which is what applying the DPs one by one to the empty flags gives; the
-//   flags filled so (relaxed_fills) and the DPs that filled at least one (dp_used) are passed as
-//   masks and counted by the LLR block. The DP table fills while the bank's loop still expands,
-//   so the join costs one cycle whatever the number of DPs. A vector with NT = 1 has no DPs.
-// Latency: the result is offered the cycle after the bank is taken (when the vector's DP table
-//   is complete by then).
-// Throughput: one DP transfer per cycle; one vector per cycle at the join.
-// Handshakes: bank_valid_i / bank_take_o (take only while valid); cdp and res valid/ready;
-//   cdp_ready_o is low while the DP table holds a complete vector that was not joined yet.
+//   vector's bank is complete, the two are joined: an entry empty in the bank (a bit's value
+//   that the first path does not have) takes the DP table's entry, which is what applying the
+//   DPs one by one to the empty entries gives; the entries filled so (relaxed_fills) and the DPs
+//   that filled at least one (dp_used) go as masks to the LLR block, which counts them. The DP
+//   table fills while the loop still expands, so the join costs one cycle. NT = 1: no DPs.
+// Latency: the result is loaded into the LLR block the cycle after the bank is taken (when the
+//   vector's DP table is complete by then and the LLR block has room).
+// Throughput: one DP transfer per cycle; one vector per two cycles at the join.
+// Handshakes: bank_take_i (from a flop of the unit) only while the register is free, which
+//   free_next_o announces one cycle ahead; cdp valid/ready (cdp_ready_o from flops; low while
+//   the DP table holds a complete vector that was not joined yet); res_load_o, a flop, loads
+//   res_o into the LLR block, set only when res_ready_next_i said it has room in that cycle.
 module vtm_llr_fill
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -21,9 +23,10 @@ module vtm_llr_fill
 (
     input  logic          clk_i,
     input  logic          rst_ni,
-    // The next complete bank, in vector order
-    input  logic          bank_valid_i,
-    output logic          bank_take_o,
+    // The next complete bank, in vector order: taken in this cycle; the register is free in the
+    // next cycle
+    input  logic          bank_take_i,
+    output logic          free_next_o,
     input  vtm_llr_info_t bank_info_i,
     input  vtm_llr_tab_t  bank_tab_i,
     // Constellation of each vector with NT >= 2, in vector order (popped with its last DP)
@@ -34,11 +37,12 @@ module vtm_llr_fill
     input  logic          cdp_valid_i,
     output logic          cdp_ready_o,
     // verilator lint_off UNUSEDSIGNAL
-    input  vtm_lane_cdp_t cdp_i,         // id0 is for the bound checker
+    input  vtm_lane_cdp_t cdp_i,             // id0 is for the bound checker
     // verilator lint_on UNUSEDSIGNAL
-    // Final table and the masks of the relaxed fill
-    output logic          res_valid_o,
-    input  logic          res_ready_i,
+    // Final table and the masks of the relaxed fill: loaded into the LLR block in this cycle; the
+    // LLR block can take one in the next cycle
+    output logic          res_load_o,
+    input  logic          res_ready_next_i,
     output vtm_llr_res_t  res_o
 );
 
@@ -131,48 +135,73 @@ module vtm_llr_fill
   fill_e state_q;
   bank_t res_q;
   logic  no_dp;
-  logic  handoff;
+  logic  no_dp_next;
+  logic  hold_next;
+  logic  dfull_next;
+  logic  res_load_q;
+  logic  hold;  // the register holds a bank
 
+  // The hand-over to the LLR block is a registered event (res_load_q): it reaches the enables of
+  // the LLR block's input register and of the DP table, so its D input is decided one cycle
+  // ahead from the next cycle's state: the register holds a bank, the DP table is complete (or
+  // the vector has none), and the LLR block has room. That is the cycle a hand-over decided in
+  // its own cycle from those flags would take.
+  assign hold        = (state_q == FILL_HOLD);
   assign no_dp       = (res_q.info.params.nt == NT_ONE);
-  assign res_valid_o = (state_q == FILL_HOLD) & (no_dp | dfull_q);
-  assign handoff     = res_valid_o & res_ready_i;
-  assign dp_join     = handoff & ~no_dp;
-  assign bank_take_o = bank_valid_i & ((state_q == FILL_IDLE) | handoff);
+  assign no_dp_next  = bank_take_i ? (bank_info_i.params.nt == NT_ONE) : no_dp;
+  assign hold_next   = bank_take_i | (hold & ~res_load_q);
+  assign dfull_next  = cdp_fire ? cdp_i.last : (dfull_q & ~dp_join);
+  assign res_load_o  = res_load_q;
+  assign dp_join     = res_load_q & ~no_dp;
+  // The bank is taken only into a free register, so the take (and the bank's release, which
+  // starts the next vector of its NC loop) does not wait on the LLR block in the same cycle; a
+  // bank complete in the cycle of a hand-over to the LLR block is taken one cycle later.
+  assign free_next_o = (~hold & ~bank_take_i) | (hold & res_load_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= FILL_IDLE;
-    end else if (bank_take_o) begin
-      state_q <= FILL_HOLD;
-    end else if (handoff) begin
-      state_q <= FILL_IDLE;
+      state_q    <= FILL_IDLE;
+      res_load_q <= 1'b0;
+    end else begin
+      res_load_q <= hold_next & (no_dp_next | dfull_next) & res_ready_next_i;
+      if (bank_take_i) begin
+        state_q <= FILL_HOLD;
+      end else if (res_load_q) begin
+        state_q <= FILL_IDLE;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (bank_take_o) begin
+    if (bank_take_i) begin
       res_q.info <= bank_info_i;
       res_q.tab  <= bank_tab_i;
     end
   end
 
-  // Join: flags empty in the bank take the DP table's entry (none for NT = 1).
+  // Join: an entry empty in the bank takes the DP table's entry of the same flag (none for
+  // NT = 1). The bank's entries are those of the value that the first path does not have (its
+  // own value is filled in every bit), so each bit reads the DP table's flag of that value.
   always_comb begin
-    vtm_occ_t new_f;
-    new_f        = no_dp ? '0 : (dfill_q & ~res_q.tab.filled);
+    logic [QBITS-1:0] new_q;
+    logic [QBITS-1:0][DP_ID_W-1:0] pos_q;
     res_o.info   = res_q.info;
     res_o.tab    = res_q.tab;
-    res_o.relax  = new_f;
     res_o.dp_hit = '0;
-    for (int unsigned f = 0; f < OCC_W; f++) begin
-      if (new_f[f]) begin
-        res_o.tab.filled[f] = 1'b1;
-        res_o.tab.ped[f]    = dped_q[f];
+    for (int unsigned q = 0; q < QBITS; q++) begin
+      int unsigned f;
+      f        = 2 * q + 32'(!res_q.tab.ml_bit[q]);
+      new_q[q] = ~no_dp & dfill_q[f] & ~res_q.tab.filled[q];
+      pos_q[q] = dpos_tab_q[f];
+      if (new_q[q]) begin
+        res_o.tab.filled[q] = 1'b1;
+        res_o.tab.ped[q]    = dped_q[f];
       end
     end
+    res_o.relax = new_q;
     for (int unsigned d = 0; d < DP_LIST_MAX; d++) begin
-      for (int unsigned f = 0; f < OCC_W; f++) begin
-        if (new_f[f] && (dpos_tab_q[f] == DP_ID_W'(d))) begin
+      for (int unsigned q = 0; q < QBITS; q++) begin
+        if (new_q[q] && (pos_q[q] == DP_ID_W'(d))) begin
           res_o.dp_hit[d] = 1'b1;
         end
       end
