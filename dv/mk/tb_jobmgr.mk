@@ -9,7 +9,8 @@
 # state table: enable, doorbell, drain, abort from each state, halts, errors of active jobs,
 # single-step), ring_abort_end (ABORT written in the cycles in which a drain ends), wrr
 # (weighted round-robin order of dispatched tiles), tiles (tile generation for directed and
-# random job shapes).
+# random job shapes), bw (bandwidth regulation: beats dispatched against the rate, a ring
+# beside a throttled one, rate change, drain and abort of a throttled ring).
 # Each build runs Verilator once per parameter set, under a lock so that parallel tests share it,
 # and each test runs with its fixed seed and a cycle watchdog (+MAX_CYCLES, testbench top). The
 # design list is dv/tests/jobmgr/tb_jobmgr_rtl.f; a planted-bug copy is run by pointing
@@ -22,6 +23,8 @@ TB_JM_VL_EXTRA ?=
 TB_JM_VL_FLAGS = -j 2 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 $(TB_JM_VL_EXTRA)
 # Bound checker of the unit (its bind statement is at the end of the file); a test fails without it.
 TB_JM_CHK := $(wildcard dv/checkers/vtm_job_mgr_chk.sv)
+# Token bucket checker (vtm_jm_bw_bucket; bind at the end of the file).
+TB_JM_BW_CHK := $(wildcard dv/checkers/vtm_job_mgr_bw_chk.sv)
 
 # tb_jm_bin: $(1) build name, $(2) Verilator sources and options.
 define tb_jm_bin
@@ -39,7 +42,8 @@ define tb_jm_sim
 TESTS += $(1)
 .PHONY: run-$(1)
 run-$(1):
-	@test -n "$(strip $(TB_JM_CHK))" || { echo "$(1): no bound checker of vtm_job_mgr"; \
+	@test -n "$(strip $(TB_JM_CHK))" -a -n "$(strip $(TB_JM_BW_CHK))" || \
+	  { echo "$(1): no bound checker of vtm_job_mgr or of its token bucket"; \
 	  echo "TEST FAILED (checker missing)"; exit 1; }
 	@echo "build $(2) for $(1)"
 	@$(MAKE) --no-print-directory tb-jm-build-$(2) \
@@ -48,7 +52,7 @@ run-$(1):
 	  +verilator+seed+$(4) || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
 
-TB_JM_SRC := -f $(TB_JM_RTL_F) -f dv/common/common_chk.f $(TB_JM_CHK) \
+TB_JM_SRC := -f $(TB_JM_RTL_F) -f dv/common/common_chk.f $(TB_JM_CHK) $(TB_JM_BW_CHK) \
   -f dv/tests/jobmgr/tb_jobmgr.f --top-module tb_jobmgr
 TB_JM_SRC_MACRO := $(TB_JM_SRC) -GNUM_RINGS=8 -GNUM_QR=2 -GK_MAX=16 -GMOD_MAX_I=3 -GAXI_DW=128 \
   -GSLOTS=12 -GREC_DEPTH=8
@@ -61,7 +65,8 @@ TEST_BUILDS += tb-jm-build-jm_macro tb-jm-build-jm_tc
 
 # Test names and fixed seeds (macro-cell, then test chip). tb_jm_sim's last arguments stay on
 # the line of the call: a line break inside a call adds a space to the argument after it.
-TB_JM_TESTS := desc:401:411 ring:402:412 wrr:403:413 tiles:404:414 ring_abort_end:405:415
+TB_JM_TESTS := desc:401:411 ring:402:412 wrr:403:413 tiles:404:414 ring_abort_end:405:415 \
+  bw:406:416
 tb_jm_w = $(word $(2),$(subst :, ,$(1)))
 tb_jm_def = $(eval $(call tb_jm_sim,tb_jobmgr_$(1)$(2),$(3),jm_$(1),$(4)))
 tb_jm_n = $(call tb_jm_w,$(1),1)

@@ -5,7 +5,9 @@
 //   to NUM_QR engines with free slots, record entries for groups of more than one tile and the
 //   tile-order FIFO (vtm_tile_disp, vtm_jm_rec_alloc), fetch commands for descriptors, H and y,
 //   completion in ring order with status write-back (vtm_status_arb), kill mask, drain, abort
-//   and error halts, ring state and interrupt events for vtm_regs.
+//   and error halts, ring state and interrupt events for vtm_regs. A token bucket per ring
+//   (vtm_jm_bw_bucket) regulates the ring's bandwidth: a ring with too few tokens for its next
+//   tile or descriptor read is not eligible for it; with regulation off nothing changes.
 // Latency: doorbell to descriptor fetch command about 4 cycles; last descriptor beat to the
 //   tile command about 6 cycles and to the H fetch one cycle later.
 // Handshakes: fetch commands, tile commands, tile order and status writes are valid/ready;
@@ -71,8 +73,9 @@ module vtm_job_mgr
     input  vtm_status_ack_t                                wr_jm_status_ack_i,
     // Kill mask to the distributor, lanes and write DMA
     output vtm_ctx_mask_t                                  jm_kill_mask_o,
-    // Job events per ring for the debug unit (pulses)
-    output vtm_jm_dbg_evt_t [NUM_RINGS-1:0]                jm_dbg_evt_o
+    // Job events per ring for the debug unit (pulses), and the rings' throttled state (levels)
+    output vtm_jm_dbg_evt_t [NUM_RINGS-1:0]                jm_dbg_evt_o,
+    output logic            [NUM_RINGS-1:0]                jm_dbg_throttled_o
 );
 
   localparam int unsigned FetchW = $bits(vtm_fetch_cmd_t);
@@ -92,6 +95,7 @@ module vtm_job_mgr
 
   // Descriptor fetch.
   logic            [NUM_RINGS-1:0]                         desc_req;
+  logic            [NUM_RINGS-1:0]                         desc_req_ok;
   logic            [NUM_RINGS-1:0][AXI_AW-1:RING_BASE_LSB] desc_req_addr;
   logic            [NUM_RINGS-1:0]                         desc_req_take;
   logic                                                    desc_cmd_valid;
@@ -122,6 +126,12 @@ module vtm_job_mgr
   vtm_jm_tile_t    [NUM_RINGS-1:0]                         tile;
   logic            [NUM_RINGS-1:0]                         tile_take;
   logic            [NUM_RINGS-1:0][          WEIGHT_W-1:0] ring_weight;
+  // Bandwidth regulation.
+  logic            [NUM_RINGS-1:0]                         tile_bw_ok;
+  logic            [NUM_RINGS-1:0]                         tile_bw_wait;
+  logic            [NUM_RINGS-1:0]                         desc_bw_ok;
+  vtm_ring_stat_t  [NUM_RINGS-1:0]                         ring_stat;
+  logic            [NUM_RINGS-1:0][        BW_LEVEL_W-1:0] bw_level;
   logic                                                    tile_fetch_valid;
   logic                                                    tile_fetch_ready;
   vtm_fetch_cmd_t                                          tile_fetch;
@@ -182,7 +192,7 @@ module vtm_job_mgr
   ) u_desc_fetch (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .req_valid_i (desc_req),
+      .req_valid_i (desc_req_ok),
       .req_addr_i  (desc_req_addr),
       .req_take_o  (desc_req_take),
       .cmd_valid_o (desc_cmd_valid),
@@ -224,7 +234,8 @@ module vtm_job_mgr
     );
 
     vtm_tile_gen #(
-        .RING(r)
+        .RING  (r),
+        .AXI_DW(AXI_DW)
     ) u_tile_gen (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -251,7 +262,7 @@ module vtm_job_mgr
         .rst_ni      (rst_ni),
         .cfg_i       (regs_jm_ring_cfg_i[r]),
         .cmd_i       (regs_jm_ring_cmd_i[r]),
-        .stat_o      (jm_regs_ring_stat_o[r]),
+        .stat_o      (ring_stat[r]),
         .evt_o       (jm_regs_ring_evt_o[r]),
         .fetch_req_o (desc_req[r]),
         .fetch_addr_o(desc_req_addr[r]),
@@ -285,6 +296,37 @@ module vtm_job_mgr
         .ctx_free_o  (ring_ctx_free[r]),
         .dbg_o       (jm_dbg_evt_o[r])
     );
+
+    // Bandwidth regulation: a descriptor request goes to the arbiter only with its tokens.
+    vtm_jm_bw_bucket #(
+        .AXI_DW(AXI_DW)
+    ) u_bw_bucket (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cfg_en_i        (regs_jm_ring_cfg_i[r].bw_en),
+        .cfg_rate_i      (regs_jm_ring_cfg_i[r].bw_rate),
+        .cfg_burst_i     (regs_jm_ring_cfg_i[r].bw_burst),
+        .tile_valid_i    (tile_valid[r]),
+        .tile_bw_h_i     (tile[r].bw_h),
+        .tile_bw_y_i     (tile[r].bw_y),
+        .tile_bw_llr_i   (tile[r].bw_llr),
+        .tile_bw_status_i(tile[r].bw_status),
+        .tile_take_i     (tile_take[r]),
+        .desc_req_i      (desc_req[r]),
+        .desc_take_i     (desc_req_take[r]),
+        .tile_ok_o       (tile_bw_ok[r]),
+        .tile_wait_o     (tile_bw_wait[r]),
+        .desc_ok_o       (desc_bw_ok[r]),
+        .throttled_o     (jm_dbg_throttled_o[r]),
+        .level_o         (bw_level[r])
+    );
+
+    assign desc_req_ok[r] = desc_req[r] & desc_bw_ok[r];
+
+    always_comb begin
+      jm_regs_ring_stat_o[r]          = ring_stat[r];
+      jm_regs_ring_stat_o[r].bw_level = bw_level[r];
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -307,6 +349,8 @@ module vtm_job_mgr
       .tile_i             (tile),
       .weight_i           (ring_weight),
       .tile_take_o        (tile_take),
+      .tile_bw_ok_i       (tile_bw_ok),
+      .tile_bw_wait_i     (tile_bw_wait),
       .tb_cmd_valid_o     (jm_tb_cmd_valid_o),
       .tb_cmd_ready_i     (jm_tb_cmd_ready_i),
       .tb_cmd_o           (jm_tb_cmd_o),

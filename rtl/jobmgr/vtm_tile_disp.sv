@@ -4,7 +4,9 @@
 //   rings whose tile can go now: a TILE_H tile needs an engine with a free slot (and, if it opens
 //   a group, a free record entry of that engine), a TILE_Y tile a free slot of its group's
 //   engine; a ring whose tile cannot go does not hold the turn while another ring's tile can
-//   go. The engine of a TILE_H tile is
+//   go. A ring whose bandwidth regulation holds its tile (too few tokens, tile_bw_ok_i low) is
+//   treated as one whose tile cannot go; while its tokens are being checked (tile_bw_wait_i) it
+//   keeps its turn as while its generator computes a tile. The engine of a TILE_H tile is
 //   chosen round-robin among the eligible engines (vtm_rr_arb); the TILE_Y tiles of its group
 //   go to the same engine. The slot is the engine's lowest free one (free bit vector, set again
 //   by the tile buffer's free report with the slot index); the record entry comes from
@@ -35,6 +37,10 @@ module vtm_tile_disp
     input  vtm_jm_tile_t    [NUM_RINGS-1:0]                tile_i,
     input  logic            [NUM_RINGS-1:0][ WEIGHT_W-1:0] weight_i,
     output logic            [NUM_RINGS-1:0]                tile_take_o,
+    // Bandwidth regulation per ring: the offered tile has its tokens (1 when regulation is off),
+    // or its tokens are still being checked
+    input  logic            [NUM_RINGS-1:0]                tile_bw_ok_i,
+    input  logic            [NUM_RINGS-1:0]                tile_bw_wait_i,
     // Tile commands to the tile buffers (one valid per engine, shared command)
     output logic            [   NUM_QR-1:0]                tb_cmd_valid_o,
     input  logic            [   NUM_QR-1:0]                tb_cmd_ready_i,
@@ -77,6 +83,7 @@ module vtm_tile_disp
   // Arbitration.
   logic            [NUM_RINGS-1:0]                ring_req;
   logic            [NUM_RINGS-1:0]                ring_ok;
+  logic            [NUM_RINGS-1:0]                ring_hold;
   logic            [NUM_RINGS-1:0]                ring_go;
   logic            [NUM_RINGS-1:0]                ring_grant;
   logic            [ RingIdxW-1:0]                ring_idx;
@@ -164,11 +171,14 @@ module vtm_tile_disp
   // A ring whose offered tile cannot go gives up its turn only while another ring's tile can go
   // (so a group's TILE_Y tiles pass a TILE_H tile waiting for a record entry). When no offered
   // tile can go (every slot in use), every ring keeps requesting and the holder keeps its turn,
-  // so the shares follow the weights when the tile buffers are the bottleneck.
-  assign ring_go  = tile_req_i & tile_valid_i & ring_ok;
-  assign can_take = ~busy_q & order_ready;
-  assign ring_req = tile_req_i & ~(tile_valid_i & ~ring_ok &{NUM_RINGS{ring_go != '0}});
-  assign take     = can_take & ((ring_grant & ring_go) != '0);
+  // so the shares follow the weights when the tile buffers are the bottleneck. A throttled ring
+  // (tile_bw_ok_i low, tokens checked) is one whose tile cannot go: the other rings take its
+  // turns. With regulation off tile_bw_ok_i is 1 and tile_bw_wait_i 0: the rule is unchanged.
+  assign ring_hold = ~ring_ok | (~tile_bw_ok_i & ~tile_bw_wait_i);
+  assign ring_go   = tile_req_i & tile_valid_i & ring_ok & tile_bw_ok_i;
+  assign can_take  = ~busy_q & order_ready;
+  assign ring_req  = tile_req_i & ~(tile_valid_i & ring_hold &{NUM_RINGS{ring_go != '0}});
+  assign take      = can_take & ((ring_grant & ring_go) != '0);
 
   vtm_wrr_arb #(
       .N       (NUM_RINGS),

@@ -8,7 +8,8 @@
 //   flag is in the generator: a tile is then offered only with the step credit, which a step
 //   pulse gives (at most one held, also while idle) and the tile's dispatch uses; it is dropped
 //   outside single-step, on an accepted abort and while the job is killed. stop_i (the job was
-//   killed) returns the generator to idle.
+//   killed) returns the generator to idle. With each tile it offers the tile's bandwidth cost in
+//   AXI data beats by part (H, y, LLR, status write), computed with the tile's size.
 // Latency: one cycle after start_i or after a taken tile to compute the next tile; a ring offers
 //   at most one tile every two cycles, well above what the QR engines take.
 // Handshakes: tile_valid_o/take_i (the dispatcher takes the tile in the cycle take_i is high;
@@ -19,7 +20,8 @@ module vtm_tile_gen
   import vtm_pkg::*;
   import vtm_jm_pkg::*;
 #(
-    parameter int unsigned RING = 0
+    parameter int unsigned RING   = 0,
+    parameter int unsigned AXI_DW = 128
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -54,6 +56,12 @@ module vtm_tile_gen
   } vtm_gen_state_e;
 
   localparam logic [YT_W-1:0] NvecMax = YT_W'(Y_PER_TILE);
+  localparam logic [YT_W-1:0] NvecOne = 1;
+  localparam int unsigned LgBeat = $clog2(AXI_DW / 8);
+
+  if (AXI_DW != 64 && AXI_DW != 128) begin : gen_dw_check
+    $error("vtm_tile_gen: AXI_DW must be 64 or 128");
+  end
 
   vtm_gen_state_e                    state_q;
   vtm_gen_state_e                    state_d;
@@ -68,6 +76,7 @@ module vtm_tile_gen
   vtm_det_params_t                   params_q;
   logic                              flag_step_q;
   logic                              flag_cap_q;
+  logic                              flag_wb_q;
   logic            [        G_W-1:0] g_q;
   logic            [   STRIDE_W-1:0] h_stride_q;
   logic            [   STRIDE_W-1:0] y_stride_q;
@@ -95,6 +104,18 @@ module vtm_tile_gen
   // Address increments of the offered tile.
   logic            [   STRIDE_W+1:0] y_step;
   logic            [LLR_BYTES_W+1:0] llr_step;
+  // Bandwidth cost of the next tile by part, and of the offered tile.
+  logic            [LLR_BYTES_W+1:0] llr_tile_bytes;
+  logic            [            3:0] y_off          [Y_PER_TILE];
+  logic            [  BW_PART_W-1:0] y_vec_beats    [Y_PER_TILE];
+  logic            [  BW_PART_W-1:0] y_sum_beats    [Y_PER_TILE];
+  logic            [  BW_PART_W-1:0] bw_h_d;
+  logic            [  BW_PART_W-1:0] bw_y_d;
+  logic            [  BW_PART_W-1:0] bw_llr_d;
+  logic            [  BW_PART_W-1:0] bw_h_q;
+  logic            [  BW_PART_W-1:0] bw_y_q;
+  logic            [  BW_PART_W-1:0] bw_llr_q;
+  logic                              bw_status_q;
 
   assign load    = start_i;
   assign advance = (state_q == GEN_READY) & take_i;
@@ -168,6 +189,7 @@ module vtm_tile_gen
       params_q.llr_inv <= llr_inv_i;
       flag_step_q      <= start_desc_i.flags.step;
       flag_cap_q       <= start_desc_i.flags.capture;
+      flag_wb_q        <= start_desc_i.flags.wb;
       g_q              <= start_desc_i.g;
       h_stride_q       <= start_desc_i.h_stride;
       y_stride_q       <= start_desc_i.y_stride;
@@ -191,6 +213,47 @@ module vtm_tile_gen
   end
 
   assign y_elems_d = vtm_mul3x3(nvec_d, params_q.nr);
+
+  // Bandwidth cost of the next tile, in beats of AXI_DW / 8 bytes (register map, "Bandwidth
+  // regulation"): the H fetch of a TILE_H tile, the y fetches (one run, or one fetch per vector
+  // at y + j * Y_STRIDE), the tile's LLR bytes, and one beat for the status write of a job's
+  // last tile with write-back. The per-vector y offsets need only the address bits below the
+  // beat size, so j * Y_STRIDE uses the low bits of the per-job multiples.
+  always_comb begin
+    case (nvec_d)
+      3'd1:    llr_tile_bytes = {2'b00, llr_bytes_q};
+      3'd2:    llr_tile_bytes = {1'b0, llr_bytes_q, 1'b0};
+      3'd3:    llr_tile_bytes = llr_bytes_x3_q;
+      default: llr_tile_bytes = {llr_bytes_q, 2'b00};
+    endcase
+    y_off[0] = y_addr_q[3:0];
+    y_off[1] = y_addr_q[3:0] + y_stride_q[3:0];
+    y_off[2] = y_addr_q[3:0] + {y_stride_q[2:0], 1'b0};
+    y_off[3] = y_addr_q[3:0] + y_stride_x3_q[3:0];
+    for (int unsigned j = 0; j < Y_PER_TILE; j++) begin
+      y_vec_beats[j] = vtm_bw_beats(y_off[j], 8'({params_q.nr, 2'b00}), LgBeat);
+    end
+    y_sum_beats[0] = y_vec_beats[0];
+    for (int unsigned j = 1; j < Y_PER_TILE; j++) begin
+      y_sum_beats[j] = y_sum_beats[j-1] + y_vec_beats[j];
+    end
+    bw_h_d = group_first_q ? vtm_bw_beats(h_addr_q[3:0], {h_elems_q, 2'b00}, LgBeat) : '0;
+    if (y_run_q) begin
+      bw_y_d = vtm_bw_beats(y_addr_q[3:0], {y_elems_d, 2'b00}, LgBeat);
+    end else begin
+      bw_y_d = y_sum_beats[2'(nvec_d-NvecOne)];
+    end
+    bw_llr_d = vtm_bw_beats(llr_addr_q[3:0], llr_tile_bytes, LgBeat);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (calc) begin
+      bw_h_q      <= bw_h_d;
+      bw_y_q      <= bw_y_d;
+      bw_llr_q    <= bw_llr_d;
+      bw_status_q <= flag_wb_q & (vec_left_q == VCOUNT_W'(nvec_d));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (calc) begin
@@ -267,6 +330,10 @@ module vtm_tile_gen
     tile_o.h_elems        = h_elems_q;
     tile_o.y_elems        = y_elems_q;
     tile_o.elems          = elems_q;
+    tile_o.bw_h           = bw_h_q;
+    tile_o.bw_y           = bw_y_q;
+    tile_o.bw_llr         = bw_llr_q;
+    tile_o.bw_status      = bw_status_q;
   end
 
   assign tile_req_o   = (state_q != GEN_IDLE) & ~stop_i & (~step_on | step_credit_q);

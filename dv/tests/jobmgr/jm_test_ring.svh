@@ -205,7 +205,14 @@ task automatic test_ring();
   bg = NUM_RINGS - 1;
   // Reset values.
   for (int r = 0; r < NUM_RINGS; r++) begin
-    if (ring_stat[r] != '0) sb_err($sformatf("ring %0d: state after reset %h", r, ring_stat[r]));
+    vtm_ring_stat_t want;
+    // Everything 0 after reset but the token level: regulation off holds the bucket full at
+    // BW_BURST's reset value (register map, BW_LEVEL reset 0x0040_0000).
+    want = '0;
+    want.bw_level = BW_LEVEL_W'(BW_BURST_RESET) << BW_FRAC_W;
+    if (ring_stat[r] != want) begin
+      sb_err($sformatf("ring %0d: state after reset %h, expected %h", r, ring_stat[r], want));
+    end
   end
   if (kill_mask != '0) sb_err("kill mask not 0 after reset");
   if (bg != 0) ring_setup(bg, rand_ring_base(), 6, 2);

@@ -10,7 +10,8 @@
 //   DONE_COUNT step, state change and interrupt event against the reference model of
 //   tb_jobmgr_pkg; and the test named by +TEST=: jm_desc (descriptor validation), jm_ring (ring
 //   state machine), jm_ring_abort_end (ABORT in the cycle a drain ends), jm_wrr (weighted
-//   round-robin), jm_tiles (tile generation). +SEED= seeds the stimulus. A cycle watchdog
+//   round-robin), jm_tiles (tile generation), jm_bw (bandwidth regulation). +SEED= seeds the
+//   stimulus. A cycle watchdog
 //   (+MAX_CYCLES=, default 400,000) fails a test that does not end. Prints TEST PASSED or TEST
 //   FAILED and exits non-zero on failure. +TRACE prints the fetch commands, tile commands and
 //   slot reports.
@@ -77,6 +78,7 @@ module tb_jobmgr
   vtm_status_ack_t                                ack;
   vtm_ctx_mask_t                                  kill_mask;
   vtm_jm_dbg_evt_t [NUM_RINGS-1:0]                dbg_evt;
+  logic            [NUM_RINGS-1:0]                throttled;
 
   // Model controls.
   int unsigned                                    rd_ready_pct;
@@ -142,7 +144,8 @@ module tb_jobmgr
       .wr_jm_status_ack_valid_i(ack_valid),
       .wr_jm_status_ack_i      (ack),
       .jm_kill_mask_o          (kill_mask),
-      .jm_dbg_evt_o            (dbg_evt)
+      .jm_dbg_evt_o            (dbg_evt),
+      .jm_dbg_throttled_o      (throttled)
   );
 
   jm_rd_model #(
@@ -226,6 +229,7 @@ module tb_jobmgr
   `include "jm_test_ring.svh"
   `include "jm_test_wrr.svh"
   `include "jm_test_tiles.svh"
+  `include "jm_test_bw.svh"
 
   // Cycle watchdog: a test still running after max_cycles clock cycles fails.
   initial begin
@@ -257,6 +261,8 @@ module tb_jobmgr
     wr_err_ring = 32'hFFFF_FFFF;
     wr_err_arm = 1'b0;
     ring_cfg = '0;
+    // Bandwidth regulation off, the burst at its reset value (as vtm_regs resets them).
+    for (int r = 0; r < NUM_RINGS; r++) ring_cfg[r].bw_burst = BW_BURST_W'(BW_BURST_RESET);
     ring_cmd = '0;
     llr_inv = 1'b0;
     rst_n = 1'b0;
@@ -276,6 +282,7 @@ module tb_jobmgr
       "jm_ring_abort_end": test_ring_abort_end();
       "jm_wrr": test_wrr();
       "jm_tiles": test_tiles();
+      "jm_bw": test_bw();
       default: begin
         $display("TEST ERROR: unknown test %s", name);
         errors++;
