@@ -45,6 +45,7 @@ int vtm_init(vtm_dev_t *dev, const vtm_ops_t *ops) {
   dev->ops = *ops;
   dev->irq_pending_done = 0;
   dev->irq_pending_err = 0;
+  dev->ctrl = 0; /* CTRL reset value */
   for (i = 0; i < VTM_DRV_RINGS_MAX; i++) {
     vtm_ring_t z = {0, 0, 0, 0, 0, 0, 0, 0};
     dev->ring[i] = z;
@@ -65,7 +66,43 @@ int vtm_init(vtm_dev_t *dev, const vtm_ops_t *ops) {
 }
 
 int vtm_set_llr_invert(vtm_dev_t *dev, int invert) {
-  return wr(dev, VTM_REG_CTRL, invert ? VTM_CTRL_LLR_INV : 0u);
+  uint32_t v;
+  if (!dev) return VTM_E_ARG;
+  v = (dev->ctrl & ~VTM_CTRL_LLR_INV) | (invert ? VTM_CTRL_LLR_INV : 0u);
+  dev->ctrl = v;
+  return wr(dev, VTM_REG_CTRL, v);
+}
+
+int vtm_set_clock_gating(vtm_dev_t *dev, int enable) {
+  uint32_t v;
+  if (!dev) return VTM_E_ARG;
+  v = (dev->ctrl & ~VTM_CTRL_CG_DIS) | (enable ? 0u : VTM_CTRL_CG_DIS);
+  dev->ctrl = v;
+  return wr(dev, VTM_REG_CTRL, v);
+}
+
+uint32_t vtm_bw_rate_permille(unsigned permille) {
+  if (permille > 1000u) permille = 1000u;
+  return (uint32_t)(((uint64_t)permille * VTM_BW_RATE_MAX + 500u) / 1000u);
+}
+
+int vtm_ring_bw_set(vtm_dev_t *dev, unsigned ring, uint32_t rate, uint32_t burst) {
+  int rc;
+  if (!dev || !ring_ok(dev, ring) || rate > VTM_BW_RATE_MAX || burst < VTM_BW_BURST_MIN ||
+      burst > 0xFFFFu)
+    return VTM_E_ARG;
+  if ((rc = wr(dev, VTM_RING_REG(ring, VTM_RR_BW_BURST), burst))) return rc;
+  return wr(dev, VTM_RING_REG(ring, VTM_RR_BW_RATE), VTM_BW_RATE_EN | rate);
+}
+
+int vtm_ring_bw_off(vtm_dev_t *dev, unsigned ring) {
+  if (!dev || !ring_ok(dev, ring)) return VTM_E_ARG;
+  return wr(dev, VTM_RING_REG(ring, VTM_RR_BW_RATE), 0u);
+}
+
+int vtm_ring_bw_level(vtm_dev_t *dev, unsigned ring, uint32_t *level) {
+  if (!dev || !level || !ring_ok(dev, ring)) return VTM_E_ARG;
+  return rd(dev, VTM_RING_REG(ring, VTM_RR_BW_LEVEL), level);
 }
 
 int vtm_set_axi_attr(vtm_dev_t *dev, unsigned arcache, unsigned arprot, unsigned awcache,

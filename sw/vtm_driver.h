@@ -80,6 +80,7 @@ typedef struct {
   unsigned num_lanes;
   unsigned k_max;
   unsigned mod_max;
+  uint32_t ctrl;        /* CTRL as last written (LLR_INV, CG_DIS) */
   uint32_t irq_pending_done;  /* ring bits seen by vtm_irq_service and not yet consumed */
   uint32_t irq_pending_err;
   vtm_ring_t ring[VTM_DRV_RINGS_MAX];
@@ -96,8 +97,11 @@ typedef struct {
 
 /* Reads ID, VERSION major, CONFIG and CONFIG2. */
 int vtm_init(vtm_dev_t *dev, const vtm_ops_t *ops);
-/* CTRL.LLR_INV; applies to jobs dispatched after the write. */
+/* CTRL.LLR_INV; applies to jobs dispatched after the write. CTRL.CG_DIS keeps its value. */
 int vtm_set_llr_invert(vtm_dev_t *dev, int invert);
+/* CTRL.CG_DIS = !enable: coarse clock gating on (the reset state) or off. LLR_INV keeps its
+ * value. Gating changes no result and no cycle count, only power and the GATED counters. */
+int vtm_set_clock_gating(vtm_dev_t *dev, int enable);
 /* AXI_ATTR; call only while no ring is active. */
 int vtm_set_axi_attr(vtm_dev_t *dev, unsigned arcache, unsigned arprot, unsigned awcache,
                      unsigned awprot);
@@ -144,10 +148,22 @@ int vtm_ring_abort(vtm_dev_t *dev, unsigned ring, unsigned max_polls);
 /* Restart a STOPPED or HALTED ring at CONS: CTRL with ENABLE = 1. */
 int vtm_ring_restart(vtm_dev_t *dev, unsigned ring);
 
+/* ---- Bandwidth regulation (chapter "Registers", ring registers BW_RATE, BW_BURST, BW_LEVEL) */
+/* RATE for a share of the bus in tenths of a percent (0..1000): share * 65536 / 1000, rounded. */
+uint32_t vtm_bw_rate_permille(unsigned permille);
+/* Regulates the ring (any ring state): BW_BURST = burst beats (VTM_BW_BURST_MIN..65535), then
+ * BW_RATE with EN = 1 and RATE = rate (0..VTM_BW_RATE_MAX); the bucket starts full. */
+int vtm_ring_bw_set(vtm_dev_t *dev, unsigned ring, uint32_t rate, uint32_t burst);
+/* Ends the ring's regulation: BW_RATE with EN = 0 (the bucket fills at once). */
+int vtm_ring_bw_off(vtm_dev_t *dev, unsigned ring);
+/* Reads BW_LEVEL: the token level, Q16.16 beats. */
+int vtm_ring_bw_level(vtm_dev_t *dev, unsigned ring, uint32_t *level);
+
 /* ---- Performance counters (chapter "Registers", section "Performance counters") ---------- */
 /* CNT_CTRL: RUN = run; CLEAR = clear (all counters and overflow flags to 0 in one cycle). */
 int vtm_cnt_ctrl(vtm_dev_t *dev, int run, int clear);
-/* Counter idx (VTM_CNT_*, VTM_CNT_ENGINE(e, n), VTM_CNT_LANE(l, n)); VTM_E_ARG if it is not
+/* Counter idx (VTM_CNT_*, VTM_CNT_ENGINE(e, n), VTM_CNT_LANE(l, n), VTM_CNT_RING(r, n)); VTM_E_ARG
+ * if it is not
  * built in this configuration. */
 int vtm_cnt_read(vtm_dev_t *dev, unsigned idx, uint32_t *value);
 /* Loads counter idx (preload). */

@@ -1,14 +1,14 @@
 // vtm_regs: register file of the block (core clock domain).
-// Function: the global registers (identification, configuration, control, AXI attributes,
-//   interrupt status/enable, per-ring done/error bits) and the per-ring registers (base, size,
-//   producer index, control, and the job manager's consumer index, state, error code and
-//   address, done count). Requests at and above 0x400 (counter, trace and capture windows) are
-//   answered by the debug unit, which sees the same request. Reads of an unmapped offset and
-//   writes to read-only registers answer slverr with read data 0. Writes that the ring's state
-//   does not allow are refused with slverr: BASE_LO, BASE_HI and SIZE while the ring is active,
-//   SIZE below 2, PROD not below SIZE, CTRL with enable = 1 while SIZE is below 2, BW_RATE above
-//   one beat per cycle, BW_BURST below BW_BURST_MIN. Byte strobes: unstrobed bytes keep RW
-//   fields and write 0 into W1C and W1P fields.
+// Function: the global registers (identification, configuration, control: LLR sign and clock
+//   gating disable, AXI attributes, interrupt status/enable, per-ring done/error bits) and the
+//   per-ring registers (base, size, producer index, control, bandwidth rate and burst, and the
+//   job manager's consumer index, state, error code and address, done count, token level).
+//   Requests at and above 0x400 (counter, trace and capture windows) are answered by the debug
+//   unit, which sees the same request. Reads of an unmapped offset and writes to read-only
+//   registers answer slverr with read data 0. Refused writes (slverr): BASE_LO, BASE_HI and SIZE
+//   while the ring is active, SIZE below 2, PROD not below SIZE, CTRL with enable = 1 while SIZE
+//   is below 2, BW_RATE above one beat per cycle, BW_BURST below BW_BURST_MIN. Byte strobes:
+//   unstrobed bytes keep RW fields and write 0 into W1C and W1P fields.
 // Latency: one request per cycle, answered in the next cycle; register writes and the ring
 //   control pulses take effect one cycle after the request; interrupt outputs are registered
 //   (one cycle after the status or enable changes).
@@ -40,6 +40,8 @@ module vtm_regs
     output vtm_ring_cfg_t  [NUM_RINGS-1:0] regs_jm_ring_cfg_o,
     output vtm_ring_cmd_t  [NUM_RINGS-1:0] regs_jm_ring_cmd_o,
     output logic                           regs_jm_llr_inv_o,
+    // CTRL.CG_DIS (level) to the clock gates of vtm_top
+    output logic                           regs_cg_dis_o,
     // Ring state (levels) and interrupt events (pulses) from vtm_job_mgr
     input  vtm_ring_stat_t [NUM_RINGS-1:0] jm_regs_ring_stat_i,
     input  vtm_ring_evt_t  [NUM_RINGS-1:0] jm_regs_ring_evt_i,
@@ -138,6 +140,8 @@ module vtm_regs
   logic           [   IRQ_NUM-1:0] irq_q;
   logic                            llr_inv_q;
   logic                            llr_inv_d;
+  logic                            cg_dis_q;
+  logic                            cg_dis_d;
   logic           [          31:0] axi_attr_q;
   logic           [          31:0] axi_attr_d;
   vtm_reg_rsp_t                    rsp_q;
@@ -225,7 +229,11 @@ module vtm_regs
         glob_rdata = Config2Value;
         glob_ro    = 1'b1;
       end
-      REG_CTRL:       glob_rdata = {31'b0, llr_inv_q};
+      REG_CTRL: begin
+        glob_rdata                       = '0;
+        glob_rdata[REG_CTRL_LLR_INV_BIT] = llr_inv_q;
+        glob_rdata[REG_CTRL_CG_DIS_BIT]  = cg_dis_q;
+      end
       REG_AXI_ATTR:   glob_rdata = axi_attr_q;
       REG_IRQ_STATUS: glob_rdata = 32'(irq_status_q);
       REG_IRQ_ENABLE: glob_rdata = 32'(irq_enable_q);
@@ -324,10 +332,12 @@ module vtm_regs
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     llr_inv_d    = llr_inv_q;
+    cg_dis_d     = cg_dis_q;
     axi_attr_d   = axi_attr_q;
     irq_enable_d = irq_enable_q;
     if (req_wr && (cdc_regs_req_i.addr == REG_CTRL)) begin
-      llr_inv_d = wdata[0];
+      llr_inv_d = wdata[REG_CTRL_LLR_INV_BIT];
+      cg_dis_d  = wdata[REG_CTRL_CG_DIS_BIT];
     end
     if (req_wr && (cdc_regs_req_i.addr == REG_AXI_ATTR)) begin
       axi_attr_d = wdata & AxiAttrMask;
@@ -429,6 +439,7 @@ module vtm_regs
       irq_enable_q  <= '0;
       irq_q         <= '0;
       llr_inv_q     <= 1'b0;
+      cg_dis_q      <= 1'b0;
       axi_attr_q    <= AxiAttrReset;
     end else begin
       ring_cfg_q    <= ring_cfg_d;
@@ -440,6 +451,7 @@ module vtm_regs
       irq_enable_q  <= irq_enable_d;
       irq_q         <= irq_status_q & irq_enable_q;
       llr_inv_q     <= llr_inv_d;
+      cg_dis_q      <= cg_dis_d;
       axi_attr_q    <= axi_attr_d;
     end
   end
@@ -467,6 +479,7 @@ module vtm_regs
   assign regs_jm_ring_cfg_o = ring_cfg_q;
   assign regs_jm_ring_cmd_o = ring_cmd_q;
   assign regs_jm_llr_inv_o  = llr_inv_q;
+  assign regs_cg_dis_o      = cg_dis_q;
   assign regs_axi_arcache_o = axi_attr_q[3:0];
   assign regs_axi_arprot_o  = axi_attr_q[6:4];
   assign regs_axi_awcache_o = axi_attr_q[11:8];

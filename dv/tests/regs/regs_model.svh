@@ -18,7 +18,12 @@ class regs_model;
   localparam logic [31:0] VERSION_VAL = 32'h0001_0000;
   localparam logic [31:0] ATTR_RESET = 32'h0000_0303;
   localparam logic [31:0] ATTR_MASK = 32'h0000_7F7F;  // [3:0], [6:4], [11:8], [14:12]
-  localparam logic [31:0] CTRL_MASK = 32'h0000_0001;  // LLR_INV
+  localparam logic [31:0] CTRL_MASK = 32'h0000_0003;  // LLR_INV, CG_DIS
+  localparam logic [31:0] BW_RATE_MASK = 32'h8001_FFFF;  // EN, RATE
+  localparam logic [31:0] BW_RATE_MAX = 32'h0001_0000;  // RATE: one beat per cycle
+  localparam logic [31:0] BW_BURST_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] BW_BURST_RESET = 32'h0000_0040;
+  localparam logic [31:0] BW_BURST_LOW = 32'd64;  // smallest BURST accepted
   localparam logic [31:0] IRQ_MASK = 32'h0000_000F;
   localparam logic [31:0] BASE_LO_MASK = 32'hFFFF_FFC0;
   localparam logic [31:0] BASE_HI_MASK = 32'h0000_00FF;
@@ -44,6 +49,8 @@ class regs_model;
   logic [31:0] size[MAX_RINGS];
   logic [31:0] prod[MAX_RINGS];
   logic [31:0] rctrl[MAX_RINGS];
+  logic [31:0] bw_rate[MAX_RINGS];
+  logic [31:0] bw_burst[MAX_RINGS];
 
   // Registered outputs expected in the current cycle.
   vtm_ring_cmd_t cmd[MAX_RINGS];
@@ -116,6 +123,8 @@ class regs_model;
       size[r] = '0;
       prod[r] = '0;
       rctrl[r] = '0;
+      bw_rate[r] = '0;
+      bw_burst[r] = BW_BURST_RESET;
       cmd[r] = '0;
     end
     irq_out = '0;
@@ -157,6 +166,9 @@ class regs_model;
     c.prod = prod[r][15:0];
     c.single_step = rctrl[r][3];
     c.weight = rctrl[r][11:8];
+    c.bw_en = bw_rate[r][31];
+    c.bw_rate = bw_rate[r][16:0];
+    c.bw_burst = bw_burst[r][15:0];
     return c;
   endfunction
 
@@ -184,6 +196,9 @@ class regs_model;
         6'h20:   d = stat[r].err_addr[31:0];
         6'h24:   d = 32'(stat[r].err_addr[39:32]);
         6'h28:   d = stat[r].done_count;
+        6'h2C:   d = bw_rate[r] & BW_RATE_MASK;
+        6'h30:   d = bw_burst[r] & BW_BURST_MASK;
+        6'h34:   d = stat[r].bw_level;
         default: err = 1'b1;
       endcase
       return;
@@ -276,7 +291,25 @@ class regs_model;
             end
           end
         end
-        6'h10, 6'h18, 6'h1C, 6'h20, 6'h24, 6'h28: begin
+        6'h2C: begin
+          cur = merge(bw_rate[r] & BW_RATE_MASK, wdata, strb) & BW_RATE_MASK;
+          if ((cur & 32'h0001_FFFF) > BW_RATE_MAX) begin
+            err = 1'b1;
+            n_refused++;
+          end else begin
+            bw_rate[r] = cur;
+          end
+        end
+        6'h30: begin
+          cur = merge(bw_burst[r] & BW_BURST_MASK, wdata, strb) & BW_BURST_MASK;
+          if (cur < BW_BURST_LOW) begin
+            err = 1'b1;
+            n_refused++;
+          end else begin
+            bw_burst[r] = cur;
+          end
+        end
+        6'h10, 6'h18, 6'h1C, 6'h20, 6'h24, 6'h28, 6'h34: begin
           err = 1'b1;
           n_ro_wr++;
         end

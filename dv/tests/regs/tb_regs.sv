@@ -85,6 +85,7 @@ module tb_regs
   vtm_ring_cfg_t  [NUM_RINGS-1:0] ring_cfg;
   vtm_ring_cmd_t  [NUM_RINGS-1:0] ring_cmd;
   logic                           llr_inv;
+  logic                           cg_dis;
   vtm_ring_stat_t [NUM_RINGS-1:0] ring_stat;
   vtm_ring_evt_t  [NUM_RINGS-1:0] ring_evt;
   logic                           cnt_ovf;
@@ -137,6 +138,7 @@ module tb_regs
       .regs_jm_ring_cfg_o   (ring_cfg),
       .regs_jm_ring_cmd_o   (ring_cmd),
       .regs_jm_llr_inv_o    (llr_inv),
+      .regs_cg_dis_o        (cg_dis),
       .jm_regs_ring_stat_i  (ring_stat),
       .jm_regs_ring_evt_i   (ring_evt),
       .dbg_regs_cnt_ovf_i   (cnt_ovf),
@@ -458,7 +460,8 @@ module tb_regs
       if (ring_cfg[r] !== c) begin
         fail($sformatf(
              {
-               "ring %0d cfg base %h size %h prod %h step %b weight %h, ", "expected %h %h %h %b %h"
+               "ring %0d cfg base %h size %h prod %h step %b weight %h bw %b %h %h, ",
+               "expected %h %h %h %b %h %b %h %h"
              },
              r,
              ring_cfg[r].base,
@@ -466,11 +469,17 @@ module tb_regs
              ring_cfg[r].prod,
              ring_cfg[r].single_step,
              ring_cfg[r].weight,
+             ring_cfg[r].bw_en,
+             ring_cfg[r].bw_rate,
+             ring_cfg[r].bw_burst,
              c.base,
              c.size,
              c.prod,
              c.single_step,
-             c.weight
+             c.weight,
+             c.bw_en,
+             c.bw_rate,
+             c.bw_burst
              ));
       end
       if (ring_cmd[r] !== model.cmd[r]) begin
@@ -479,6 +488,8 @@ module tb_regs
     end
     if (llr_inv !== model.ctrl[0])
       fail($sformatf("LLR_INV output %b, expected %b", llr_inv, model.ctrl[0]));
+    if (cg_dis !== model.ctrl[1])
+      fail($sformatf("CG_DIS output %b, expected %b", cg_dis, model.ctrl[1]));
     if ({awprot, awcache, arprot, arcache} !==
         {model.attr[14:12], model.attr[11:8], model.attr[6:4], model.attr[3:0]}) begin
       fail($sformatf(
@@ -516,6 +527,7 @@ module tb_regs
         stat_set[r].err_code = vtm_status_e'(crnd() % 7);
         stat_set[r].err_addr = {8'(crnd()), 32'(crnd())};
         stat_set[r].done_count = crnd();
+        stat_set[r].bw_level = crnd();
       end
     end
     for (int r = 0; r < NUM_RINGS; r++) ring_stat[r] = stat_set[r];

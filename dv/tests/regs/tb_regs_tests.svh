@@ -42,7 +42,7 @@ function automatic bit is_mapped(logic [11:0] a);
   if (a[1:0] != 2'b00) return 1'b0;
   if (a < 12'h030) return a != 12'h018 && a != 12'h01C;
   if (a < 12'h100 || a >= 12'h300) return 1'b0;
-  return ((a - 12'h100) >> 6) < NUM_RINGS && a[5:0] <= 6'h28;
+  return ((a - 12'h100) >> 6) < NUM_RINGS && a[5:0] <= 6'h34;
 endfunction
 
 // CONFIG and CONFIG2 of the two shipped configurations, typed in from the register map.
@@ -81,7 +81,9 @@ task automatic check_reset_values();
   rd_chk(A_RING_DONE, 32'h0);
   rd_chk(A_RING_ERR, 32'h0);
   for (int r = 0; r < NUM_RINGS; r++) begin
-    for (int off = 0; off <= 'h28; off += 4) rd_chk(ring_addr(r, 6'(off)), 32'h0);
+    for (int off = 0; off <= 'h2C; off += 4) rd_chk(ring_addr(r, 6'(off)), 32'h0);
+    rd_chk(ring_addr(r, 6'h30), 32'h0000_0040);  // BW_BURST
+    rd_chk(ring_addr(r, 6'h34), 32'h0);  // BW_LEVEL: the job manager's level (0 here)
   end
 endtask
 
@@ -176,7 +178,7 @@ task automatic test_map();
   // Every word offset below 0x400 (reads), then unaligned reads and writes of mapped ones.
   for (int off = 0; off < 'h400; off += 4) rd(12'(off), d);
   for (int off = 0; off < 'h400; off += 4) begin
-    if (is_mapped(12'(off)) || off >= 'h100 && off < 'h300 && (off & 'h3F) <= 'h28) begin
+    if (is_mapped(12'(off)) || off >= 'h100 && off < 'h300 && (off & 'h3F) <= 'h34) begin
       rd(12'(off + 1 + rnd() % 3), d);
       wr(12'(off + 1 + rnd() % 3), 32'hFFFF_FFFF);
     end
@@ -195,6 +197,7 @@ task automatic test_map();
     ro.push_back(ring_addr(r, R_ERR_ADDR_LO));
     ro.push_back(ring_addr(r, R_ERR_ADDR_HI));
     ro.push_back(ring_addr(r, R_DONE_COUNT));
+    ro.push_back(ring_addr(r, 6'h34));  // BW_LEVEL
   end
   foreach (ro[i]) begin
     wr(ro[i], 32'hFFFF_FFFF);
@@ -283,14 +286,42 @@ task automatic test_map();
       stat_set[r].err_code = vtm_status_e'(rnd() % 7);
       stat_set[r].err_addr = {8'(rnd()), 32'(rnd())};
       stat_set[r].done_count = rnd();
+      stat_set[r].bw_level = rnd();
     end
     core_wait(2);
     for (int r = 0; r < NUM_RINGS; r++) begin
-      for (int off = 'h10; off <= 'h28; off += 4) rd(ring_addr(r, 6'(off)), d);
+      for (int off = 'h10; off <= 'h34; off += 4) rd(ring_addr(r, 6'(off)), d);
     end
   end
   for (int r = 0; r < MaxRings; r++) stat_set[r] = '0;
   core_wait(2);
+  // CTRL: LLR_INV and CG_DIS, reserved bits ignored.
+  wr(A_CTRL, 32'hFFFF_FFFF);
+  rd(A_CTRL, d);
+  wr(A_CTRL, 32'h2, 4'b0001);
+  rd(A_CTRL, d);
+  wr(A_CTRL, 32'h0);
+  // Bandwidth regulation registers of every ring: RATE up to 0x1_0000 with EN, a rate above it
+  // refused, BURST from 64, below refused, byte strobes, reserved bits ignored.
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    wr(ring_addr(r, 6'h2C), 32'h8001_0000);
+    rd(ring_addr(r, 6'h2C), d);
+    wr(ring_addr(r, 6'h2C), 32'h8001_0001);
+    wr(ring_addr(r, 6'h2C), 32'hFFFE_FFFF);
+    rd(ring_addr(r, 6'h2C), d);
+    wr(ring_addr(r, 6'h2C), 32'h0000_028F, 4'b0001);
+    rd(ring_addr(r, 6'h2C), d);
+    wr(ring_addr(r, 6'h2C), 32'h0, 4'b1000);
+    wr(ring_addr(r, 6'h30), 32'h3F);
+    wr(ring_addr(r, 6'h30), 32'h40);
+    rd(ring_addr(r, 6'h30), d);
+    wr(ring_addr(r, 6'h30), 32'hFFFF_FFFF);
+    wr(ring_addr(r, 6'h30), 32'h0000_0100, 4'b0010);
+    wr(ring_addr(r, 6'h30), 32'h0000_0000, 4'b0010);
+    rd(ring_addr(r, 6'h30), d);
+    wr(ring_addr(r, 6'h30), 32'h40);
+    wr(ring_addr(r, 6'h2C), 32'h0);
+  end
   // W1C: IRQ_STATUS bits one by one, with interrupts enabled and disabled.
   for (int en = 0; en < 2; en++) begin
     wr(A_IRQ_ENABLE, en ? 32'hF : 32'h0);

@@ -326,6 +326,53 @@ static void test_testchip(void) {
 }
 
 
+/* Bandwidth regulation and clock gating (chapter "Registers", ring registers BW_RATE, BW_BURST,
+ * BW_LEVEL, programming sequence "Bandwidth regulation of ring r", CTRL.CG_DIS). Offsets and
+ * values are written out from the register map, not taken from the header. */
+static void test_bw_cg(void) {
+  uint32_t lvl;
+  unsigned from;
+  start(0);
+  CHECK(vtm_bw_rate_permille(10) == 655u, "1 %% of the bus is RATE 655");
+  CHECK(vtm_bw_rate_permille(1) == 66u, "0.1 %% of the bus is RATE 66");
+  CHECK(vtm_bw_rate_permille(1000) == 0x10000u, "the whole bus is RATE 0x1_0000");
+  {
+    const exp_t e[] = {{'W', 0x100 + 3 * 0x40 + 0x30, 200}, {'W', 0x100 + 3 * 0x40 + 0x2C,
+                                                              0x80000000u | 655u}};
+    from = fk.nlog;
+    CHECK(vtm_ring_bw_set(&dev, 3, 655, 200) == VTM_OK, "regulate ring 3");
+    EXPECT_SEQ("bandwidth regulation", from, e);
+    CHECK(fk.ring[3].bw_rate == (0x80000000u | 655u) && fk.ring[3].bw_burst == 200,
+          "BW_RATE and BW_BURST reached the model");
+  }
+  from = fk.nlog;
+  CHECK(vtm_ring_bw_set(&dev, 3, 0x10001u, 200) == VTM_E_ARG, "a rate above 1.0 refused");
+  CHECK(vtm_ring_bw_set(&dev, 3, 655, 63) == VTM_E_ARG, "a burst below 64 refused");
+  CHECK(vtm_ring_bw_set(&dev, 8, 655, 64) == VTM_E_ARG, "ring 8 absent");
+  CHECK(fk.nlog == from, "no access for a refused regulation");
+  fk.ring[3].bw_level = 0x00123456u;
+  CHECK(vtm_ring_bw_level(&dev, 3, &lvl) == VTM_OK && lvl == 0x00123456u, "BW_LEVEL read");
+  {
+    const exp_t e[] = {{'W', 0x100 + 3 * 0x40 + 0x2C, 0}, {'R', 0x100 + 3 * 0x40 + 0x34,
+                                                            200u << 16}};
+    from = fk.nlog;
+    CHECK(vtm_ring_bw_off(&dev, 3) == VTM_OK, "regulation off");
+    CHECK(vtm_ring_bw_level(&dev, 3, &lvl) == VTM_OK && lvl == (200u << 16),
+          "the bucket full with regulation off");
+    EXPECT_SEQ("regulation off", from, e);
+  }
+  /* CTRL: LLR_INV and CG_DIS each keep the other. */
+  {
+    const exp_t e[] = {{'W', 0x010, 1}, {'W', 0x010, 3}, {'W', 0x010, 2}, {'W', 0x010, 0}};
+    from = fk.nlog;
+    CHECK(vtm_set_llr_invert(&dev, 1) == VTM_OK, "LLR_INV set");
+    CHECK(vtm_set_clock_gating(&dev, 0) == VTM_OK, "clock gating off");
+    CHECK(vtm_set_llr_invert(&dev, 0) == VTM_OK, "LLR_INV cleared");
+    CHECK(vtm_set_clock_gating(&dev, 1) == VTM_OK, "clock gating on");
+    EXPECT_SEQ("CTRL", from, e);
+  }
+}
+
 /* Debug windows: counter snapshot and overflow service, trace read-out, capture (chapter
  * "Registers", programming sequences "Counter snapshot", "Counter overflow interrupt", "Trace
  * read-out", "Capture"). cfg 0 macro-cell, 1 test-chip. */
@@ -485,6 +532,7 @@ static void test_checker(void) {
 int main(void) {
   test_checker();
   test_macro();
+  test_bw_cg();
   CHECK(fk.violations == 0, "register map rules broken %u times, last: %s", fk.violations,
         fk.last_violation);
   test_testchip();

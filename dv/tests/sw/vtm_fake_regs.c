@@ -13,7 +13,8 @@ enum {
 };
 enum {
   R_BASE_LO = 0x00, R_BASE_HI = 0x04, R_SIZE = 0x08, R_PROD = 0x0C, R_CONS = 0x10, R_CTRL = 0x14,
-  R_STATE = 0x18, R_ERR_CODE = 0x1C, R_ERR_LO = 0x20, R_ERR_HI = 0x24, R_DONE = 0x28
+  R_STATE = 0x18, R_ERR_CODE = 0x1C, R_ERR_LO = 0x20, R_ERR_HI = 0x24, R_DONE = 0x28,
+  R_BW_RATE = 0x2C, R_BW_BURST = 0x30, R_BW_LEVEL = 0x34
 };
 enum { S_IDLE = 0, S_RUNNING = 1, S_DRAINING = 2, S_ABORTING = 3, S_STOPPED = 4, S_HALTED = 5 };
 enum { ST_OK = 1, ST_BAD_DESC = 2, ST_DESC_ERR = 3, ST_ABORTED = 6 };
@@ -47,6 +48,10 @@ void fake_init(fake_t *f, int cfg) {
     f->trace_depth = 64;
   }
   f->axi_attr = 0x00000303u;
+  {
+    unsigned r;
+    for (r = 0; r < FAKE_RINGS; r++) f->ring[r].bw_burst = 64; /* BW_BURST reset value */
+  }
   f->trc_filter = 0x00FF01FFu;
   f->job_latency = 2;
   f->abort_latency = 2;
@@ -216,7 +221,7 @@ static int ring_of(const fake_t *f, uint32_t off, unsigned *r, uint32_t *reg) {
   if (off < O_RING0 || off >= O_RING0 + FAKE_RINGS * O_RSTRIDE) return 0;
   *r = (off - O_RING0) / O_RSTRIDE;
   *reg = (off - O_RING0) % O_RSTRIDE;
-  return *r < f->num_rings && *reg <= R_DONE;
+  return *r < f->num_rings && *reg <= R_BW_LEVEL;
 }
 
 static int configurable(const fake_ring_t *g) {
@@ -375,6 +380,10 @@ int fake_reg_read(void *ctx, uint32_t off, uint32_t *val) {
       case R_ERR_LO: v = g->err_lo; break;
       case R_ERR_HI: v = g->err_hi; break;
       case R_DONE: v = g->done_count; break;
+      case R_BW_RATE: v = g->bw_rate; break;
+      case R_BW_BURST: v = g->bw_burst; break;
+      /* Regulation off holds the bucket full. */
+      case R_BW_LEVEL: v = (g->bw_rate >> 31) ? g->bw_level : g->bw_burst << 16; break;
       default: err = 1; break;
     }
   } else {
@@ -480,6 +489,16 @@ static int ring_write(fake_t *f, unsigned r, uint32_t reg, uint32_t v, uint32_t 
       }
       return 0;
     }
+    case R_BW_RATE:
+      if (v & 0x7FFE0000u) violation(f, "BW_RATE reserved bits", off, v);
+      if ((v & 0x1FFFFu) > 0x10000u) return 1;
+      g->bw_rate = v & 0x8001FFFFu;
+      return 0;
+    case R_BW_BURST:
+      if (v & ~0xFFFFu) violation(f, "BW_BURST reserved bits", off, v);
+      if ((v & 0xFFFFu) < 64u) return 1;
+      g->bw_burst = v & 0xFFFFu;
+      return 0;
     default: return 1; /* read-only */
   }
 }
@@ -498,8 +517,8 @@ int fake_reg_write(void *ctx, uint32_t off, uint32_t v) {
   } else {
     switch (off) {
       case O_CTRL:
-        if (v & ~1u) violation(f, "CTRL reserved bits", off, v);
-        f->ctrl = v & 1;
+        if (v & ~3u) violation(f, "CTRL reserved bits", off, v);
+        f->ctrl = v & 3;
         break;
       case O_AXI_ATTR:
         if (v & ~0x7F7Fu || (v & 0x80u)) violation(f, "AXI_ATTR reserved bits", off, v);

@@ -28,6 +28,8 @@ typedef struct {
 typedef struct {
   uint32_t base_lo, base_hi, size, prod, cons, enable, weight, state, err_code, err_lo, err_hi;
   uint32_t done_count;
+  uint32_t bw_rate, bw_burst; /* BW_RATE (EN and RATE), BW_BURST */
+  uint32_t bw_level;          /* BW_LEVEL while regulated (a test sets it) */
   uint32_t active;       /* jobs taken from the ring (at most 2 job contexts) */
   uint32_t ticks;        /* reads since the head job started */
   uint32_t abort_ticks;  /* reads since the abort write */
