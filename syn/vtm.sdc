@@ -29,6 +29,21 @@ set_output_delay $apb_io_delay -clock apb_clk $apb_outputs
 # AXI4 manager and level interrupts: clk_i domain. test_mode_i is a static DFT input; it is
 # timed as a core-domain input like any other (it feeds clock-gate enables and the reset
 # synchroniser bypass mux), so no case analysis or exception is needed for it.
+
+# Coarse clock gates. Each QR engine with its rotation replay and each detection lane runs on
+# core_clk through a vtm_clk_gate, which the layout flow maps to the platform's integrated clock
+# gate cell (syn/cg/vtm_clk_gate.sv): a latch that is transparent while the clock is low and an
+# AND. The cell's Liberty view marks it a clock-gating integrated cell, so static timing checks
+# its enable pin against the rising clock edge (clock-gating setup and hold) with the cell's own
+# arcs; the setup and hold below add no margin to them and apply the same check, at the clock's
+# rising edge, to a gate that is not an integrated cell (the behavioural wrapper, should a flow
+# read it). The enable is an OR of flops of the core domain (vtm_cg_ctrl), so the check is met
+# with most of a cycle to spare. The gated clocks are core_clk itself, passed through the gate:
+# the clock propagates through the cell's clock pin to its gated output (ideal before clock tree
+# synthesis, propagated after it, as core_clk), so no generated clock is created; a generated
+# clock would add nothing (same period and phase) and would make the gated flops a clock of
+# their own in the crossing rules below. The gated flops belong to core_clk in every check.
+set_clock_gating_check -setup 0.0 -hold 0.0
 set core_inputs [get_ports {m_axi_*_i test_mode_i}]
 set core_outputs [get_ports {m_axi_*_o irq_*_o}]
 set_input_delay $core_io_delay -clock core_clk $core_inputs

@@ -23,12 +23,15 @@ dv/checkers/vtm_kb_level_bind.sv
 dv/checkers/vtm_apb_cdc_chk.sv
 dv/checkers/vtm_regs_chk.sv
 dv/checkers/vtm_job_mgr_chk.sv
+dv/checkers/vtm_job_mgr_bw_chk.sv
 dv/checkers/vtm_tile_buf_chk.sv
 dv/checkers/vtm_qr_engine_chk.sv
 dv/checkers/vtm_qr_engine_stage_chk.sv
 // Debug unit: checker, then its bind
 dv/checkers/vtm_dbg_chk.sv
 dv/checkers/vtm_dbg_bind.sv
+// Clock gating of vtm_top (bind inside the file)
+dv/checkers/vtm_top_cg_chk.sv
 // Port checkers of vtm_top (AXI4 manager, APB4 subordinate) and their binds
 dv/checkers/vtm_top_axi_chk.sv
 dv/checkers/vtm_top_apb_chk.sv

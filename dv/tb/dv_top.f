@@ -13,6 +13,7 @@ dv/tb/vtm_probe_pkg.sv
 dv/tb/vtm_tb_probe_pkg.sv
 dv/tb/vtm_tb_pkg.sv
 dv/tests/top/vtm_top_tests_pkg.sv
+dv/checkers/vtm_top_cg_chk.sv
 dv/checkers/vtm_top_axi_chk.sv
 dv/checkers/vtm_top_apb_chk.sv
 dv/tb/vtm_lane_probe.sv

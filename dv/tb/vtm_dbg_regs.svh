@@ -32,6 +32,7 @@ class vtm_dbg_regs;
       return e < cfg.num_qr && (i - CNT_ENGINE_BASE) % CNT_ENGINE_STRIDE < CNT_E_NUM;
     end
     if (i >= CNT_NUM) return 0;
+    if (i >= CNT_RING_BASE) return (i - CNT_RING_BASE) / CNT_RING_STRIDE < cfg.num_rings;
     l = (i - CNT_LANE_BASE) / CNT_LANE_STRIDE;
     return l < cfg.num_lanes && (i - CNT_LANE_BASE) % CNT_LANE_STRIDE < CNT_L_NUM;
   endfunction

@@ -69,8 +69,9 @@ module vtm_dbg
     $error("vtm_dbg: AXI_DW must be 64 or 128");
   end
 
-  localparam int unsigned NCLS = TRC_CLS_QR0 + 2 * NUM_QR;
   localparam int unsigned ClsRep0 = TRC_CLS_QR0 + NUM_QR;
+  localparam int unsigned ClsThr = vtm_trc_cls_throttle(NUM_QR);
+  localparam int unsigned NCLS = ClsThr + 1;
   // The job tag word of a descriptor: its beat and bit position.
   localparam int unsigned TagBit = DW_JOB_TAG * 32;
   localparam logic [2:0] TagBeat = 3'(TagBit / AXI_DW);
@@ -103,6 +104,7 @@ module vtm_dbg
   logic            [     NCLS-1:0][NUM_RINGS-1:0] tv_q;
   vtm_trc_evt_t    [     NCLS-1:0][NUM_RINGS-1:0] te_q;
   vtm_ring_state_e [NUM_RINGS-1:0]                state_q;
+  logic            [NUM_RINGS-1:0]                thr_q;
   logic            [   NUM_QR-1:0]                cmd_take;
   logic            [   NUM_QR-1:0]                qr_tile_out;
   logic            [   NUM_QR-1:0]                rep_group_done;
@@ -165,6 +167,11 @@ module vtm_dbg
       te_d[TRC_CLS_STATE][r].kind = TRC_KIND_STATE;
       te_d[TRC_CLS_STATE][r].ring = RING_W'(r);
       te_d[TRC_CLS_STATE][r].arg = TRC_ARG_W'({1'b0, state_q[r], 1'b0, jm_regs_ring_state_i[r]});
+      // Entry into (argument 1) and exit from (argument 0) the throttled state.
+      tv_d[ClsThr][r] = (dbg_evt_i.throttled[r] != thr_q[r]);
+      te_d[ClsThr][r].kind = TRC_KIND_THROTTLE;
+      te_d[ClsThr][r].ring = RING_W'(r);
+      te_d[ClsThr][r].arg = TRC_ARG_W'(dbg_evt_i.throttled[r]);
     end
     // Engine events (one source each).
     for (int unsigned e = 0; e < NUM_QR; e++) begin
@@ -185,13 +192,15 @@ module vtm_dbg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tv_q <= '0;
+      tv_q  <= '0;
+      thr_q <= '0;
       for (int unsigned r = 0; r < NUM_RINGS; r++) begin
         state_q[r] <= RING_IDLE;
       end
     end else begin
       tv_q    <= tv_d;
       state_q <= jm_regs_ring_state_i;
+      thr_q   <= dbg_evt_i.throttled[NUM_RINGS-1:0];
     end
   end
 
@@ -260,7 +269,8 @@ module vtm_dbg
 
   vtm_dbg_evt #(
       .NUM_QR   (NUM_QR),
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_RINGS(NUM_RINGS)
   ) u_evt (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

@@ -4,7 +4,8 @@
 //   by each lane (taken minus delivered, from the valid/ready and credit handshakes of evt_i),
 //   and forms each counter's increment of the cycle (specification, chapter "Registers",
 //   section "Performance counters"): a condition is 1 or 0, the lanes' dp_used and
-//   relaxed_fills are added per delivered vector.
+//   relaxed_fills are added per delivered vector. The gated-cycle counters of engines and lanes
+//   and the rings' throttled counters count the levels that vtm_top gathers.
 // Latency: inc_o is registered: the increment of the conditions of cycle t is presented in
 //   cycle t + 1 (the same delay for every counter, so a freeze is a consistent snapshot).
 // Handshakes: none; every input is observed, nothing is driven back.
@@ -13,7 +14,8 @@ module vtm_dbg_evt
   import vtm_dbg_pkg::*;
 #(
     parameter int unsigned NUM_QR    = 2,
-    parameter int unsigned NUM_LANES = 4
+    parameter int unsigned NUM_LANES = 4,
+    parameter int unsigned NUM_RINGS = 8
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -31,6 +33,9 @@ module vtm_dbg_evt
   end
   if (NUM_LANES < 1 || NUM_LANES > LANES_LIMIT) begin : gen_lane_check
     $error("vtm_dbg_evt: NUM_LANES must be 1..LANES_LIMIT");
+  end
+  if (NUM_RINGS < 1 || NUM_RINGS > RINGS_LIMIT) begin : gen_rings_check
+    $error("vtm_dbg_evt: NUM_RINGS must be 1..RINGS_LIMIT");
   end
 
   localparam int unsigned RdOutW = $clog2(AXI_RD_IDS + 1);
@@ -213,6 +218,7 @@ module vtm_dbg_evt
       inc_d[b+CNT_E_REP_STARVED] = cond(rep_starved[e]);
       inc_d[b+CNT_E_REP_BLOCKED] = cond(rep_blocked[e]);
       inc_d[b+CNT_E_QR_TILES] = cond(qr_out_tile[e]);
+      inc_d[b+CNT_E_GATED] = cond(evt_i.eng[e].gated);
     end
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       int unsigned b;
@@ -224,6 +230,10 @@ module vtm_dbg_evt
       inc_d[b+CNT_L_VECTORS] = cond(lane_out_take[l]);
       inc_d[b+CNT_L_DP_USED] = lane_out_take[l] ? evt_i.lane[l].dp_used : '0;
       inc_d[b+CNT_L_RELAXED] = lane_out_take[l] ? evt_i.lane[l].relaxed_fills : '0;
+      inc_d[b+CNT_L_GATED]   = cond(evt_i.lane[l].gated);
+    end
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      inc_d[CNT_RING_BASE+CNT_RING_STRIDE*r+CNT_R_THROTTLED] = cond(evt_i.throttled[r]);
     end
   end
 

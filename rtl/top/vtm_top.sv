@@ -4,7 +4,9 @@
 //   its rotation replay (groups of more than Y_PER_TILE subcarriers per H), the R/z
 //   distributor, NUM_LANES soft-output K-Best lanes, the output reorder buffer, the AXI4 write
 //   DMA that writes LLRs and descriptor status back, and the debug unit (counters, trace,
-//   capture) that observes the interconnect.
+//   capture) that observes the interconnect. Each QR engine with its replay, and each lane,
+//   runs on a coarsely gated clock (vtm_cg_ctrl): on while the unit holds or is offered work,
+//   for a hang-over after it, and always with CTRL.CG_DIS or test_mode_i.
 // Latency: a single-vector job takes the sum of the unit latencies (doc/performance.rst).
 // Handshakes: APB4 subordinate on pclk_i; AXI4 manager on clk_i; level interrupts, registered,
 //   in the clk_i domain.
@@ -120,6 +122,12 @@ module vtm_top
   // that is the tile slots plus the tiles past their slot inside an engine (QR admission limit)
   // and its replay, per engine.
   localparam int unsigned OrderDepth = NUM_QR * (SLOTS + 8);
+  // Clock gating: hang-over cycles after a unit's last work, and the width of its item counts
+  // (tiles of an engine's tile buffer, engine and replay: at most the tile-order entries; vectors
+  // of a lane: at most its input FIFO and pipeline, far below 255).
+  localparam int unsigned CgHang = 8;
+  localparam int unsigned CgEngOccW = $clog2(OrderDepth + 1);
+  localparam int unsigned CgLaneOccW = 8;
 
   // ---------------------------------------------------------------------------------------------
   // Reset synchronisers, one per clock domain.
@@ -152,6 +160,7 @@ module vtm_top
   vtm_ring_cfg_t               [NUM_RINGS-1:0]                regs_jm_ring_cfg;
   vtm_ring_cmd_t               [NUM_RINGS-1:0]                regs_jm_ring_cmd;
   logic                                                       regs_jm_llr_inv;
+  logic                                                       regs_cg_dis;
   vtm_ring_stat_t              [NUM_RINGS-1:0]                jm_regs_ring_stat;
   vtm_ring_evt_t               [NUM_RINGS-1:0]                jm_regs_ring_evt;
   logic                        [          3:0]                regs_axi_arcache;
@@ -242,6 +251,12 @@ module vtm_top
   vtm_dbg_pkg::vtm_dbg_evt_t                                  dbg_evt;
   vtm_tile_hdr_t               [   NUM_QR-1:0]                qr_dist_hdr;
   vtm_tile_hdr_t               [   NUM_QR-1:0]                rep_dist_hdr;
+  logic                        [NUM_RINGS-1:0]                jm_dbg_throttled;
+  // Clock gating: gated clocks and the cycles they are off
+  logic                        [   NUM_QR-1:0]                eng_clk;
+  logic                        [   NUM_QR-1:0]                eng_gated;
+  logic                        [NUM_LANES-1:0]                lane_clk;
+  logic                        [NUM_LANES-1:0]                lane_gated;
 
   // ---------------------------------------------------------------------------------------------
   // Register access.
@@ -285,6 +300,7 @@ module vtm_top
       .regs_jm_ring_cfg_o   (regs_jm_ring_cfg),
       .regs_jm_ring_cmd_o   (regs_jm_ring_cmd),
       .regs_jm_llr_inv_o    (regs_jm_llr_inv),
+      .regs_cg_dis_o        (regs_cg_dis),
       .jm_regs_ring_stat_i  (jm_regs_ring_stat),
       .jm_regs_ring_evt_i   (jm_regs_ring_evt),
       .dbg_regs_cnt_ovf_i   (dbg_regs_cnt_ovf),
@@ -345,7 +361,8 @@ module vtm_top
       .wr_jm_status_ack_valid_i(wr_jm_status_ack_valid),
       .wr_jm_status_ack_i      (wr_jm_status_ack),
       .jm_kill_mask_o          (jm_kill_mask),
-      .jm_dbg_evt_o            (jm_dbg_evt)
+      .jm_dbg_evt_o            (jm_dbg_evt),
+      .jm_dbg_throttled_o      (jm_dbg_throttled)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -419,10 +436,35 @@ module vtm_top
         .tb_rep_data_o         (tb_rep_data[e])
     );
 
+    // Clock of the QR engine and its replay. A tile enters with its tile command (the command
+    // offered announces it, a cycle before the take) and leaves with its last vector to the
+    // distributor, from the engine (TILE_H) or the replay (TILE_Y): the clock runs from the
+    // cycle after the command is offered, long before the tile buffer can offer the first
+    // element (it waits for the tile's read data), until HANG cycles after the last vector.
+    vtm_cg_ctrl #(
+        .OCC_W(CgEngOccW),
+        .HANG (CgHang)
+    ) u_cg (
+        .clk_i(clk_i),
+        .rst_ni(core_rst_n),
+        .clk_o(eng_clk[e]),
+        .test_mode_i(test_mode_i),
+        .cg_dis_i(regs_cg_dis),
+        .enter_i(jm_tb_cmd_valid[e] & jm_tb_cmd_ready[e]),
+        .leave_i({
+          rep_dist_valid[e] & rep_dist_ready[e] & rep_dist_data[e].last,
+          qr_dist_valid[e] & qr_dist_ready[e] & qr_dist_data[e].last
+        }),
+        .hold_i     (jm_tb_cmd_valid[e] | tb_qr_valid[e] | tb_rep_valid[e] | qr_dist_valid[e] |
+                     qr_rep_valid[e] | rep_dist_valid[e]),
+        .wake_i(1'b0),
+        .gated_o(eng_gated[e])
+    );
+
     vtm_qr_engine #(
         .MOD_MAX(MOD_MAX)
     ) u_qr_engine (
-        .clk_i          (clk_i),
+        .clk_i          (eng_clk[e]),
         .rst_ni         (core_rst_n),
         .tb_qr_valid_i  (tb_qr_valid[e]),
         .tb_qr_ready_o  (tb_qr_ready[e]),
@@ -439,7 +481,7 @@ module vtm_top
     vtm_rot_replay #(
         .REC_DEPTH(REC_DEPTH)
     ) u_rot_replay (
-        .clk_i           (clk_i),
+        .clk_i           (eng_clk[e]),
         .rst_ni          (core_rst_n),
         .qr_rep_valid_i  (qr_rep_valid[e]),
         .qr_rep_ready_o  (qr_rep_ready[e]),
@@ -487,12 +529,33 @@ module vtm_top
   );
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane
+    // Clock of the lane. A vector is pushed into the lane's input FIFO by the distributor's send
+    // (credit based, no ready): the send is a flop of the distributor and wakes the clock for
+    // the edge that takes the vector; the lane holds the vector until the output reorder takes
+    // its LLRs, and the clock runs HANG cycles beyond. The kill mask is read only at the output
+    // of a vector the lane holds, so no change of it is missed while the clock is off.
+    vtm_cg_ctrl #(
+        .OCC_W(CgLaneOccW),
+        .HANG (CgHang)
+    ) u_cg (
+        .clk_i      (clk_i),
+        .rst_ni     (core_rst_n),
+        .clk_o      (lane_clk[l]),
+        .test_mode_i(test_mode_i),
+        .cg_dis_i   (regs_cg_dis),
+        .enter_i    (dist_lane_valid[l]),
+        .leave_i    ({1'b0, lane_rob_valid[l] & lane_rob_ready[l]}),
+        .hold_i     (lane_rob_valid[l]),
+        .wake_i     (dist_lane_valid[l]),
+        .gated_o    (lane_gated[l])
+    );
+
     vtm_lane #(
         .K_MAX   (K_MAX),
         .MOD_MAX (MOD_MAX),
         .IN_DEPTH(LANE_DEPTH)
     ) u_lane (
-        .clk_i             (clk_i),
+        .clk_i             (lane_clk[l]),
         .rst_ni            (core_rst_n),
         .dist_lane_valid_i (dist_lane_valid[l]),
         .dist_lane_data_i  (dist_lane_data),
@@ -605,6 +668,7 @@ module vtm_top
       dbg_evt.eng[e].rep_dist_valid  = rep_dist_valid[e];
       dbg_evt.eng[e].rep_dist_ready  = rep_dist_ready[e];
       dbg_evt.eng[e].rep_dist_last   = rep_dist_data[e].last;
+      dbg_evt.eng[e].gated           = eng_gated[e];
       qr_dist_hdr[e]                 = qr_dist_data[e].hdr;
       rep_dist_hdr[e]                = rep_dist_data[e].hdr;
     end
@@ -616,7 +680,9 @@ module vtm_top
       dbg_evt.lane[l].relaxed_fills   = lane_rob_data[l].relaxed_fills;
       dbg_evt.lane[l].starved         = lane_dbg_starved[l];
       dbg_evt.lane[l].dp_hold         = lane_dbg_dp_hold[l];
+      dbg_evt.lane[l].gated           = lane_gated[l];
     end
+    dbg_evt.throttled[NUM_RINGS-1:0] = jm_dbg_throttled;
   end
 
   vtm_dbg #(

@@ -46,5 +46,10 @@ ifneq ($(filter VTM_FLIST_FAILED,$(VTM_FLIST)),)
   $(error layout flow: cannot expand the file lists $(VTM_LISTS))
 endif
 VTM_BEHAVIOURAL_RAMS = $(VTM_ROOT)/rtl/common/vtm_ram_1p.sv $(VTM_ROOT)/rtl/common/vtm_ram_1r1w.sv
-export VERILOG_FILES = $(filter-out $(VTM_BEHAVIOURAL_RAMS),$(VTM_FLIST)) \
-  $(sort $(wildcard $(VTM_ROOT)/syn/ram/*.sv))
+# Clock gates: the behavioural vtm_clk_gate is swapped for its flow view (syn/cg), which is the
+# platform's integrated clock gate cell through the flow's OPENROAD_CLKGATE map (the define
+# selects the cell in the map file); the cell's enable is then timed as a clock-gating check.
+VTM_BEHAVIOURAL_CG = $(VTM_ROOT)/rtl/common/vtm_clk_gate.sv
+export VERILOG_DEFINES += -D OPENROAD_CLKGATE
+export VERILOG_FILES = $(filter-out $(VTM_BEHAVIOURAL_RAMS) $(VTM_BEHAVIOURAL_CG),$(VTM_FLIST)) \
+  $(sort $(wildcard $(VTM_ROOT)/syn/ram/*.sv)) $(VTM_ROOT)/syn/cg/vtm_clk_gate.sv
