@@ -32,6 +32,10 @@ package vtm_top_tests_pkg;
   `include "top_dbg_cost_g12.svh"
   `include "top_dbg_trace_err.svh"
   `include "top_dbg_step_credit.svh"
+  `include "top_bw_base.svh"
+  `include "top_bw_share.svh"
+  `include "top_bw_drain_abort.svh"
+  `include "top_cg_compare.svh"
 
   function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
     case (name)
@@ -81,6 +85,18 @@ package vtm_top_tests_pkg;
       end
       "top_desc_err_rob_full": begin
         top_desc_err_rob_full t = new(env);
+        return t;
+      end
+      "top_bw_share": begin
+        top_bw_share t = new(env);
+        return t;
+      end
+      "top_bw_drain_abort": begin
+        top_bw_drain_abort t = new(env);
+        return t;
+      end
+      "top_cg_compare": begin
+        top_cg_compare t = new(env);
         return t;
       end
       "top_ring_wrr": begin
