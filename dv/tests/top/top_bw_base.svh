@@ -48,7 +48,7 @@ class top_bw_base extends vtm_test_base;
 
   function int ring_of(vtm_addr_t a);
     for (int r = 0; r < int'(cfg.num_rings); r++)
-      foreach (area[r][i]) if (a >= area[r][i].lo && a < area[r][i].hi) return r;
+    foreach (area[r][i]) if (a >= area[r][i].lo && a < area[r][i].hi) return r;
     return -1;
   endfunction
 

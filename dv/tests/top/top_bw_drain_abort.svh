@@ -4,11 +4,11 @@
 // ring at the AXI address handshakes (top_bw_base).
 // Drain: ring 0 at 1 % of the bus (BURST 64) gets three jobs of 120 vectors (more beats each
 // than BURST); once its first job has dispatched more tiles than the full bucket pays for (it
-// is throttled), CTRL is written with DRAIN = 1. Checked: STATE reads DRAINING, then STOPPED; CONS and
-// DONE_COUNT are equal, at least 1 and below 3; ring 0's beats from its regulation on to the
-// STOPPED read are at most RATE x cycles / 65536 plus BURST (the drain does not lift the
-// regulation); ring 1 dispatched tiles meanwhile. Regulation off, ring 0 enabled again: its
-// remaining jobs complete and are compared with the model.
+// is throttled), CTRL is written with DRAIN = 1. Checked: STATE reads DRAINING, then
+// STOPPED; CONS and DONE_COUNT are equal, at least 1 and below 3; ring 0's beats from its
+// regulation on to the STOPPED read are at most RATE x cycles / 65536 plus BURST (the drain does
+// not lift the regulation); ring 1 dispatched tiles meanwhile. Regulation off, ring 0 enabled
+// again: its remaining jobs complete and are compared with the model.
 // Abort: ring 0 at RATE 0 with BURST 64 gets a small job it can pay for (the bucket starts
 // full); after it, ring 0's BW_LEVEL must read BURST minus the beats the test counted on the bus
 // for ring 0 meanwhile (rate 0: the level only falls by the charges), and it must be below the
@@ -71,27 +71,34 @@ class top_bw_drain_abort extends top_bw_base;
     t0 = env.ctl.cycle;
     // Past the tiles that the full bucket pays for: ring 0 is throttled inside its first job.
     while (tiles[0] < tiles_thr && env.ctl.cycle - t0 < 100_000) @(env.ctl.cb);
-    vtm_tb_report::check(tiles[0] >= tiles_thr, $sformatf(
-                         "bw drain: ring 0 dispatched %0d tiles, %0d expected (test error)",
-                         tiles[0], tiles_thr));
+    vtm_tb_report::check(
+        tiles[0] >= tiles_thr, $sformatf(
+        "bw drain: ring 0 dispatched %0d tiles, %0d expected (test error)", tiles[0], tiles_thr));
     tl1 = tiles[1];
     env.regs.wr(env.regs.rreg(0, RR_CTRL), {20'b0, 4'(env.regs.ring_weight[0]), 8'h03});
     poll_state(0, RING_DRAINING, st, seen, bad);
     vtm_tb_report::check(seen, "bw drain: ring 0 STATE never read DRAINING");
     vtm_tb_report::check(!bad, "bw drain: ring 0 STATE read other than DRAINING or STOPPED");
     vtm_tb_report::check(st == RING_STOPPED, $sformatf(
-                         "bw drain: ring 0 STATE %0d at the end of the drain, expected STOPPED", st));
+                         "bw drain: ring 0 STATE %0d at the end of the drain, expected STOPPED", st
+                         ));
     allow = real'(rate) * real'(env.ctl.cycle - t_on) / 65536.0 + real'(Burst);
     vtm_tb_report::info($sformatf(
-                        "bw drain: ring 0 moved %0d beats in %0d cycles at RATE %0d (allowed %0.1f)",
-                        beats[0] - b_on, env.ctl.cycle - t_on, rate, allow));
+                        "bw drain: ring 0 moved %0d beats in %0d cycles at RATE %0d (max %0.1f)",
+                        beats[0] - b_on,
+                        env.ctl.cycle - t_on,
+                        rate,
+                        allow
+                        ));
     vtm_tb_report::check(real'(beats[0] - b_on) <= allow, $sformatf(
-                         "bw drain: ring 0 moved %0d beats, %0.1f allowed", beats[0] - b_on, allow));
+                         "bw drain: ring 0 moved %0d beats, %0.1f allowed", beats[0] - b_on, allow
+                         ));
     env.regs.rd(env.regs.rreg(0, RR_CONS), cons);
     env.regs.rd(env.regs.rreg(0, RR_DONE_COUNT), dc);
-    vtm_tb_report::check(cons >= 1 && cons < DrainJobs && dc == cons, $sformatf(
-                         "bw drain: CONS %0d DONE_COUNT %0d, expected equal, from 1 to %0d", cons,
-                         dc, DrainJobs - 1));
+    vtm_tb_report::check(
+        cons >= 1 && cons < DrainJobs && dc == cons, $sformatf(
+        "bw drain: CONS %0d DONE_COUNT %0d, expected equal, from 1 to %0d", cons, dc, DrainJobs - 1
+        ));
     vtm_tb_report::check(tiles[1] > tl1, "bw drain: ring 1 dispatched no tile during the drain");
     // Regulation off, enabled again: the rest of ring 0's jobs complete.
     bw_set(0, 1'b0, 0, Burst);
@@ -125,22 +132,26 @@ class top_bw_drain_abort extends top_bw_base;
     bw_set(0, 1'b1, 0, Burst);
     b_on = beats[0];
     // A job the full bucket pays for, leaving the level below a descriptor read's threshold.
-    jn = cfg.testchip ? 12 : 48;
+    jn   = cfg.testchip ? 12 : 48;
     q.push_back(bw_job(0, jn, 12));
     env.seq.submit(0, q);
     finish_rings(RINGS_LIMIT'(1), 1'b1, 200_000);
     repeat (200) @(env.ctl.cb);
     env.regs.rd(env.regs.rreg(0, RR_BW_LEVEL), lvl);
-    vtm_tb_report::info($sformatf("bw abort: ring 0 moved %0d beats at RATE 0, BW_LEVEL 0x%08h",
-                                  beats[0] - b_on, lvl));
+    vtm_tb_report::info(
+        $sformatf(
+        "bw abort: ring 0 moved %0d beats at RATE 0, BW_LEVEL 0x%08h", beats[0] - b_on, lvl));
     vtm_tb_report::check(longint'(lvl) == (longint'(Burst) - longint'(beats[0] - b_on)) << 16,
                          $sformatf(
-                         "bw abort: BW_LEVEL 0x%08h, BURST %0d minus the %0d beats moved gives 0x%08h",
-                         lvl, Burst, beats[0] - b_on,
-                         (longint'(Burst) - longint'(beats[0] - b_on)) << 16));
-    vtm_tb_report::check(longint'(lvl >> 16) < longint'(thr), $sformatf(
-                         "bw abort: BW_LEVEL %0d beats not below the threshold %0d (test error)",
-                         lvl >> 16, thr));
+                         "bw abort: BW_LEVEL 0x%08h, BURST %0d minus %0d beats moved is 0x%08h",
+                         lvl,
+                         Burst,
+                         beats[0] - b_on,
+                         (longint'(Burst) - longint'(beats[0] - b_on)) << 16
+                         ));
+    vtm_tb_report::check(
+        longint'(lvl >> 16) < longint'(thr), $sformatf(
+        "bw abort: BW_LEVEL %0d beats not below the threshold %0d (test error)", lvl >> 16, thr));
     // A descriptor the model does not know, then PROD.
     env.regs.set_irq_enable(4'b0000);
     env.regs.rd(env.regs.rreg(0, RR_CONS), cons0);
@@ -154,8 +165,8 @@ class top_bw_drain_abort extends top_bw_base;
     aj.want_count = 24;
     aj.want_compact = 1'b1;
     env.seq.rand_job(aj);
-    aj.h_base = env.alloc.alloc_in(aj.h_span(), cfg.beat_bytes(), 0);
-    aj.y_base = env.alloc.alloc_in(aj.y_span(), cfg.beat_bytes(), 0);
+    aj.h_base   = env.alloc.alloc_in(aj.h_span(), cfg.beat_bytes(), 0);
+    aj.y_base   = env.alloc.alloc_in(aj.y_span(), cfg.beat_bytes(), 0);
     aj.llr_base = env.alloc.alloc_out(aj.llr_bytes(), cfg.beat_bytes(), 0);
     foreach (aj.h_img[i]) env.mem.write32(aj.h_base + vtm_addr_t'(4 * i), aj.h_img[i]);
     foreach (aj.y_img[i]) env.mem.write32(aj.y_base + vtm_addr_t'(4 * i), aj.y_img[i]);
@@ -169,31 +180,35 @@ class top_bw_drain_abort extends top_bw_base;
     tl1 = tiles[1];
     env.regs.wr(env.regs.rreg(0, RR_PROD), 32'(nxt));
     repeat (3000) @(env.ctl.cb);
-    vtm_tb_report::check(beats[0] == b_wait, $sformatf(
-                         "bw abort: ring 0 at RATE 0 below the threshold moved %0d beats",
-                         beats[0] - b_wait));
+    vtm_tb_report::check(
+        beats[0] == b_wait, $sformatf(
+        "bw abort: ring 0 at RATE 0 below the threshold moved %0d beats", beats[0] - b_wait));
     vtm_tb_report::check(tiles[1] > tl1, "bw abort: ring 1 dispatched no tile beside ring 0");
     env.regs.wr(env.regs.rreg(0, RR_CTRL), {20'b0, 4'(env.regs.ring_weight[0]), 8'h05});
     poll_state(0, RING_ABORTING, st, seen, bad);
     vtm_tb_report::check(!bad, "bw abort: ring 0 STATE read other than ABORTING or STOPPED");
     vtm_tb_report::check(st == RING_STOPPED, $sformatf(
-                         "bw abort: ring 0 STATE %0d at the end of the abort, expected STOPPED", st));
+                         "bw abort: ring 0 STATE %0d at the end of the abort, expected STOPPED", st
+                         ));
     env.regs.rd(env.regs.rreg(0, RR_ERR_CODE), v);
     vtm_tb_report::check(v == ST_ABORTED, $sformatf(
                          "bw abort: ring 0 ERR_CODE %0d, expected ST_ABORTED", v));
     env.regs.rd(env.regs.rreg(0, RR_CONS), v);
-    vtm_tb_report::check(v == cons0, $sformatf("bw abort: ring 0 CONS %0d, expected %0d", v, cons0));
+    vtm_tb_report::check(v == cons0, $sformatf("bw abort: ring 0 CONS %0d, expected %0d", v, cons0
+                         ));
     env.regs.rd(env.regs.rreg(0, RR_DONE_COUNT), v);
-    vtm_tb_report::check(v == dc0, $sformatf(
-                         "bw abort: ring 0 DONE_COUNT %0d, expected %0d", v, dc0));
+    vtm_tb_report::check(v == dc0, $sformatf("bw abort: ring 0 DONE_COUNT %0d, expected %0d", v, dc0
+                         ));
     env.regs.rd(REG_IRQ_STATUS, irq);
     env.regs.rd(REG_RING_ERR, rerr);
-    vtm_tb_report::check(irq[IRQ_JOB_ERR] && rerr[0], $sformatf(
-                         "bw abort: IRQ_STATUS 0x%08h RING_ERR 0x%08h, expected JOB_ERR and ring 0",
-                         irq, rerr));
+    vtm_tb_report::check(
+        irq[IRQ_JOB_ERR] && rerr[0], $sformatf(
+        "bw abort: IRQ_STATUS 0x%08h RING_ERR 0x%08h, expected JOB_ERR and ring 0", irq, rerr));
     repeat (200) @(env.ctl.cb);
     vtm_tb_report::check(beats[0] == b_wait, $sformatf(
                          "bw abort: the aborted ring moved %0d beats", beats[0] - b_wait));
+    vtm_tb_report::check(!env.mem.was_written(da + 4 * DW_STATUS),
+                         "bw abort: the aborted descriptor's status word was written");
     if (irq != 0) env.regs.wr(REG_IRQ_STATUS, irq);
     if (rerr != 0) env.regs.wr(REG_RING_ERR, rerr);
     env.regs.rd_check(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clear");

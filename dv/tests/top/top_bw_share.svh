@@ -61,23 +61,37 @@ class top_bw_share extends top_bw_base;
     for (int r = 0; r < int'(cfg.num_rings); r++) begin
       db[r] = beats[r] - b0[r];
       dt[r] = tiles[r] - t0[r];
-      vtm_tb_report::info($sformatf("bw %s: ring %0d%s WEIGHT %0d: %0d beats, %0d tiles in %0d cycles",
-                                    what, r, regulated[r] ? " (regulated)" : "", weight[r], db[r],
-                                    dt[r], len));
+      vtm_tb_report::info($sformatf(
+                          "bw %s: ring %0d%s WEIGHT %0d: %0d beats, %0d tiles in %0d cycles",
+                          what,
+                          r,
+                          regulated[r] ? " (regulated)" : "",
+                          weight[r],
+                          db[r],
+                          dt[r],
+                          len
+                          ));
     end
     if (rate0 > 0) begin
       expb = real'(rate0) * real'(len) / 65536.0;
       tol  = 0.02 * expb + real'(Burst);
       vtm_tb_report::check(real'(db[0]) >= expb - tol && real'(db[0]) <= expb + tol, $sformatf(
                            "bw %s: ring 0 at RATE %0d moved %0d beats, expected %0.1f +- %0.1f",
-                           what, rate0, db[0], expb, tol));
+                           what,
+                           rate0,
+                           db[0],
+                           expb,
+                           tol
+                           ));
     end else if (rate0 == 0) begin
       vtm_tb_report::check(db[0] == 0 && dt[0] == 0, $sformatf(
-                           "bw %s: ring 0 at RATE 0 moved %0d beats, %0d tiles", what, db[0], dt[0]));
+                           "bw %s: ring 0 at RATE 0 moved %0d beats, %0d tiles", what, db[0], dt[0]
+                           ));
     end
     if (!cfg.testchip) begin
       vtm_tb_report::check(db[1] == 0 && dt[1] == 0, $sformatf(
-                           "bw %s: ring 1 at RATE 0 moved %0d beats, %0d tiles", what, db[1], dt[1]));
+                           "bw %s: ring 1 at RATE 0 moved %0d beats, %0d tiles", what, db[1], dt[1]
+                           ));
     end
     ut = 0;
     uw = 0;
@@ -89,17 +103,30 @@ class top_bw_share extends top_bw_base;
     for (int r = 0; r < int'(cfg.num_rings); r++) begin
       if (regulated[r]) continue;
       share = real'(ut) * real'(weight[r]) / real'(uw);
-      vtm_tb_report::check(real'(dt[r]) >= 0.95 * share - real'(uw) &&
-                           real'(dt[r]) <= 1.05 * share + real'(uw), $sformatf(
-                           "bw %s: unregulated ring %0d (WEIGHT %0d) took %0d of %0d tiles, share %0.1f",
-                           what, r, weight[r], dt[r], ut, share));
+      vtm_tb_report::check(
+          real'(dt[r]) >= 0.95 * share - real'(uw) && real'(dt[r]) <= 1.05 * share + real'(uw),
+          $sformatf(
+          "bw %s: unregulated ring %0d (WEIGHT %0d) took %0d of %0d tiles, share %0.1f",
+          what,
+          r,
+          weight[r],
+          dt[r],
+          ut,
+          share
+          ));
     end
     vtm_tb_report::check(ut > 0, $sformatf("bw %s: the unregulated rings took no tile", what));
     if (what == "A") unreg_tpc_a = real'(ut) / real'(len);
     if (rate0 == 0) begin
       vtm_tb_report::check(real'(ut) / real'(len) >= 0.95 * unreg_tpc_a, $sformatf(
-                           {"bw %s: the unregulated rings took %0.4f tiles per cycle beside a ring ",
-                            "at rate 0, %0.4f in A"}, what, real'(ut) / real'(len), unreg_tpc_a));
+                           {
+                             "bw %s: unregulated rings took %0.4f tiles per cycle beside a ring ",
+                             "at rate 0, %0.4f in A"
+                           },
+                           what,
+                           real'(ut) / real'(len),
+                           unreg_tpc_a
+                           ));
     end
   endfunction
 
@@ -120,9 +147,9 @@ class top_bw_share extends top_bw_base;
         vtm_tb_report::check(v == 0, $sformatf("bw: unregulated ring %0d THROTTLED %0d", r, v));
       else if (r == 0) vtm_tb_report::check(v > 0, "bw: ring 0 THROTTLED 0");
       else
-        vtm_tb_report::check(longint'(v) >= longint'(since) && longint'(v) < longint'(env.ctl.cycle),
-                             $sformatf("bw: ring %0d at RATE 0 THROTTLED %0d, at least %0d expected",
-                                       r, v, since));
+        vtm_tb_report::check(
+            longint'(v) >= longint'(since) && longint'(v) < longint'(env.ctl.cycle), $sformatf(
+            "bw: ring %0d at RATE 0 THROTTLED %0d, at least %0d expected", r, v, since));
     end
   endtask
 
@@ -176,9 +203,9 @@ class top_bw_share extends top_bw_base;
     finish_rings(RINGS_LIMIT'((1 << nr) - 1), 1'b1, 2_000_000);
     for (int unsigned r = 0; r < nr; r++) begin
       left[r] = tiles[r] - t0[r];
-      vtm_tb_report::check(left[r] > 0, $sformatf(
-                           "bw: ring %0d had no tile left after the windows (not backlogged; test error)",
-                           r));
+      vtm_tb_report::check(
+          left[r] > 0, $sformatf(
+          "bw: ring %0d had no tile left after the windows (not backlogged; test error)", r));
     end
     tw = 0;
     for (int unsigned r = 0; r < nr; r++) tw += tiles[r];

@@ -38,10 +38,10 @@ class top_cg_compare extends vtm_test_base;
     bit [127:0] wd;
     bit [127:0] rd;
     bit [15:0] ws;
-    h_axi = 64'hCBF2_9CE4_8422_2325;
-    n_hs  = 0;
+    h_axi  = 64'hCBF2_9CE4_8422_2325;
+    n_hs   = 0;
     done_q = 1'b0;
-    err_q = 1'b0;
+    err_q  = 1'b0;
     forever begin
       @(negedge env.ctl.clk_i);
       if (env.axi_vif.arvalid && env.axi_vif.arready) begin
@@ -93,7 +93,9 @@ class top_cg_compare extends vtm_test_base;
       do begin
         h = (h ^ longint'(a)) * Fnv;
         h = (h ^ longint'(env.mem.read8(a))) * Fnv;
-      end while (env.mem.written.next(a));
+      end while (env.mem.written.next(
+          a
+      ));
     end
     return h;
   endfunction
@@ -105,16 +107,16 @@ class top_cg_compare extends vtm_test_base;
       idx = CNT_ENGINE_BASE + CNT_ENGINE_STRIDE * e + CNT_E_GATED;
       env.regs.rd(REG_CNT0 + 12'(4 * idx), v);
       vtm_tb_report::info($sformatf("cg: engine %0d GATED %0d cycles", e, v));
-      if (cg_off) vtm_tb_report::check(v == 0, $sformatf(
-                                       "cg: engine %0d GATED %0d with CG_DIS 1", e, v));
+      if (cg_off)
+        vtm_tb_report::check(v == 0, $sformatf("cg: engine %0d GATED %0d with CG_DIS 1", e, v));
       else vtm_tb_report::check(v > 0, $sformatf("cg: engine %0d never gated", e));
     end
     for (int unsigned l = 0; l < cfg.num_lanes; l++) begin
       idx = CNT_LANE_BASE + CNT_LANE_STRIDE * l + CNT_L_GATED;
       env.regs.rd(REG_CNT0 + 12'(4 * idx), v);
       vtm_tb_report::info($sformatf("cg: lane %0d GATED %0d cycles", l, v));
-      if (cg_off) vtm_tb_report::check(v == 0, $sformatf(
-                                       "cg: lane %0d GATED %0d with CG_DIS 1", l, v));
+      if (cg_off)
+        vtm_tb_report::check(v == 0, $sformatf("cg: lane %0d GATED %0d with CG_DIS 1", l, v));
       else vtm_tb_report::check(v > 0, $sformatf("cg: lane %0d never gated", l));
     end
   endtask
