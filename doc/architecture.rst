@@ -63,7 +63,8 @@ vtm_job_mgr
    contexts per ring (context number ``ctx = ring * 2 + slot``); one tile generator per ring
    (tile generation by accumulating strides); dispatch of tiles to QR engines with
    two slot credits per engine; drain, abort and error handling per ring; completion in ring
-   order with one status write-back per ring at a time; interrupt events.
+   order with one status write-back per ring at a time; interrupt events; a token bucket per
+   ring for bandwidth regulation.
 vtm_rd_dma
    Turns fetch commands into AXI4 read bursts: splits at 16 beats and at 4 KB boundaries, reads
    from the aligned-down address for starts and ends not aligned to the bus width and marks the
@@ -182,3 +183,14 @@ No interface drops data
 Independence of rings
    Drain, abort, errors and single-step of one ring affect only that ring's contexts. Other rings
    keep their round-robin turns and their vectors in flight.
+Bandwidth regulation
+   Each ring can be held to a share of the AXI bus by a token bucket in the job manager (ring
+   registers BW_RATE and BW_BURST, :doc:`registers`). A descriptor read, and a tile with its H
+   and y fetches, its LLR bytes and its job's status write, are charged in beats when they are
+   dispatched, so the regulation needs no feedback from the AXI side. A ring whose bucket is
+   below the cost of its next item takes no turn in the round-robin; nothing in flight is held
+   and no other ring waits for it. Regulation is off at reset, and off it changes no cycle.
+Clock gating
+   The QR engines with their replays and the lanes run on coarsely gated clocks, on while the
+   unit holds or is offered work and for a hang-over after it (:doc:`integration`, "Clock
+   gating"). The gates never change a result or a cycle count.

@@ -93,9 +93,50 @@ Test mode
 ---------
 
 ``test_mode_i`` is held at 1 in scan test and at 0 in operation. When 1, both reset
-synchronisers are bypassed, so the reset pins drive the flops' resets directly. (The clock-gate
-wrapper ``vtm_clk_gate`` has a test enable for the same purpose; no unit of the block
-instantiates it today.)
+synchronisers are bypassed, so the reset pins drive the flops' resets directly, and every
+coarse clock gate (below) passes the clock: its test enable is ``test_mode_i``, so scan shift
+and capture reach every flop whatever the gates' functional enables hold.
+
+Clock gating
+------------
+
+Each QR engine with its rotation replay, and each detection lane, runs on a gated copy of
+``clk_i`` (``vtm_cg_ctrl`` in ``vtm_top``, through the clock-gate wrapper ``vtm_clk_gate``,
+the block's only clock gate). Every other unit runs on ``clk_i``. Gating changes power only:
+no result and no cycle count of a busy unit changes, and a gated unit's outputs hold the values
+of its idle state.
+
+- Enable of an engine's gate: a tile command offered to or held by its tile buffer, a tile or
+  y vector in the engine or its replay (from the tile command taken to the tile's last vector
+  taken by the distributor, from the engine for TILE_H tiles, from the replay for TILE_Y
+  tiles), any valid of the engine's or replay's handshakes; then a hang-over of 8 cycles. The
+  tile command comes well before the tile buffer can offer the tile's first element (the
+  element needs the tile's read data, which the H fetch after the command brings), so the
+  clock runs before the engine is offered anything.
+- Enable of a lane's gate: a vector sent by the distributor, which wakes the clock in that same
+  cycle (the send is a flop of the distributor and the lane has no ready: the vector is taken at
+  the edge that closes the cycle), a vector held (sent, its LLRs not yet taken by the output
+  reorder), the lane's output valid; then the hang-over. The lane reads the kill mask only at
+  the output of a vector it holds, and it returns a credit only for a vector it pops, so no
+  level or pulse that reaches a gated lane can be missed.
+- The hang-over covers the units' internal settling after their last handshake (credit
+  returns between stages, the QR engine's admission timers, which expire within 40 cycles of a
+  tile's first element, long before its last vector leaves) and avoids toggling the gate in
+  short gaps.
+- The enable is an OR of flops: the hang-over count, CTRL.CG_DIS (register bit, a flop of
+  ``vtm_regs``) and, for a lane, the distributor's send flop. It is timed as a clock-gating
+  check against the clock's rising edge (``syn/vtm.sdc``); the behavioural wrapper samples it
+  at the falling edge, a stricter condition.
+- CTRL.CG_DIS = 1 (:doc:`registers`) keeps every gated clock running; ``test_mode_i`` = 1 does
+  too. The clocks run through reset and for 8 cycles after it.
+- The debug unit counts the gated cycles of each engine (counter GATED, engine offset 10) and
+  each lane (lane offset 7).
+- Layout flow: ``vtm_clk_gate`` is replaced by its flow view (``syn/cg/vtm_clk_gate.sv``), the
+  platform's integrated clock gate cell (latch and AND), whose enable static timing checks as a
+  clock-gating check. The gated clocks are ``clk_i`` propagated through the cell, no generated
+  clock of their own; clock tree synthesis balances them with the ungated tree.
+- The bound checker ``vtm_top_cg_chk`` (``dv/checkers``) asserts in every top-level test that a
+  gated unit is neither offered nor holding work in a cycle whose edge its gate suppresses.
 
 AXI4 manager
 ------------

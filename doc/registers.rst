@@ -294,12 +294,22 @@ AXI_DW bits: 16 bytes in the macro-cell configuration, 8 in the test chip).
   the ring behaves exactly as without regulation, cycle for cycle.
 - While EN is 1 the level gains RATE / 65536 beats in every core cycle, up to BURST. When one
   of the ring's items is dispatched its cost (whole beats, below) is subtracted in the same
-  cycle. An item may be dispatched only when the level is at least its cost, so the level
-  never goes negative. A ring whose level is below the cost of its next item is *throttled*:
-  its tile takes no turn in the weighted round-robin between rings (the other rings' tiles take
-  its turns, as for a ring whose tile cannot go for lack of a slot) and its next descriptor
-  read waits; the ring takes part again as soon as the level reaches the cost. Nothing of the
+  cycle. A tile may be dispatched only when the level's whole beats are at least its cost; a
+  descriptor read only when they are at least its cost plus the largest tile cost of the
+  configuration (23 beats in the macro-cell configuration, 39 in the test chip: the bound of
+  a tile of 4 x 4 H, four y vectors and 128 LLR bytes at the worst address offsets, plus one),
+  because a tile of the ring may be dispatched in the same cycle. So the level never goes
+  negative. A ring whose level is below the threshold of its next item is *throttled*: its
+  tile takes no turn in the weighted round-robin between rings (the other rings' tiles take its
+  turns, as for a ring whose tile cannot go for lack of a slot) and its next descriptor read
+  waits; the ring takes part again as soon as the level reaches the threshold. Nothing of the
   ring already dispatched is held, and no other ring waits for it.
+- Timing. The decision is registered: a regulated ring's tile can be dispatched from the
+  second cycle it is offered (in the first the ring keeps its turn, as while its next tile is
+  being computed) and its descriptor read from the second cycle of its request; a charge
+  reaches the level one cycle after the dispatch, and the fraction's carry into the whole beats
+  one cycle after the refill that makes it. BW_LEVEL shows the level without the charges of
+  the last cycle. With EN = 0 none of this applies.
 - Items and their costs, with B = AXI_DW / 8 bytes per beat and beats(a, n) =
   floor(((a mod B) + n + B - 1) / B), the beats that a run of n bytes starting at byte address a
   occupies:
@@ -317,12 +327,13 @@ AXI_DW bits: 16 bytes in the macro-cell configuration, 8 in the test chip).
   AXI side. The LLR cost of a tile counts the tile's LLR bytes as if written alone; the write
   DMA may share a beat between the LLRs of two tiles, so the beats written can be slightly
   fewer than the beats charged.
-- A write of BW_RATE or BW_BURST takes effect within 4 cycles of the register write (the
-  register file and the job manager each register the configuration once). The level is kept:
-  a new RATE changes only the refill from then on, and a new BURST below the level lowers the
-  level to BURST (the cap drops the tokens above it, as it does for the refill). Setting EN to 0
-  fills the bucket; setting EN to 1 starts from a full bucket. No token is counted twice or lost
-  by a write otherwise.
+- A write of BW_RATE or BW_BURST takes effect within 3 cycles of the register write (the
+  register file registers it, the job manager registers EN and RATE once more; BURST caps the
+  level from the cycle after the register file's update, so BW_LEVEL is never above BW_BURST).
+  The level is kept: a new RATE changes only the refill from then on, and a new BURST below the
+  level lowers the level to BURST (the cap drops the tokens above it, as it does for the
+  refill). Setting EN to 0 fills the bucket; setting EN to 1 starts from a full bucket. No token
+  is counted twice or lost by a write otherwise.
 - DRAIN, ABORT, single-step and errors work on a throttled ring as on any other. A drained ring
   finishes its jobs at its regulated rate. An abort kills the ring's jobs at once; tiles not yet
   dispatched are never dispatched and cost nothing. In single-step mode a tile needs both the
@@ -466,7 +477,8 @@ Index  Name              Counts
 =====  ================  ===========================================================================
 80+r   THROTTLED         cycles in which ring r is throttled: its BW_RATE.EN is 1 and it has a tile
                          offered to the dispatcher or a descriptor read to request, and its token
-                         level is below the cost of that item (of either, when it has both)
+                         level is below that item's threshold (either, when it has both; see
+                         "Bandwidth regulation")
 =====  ================  ===========================================================================
 
 Trace

@@ -7,7 +7,8 @@ registers are those of :doc:`../registers`, sections "Performance counters", "Tr
 
 Function
    Performance counters (busy, stall by cause, vectors, discarded paths used, relaxed-rule fills,
-   AXI beats and cycles), a trace RAM of time-stamped job and tile events, and a capture port
+   AXI beats and cycles, gated clock cycles per QR engine and lane, throttled cycles per ring),
+   a trace RAM of time-stamped job and tile events, and a capture port
    that freezes one chosen vector's R, z, survivor list and LLRs. Single-step of one job is built
    in the job manager (below).
 
@@ -34,7 +35,10 @@ Interfaces
      rotation replay with the last flag, QR engine output with its last flag, QR engine
      direction record to the replay, replay output with its last flag) and per lane a
      ``vtm_dbg_lane_evt_t`` (distributor valid, output handshake with ``dp_used`` and
-     ``relaxed_fills``, starved and discarded-path hold). The struct is sized for QR_LIMIT
+     ``relaxed_fills``, starved and discarded-path hold), each with the unit's ``gated`` flag
+     (``vtm_cg_ctrl``: the clock gate suppresses the edge closing this cycle), and per ring the
+     ``throttled`` level of the job manager's token bucket (``jm_dbg_throttled_o``). The struct
+     is sized for QR_LIMIT
      engines and LANES_LIMIT lanes; the entries of engines and lanes that are not built are 0
      and not read. ``vtm_dbg`` passes it whole to ``vtm_dbg_evt`` and takes the handshakes of
      the trace sources and the capture from it; the tile headers (tile command, each QR
@@ -101,6 +105,9 @@ Counter events (``vtm_dbg_evt``)
    tile buffer minus z vector taken by the distributor), vectors held by each lane (distributor
    valid minus output taken). From them and the handshakes of the cycle it forms CNT_NUM increments
    (1 or 0; the lanes' ``dp_used`` and ``relaxed_fills`` per delivered vector) and registers them.
+   The GATED counters (engine offset 10, lane offset 7) count the ``gated`` flags and the
+   THROTTLED counters of the rings (index 80 + r) the ``throttled`` levels, as conditions like
+   the others: freeze, clear, preload and overflow work on them unchanged.
    Every counter sees its events with the same delay (one register), so RUN = 0 freezes a consistent
    snapshot.
 
@@ -113,7 +120,11 @@ Counter bank (``vtm_dbg_cnt``)
 
 Trace (``vtm_dbg_trace``)
    Sources are grouped in classes (DESC, START, END, ABORT and descriptor errors, TILE, STATE,
-   then QR_DONE and REP_DONE per engine); per-ring classes have one source per ring. In the
+   then QR_DONE and REP_DONE per engine, then THROTTLE); per-ring classes have one source per
+   ring. A THROTTLE event is a change of a ring's ``throttled`` level (``vtm_dbg`` keeps the
+   previous level per ring): argument 1 when it rose, 0 when it fell. The class is the last, so
+   the arbitration among the other classes is the same as without it; its filter bit is KINDS
+   bit 9, off at reset (register map, TRACE_FILTER). In the
    cycle after an event (the sources are registered in ``vtm_dbg``) each class filters its
    sources by TRACE_FILTER and loads the lowest passing one, with the timestamp, into its queue
    register; the register takes a new event in the cycle it is granted. A round-robin arbiter

@@ -39,6 +39,10 @@ Contract
      has a free entry; a TILE_Y tile waits for a slot of its engine.
    - Weighted round-robin between rings at tile granularity, WEIGHT tiles per turn (0 as 1); a
      ring whose offered tile cannot go does not hold the turn while another ring's tile can go.
+   - Bandwidth regulation per ring (register map, "Bandwidth regulation"): a token bucket in AXI
+     data beats; a regulated ring's tile or descriptor read goes only with its tokens, a
+     throttled ring takes no turn and never holds another ring; regulation off changes nothing,
+     cycle for cycle.
    - A job is complete when no more of its vectors will be dispatched and its retired count equals
      its dispatched count. Completion, status write-back, CONS, DONE_COUNT and interrupt status
      in ring order.
@@ -52,7 +56,8 @@ Files: ``vtm_job_mgr.sv`` (top, fetch port, input registers, kill mask), ``vtm_j
 (descriptor and tile structs, a shift-add 3 x 3 bit product), ``vtm_ring_ctrl.sv`` (one per
 ring), ``vtm_desc_fetch.sv``, ``vtm_desc_check.sv`` (one per ring), ``vtm_tile_gen.sv`` (one per
 ring), ``vtm_tile_disp.sv``, ``vtm_jm_rec_alloc.sv`` (record entries and open groups),
-``vtm_status_arb.sv``. Ring configuration, control pulses, state and
+``vtm_status_arb.sv``, ``vtm_jm_bw_bucket.sv`` (token bucket, one per ring). Ring
+configuration, control pulses, state and
 events use the structs of ``rtl/regs/vtm_regs_pkg.sv``.
 
 Parameters
@@ -116,6 +121,89 @@ Dispatch
    (TILE_Y, y run) to 6 cycles plus one idle cycle, and a ring offers a tile every two cycles at
    most: one tile every 3 to 7 cycles, against one tile per 10 cycles at the macro-cell's
    throughput target (three tiles per twelve vectors at 2.5 cycles per vector).
+
+Bandwidth regulation (``vtm_jm_bw_bucket``)
+   One token bucket per ring. Its level is BW_BURST_W (16) whole and BW_FRAC_W (16) fraction bits
+   of an AXI data beat, unsigned, never negative and never above BURST; BW_LEVEL reads it.
+
+   Ports (one instance per ring, parameter AXI_DW 64 or 128; every input is a level of the core
+   clock domain unless named a pulse; widths from ``vtm_pkg`` and ``vtm_jm_pkg``):
+
+   ====================  =====  =================================================================
+   Port                  Width  Meaning
+   ====================  =====  =================================================================
+   clk_i, rst_ni         1      core clock, active-low asynchronous reset (regulation off, full)
+   cfg_en_i              1      BW_RATE.EN of the ring (from ``vtm_regs``, registered here once)
+   cfg_rate_i            17     BW_RATE.RATE, Q1.16 beats per cycle (registered here once)
+   cfg_burst_i           16     BW_BURST in beats; caps the next level directly
+   tile_valid_i          1      the ring's tile generator offers a tile
+   tile_bw_h_i           5      beats of the offered tile's H fetch (0 for a TILE_Y tile)
+   tile_bw_y_i           5      beats of its y fetches
+   tile_bw_llr_i         5      beats of its LLR bytes
+   tile_bw_status_i      1      1: the tile is its job's last and the job writes its status
+   tile_take_i           1      pulse: the dispatcher takes the offered tile (charged)
+   desc_req_i            1      the ring controller requests a descriptor read
+   desc_take_i           1      pulse: the descriptor arbiter takes the request (charged)
+   tile_ok_o             1      the offered tile may go (always 1 with regulation off)
+   tile_wait_o           1      the offered tile's first cycle, its eligibility not yet known
+   desc_ok_o             1      the descriptor request may go (always 1 with regulation off)
+   throttled_o           1      registered: regulation on, an item offered and too few tokens
+   level_o               32     the level, Q16.16 beats (BW_LEVEL)
+   ====================  =====  =================================================================
+
+   Timing: the level of cycle t + 1 is the level of t plus the refill, minus the charges of the
+   takes in cycle t - 1, capped at cfg_burst_i; the fraction's carry reaches the whole beats one
+   cycle after the refill that makes it. tile_ok_o, desc_ok_o and throttled_o are flops computed
+   from the level of the cycle before; EN and RATE act one cycle after they reach the inputs,
+   BURST in the same cycle. The bound checker ``vtm_job_mgr_bw_chk`` (``dv/checkers``) binds to
+   every instance.
+
+   - Costs. The tile generator computes the parts of each tile's cost with the tile, in the
+     cycle it computes the tile's size, and registers them with the tile (``vtm_jm_tile_t``
+     fields ``bw_h``, ``bw_y``, ``bw_llr``, ``bw_status``): beats(H address, 4 * NR * NT) for a
+     TILE_H tile; the y run's beats, or the sum of the per-vector fetches' beats, whose offsets
+     within a beat come from the low address bits of y + j * Y_STRIDE (the per-job multiples of
+     Y_STRIDE give them, no multiplier); beats(LLR address, n * NT * m) with n * NT * m from the
+     per-job multiples; and one beat for the status write of a job's last tile with the
+     write-back flag. beats(a, n) = ((a mod B) + n + B - 1) / B by shift and add
+     (``vtm_bw_beats``, ``vtm_jm_pkg``). The bucket adds the four parts. A descriptor read costs
+     64 / B beats.
+   - Level. Per cycle the fraction adds RATE's 16 fraction bits; its carry is added to the whole
+     beats in the next cycle (a delay of one cycle, never a loss), with RATE's integer bit and
+     minus the charges taken in the previous cycle (registered: the take is a late signal); the
+     sum is capped at the BURST register, where the fraction is dropped. With EN = 0 the level
+     is held at BURST. The whole-beat path is a 16-bit sum of four terms and a compare, one
+     cycle; the charges and the eligibility are registered.
+   - Eligibility. Registered from the level: a tile is eligible when its cost is at most the
+     level's whole beats; a descriptor read when its cost plus the largest tile cost of the
+     configuration (23 beats at 128 bits, 39 at 64 bits) is at most the level. The margin lets
+     a tile and a descriptor read of the ring be taken in the same cycle, and covers the charge
+     not yet in the level when an eligibility is computed; a ring's tile takes are at least
+     three cycles apart (the generator computes one cycle between tiles, the eligibility takes
+     one more). BW_BURST_MIN (64) is above a descriptor plus the largest tile, so a full bucket
+     pays for any item, and a lower BURST (which caps the level at once) can never make a stale
+     eligibility overspend. The bound checker keeps the register map's bucket as a shadow and
+     checks that it never goes negative, that the design's tokens are never above it and at
+     most two cycles' refill plus two beats below it.
+   - Dispatch. ``vtm_tile_disp`` takes ``tile_bw_ok`` (eligible, or regulation off) and
+     ``tile_bw_wait`` (the tile's first offered cycle, its eligibility not yet registered): a
+     tile that is not eligible is one that cannot go, so the ring drops its request while
+     another ring's tile can go, and the other rings take its turns; in the waiting cycle the
+     ring keeps its turn, as it does while its generator computes a tile. The descriptor
+     request goes to ``vtm_desc_fetch``'s arbiter only while eligible. With regulation off both
+     are 1 and 0, and dispatch is exactly that of the design without regulation. A regulated
+     ring's tile waits one cycle more than an unregulated one (the registered eligibility), and
+     its descriptor read one cycle.
+   - Throttled (``jm_dbg_throttled_o``, registered): regulation on and a tile offered or a
+     descriptor request, and the level below that item's threshold. The debug unit counts it
+     (THROTTLED) and traces its changes (THROTTLE).
+   - Nothing already dispatched is held: fetches, tiles and status writes in flight are never
+     looked at. DRAIN, ABORT, single-step and errors act on the ring controller and the tile
+     generator as for any ring; an aborted or failed job's tiles that were not dispatched are
+     never charged; in single-step mode a tile is offered only with its step credit and then
+     needs its tokens as well.
+   - A BW_RATE or BW_BURST write applies within two cycles of the register file's update; the
+     level is kept (a lower BURST caps it).
 
 Record entries (``vtm_jm_rec_alloc``)
    Per engine a free bit vector and a generation bit per entry (reset: all free, generation 0).

@@ -14,7 +14,11 @@ Interfaces
    - The debug unit's answer (read data, error) to the same request, one cycle after it: selected
      for offsets at and above 0x400 (counter, trace and capture windows).
    - ``irq_done_o``, ``irq_error_o``, ``irq_cnt_ovf_o``, ``irq_trace_full_o``: registered.
-   - AXI_ATTR and CTRL values to the DMA units and the job manager.
+   - AXI_ATTR and CTRL values to the DMA units and the job manager; CTRL.CG_DIS
+     (``regs_cg_dis_o``, a flop) to the clock gates of ``vtm_top``.
+   - Per ring, the bandwidth regulation fields (BW_RATE.EN, BW_RATE.RATE, BW_BURST) in the ring
+     configuration to the job manager, and the token level (BW_LEVEL) from it in the ring
+     state.
 
 Contract
    - Every offset, field, reset value and access type of :doc:`../registers` below 0x400,
@@ -49,7 +53,12 @@ Writes
    use the merged value. The ring CTRL pulses ``enable_set`` and ``enable_clr`` come only from
    a write with PSTRB[0] set (ENABLE is in byte 0). Refused writes (slverr, no effect): BASE_LO,
    BASE_HI and SIZE while the ring's state is RUNNING, DRAINING or ABORTING; SIZE below 2; PROD
-   not below SIZE; CTRL with ENABLE = 1 while SIZE is below 2; any write of a read-only register.
+   not below SIZE; CTRL with ENABLE = 1 while SIZE is below 2; BW_RATE with RATE above
+   0x1_0000 (one beat per cycle); BW_BURST below BW_BURST_MIN (64); any write of a read-only
+   register (BW_LEVEL among them). BW_RATE and BW_BURST are written in every ring state; their
+   values reach the job manager's token bucket one cycle after the request (the configuration
+   register) and the bucket registers EN and RATE once more. BW_BURST resets to 64 and BW_LEVEL
+   reads the job manager's level (0x0040_0000 after reset).
    An accepted SIZE write clears PROD and sends the ``idx_clr`` pulse that clears CONS and the
    fetch pointer in the job manager. A CTRL write stores ENABLE, STEP_MODE and WEIGHT and sends
    the ring control pulses (``enable_set`` or ``enable_clr``, ``drain_req``, ``abort_req``,
