@@ -17,9 +17,11 @@ class top_bw_base extends vtm_test_base;
   longint unsigned tiles[RINGS_LIMIT];  // tile commands since the start, per ring
   longint unsigned stray_beats;  // beats of bursts that fall in no ring's memory
   bit mon_on;
+  vtm_dbg_regs dbg;  // debug register access (trace read-out)
 
   function new(string name_i, vtm_env env_i);
     super.new(name_i, env_i);
+    dbg = new(env_i.regs, env_i.cfg);
   endfunction
 
   // Rate in BW_RATE units (Q1.16 beats per cycle) for a share of the bus in tenths of a percent.

@@ -17,7 +17,9 @@
 // and PROD written: ring 0 must not read it for 3,000 cycles (throttled); ABORT is written:
 // STATE reads ABORTING (or at once STOPPED), then STOPPED, ERR_CODE ST_ABORTED, CONS and
 // DONE_COUNT unchanged, no read of the job's H or y. Ring 1 keeps dispatching tiles while ring 0
-// waits, and completes as the model predicts. Fixed seed.
+// waits, and completes as the model predicts. The trace (filter: THROTTLE of ring 0, enabled
+// before the PROD write) holds exactly two entries: ring 0 entering the throttled state (argument
+// 1) and leaving it at the abort (argument 0). Fixed seed.
 class top_bw_drain_abort extends top_bw_base;
   localparam int unsigned Burst = 64;
   localparam int unsigned DrainJobs = 3;
@@ -127,7 +129,11 @@ class top_bw_drain_abort extends top_bw_base;
     int unsigned nxt;
     int unsigned jn;
     vtm_addr_t da;
-    range_t ja[$];
+    vtm_trc_entry_t ent[$];
+    bit [31:0] tst;
+    bit [31:0] tcnt;
+    bit [31:0] twp;
+    bit [31:0] tdrop;
     thr = cfg.testchip ? 8 + 39 : 4 + 23;
     bw_set(0, 1'b1, 0, Burst);
     b_on = beats[0];
@@ -178,6 +184,9 @@ class top_bw_drain_abort extends top_bw_base;
     for (int i = 0; i < 16; i++) env.mem.write32(da + vtm_addr_t'(4 * i), w[i]);
     b_wait = beats[0];
     tl1 = tiles[1];
+    // Trace of THROTTLE events of ring 0 only, from here on.
+    env.regs.wr(REG_TRACE_FILTER, (32'h1 << TRC_KIND_THROTTLE) | (32'h1 << TRC_FILTER_RING_LSB));
+    env.regs.wr(REG_TRACE_CTRL, (32'h1 << TRC_CTRL_EN_BIT) | (32'h1 << TRC_CTRL_CLEAR_BIT));
     env.regs.wr(env.regs.rreg(0, RR_PROD), 32'(nxt));
     repeat (3000) @(env.ctl.cb);
     vtm_tb_report::check(
@@ -209,6 +218,33 @@ class top_bw_drain_abort extends top_bw_base;
                          "bw abort: the aborted ring moved %0d beats", beats[0] - b_wait));
     vtm_tb_report::check(!env.mem.was_written(da + 4 * DW_STATUS),
                          "bw abort: the aborted descriptor's status word was written");
+    // The trace: ring 0 entered the throttled state (its descriptor read waits for tokens) and
+    // left it at the abort, nothing else.
+    dbg.trace_readout(ent, tst, tcnt, twp, tdrop, 32'h0);
+    vtm_tb_report::check(
+        ent.size() == 2 && tdrop == 0, $sformatf(
+        "bw abort: %0d THROTTLE trace entries (%0d dropped), expected 2", ent.size(), tdrop));
+    if (ent.size() == 2) begin
+      vtm_tb_report::check(
+          ent[0].kind == TRC_KIND_THROTTLE && ent[0].ring == 0 &&
+                           ent[0].arg == 1 && ent[1].kind == TRC_KIND_THROTTLE &&
+                           ent[1].ring == 0 && ent[1].arg == 0 && ent[1].ts > ent[0].ts,
+          $sformatf(
+          {
+            "bw abort: trace entries kind %0d ring %0d arg %0d at %0d, ",
+            "kind %0d ring %0d arg %0d at %0d; expected THROTTLE 1, then 0"
+          },
+          ent[0].kind,
+          ent[0].ring,
+          ent[0].arg,
+          ent[0].ts,
+          ent[1].kind,
+          ent[1].ring,
+          ent[1].arg,
+          ent[1].ts
+          ));
+    end
+    env.regs.wr(REG_TRACE_FILTER, TRC_FILTER_RESET);
     if (irq != 0) env.regs.wr(REG_IRQ_STATUS, irq);
     if (rerr != 0) env.regs.wr(REG_RING_ERR, rerr);
     env.regs.rd_check(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clear");
