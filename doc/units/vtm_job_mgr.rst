@@ -275,3 +275,14 @@ What was run (record entries and TILE_Y dispatch)
    one (it passes since the QR engine's admission change).
    At the present sizes (SLOTS 12 macro-cell, 14 test chip, six-tile QR queue) Verilator
    -Wall and slang are clean; the top-level tests have not been run at them yet.
+
+What was run (bandwidth regulation)
+   Verilator -Wall, slang and the Yosys elaboration (``make lint``, ``make elab``): clean with
+   the token buckets in every configuration top. ``make run-tb_jobmgr_bw`` and
+   ``run-tb_jobmgr_bw_tc`` (test ``jm_bw``: beats charged, counted at the unit's ports by the
+   register map's rule, never above BURST plus the rate written; an unregulated ring beside a
+   throttled one within 10 % of its time alone; a rate raised at run time; DRAIN and ABORT of a
+   throttled ring) pass, and so do the other ten job manager tests of ``dv/mk/tb_jobmgr.mk``.
+   A copy of the design whose bucket never charges a tile (``pend_tile_q`` held at 0) fails
+   ``jm_bw``: the bound checker's ``a_no_token_created`` stops it, and with the checker left out
+   the test's own bound fails it (69 beats dispatched, 65 allowed, at cycle 424).

@@ -1,7 +1,8 @@
 // top_cg_compare: coarse clock gating changes no result and no cycle (architecture, "Next
 // release"; register chapter, CTRL.CG_DIS), on every configuration. The make target runs this
 // test twice on the same build and seed: once with gating on (CTRL.CG_DIS 0, the reset value)
-// and once with +CG_OFF (CTRL.CG_DIS written to 1 before the first job). Each run: the
+// and once with +CG_OFF (CTRL written with CG_DIS 1 before the first job, where the first run
+// writes CTRL with its reset value 0). Each run: the
 // performance counters run; a random mix of jobs (NT, NR, constellation, K, G, count, flags and
 // layout random within the configuration; every ring; rounds separated by idle gaps of random
 // length so that the gates close and open again) against the default back-pressure of the
@@ -134,7 +135,9 @@ class top_cg_compare extends vtm_test_base;
       axi_hash();
     join_none
     vtm_tb_report::info($sformatf("cg: clock gating %s", cg_off ? "off (CTRL.CG_DIS 1)" : "on"));
-    if (cg_off) env.regs.wr(REG_CTRL, 32'h1 << REG_CTRL_CG_DIS_BIT);
+    // The same CTRL write in both runs (CG_DIS 1 or its reset value 0), so that the register
+    // accesses, and with them every later cycle, are the same.
+    env.regs.wr(REG_CTRL, cg_off ? 32'h1 << REG_CTRL_CG_DIS_BIT : 32'h0);
     env.regs.wr(REG_CNT_CTRL, 32'h1);
     env.regs.set_irq_enable(4'b0011);
     for (int r = 0; r < int'(cfg.num_rings); r++) new_ring(r, rng.range(2, 5), rng.range(0, 3));
