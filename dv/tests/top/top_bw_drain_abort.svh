@@ -254,7 +254,8 @@ class top_bw_drain_abort extends top_bw_base;
   virtual task body();
     vtm_job q[$];
     start_monitor();
-    bw_ring(0, 4, 1);
+    // Eight entries: the abort's descriptor goes to an entry no earlier job used.
+    bw_ring(0, 8, 1);
     bw_ring(1, 4, 1);
     q.push_back(bw_job(1, cfg.testchip ? 8000 : 20000, 12));
     env.seq.submit(1, q);

@@ -161,7 +161,9 @@ class top_bw_share extends top_bw_base;
     longint unsigned left[RINGS_LIMIT];
     nr = cfg.num_rings;
     for (int unsigned r = 0; r < nr; r++) begin
-      weight[r] = cfg.testchip ? 2 : 1 + r % 3;
+      // Ring 0's weight is the largest, so that its share without regulation is well above
+      // the rates it is held to.
+      weight[r] = cfg.testchip ? 2 : (r == 0) ? 3 : 1 + r % 3;
       regulated[r] = (r == 0) || (!cfg.testchip && r == 1);
     end
     start_monitor();
