@@ -137,6 +137,12 @@ of its idle state.
   clock of their own; clock tree synthesis balances them with the ungated tree.
 - The bound checker ``vtm_top_cg_chk`` (``dv/checkers``) asserts in every top-level test that a
   gated unit is neither offered nor holding work in a cycle whose edge its gate suppresses.
+- Tests: ``make run-tb_cg_ctrl`` checks the controller alone against the rule above (clock on
+  in test mode, with CG_DIS, with a wake, or within the hang-over of work), cycle by cycle, on
+  the gate's output clock; it passes, and a copy whose enable leaves out the wake fails it.
+  ``make run-top_cg_compare`` runs one random job mix with gating on and with CG_DIS = 1 and
+  requires the same AXI traffic, cycle for cycle, and the same bytes written; the top-level
+  tests of the bandwidth regulation and of clock gating are listed in ``dv/mk/dv_top_bw.mk``.
 
 AXI4 manager
 ------------
