@@ -286,3 +286,9 @@ What was run (bandwidth regulation)
    A copy of the design whose bucket never charges a tile (``pend_tile_q`` held at 0) fails
    ``jm_bw``: the bound checker's ``a_no_token_created`` stops it, and with the checker left out
    the test's own bound fails it (69 beats dispatched, 65 allowed, at cycle 424).
+   The top-level tests of the regulation (``make run-top_bw_share``,
+   ``run-top_bw_drain_abort``, ``dv/mk/dv_top_bw.mk``) and the existing top-level tests with the
+   token buckets in place have not been run yet (no top-level simulator of this design was
+   built); nor has the comparison of ``run-top_throughput`` and ``run-top_latency`` with the
+   design before the regulation (there: 2.516 cycles per vector at the lanes, 10,945 cycles
+   doorbell to interrupt; worst single-vector latency 599 cycles).
