@@ -173,6 +173,64 @@ Tests that exist
        tag and mask, SLVERR/DECERR, back-pressure, dense bursts, close of a job's last burst;
        bound checker ``vtm_wr_dma_chk``
      - in the suite
+   * - ``tb_dbg_cnt_map``, ``_ovf``, ``_random`` and the ``_tc`` of each (``dv/mk/tb_dbg.mk``,
+       ``dv/tests/dbg``)
+     - ``vtm_dbg_cnt`` alone at the macro-cell and test-chip parameters, its window request and
+       every counter's increment driven directly, every answer and ``cnt_ovf_o`` compared in
+       every cycle with a model written from :doc:`registers` (``dbg_cnt_model.svh``): every
+       offset of 0x400 - 0x7FF (mapped, unmapped, misaligned) read and written with random
+       strobes; reset values; freeze (RUN 0) under increments; CLEAR alone and with RUN; every
+       counter preloaded near 2^32 and overflowed by increments of 1 and of the largest
+       increment (wrap, sticky flag, pulse); in a carry cycle a W1C of the flag (stays set), a
+       CLEAR (flag 0) and a write of the counter (no carry); random traffic with resets. Breaks
+       caught, each on a copy of the unit: a carry that sets no flag, a counter that saturates
+       instead of wrapping, a W1C that wins over a same-cycle carry, a write cycle's carry
+       setting the flag, counting with RUN 0, strobes ignored, flags kept by CLEAR (each test
+       fails on at least two of them)
+     - in the suite
+   * - ``tb_dbg_trace_queue``, ``_stop``, ``_wrap``, ``_filter``, ``_random``, the ``_tc`` and
+       ``_d8`` of each, ``tb_dbg_trace_sat`` (``dv/mk/tb_dbg.mk``, ``dv/tests/dbg``)
+     - ``vtm_dbg_trace`` alone (classes x sources x depth: 11 x 8 x 2048, 9 x 2 x 64, 5 x 3 x 8;
+       ``_sat`` 32 x 8 x 4), its window request and every class's sources driven directly, every
+       answer and ``trace_full_o`` compared in every cycle with a model written from
+       :doc:`registers` and the unit page (``dbg_trace_model.svh``: filter, lowest source per
+       class, queue register taken in its granted cycle, the round-robin order of
+       ``vtm_rr_arb``'s contract, stop and wrap writes, TRACE_DROPPED three cycles after the
+       drop); entries read back through TRACE_RPTR and TRACE_DATA0 - 2 field by field. Several
+       sources of one class in one cycle, full class registers under every class firing, event
+       storms; stop mode past full (count saturates, FULL, one pulse per CLEAR, refused events
+       not counted), wrap mode over several depths (WRAPPED, TRACE_WPTR as the oldest, read
+       pointer wrapping); random filters with strobes; resets, CLEARs, EN and WRAP changes,
+       unmapped, misaligned and read-only accesses; TRACE_DROPPED saturating at 2^32 - 1 after
+       about 17 million cycles of 255 drops each (``_sat``). Not covered: the timestamp's wrap
+       at 2^32 cycles. Breaks caught, each on a copy of the unit: TRACE_DROPPED that never
+       increments (every test but ``_sat``), that wraps instead of saturating (``_sat``), a
+       full class register that counts no drop, stop mode that does not stop, WRAPPED never
+       set, a count that does not saturate, the highest source kept (``_queue``,
+       ``_tc_queue``), a trace-full pulse on every wrap, the ring filter ignored. ``_sat`` runs
+       17.8 million cycles (``make run-tb_dbg_trace_sat``: 1,773 s wall with its build, machine
+       load about 16)
+     - in the suite
+   * - ``tb_jm_bucket_rates``, ``_burst``, ``_change``, ``_wrap``, ``_reset``, ``_random`` and
+       the ``_tc`` of each (AXI_DW 64; ``dv/mk/tb_jm_bucket.mk``, ``dv/tests/jobmgr``)
+     - ``vtm_jm_bw_bucket`` alone with its bound checker ``vtm_job_mgr_bw_chk``: configuration,
+       offered tile (cost parts) and descriptor request driven directly, items taken only when
+       allowed, tile takes at least three cycles apart; every output compared in every cycle
+       with a timed model (``tb_jm_bucket_model.svh``) written from :doc:`registers`
+       ("Bandwidth regulation" with its timing rule: a tile against the level with the last
+       cycle's charges subtracted; a descriptor read against BW_LEVEL plus the largest tile
+       cost, as the unit page has it) and with an ideal bucket of the register map (no item
+       without its tokens, no token created, at most two beats lost, an item it can pay for
+       not held, level never above BURST). Rates 0, 1 - 3, 1 %, 0xFFFF and 0x1_0000 with BURST
+       64 and 65535; BURST lowered and raised while full and throttled; RATE and EN changed
+       while throttled; the level at 65535 beats; resets in every state. Breaks caught, each on
+       the corrected copy below: no refill, no cap, no tile charge, regulation off blocking,
+       the fraction's carry lost, RATE held while throttled (not ``_rates``), reset to an empty
+       bucket, RATE's integer bit ignored (``_rates``, ``_wrap``); the tile charge also with the
+       checker left out
+     - in the suite; ``_rates`` and ``_tc_rates`` pass, the other ten fail on the RTL as built
+       (the cap and a tile taken after a descriptor read; all twelve pass on a copy with both
+       corrected)
    * - ``top_e2e_4x4_qam64``, ``top_random_jobs``, ``top_unaligned``, ``top_backpressure``,
        ``top_reset_traffic``, ``top_rand_init``, ``top_errors`` (both configurations) and
        ``top_latency`` (macro-cell) (``dv/mk/dv_top.mk``, ``dv/tests/top``, environment in
