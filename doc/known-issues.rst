@@ -12,10 +12,12 @@ None: the rotation replay (``vtm_rot_replay``, :doc:`units/vtm_rot_replay`) and 
 are in the design and in both top-level configurations. Single-step is exercised by
 ``top_dbg_step`` and the held STEP credit by ``top_dbg_step_credit``;
 the trace's ERROR, ABORT and descriptor-error events by ``top_dbg_trace_err``, the debug
-throughput cost on the throughput target's job by ``top_dbg_cost_g12`` (:doc:`testplan`). No
-test has made the trace's event queue overflow: TRACE_DROPPED stayed 0 in every run of
-``top_dbg_trace`` and ``top_dbg_trace_err`` in both configurations, also with one-vector
-tiles on every ring at once, so a fault in the dropped-event count is not caught.
+throughput cost on the throughput target's job by ``top_dbg_cost_g12`` (:doc:`testplan`). The
+trace's dropped-event count is checked by the trace's unit tests (``tb_dbg_trace_*``, which drive
+the event inputs directly and overflow the event queue); at the top level TRACE_DROPPED stayed 0
+in every run of ``top_dbg_trace`` and ``top_dbg_trace_err``. The saturation of TRACE_DROPPED at
+2^32 - 1 is checked only by ``make run-tb_dbg_trace_sat``, which is not in ``make test``: it
+runs 17.8 million cycles (1,773 s with its build at a machine load of about 16).
 
 Limits of the design as built
 -----------------------------

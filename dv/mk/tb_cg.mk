@@ -18,4 +18,5 @@ run-tb_cg_ctrl:
 	@$(MAKE) --no-print-directory $(TB_CG_BUILD)/Vtb_cg_ctrl \
 	  || { echo "TEST FAILED (build)"; exit 1; }
 	@$(TB_CG_BUILD)/Vtb_cg_ctrl +SEED=601 +verilator+seed+601 +verilator+rand+reset+2 \
+	  $(call vl_cov_run,tb_cg_ctrl) \
 	  || { echo "TEST FAILED (simulator exit status)"; exit 1; }

@@ -46,6 +46,7 @@ run-$(1):
 	  $(TB_DBG_BUILD)/$(2)/V$(3) || { echo "TEST FAILED (build)"; exit 1; }
 	@echo "run $(1): set $(2), +TEST=$(4), seed $(5), watchdog $(6) cycles"
 	@$(TB_DBG_BUILD)/$(2)/V$(3) +verilator+rand+reset+2 +verilator+seed+$(5) \
+	  $(call vl_cov_run,$(strip $(1))) \
 	  +TEST=$(4) +SEED=$(5) +WATCHDOG=$(6) || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 endef
 
@@ -73,7 +74,7 @@ $(call tb_dbg_trc_build,trace_tc,-GNCLS=9 -GNUM_RINGS=2 -GDEPTH=64)
 $(call tb_dbg_trc_build,trace_d8,-GNCLS=5 -GNUM_RINGS=3 -GDEPTH=8)
 $(call tb_dbg_trc_build,trace_sat,-GNCLS=32 -GNUM_RINGS=8 -GDEPTH=4)
 TEST_BUILDS += $(TB_DBG_BUILD)/trace/Vtb_dbg_trace $(TB_DBG_BUILD)/trace_tc/Vtb_dbg_trace \
-  $(TB_DBG_BUILD)/trace_d8/Vtb_dbg_trace $(TB_DBG_BUILD)/trace_sat/Vtb_dbg_trace
+  $(TB_DBG_BUILD)/trace_d8/Vtb_dbg_trace
 TB_DBG_TRACE_TESTS := queue:521:531:541:2000000 stop:522:532:542:2000000 \
   wrap:523:533:543:2000000 filter:524:534:544:2000000 random:525:535:545:2000000
 tb_dbg_trace_one = $(call tb_dbg_one,$(1),$(2),$(3),tb_dbg_trace,5,trace)
@@ -81,3 +82,7 @@ $(foreach t,$(TB_DBG_TRACE_TESTS),$(call tb_dbg_trace_one,$(t),,2))
 $(foreach t,$(TB_DBG_TRACE_TESTS),$(call tb_dbg_trace_one,$(t),_tc,3))
 $(foreach t,$(TB_DBG_TRACE_TESTS),$(call tb_dbg_trace_one,$(t),_d8,4))
 $(eval $(call tb_dbg_test,tb_dbg_trace_sat,trace_sat,tb_dbg_trace,sat,551,20000000))
+# The saturation test is not in make test: it runs 17.8 million cycles (1,773 s with its build at a
+# machine load of about 16), beyond the CI time; make run-tb_dbg_trace_sat runs it. Listed in
+# doc/known-issues.rst.
+TESTS := $(filter-out tb_dbg_trace_sat,$(TESTS))

@@ -41,6 +41,7 @@ run-$(1):
 	  $(TB_JMB_BUILD)/$(2)/Vtb_jm_bucket || { echo "TEST FAILED (build)"; exit 1; }
 	@echo "run $(1): set $(2), +TEST=$(3), seed $(4)"
 	@$(TB_JMB_BUILD)/$(2)/Vtb_jm_bucket +verilator+rand+reset+2 +verilator+seed+$(4) \
+	  $(call vl_cov_run,$(strip $(1))) \
 	  +TEST=$(3) +SEED=$(4) +WATCHDOG=5000000 || { echo "TEST FAILED (simulator exit status)"; \
 	  exit 1; }
 endef

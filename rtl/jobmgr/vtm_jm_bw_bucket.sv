@@ -8,15 +8,14 @@
 //   held at BURST and everything is eligible, with no added cycle.
 // Latency: EN and RATE are registered once, BURST caps the next level directly (a write applies
 //   within 2 cycles of vtm_regs changing it, and the level is never above the BURST register);
-//   a charge reaches the level one cycle after the take; an offered item's
-//   eligibility is registered, so a regulated ring's tile can go from its second offered cycle
-//   (tile_wait_o meanwhile) and its descriptor request from its second cycle.
+//   a charge reaches the level one cycle after the take; an offered item's eligibility is
+//   registered: a regulated ring's tile (tile_wait_o meanwhile) and descriptor request can go
+//   from their second offered cycle.
 // Handshakes: tile_take_i and desc_take_i are the dispatcher's and the descriptor arbiter's
 //   takes (pulses); the outputs are levels. Nothing here holds an item already taken.
-// Ordering: a stale eligibility never drives the level negative: the level only rises between
-//   the ring's own charges, a ring's tile takes are at least three cycles apart (generator),
-//   and the descriptor's margin covers one tile charged in the cycles around it; a lower BURST
-//   clamps the level to at least BW_BURST_MIN, above a descriptor plus a tile.
+// Ordering: the level never goes negative: a tile is judged against the level less the charges
+//   of the previous cycle, tile takes are at least three cycles apart, the descriptor's margin
+//   covers one tile around it; a lower BURST clamps the level to at least BW_BURST_MIN.
 // Reset: configuration copy, level, charges and flags reset (regulation off, level full).
 module vtm_jm_bw_bucket
   import vtm_pkg::*;
@@ -110,6 +109,8 @@ module vtm_jm_bw_bucket
   logic                         desc_elig_q;
   logic                         throttled_q;
   logic                         throttled_d;
+  logic signed [      SumW-1:0] avail;
+  logic signed [      SumW-1:0] cap_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,11 +140,14 @@ module vtm_jm_bw_bucket
       pend_desc_q ? SumW'(DescCostC) : SumW'(0)
   );
 
+  assign cap_sum = int_sum + $signed(SumW'(frac_sum[BW_FRAC_W]));
+
   always_comb begin
     int_d   = int_sum[BW_BURST_W-1:0];
     frac_d  = frac_sum[BW_FRAC_W-1:0];
     carry_d = frac_sum[BW_FRAC_W];
-    if (!en_q || (int_sum >= $signed({2'b00, cfg_burst_i}))) begin
+    // The cap counts the fraction's carry of this cycle, so the level never exceeds BURST.
+    if (!en_q || (cap_sum >= $signed({2'b00, cfg_burst_i}))) begin
       int_d   = cfg_burst_i;
       frac_d  = '0;
       carry_d = 1'b0;
@@ -175,8 +179,19 @@ module vtm_jm_bw_bucket
       BW_COST_W'(tile_bw_llr_i) + BW_COST_W'(tile_bw_status_i);
   assign tile_open = tile_valid_i & ~tile_take_i;
   assign desc_open = desc_req_i & ~desc_take_i & ~pend_desc_q;
-  assign throttled_d = en_q & ((tile_open & (int_q < BW_BURST_W'(tile_cost))) |
-                               (desc_open & (int_q < DescThrC)));
+  // Tokens left once the charges taken in the previous cycle are in the level: a tile offered
+  // right after a descriptor read (or another tile) is judged against them, never against a
+  // level that does not hold those charges yet.
+  assign avail = $signed(
+      {2'b00, int_q}
+  ) - $signed(
+      SumW'(pend_tile_q)
+  ) - $signed(
+      pend_desc_q ? SumW'(DescCostC) : SumW'(0)
+  );
+  assign throttled_d = en_q & ((tile_open & (avail < $signed(
+      SumW'(tile_cost)
+  ))) | (desc_open & (int_q < DescThrC)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,7 +201,7 @@ module vtm_jm_bw_bucket
       throttled_q  <= 1'b0;
     end else begin
       tile_known_q <= tile_open;
-      tile_elig_q  <= tile_open & (int_q >= BW_BURST_W'(tile_cost));
+      tile_elig_q  <= tile_open & (avail >= $signed(SumW'(tile_cost)));
       desc_elig_q  <= desc_open & (int_q >= DescThrC);
       throttled_q  <= throttled_d;
     end
