@@ -6,18 +6,40 @@
 #                        pins only) in $(BUILD)/rtl-lane/syn/timing.rpt, checked by
 #                        syn/check_timing.sh (fails on negative setup slack). A missing tool, a
 #                        failed step or an incomplete report fails the target.
+#   SYN_LANE_HIER=1      the same run, hierarchical (the flow's SYNTH_HIERARCHICAL with a keep size
+#                        of SYN_LANE_KEEP = 100 NAND2 equivalents, so that every submodule, FIFOs
+#                        included, keeps its boundary) in $(BUILD)/rtl-lane/syn-hier: the flow's
+#                        cell report (reports/.../synth_stat.txt) gives the cells of each
+#                        submodule. Logic is not optimised across kept boundaries, so its cell
+#                        count and slack are worse than the flat run's.
+#   make lane-level-regs register and operator inventory of the same stage (ST = 6, K_MAX = 16,
+#                        256-QAM) per submodule instance, from the RTL before technology mapping
+#                        (dv/scripts/vtm_reg_inventory.py: flip-flop bits per register, multiplexer
+#                        bits, arithmetic and compare operators with their widths), in
+#                        $(BUILD)/rtl-lane/regs/regs.txt.
 # The level stage is a top of its own as well as inside vtm_lane.
 LINT_TOPS += vtm_kb_level vtm_lane
 ELAB_TOPS += vtm_kb_level vtm_lane
 
-SYN_LANE_WORK = $(CURDIR)/$(BUILD)/rtl-lane/syn
+SYN_LANE_HIER ?=
+SYN_LANE_KEEP ?= 100
+SYN_LANE_WORK = $(CURDIR)/$(BUILD)/rtl-lane/syn$(if $(SYN_LANE_HIER),-hier)
+SYN_LANE_VARS = $(if $(SYN_LANE_HIER),SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(SYN_LANE_KEEP))
 SYN_LANE_CONFIG = $(CURDIR)/syn/lane/config.mk
 SYN_LANE_RESULTS = $(SYN_LANE_WORK)/results/asap7/vtm_kb_level/base
 SYN_LANE_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES TMPDIR=/tmp \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(SYN_LANE_WORK) \
-  DESIGN_CONFIG=$(SYN_LANE_CONFIG)
+  DESIGN_CONFIG=$(SYN_LANE_CONFIG) $(SYN_LANE_VARS)
 
-.PHONY: syn-lane-level
+.PHONY: syn-lane-level lane-level-regs
+lane-level-regs:
+	@mkdir -p $(BUILD)/rtl-lane/regs
+	@$(PYTHON) dv/scripts/vtm_reg_inventory.py --top vtm_kb_level --param ST=6 \
+	  --out $(BUILD)/rtl-lane/regs $(PKG_F) rtl/common/common.f rtl/lane/lane.f \
+	  > $(BUILD)/rtl-lane/regs/regs.txt || { echo "lane-level-regs: FAILED"; exit 1; }
+	@tail -n 1 $(BUILD)/rtl-lane/regs/regs.txt
+	@echo "lane-level-regs: $(BUILD)/rtl-lane/regs/regs.txt"
+
 syn-lane-level:
 	@for tool in yosys openroad; do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "syn-lane-level: $$tool not found"; exit 1; }; \
