@@ -31,16 +31,21 @@ the lane in the order they arrived.
 Between two stages run two valid/ready streams: the vector context (``vtm_lane_ctx_t``, one per
 vector, sent when the upper stage starts the vector's NC loop, so it always precedes the
 vector's paths) and the K-Best paths of the upper level (``vtm_lane_kb_t``, rank 0 first). A
-stage forwards R and z without the rows that no later stage reads (they are driven 0, so their
-flops disappear in synthesis); the DP unit gets the context as the stage received it.
+stage forwards R and z without the rows that no later stage reads (they are driven 0), and it
+stores only what it receives: the queue of stage ST + 1 keeps rows 0 .. i of R and z, packed
+without the entries the lane ignores, so the rows that only earlier stages read are held by
+no queue below them. The DP unit gets the vector number, the parameters and the stage's own
+row (the rest of that context is 0).
 
 Lane top (vtm_lane)
 -------------------
 
 - Input FIFO of IN_DEPTH entries (``vtm_fifo``). The distributor sends only with a credit, so
   the FIFO never refuses; ``lane_dist_credit_o`` is a registered pulse in the cycle after each
-  pop. The entries the specification says the lane ignores (below the diagonal, the imaginary
-  part of the diagonal) are zeroed at the FIFO input.
+  pop. The FIFO holds R and z packed (``kb_rz_pack`` of ``vtm_lane_pkg``: per row the real
+  diagonal, the entries right of it and z, 384 bits instead of 640), so the entries the
+  specification says the lane ignores (below the diagonal, the imaginary part of the diagonal)
+  are not stored; they are 0 in the context that enters stage 1.
 - A lane-local vector number ``vid`` (6 bits, wraps) is given at the FIFO output; every item of
   the level pipeline, the DP unit and the LLR unit carries it, and the bound checkers compare it.
 - The seven level stages, ``vtm_dp_unit`` and ``vtm_llr_unit`` are connected as above. The LLR
@@ -58,6 +63,11 @@ Context queue and size changes
    loop idle, DP store empty) or its (NT, constellation, K) equal the stage's current ones: the
    flush between jobs of different sizes. The queue depth covers the contexts between their
    arrival and the start of their loop, K + 8 cycles or so, at one vector every 4 cycles.
+   An entry holds the vector number, the tag, the parameters and rows 0 .. i of R and z in the
+   packed order of ``kb_rz_pack`` (``kb_rz_bits(i + 1)`` bits: 384 at stages 1 and 2, 336 at
+   3 and 4, 256 at 5 and 6, 144 at stage 7), not the whole context: the stage above drives the
+   other rows 0 (the bound checker asserts it). The outgoing context takes the prefix of the
+   rows the later stages read, the DP context the stage's own row.
 
 Parents and the root
    At level 1 the stage feeds the FC block one parent itself, the root (PED 0, no symbols).
@@ -65,22 +75,31 @@ Parents and the root
    vector at the queue's FC pointer; the vector ends with the path that has ``last`` set.
 
 Row setup (vtm_kb_row)
-   Combinational, from the context at the FC pointer: the row's coefficients Re and Im of
+   Combinational, from the queue entry at the FC pointer: the row's coefficients Re and Im of
    ``r[i][j]`` for ``i < j < NT`` (others 0), the row's part of ``z[i]``, the multiples
    ``j * d`` for j = 0 .. 15 of the clamped diagonal ``d = max(Re r[i][i], 0)`` (shift-add, two
-   adds in series at most) and log2(M) - 1. The FC block samples them with the vector's first
-   parent; each pipeline stage keeps its own copy of the part it needs, loaded with that
-   vector's first parent, so parents of consecutive vectors can follow each other with no gap.
+   adds in series at most) and log2(M) - 1. The FC pointer stays on a vector until its last
+   parent is in, so the row is valid with every parent and the FC block keeps no copy of it at
+   its input (``HOLD_ROW = 0``; the last-level unit, whose row comes from a FIFO, uses the
+   block's default ``HOLD_ROW = 1``, which samples the row with the first parent). Each FC
+   pipeline stage keeps, for the vector of the parent it holds, only what it or a later stage
+   reads (loaded with the vector's first parent, so parents of consecutive vectors follow with
+   no gap): stage 1 z, the multiples and the constellation; stage 2 the multiples and the
+   constellation; stage 3 the constellation. The FC pipeline can hold parents of three vectors
+   at once (one parent per vector at level 1), so one shared row register would stall it.
 
 FC block (vtm_kb_fc), 5 pipeline stages, one parent per cycle
    1. Products ``r * symbol`` by shift-add (the thesis, section 4.4.1, MU block): the sign of
       the symbol goes to the coefficient, then ``c + 2c b0 + 4c b1 + 8c b2``.
-   2. ``L = z - sum of the products`` (23 bits, exact).
+   2. ``L = z - S`` with S the sum of the products (23 bits, exact), and ``L - 1 = z + ~S``
+      beside it.
    3. Slicer and errors side by side: the flags ``t(k) = (L >= 2k d)`` for
       ``|k| < M/2`` (M - 1 compares, no divide; the others forced) form a thermometer because
       d >= 0, so ``c1 = 2k + 1`` is the one place with ``t(k) = 1`` and ``t(k+1) = 0``. In
-      parallel the errors ``L - c d`` and ``c d - L`` of every odd c are formed (c d from a
-      table of signed odd multiples prepared with the vector); the one-hot c1 selects e1 (its
+      parallel the errors ``L - c d`` and ``c d - L`` of every odd c are formed, each one add of
+      a multiple ``m = |c| d`` (no table of negated multiples): for c > 0 ``L - m`` and
+      ``m - L``, for c < 0 ``L + m`` and ``~(L - 1 + m)`` (= ``-m - L``); for k < 0 the flag is
+      the sign of ``L + m``. The one-hot c1 selects e1 (its
       sign is the direction), ``|e1|`` and the ``|e|`` of the first four steps on each side:
       above c1 ``c d - L``, below c1 ``L - c d`` (both non-negative there). Then the
       saturation ``min(|e|, 2^15 - 1)`` of c1 and of the first two steps on each side.
@@ -147,7 +166,9 @@ DP store (vtm_kb_dpq) and outputs
    The DP store sends DP_l one path per cycle to the DP unit (``lvl_dp_dp``), with the index and
    a last flag; the last announcement of a DP level waits while the store still sends the
    previous list. The announced paths leave through two 2-entry FIFOs (to the next stage and,
-   at DP levels, the copy to the DP unit), the DP context through a 1-entry FIFO. An
+   at DP levels, the copy to the DP unit), the DP context through a 1-entry FIFO that holds
+   the level, the vector number, the parameters and the stage's row (191 bits at stage 7,
+   instead of the 779 of a whole context; stage 1 has no DP level). An
    announcement bypasses the FIFO to the next stage while that FIFO is empty, so the next
    stage's FC block takes the path in the cycle it is announced (the path comes from the loop's
    head register through one multiplexer). The loop advances only when the path FIFOs have room

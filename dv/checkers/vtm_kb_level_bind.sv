@@ -3,7 +3,8 @@ bind vtm_kb_level vtm_kb_level_chk #(
     .K_MAX(K_MAX),
     .QD   (QD),
     .NIN  (K_MAX + 2),
-    .SLEN (K_MAX + 2)
+    .SLEN (K_MAX + 2),
+    .RZ_BITS(RZ_BITS)
 ) u_vtm_kb_level_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -30,7 +31,7 @@ bind vtm_kb_level vtm_kb_level_chk #(
     .lvl_dp_dp_o       (lvl_dp_dp_o),
     .q_cnt             (q_cnt_q),
     .q_fc_cnt          (q_fc_cnt_q),
-    .q_fc_ctx          (q_fc_ctx),
+    .q_fc_vid          (q_fc_vid),
     .srt_list          (u_sorter.list_q),
     .srt_n_a           (u_sorter.n_a_q),
     .srt_n_b           (u_sorter.n_b_q),

@@ -15,7 +15,9 @@ module vtm_kb_level_chk
     parameter int unsigned K_MAX = 16,
     parameter int unsigned QD    = 4,
     parameter int unsigned NIN   = K_MAX + 2,
-    parameter int unsigned SLEN  = K_MAX + 2
+    parameter int unsigned SLEN  = K_MAX + 2,
+    // Bits of the packed R and z (kb_rz_pack) that the stage's queue keeps: rows 0 .. ROW
+    parameter int unsigned RZ_BITS = RZ_PACK_W
 ) (
     // verilator lint_off UNUSEDSIGNAL
     input logic                                                   clk_i,
@@ -45,7 +47,7 @@ module vtm_kb_level_chk
     // Context queue
     input logic             [$clog2(QD+1)-1:0]                    q_cnt,
     input logic             [$clog2(QD+1)-1:0]                    q_fc_cnt,
-    input vtm_lane_ctx_t                                          q_fc_ctx,
+    input logic             [       VID_W-1:0]                    q_fc_vid,
     // Sorter
     input vtm_kb_ent_t      [        SLEN-1:0]                    srt_list,
     input logic             [    KCNT_W+1-1:0]                    srt_n_a,
@@ -141,14 +143,29 @@ module vtm_kb_level_chk
   // ---------------------------------------------------------------------------------------------
   // Context queue and parents.
   // ---------------------------------------------------------------------------------------------
+  // The queue keeps only rows 0 .. ROW of R and z, without the entries the lane ignores: every
+  // context taken must have nothing else (the stage above and the lane top drive those 0).
+  logic ctx_rows_kept;
+
+  always_comb begin
+    vtm_kb_rz_t rz;
+    rz = kb_rz_pack(up_ctx_i.r, up_ctx_i.z) & ((vtm_kb_rz_t'(1) << RZ_BITS) - vtm_kb_rz_t'(1));
+    ctx_rows_kept = (kb_rz_r(rz) == up_ctx_i.r) && (kb_rz_z(rz) == up_ctx_i.z);
+  end
+
+  a_ctx_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      up_ctx_valid_i && up_ctx_ready_o |-> ctx_rows_kept)
+  else $error("%m: context %0d has R or z entries outside rows 0 .. ROW's kept part", up_ctx_i.vid);
+
   a_q_cnt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (q_cnt <= QD) && (q_fc_cnt <= q_cnt))
   else $error("%m: context queue counts %0d / %0d", q_cnt, q_fc_cnt);
 
   a_parent_vid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      up_kb_valid_i && up_kb_ready_o |-> up_kb_i.vid == q_fc_ctx.vid)
-  else $error("%m: parent of vector %0d taken for vector %0d", up_kb_i.vid, q_fc_ctx.vid);
+      up_kb_valid_i && up_kb_ready_o |-> up_kb_i.vid == q_fc_vid)
+  else $error("%m: parent of vector %0d taken for vector %0d", up_kb_i.vid, q_fc_vid);
 
   // ---------------------------------------------------------------------------------------------
   // Sorter order invariant: A = entries 0 .. n_a-1, B = n_a .. n_a+n_b-1, each ascending.

@@ -5,28 +5,33 @@
 //   e1 = L - d * c1 and the Schnorr-Euchner (SE) direction, then the next LOOKAHEAD children
 //   in SE order with their PEDs, the child after those (its saturated |e|) and the SE frontier
 //   behind it; every PED is sat(parent PED + (min(|e|, 2^15-1)^2 + 2^9) >> 10, 2^20-1).
-//   The row (vtm_kb_row) is sampled with the first parent of each vector and travels down the
-//   pipeline with that vector's parents.
+//   Each pipeline stage keeps the part of the row (vtm_kb_row) that it or a later stage reads
+//   for its vector, loaded with the vector's first parent; the slicer works on the multiples
+//   j * d themselves (no table of negated multiples).
 // Latency: 5 cycles (products; L; slicer with the errors of every candidate and the one-hot
 //   selection of e1 and the side steps; squares beside the SE order; PEDs). Throughput: one
 //   parent per cycle.
 // Handshakes: valid/ready in and out; in_ready_o = out_ready_i or a free pipeline stage
-//   (combinational through the stages).
+//   (combinational through the stages). HOLD_ROW = 1: row_i is read with the first parent only
+//   (the block keeps it for the later ones); 0: row_i holds the vector's row with every parent.
 module vtm_kb_fc
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
 #(
-    parameter int unsigned ROW     = 0,
-    parameter bit          IS_IM   = 1'b1,
-    parameter vtm_mod_e    MOD_MAX = MOD_QAM256
+    parameter int unsigned ROW      = 0,
+    parameter bit          IS_IM    = 1'b1,
+    parameter vtm_mod_e    MOD_MAX  = MOD_QAM256,
+    parameter bit          HOLD_ROW = 1'b1
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
-    // Parents and the row of their vector (row_i read with the first parent)
+    // Parents and the row of their vector (with HOLD_ROW read with the first parent only)
     input  logic        in_valid_i,
     output logic        in_ready_o,
     input  vtm_kb_par_t in_par_i,
-    input  vtm_kb_row_t row_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  vtm_kb_row_t row_i,        // dmul[0] (= 0) and dmul above M_MAX - 1 are not read
+    // verilator lint_on UNUSEDSIGNAL
     // First children with their lookahead, in parent order
     output logic        out_valid_o,
     input  logic        out_ready_i,
@@ -50,7 +55,24 @@ module vtm_kb_fc
 
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [L_W-1:0] lval_t;
-  typedef logic signed [DMUL_W:0] cd_t;  // c * d, signed
+  typedef logic signed [MAG_W-1:0] eval_t;  // errors and their sums, exact
+
+  // u = min(x + 1, U_MAX) with x + 1 taken modulo 2^MAG_W (x all ones gives 0), without the
+  // MAG_W-bit increment: x + 1 > U_MAX unless x >= U_MAX fails or x is all ones.
+  function automatic logic [U_W-1:0] sat_inc_u(logic [MAG_W-1:0] x);
+    if (&x) begin
+      return '0;
+    end else if (x >= MAG_W'(U_MAX)) begin
+      return U_W'(U_MAX);
+    end else begin
+      return x[U_W-1:0] + U_W'(1'b1);
+    end
+  endfunction
+
+  // A multiple j * d (unsigned) as a non-negative eval_t.
+  function automatic eval_t mag_of(logic [DMUL_W-1:0] m);
+    return eval_t'(signed'({1'b0, m}));
+  endfunction
 
   // Shift-add product of a coefficient with an odd symbol (the thesis, section 4.4.1, MU):
   // |s| * c = c + 2c * b0 + 4c * b1 + 8c * b2 with (|s| - 1) / 2 = {b2, b1, b0}; the sign of s
@@ -98,12 +120,13 @@ module vtm_kb_fc
   typedef struct packed {
     pass_t                       p;
     vtm_sym_t                    c1;
-    logic                        dir_up;  // toward side is +2 (e1 >= 0)
+    logic                        dir_up;   // toward side is +2 (e1 >= 0)
     logic [U_W-1:0]              u1;
-    logic [LOOKAHEAD:1][U_W-1:0] u_up;    // saturated |e| of step j above c1
-    logic [LOOKAHEAD:1][U_W-1:0] u_dn;    // saturated |e| of step j below c1
-    logic [JMAX:1][MAG_W-1:0]    mag_up;  // |e| of step j above c1
-    logic [JMAX:1][MAG_W-1:0]    mag_dn;  // |e| of step j below c1
+    logic [LOOKAHEAD:1][U_W-1:0] u_up;     // saturated |e| of step j above c1
+    logic [LOOKAHEAD:1][U_W-1:0] u_dn;     // saturated |e| of step j below c1
+    logic [JMAX:1][MAG_W-1:0]    nmag_up;  // |e| - 1 of step j above c1 (one's complement)
+    logic [JMAX:1]               none_up;  // no candidate j steps above c1 (|e| taken as 0)
+    logic [JMAX:1][MAG_W-1:0]    mag_dn;   // |e| of step j below c1
   } s3_t;
 
   typedef struct packed {
@@ -154,51 +177,62 @@ module vtm_kb_fc
   assign in_ready_o = stg_ready[0];
 
   // ---------------------------------------------------------------------------------------------
-  // Row constants, sampled with each vector's first parent and copied stage by stage.
+  // Row constants. Stage 1 reads the coefficients, stage 2 z, stage 3 the multiples j * d,
+  // stage 4 the constellation. A stage keeps, for the vector of the parent it holds, what it and
+  // the later stages read (loaded with the vector's first parent), so the parents of consecutive
+  // vectors follow each other with no gap.
   // ---------------------------------------------------------------------------------------------
-  vtm_coef_t [NT_MAX-1:0]             row_cx_q;
-  vtm_coef_t [NT_MAX-1:0]             row_cy_q;
-  vtm_coef_t                          row_zp_q;
-  logic      [MULT_N-1:0][DMUL_W-1:0] row_dmul_q;
-  logic      [       1:0]             row_mlog_q;
   vtm_coef_t [NT_MAX-1:0]             cur_cx;
   vtm_coef_t [NT_MAX-1:0]             cur_cy;
   vtm_coef_t                          cur_zp;
-  logic      [MULT_N-1:0][DMUL_W-1:0] cur_dmul;
+  logic      [  MMAX-1:1][DMUL_W-1:0] cur_dmul;  // j * d, j = 1 .. MMAX-1
   logic      [       1:0]             cur_mlog;
   vtm_coef_t                          s1_zp_q;
-  logic      [MULT_N-1:0][DMUL_W-1:0] s1_dmul_q;
+  logic      [  MMAX-1:1][DMUL_W-1:0] s1_dmul_q;  // j * d, j = 1 .. MMAX-1
   logic      [       1:0]             s1_mlog_q;
-  lval_t     [  MMAX-1:1]             s2_thr_q;  // 2k d at index k + HALF, signed
-  cd_t       [  MMAX-1:0]             s2_cd_q;  // c d for odd c, index (c + MMAX - 1) / 2
+  logic      [  MMAX-1:1][DMUL_W-1:0] s2_dmul_q;
   logic      [       1:0]             s2_mlog_q;
   logic      [       1:0]             s3_mlog_q;
 
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i && in_ready_o && in_par_i.first) begin
-      row_cx_q   <= row_i.cx;
-      row_cy_q   <= row_i.cy;
-      row_zp_q   <= row_i.zp;
-      row_dmul_q <= row_i.dmul;
-      row_mlog_q <= row_i.mlog;
-    end
-  end
+  if (HOLD_ROW) begin : gen_hold
+    vtm_coef_t [NT_MAX-1:0]             row_cx_q;
+    vtm_coef_t [NT_MAX-1:0]             row_cy_q;
+    vtm_coef_t                          row_zp_q;
+    logic      [  MMAX-1:1][DMUL_W-1:0] row_dmul_q;
+    logic      [       1:0]             row_mlog_q;
 
-  // The first parent uses the row at the input; later parents the sampled one.
-  always_comb begin
-    if (in_par_i.first) begin
-      cur_cx   = row_i.cx;
-      cur_cy   = row_i.cy;
-      cur_zp   = row_i.zp;
-      cur_dmul = row_i.dmul;
-      cur_mlog = row_i.mlog;
-    end else begin
-      cur_cx   = row_cx_q;
-      cur_cy   = row_cy_q;
-      cur_zp   = row_zp_q;
-      cur_dmul = row_dmul_q;
-      cur_mlog = row_mlog_q;
+    always_ff @(posedge clk_i) begin
+      if (in_valid_i && in_ready_o && in_par_i.first) begin
+        row_cx_q   <= row_i.cx;
+        row_cy_q   <= row_i.cy;
+        row_zp_q   <= row_i.zp;
+        row_dmul_q <= row_i.dmul[MMAX-1:1];
+        row_mlog_q <= row_i.mlog;
+      end
     end
+
+    // The first parent uses the row at the input; later parents the sampled one.
+    always_comb begin
+      if (in_par_i.first) begin
+        cur_cx   = row_i.cx;
+        cur_cy   = row_i.cy;
+        cur_zp   = row_i.zp;
+        cur_dmul = row_i.dmul[MMAX-1:1];
+        cur_mlog = row_i.mlog;
+      end else begin
+        cur_cx   = row_cx_q;
+        cur_cy   = row_cy_q;
+        cur_zp   = row_zp_q;
+        cur_dmul = row_dmul_q;
+        cur_mlog = row_mlog_q;
+      end
+    end
+  end else begin : gen_direct
+    assign cur_cx   = row_i.cx;
+    assign cur_cy   = row_i.cy;
+    assign cur_zp   = row_i.zp;
+    assign cur_dmul = row_i.dmul[MMAX-1:1];
+    assign cur_mlog = row_i.mlog;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -261,21 +295,7 @@ module vtm_kb_fc
       s2_q <= s2_d;
     end
     if (stg_load[2] && s1_q.p.first) begin
-      for (int unsigned x = 1; x < MMAX; x++) begin
-        if (x >= HALF) begin
-          s2_thr_q[x] <= lval_t'(s1_dmul_q[2*(x-HALF)]);
-        end else begin
-          s2_thr_q[x] <= -lval_t'(s1_dmul_q[2*(HALF-x)]);
-        end
-      end
-      for (int unsigned i = 0; i < MMAX; i++) begin
-        // Odd symbol c = 2i - (MMAX - 1): c * d = +-(|c| * d).
-        if (i >= HALF) begin
-          s2_cd_q[i] <= cd_t'({1'b0, s1_dmul_q[2*i-MMAX+1]});
-        end else begin
-          s2_cd_q[i] <= -cd_t'({1'b0, s1_dmul_q[MMAX-1-2*i]});
-        end
-      end
+      s2_dmul_q <= s1_dmul_q;
       s2_mlog_q <= s1_mlog_q;
     end
   end
@@ -283,9 +303,12 @@ module vtm_kb_fc
   // ---------------------------------------------------------------------------------------------
   // Stage 3: slicer and errors in parallel. The threshold flags t(k) = (L >= 2k d) form a
   // thermometer (d >= 0), so c1 = 2k + 1 is the one place with t(k) = 1 and t(k+1) = 0; the
-  // errors L - c d and c d - L of every odd c are formed beside the compares and the one-hot c1
-  // selects e1, |e1| and the |e| of the first JMAX steps on each side: above c1 (c > c1, e < 0)
-  // c d - L, below c1 (c < c1, e >= 0) L - c d. Thresholds with |k| >= M/2 are forced.
+  // error e = L - c d of every odd c is formed beside the compares (one add of L with the
+  // multiple m = |c| d; for k < 0, t(k) is the sign of L + m) and the one-hot c1 selects e1 and
+  // the errors of the first JMAX steps on each side. Below c1 (c < c1, e >= 0) |e| = e; above c1
+  // (c > c1, e < 0) |e| = c d - L = ~e + 1, so the step keeps ~e and the + 1 is added where the
+  // value is used: in the saturation here (u = min(~e + 1, U_MAX)) and before the SE order in
+  // stage 4. All in MAG_W bits, modulo 2^MAG_W as c d - L. Thresholds with |k| >= M/2 are forced.
   // ---------------------------------------------------------------------------------------------
   s3_t s3_d;
   s3_t s3_q;
@@ -294,55 +317,66 @@ module vtm_kb_fc
     logic     [   MMAX:0]            tk;  // t(k) at index k + HALF
     logic     [ MMAX-1:0]            oh;  // one-hot c1, index (c1 + MMAX - 1) / 2
     logic     [ MMAX-1:0][MAG_W-1:0] pe;  // L - c d (two's complement)
-    logic     [ MMAX-1:0][MAG_W-1:0] ne;  // c d - L (two's complement)
-    logic     [ MMAX-1:0][MAG_W-1:0] ae;  // |L - c d|
-    logic     [MAG_W-1:0]            u1m;
+    logic     [MAG_W-1:0]            e1;
     logic     [  CNT_W:0]            mhalf;
+    logic     [MAG_W-1:0]            sum_k;
     logic                            e1neg;
     vtm_sym_t                        c1;
     mhalf = (CNT_W + 1)'(1'b1) << s2_mlog_q;
+    sum_k = '0;
     tk    = '0;
     tk[0] = 1'b1;
     for (int unsigned x = 1; x < MMAX; x++) begin
       // k = x - HALF
       if (((x < HALF) ? (CNT_W + 1)'(HALF - x) : (CNT_W + 1)'(x - HALF)) >= mhalf) begin
         tk[x] = (x < HALF);
+      end else if (x > HALF) begin
+        tk[x] = (eval_t'(s2_q.l) >= mag_of(s2_dmul_q[2*(x-HALF)]));
+      end else if (x < HALF) begin
+        sum_k = unsigned'(eval_t'(s2_q.l) + mag_of(s2_dmul_q[2*(HALF-x)]));
+        tk[x] = ~sum_k[MAG_W-1];
       end else begin
-        tk[x] = (s2_q.l >= s2_thr_q[x]);
+        tk[x] = (s2_q.l >= lval_t'(0));
       end
     end
     for (int unsigned i = 0; i < MMAX; i++) begin
+      // Odd symbol c = 2i - (MMAX - 1).
       oh[i] = tk[i] & ~tk[i+1];
-      pe[i] = unsigned'(MAG_W'(s2_q.l) - MAG_W'(s2_cd_q[i]));
-      ne[i] = unsigned'(MAG_W'(s2_cd_q[i]) - MAG_W'(s2_q.l));
-      ae[i] = pe[i][MAG_W-1] ? ne[i] : pe[i];
+      if (i >= HALF) begin
+        pe[i] = unsigned'(eval_t'(s2_q.l) - mag_of(s2_dmul_q[2*i-MMAX+1]));
+      end else begin
+        pe[i] = unsigned'(eval_t'(s2_q.l) + mag_of(s2_dmul_q[MMAX-1-2*i]));
+      end
     end
-    c1    = '0;
-    e1neg = 1'b0;
-    u1m   = '0;
-    s3_d.mag_up = '0;
-    s3_d.mag_dn = '0;
+    c1           = '0;
+    e1           = '0;
+    s3_d.nmag_up = '0;
+    s3_d.none_up = '0;
+    s3_d.mag_dn  = '0;
     for (int unsigned i = 0; i < MMAX; i++) begin
       if (oh[i]) begin
-        c1    = c1 | vtm_sym_t'(2 * i + 1 - MMAX);
-        e1neg = e1neg | pe[i][MAG_W-1];
-        u1m   = u1m | ae[i];
+        c1 = c1 | vtm_sym_t'(2 * i + 1 - MMAX);
+        e1 = e1 | pe[i];
       end
       for (int unsigned j = 1; j <= JMAX; j++) begin
         if (oh[i] && (i + j < MMAX)) begin
-          s3_d.mag_up[j] = s3_d.mag_up[j] | ne[i+j];
+          s3_d.nmag_up[j] = s3_d.nmag_up[j] | ~pe[i+j];
+        end
+        if (oh[i] && (i + j >= MMAX)) begin
+          s3_d.none_up[j] = 1'b1;
         end
         if (oh[i] && (i >= j)) begin
           s3_d.mag_dn[j] = s3_d.mag_dn[j] | pe[i-j];
         end
       end
     end
+    e1neg       = e1[MAG_W-1];
     s3_d.p      = s2_q.p;
     s3_d.c1     = c1;
     s3_d.dir_up = ~e1neg;
-    s3_d.u1     = kb_sat_u(u1m);
+    s3_d.u1     = e1neg ? sat_inc_u(~e1) : kb_sat_u(e1);
     for (int unsigned j = 1; j <= LOOKAHEAD; j++) begin
-      s3_d.u_up[j] = kb_sat_u(s3_d.mag_up[j]);
+      s3_d.u_up[j] = s3_d.none_up[j] ? '0 : sat_inc_u(s3_d.nmag_up[j]);
       s3_d.u_dn[j] = kb_sat_u(s3_d.mag_dn[j]);
     end
   end
@@ -370,6 +404,7 @@ module vtm_kb_fc
     logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_dn;
     logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_tw;
     logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_aw;
+    logic     [     JMAX:1][MAG_W-1:0] mag_up;  // |e| of step j above c1
     logic     [     JMAX:1][MAG_W-1:0] mag_tw;
     logic     [     JMAX:1][MAG_W-1:0] mag_aw;
     logic     [    SYM_W:0]            mm1;
@@ -393,8 +428,9 @@ module vtm_kb_fc
       sq_aw[j] = s3_q.dir_up ? sq_dn[j] : sq_up[j];
     end
     for (int unsigned j = 1; j <= JMAX; j++) begin
-      mag_tw[j] = s3_q.dir_up ? s3_q.mag_up[j] : s3_q.mag_dn[j];
-      mag_aw[j] = s3_q.dir_up ? s3_q.mag_dn[j] : s3_q.mag_up[j];
+      mag_up[j] = s3_q.none_up[j] ? '0 : s3_q.nmag_up[j] + MAG_W'(1'b1);
+      mag_tw[j] = s3_q.dir_up ? mag_up[j] : s3_q.mag_dn[j];
+      mag_aw[j] = s3_q.dir_up ? s3_q.mag_dn[j] : mag_up[j];
     end
     // Steps inside Omega above and below c1.
     mm1         = ((SYM_W + 1)'(2'd2) << s3_mlog_q) - (SYM_W + 1)'(1'b1);

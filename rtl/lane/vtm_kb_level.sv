@@ -1,13 +1,14 @@
 // vtm_kb_level: one K-Best level stage of the detection lane (stage ST+1 of the specification).
 // Function: works on complex row ROW = NT_MAX-1-floor(ST/2), its imaginary row for even ST and
-//   its real row for odd ST. Contexts enter a queue; a vector processed here (level >= 1) gets
-//   its first children in vtm_kb_fc (from the parents of the stage above, or from the root at
-//   level 1), sorted in vtm_kb_sorter and expanded on demand in vtm_kb_nc, which announces K_l
-//   one path per cycle to the next stage (and to the DP unit at levels 2 .. 2NT-1, with DP_l
-//   through vtm_kb_dpq). A vector whose level here is below 1 passes through the queue. The
-//   stage accepts a context whose (NT, constellation, K) differ from its own vectors' only when
-//   it is empty. The context leaves when the loop starts the vector, without the rows no later
-//   stage reads; the DP unit gets it whole.
+//   its real row for odd ST. Contexts enter a queue that keeps only rows 0 .. ROW of R and z (the
+//   rows this stage and the later ones read; the stage above drives the others 0). A vector
+//   processed here (level >= 1) gets its first children in vtm_kb_fc (from the parents of the
+//   stage above, or from the root at level 1), sorted in vtm_kb_sorter and expanded on demand in
+//   vtm_kb_nc, which announces K_l one path per cycle to the next stage (and to the DP unit at
+//   levels 2 .. 2NT-1, with DP_l through vtm_kb_dpq). A vector whose level here is below 1
+//   passes through the queue. The stage accepts a context whose (NT, constellation, K) differ
+//   from its own vectors' only when it is empty. The context leaves when the loop starts the
+//   vector, without the rows no later stage reads; the DP unit gets the row of this level.
 // Latency: from a vector's last parent to its first path 7 cycles (FC 5, insertion,
 //   hand-over; the path bypasses the output FIFO when it is empty).
 // Throughput: one path per cycle; a vector every max(n_l, 1) cycles when the stage above keeps
@@ -62,8 +63,15 @@ module vtm_kb_level
   localparam int unsigned QD = 4;  // contexts between arrival and the start of their loop
   localparam int unsigned QPW = $clog2(QD);
   localparam int unsigned QCW = $clog2(QD + 1);
-  // Rows that later stages and the last-level unit read: 0 .. KEEP_ROWS-1.
+  // Rows that later stages and the last-level unit read: 0 .. KEEP_ROWS-1. The queue keeps
+  // rows 0 .. ROW (RZ_BITS of the packed R and z); row ROW alone is ROW_BITS wide.
   localparam int unsigned KEEP_ROWS = IS_IM ? ROW + 1 : ROW;
+  localparam int unsigned RZ_BITS = kb_rz_bits(ROW + 1);
+  localparam int unsigned KEEP_BITS = kb_rz_bits(KEEP_ROWS);
+  localparam int unsigned ROW_LO = kb_rz_bits(ROW);
+  localparam int unsigned ROW_BITS = RZ_BITS - ROW_LO;
+  // Levels 2 .. 2NT-1 (DP levels) occur at this stage only from ST = 1 on.
+  localparam bit HAS_DP = (ST >= 1);
 
   if (ST >= KB_STAGES) begin : gen_st_check
     $error("vtm_kb_level: ST must be below KB_STAGES");
@@ -85,33 +93,54 @@ module vtm_kb_level
     logic [K_W-1:0]  k;
   } sizes_t;
 
+  // Queue entry: the context without the rows below ROW's (in the packed order of kb_rz_pack).
+  typedef struct packed {
+    logic [VID_W-1:0]   vid;
+    vtm_vec_tag_t       tag;
+    vtm_det_params_t    params;
+    logic [RZ_BITS-1:0] rz;
+  } qent_t;
+
+  // DP context FIFO entry: what the DP unit reads of the context, with the row of this level.
+  typedef struct packed {
+    logic [LVL_W-1:0]    level;
+    logic [VID_W-1:0]    vid;
+    vtm_det_params_t     params;
+    logic [ROW_BITS-1:0] row;
+  } dpc_ent_t;
+
   // ---------------------------------------------------------------------------------------------
   // Context queue: tail (arrivals), fc (next vector for the FC block), head (next to start).
   // ---------------------------------------------------------------------------------------------
-  vtm_lane_ctx_t [ QD-1:0] q_mem_q;
-  logic          [QPW-1:0] q_wr_q;
-  logic          [QPW-1:0] q_fc_q;
-  logic          [QPW-1:0] q_rd_q;
-  logic          [QCW-1:0] q_cnt_q;  // contexts in the queue
-  logic          [QCW-1:0] q_fc_cnt_q;  // of those, not yet started in the FC block
-  sizes_t                  sizes_q;
-  logic                    q_push;
-  logic                    q_pop;
-  logic                    fc_done;  // the vector at q_fc_q has all its parents in the FC block
-  logic                    stage_empty;
-  logic                    loop_busy;
-  logic                    dpq_free;
+  qent_t  [   QD-1:0] q_mem_q;
+  logic   [  QPW-1:0] q_wr_q;
+  logic   [  QPW-1:0] q_fc_q;
+  logic   [  QPW-1:0] q_rd_q;
+  logic   [  QCW-1:0] q_cnt_q;  // contexts in the queue
+  logic   [  QCW-1:0] q_fc_cnt_q;  // of those, not yet started in the FC block
+  sizes_t             sizes_q;
+  logic               q_push;
+  logic               q_pop;
+  logic               fc_done;  // the vector at q_fc_q has all its parents in the FC block
+  logic               stage_empty;
+  logic               loop_busy;
+  logic               dpq_free;
 
-  // The FC block reads the sizes and rows of its vector's context, not the tag.
+  // The FC block reads the sizes and the row of its vector's entry, not the tag; its vid is for
+  // the bound checker.
   // verilator lint_off UNUSEDSIGNAL
-  vtm_lane_ctx_t           q_fc_ctx;
+  qent_t              q_fc_ctx;
+  logic   [VID_W-1:0] q_fc_vid;
   // verilator lint_on UNUSEDSIGNAL
-  vtm_lane_ctx_t           q_hd_ctx;
-  slvl_t                   fc_level;
-  slvl_t                   hd_level;
+  qent_t              q_hd_ctx;
+  logic   [ RZ_W-1:0] hd_diag;  // Re r[ROW][ROW] of the head vector
+  slvl_t              fc_level;
+  slvl_t              hd_level;
 
   assign q_fc_ctx    = q_mem_q[q_fc_q];
+  assign q_fc_vid    = q_fc_ctx.vid;
   assign q_hd_ctx    = q_mem_q[q_rd_q];
+  assign hd_diag     = q_hd_ctx.rz[ROW_LO+:RZ_W];  // first field of row ROW (kb_rz_pack)
   assign fc_level    = vec_level(q_fc_ctx.params.nt);
   assign hd_level    = vec_level(q_hd_ctx.params.nt);
   assign stage_empty = (q_cnt_q == '0) & ~loop_busy & dpq_free;
@@ -149,9 +178,19 @@ module vtm_kb_level
     end
   end
 
+  // Rows above ROW arrive 0 and are not stored; neither are the entries below the diagonal.
+  qent_t q_in;
+
+  always_comb begin
+    q_in.vid    = up_ctx_i.vid;
+    q_in.tag    = up_ctx_i.tag;
+    q_in.params = up_ctx_i.params;
+    q_in.rz     = RZ_BITS'(kb_rz_pack(up_ctx_i.r, up_ctx_i.z));
+  end
+
   always_ff @(posedge clk_i) begin
     if (q_push) begin
-      q_mem_q[q_wr_q] <= up_ctx_i;
+      q_mem_q[q_wr_q] <= q_in;
     end
   end
 
@@ -166,6 +205,8 @@ module vtm_kb_level
   logic        fc_in_ready;
   vtm_kb_par_t fc_in;
   logic        fc_first_q;
+  vtm_rmat_t   fc_r;
+  vtm_zvec_t   fc_z;
   vtm_kb_row_t fc_row;
 
   assign fc_avail = (q_fc_cnt_q != '0);
@@ -200,12 +241,17 @@ module vtm_kb_level
     end
   end
 
+  // Row ROW of the vector at the FC pointer (vtm_kb_row reads no other row). The pointer stays
+  // on the vector until its last parent is in, so the row is valid with every parent.
+  assign fc_r = kb_rz_r(vtm_kb_rz_t'(q_fc_ctx.rz));
+  assign fc_z = kb_rz_z(vtm_kb_rz_t'(q_fc_ctx.rz));
+
   vtm_kb_row #(
       .ROW  (ROW),
       .IS_IM(IS_IM)
   ) u_row (
-      .r_i   (q_fc_ctx.r),
-      .z_i   (q_fc_ctx.z),
+      .r_i   (fc_r),
+      .z_i   (fc_z),
       .nt_i  (q_fc_ctx.params.nt),
       .modu_i(q_fc_ctx.params.modu),
       .row_o (fc_row)
@@ -217,9 +263,10 @@ module vtm_kb_level
   logic        fc_out_last;
 
   vtm_kb_fc #(
-      .ROW    (ROW),
-      .IS_IM  (IS_IM),
-      .MOD_MAX(MOD_MAX)
+      .ROW     (ROW),
+      .IS_IM   (IS_IM),
+      .MOD_MAX (MOD_MAX),
+      .HOLD_ROW(1'b0)
   ) u_fc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -284,10 +331,9 @@ module vtm_kb_level
   logic         [DMUL_W-1:0] hd_d2;
 
   assign hd_pass = (hd_level < slvl_t'(1));
-  assign hd_dp = (hd_level >= slvl_t'(2));
+  assign hd_dp   = HAS_DP & (hd_level >= slvl_t'(2));
   // 2 d of the head vector's row, for the SE steps of the loop.
-  assign hd_d2   = q_hd_ctx.r[ROW][ROW].re[RZ_W-1] ? '0 :
-                   DMUL_W'({q_hd_ctx.r[ROW][ROW].re[RZ_W-2:0], 1'b0});
+  assign hd_d2   = hd_diag[RZ_W-1] ? '0 : DMUL_W'({hd_diag[RZ_W-2:0], 1'b0});
 
   // The head leaves when it passes the stage (its FC start is immediate: it may leave in the
   // cycle of that start), or when its first children are complete in the sorter and the loop
@@ -339,11 +385,13 @@ module vtm_kb_level
   // Outputs: the context without the rows no later stage reads, the paths through FIFOs.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    dn_ctx_o = q_hd_ctx;
-    for (int unsigned i = KEEP_ROWS; i < NT_MAX; i++) begin
-      dn_ctx_o.r[i] = '0;
-      dn_ctx_o.z[i] = '0;
-    end
+    vtm_kb_rz_t rz;
+    rz              = vtm_kb_rz_t'(q_hd_ctx.rz[KEEP_BITS-1:0]);
+    dn_ctx_o.vid    = q_hd_ctx.vid;
+    dn_ctx_o.tag    = q_hd_ctx.tag;
+    dn_ctx_o.params = q_hd_ctx.params;
+    dn_ctx_o.r      = kb_rz_r(rz);
+    dn_ctx_o.z      = kb_rz_z(rz);
   end
 
 
@@ -392,21 +440,43 @@ module vtm_kb_level
 
   // One context per vector (every I >= 4 cycles): one entry suffices, and it takes the next
   // vector's context in the cycle the DP unit takes the previous one (its ready follows
-  // lvl_dp_ctx_ready_i, an AND of the DP stage's registered FIFO readies).
+  // lvl_dp_ctx_ready_i, an AND of the DP stage's registered FIFO readies). It holds what the DP
+  // unit reads: the level, vid, the parameters and row ROW of R and z (tag and other rows 0).
+  dpc_ent_t dpc_in;
+  dpc_ent_t dpc_out;
+
+  always_comb begin
+    dpc_in.level  = LVL_W'(unsigned'(hd_level));
+    dpc_in.vid    = q_hd_ctx.vid;
+    dpc_in.params = q_hd_ctx.params;
+    dpc_in.row    = q_hd_ctx.rz[RZ_BITS-1:ROW_LO];
+  end
+
   vtm_fifo #(
-      .WIDTH($bits(vtm_lane_dp_ctx_t)),
+      .WIDTH($bits(dpc_ent_t)),
       .DEPTH(1)
   ) u_dpc_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (loop_start & hd_dp),
       .in_ready_o (dpc_fifo_ready),
-      .in_data_i  ({LVL_W'(unsigned'(hd_level)), q_hd_ctx}),
+      .in_data_i  (dpc_in),
       .out_valid_o(lvl_dp_ctx_valid_o),
       .out_ready_i(lvl_dp_ctx_ready_i),
-      .out_data_o (lvl_dp_ctx_o),
+      .out_data_o (dpc_out),
       .count_o    (dpc_fifo_count)
   );
+
+  always_comb begin
+    vtm_kb_rz_t rz;
+    rz                      = vtm_kb_rz_t'(dpc_out.row) << ROW_LO;
+    lvl_dp_ctx_o            = '0;
+    lvl_dp_ctx_o.level      = dpc_out.level;
+    lvl_dp_ctx_o.ctx.vid    = dpc_out.vid;
+    lvl_dp_ctx_o.ctx.params = dpc_out.params;
+    lvl_dp_ctx_o.ctx.r      = kb_rz_r(rz);
+    lvl_dp_ctx_o.ctx.z      = kb_rz_z(rz);
+  end
 
   vtm_kb_dpq #(
       .K_MAX(K_MAX)

@@ -4,9 +4,9 @@
 //   (vtm_dp_unit) beside them and the last-level/LLR unit (vtm_llr_unit), which also ORs the
 //   kill mask bit of the vector's context into tag.killed at its output register. Every vector
 //   enters stage 1 and passes the stages above its entry stage 2 (NT_MAX - NT) + 1, so vectors
-//   stay in order; they leave in the order they arrived. The entries of R and z that the
+//   stay in order; they leave in the order they arrived. The entries of R that the
 //   specification says the lane ignores (below the diagonal, the imaginary part of the
-//   diagonal) are dropped at the FIFO input.
+//   diagonal) are not stored: the FIFO keeps R and z packed (kb_rz_pack).
 // Latency: K + 6 cycles per level (K parents), from the FIFO pop to lane_rob_valid_o about
 //   2 NT (K + 6) + 25 cycles for K >= 4 (about 201 at NT = 4, K = 16).
 // Throughput: one vector every max(K, 4) cycles, except the DP-bound sizes of the
@@ -53,38 +53,41 @@ module vtm_lane
   // ---------------------------------------------------------------------------------------------
   // Input FIFO and vector numbering.
   // ---------------------------------------------------------------------------------------------
-  vtm_lane_in_t                          in_masked;
-  logic                                  fifo_valid;
-  vtm_lane_in_t                          fifo_data;
-  logic                                  fifo_pop;
-  logic         [             VID_W-1:0] vid_q;
-  logic                                  credit_q;
+  // Input FIFO entry: the vector with R and z packed.
+  typedef struct packed {
+    vtm_vec_tag_t    tag;
+    vtm_det_params_t params;
+    vtm_kb_rz_t      rz;
+  } in_ent_t;
+
+  in_ent_t                          in_packed;
+  logic                             fifo_valid;
+  in_ent_t                          fifo_data;
+  logic                             fifo_pop;
+  logic    [             VID_W-1:0] vid_q;
+  logic                             credit_q;
   // The FIFO's ready (high whenever the distributor sends) and its fill level are observed by
   // the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                  in_ready;
-  logic         [$clog2(IN_DEPTH+1)-1:0] fifo_count;
+  logic                             in_ready;
+  logic    [$clog2(IN_DEPTH+1)-1:0] fifo_count;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    in_masked = dist_lane_data_i;
-    for (int unsigned i = 0; i < NT_MAX; i++) begin
-      in_masked.r[i][i].im = '0;
-      for (int unsigned j = 0; j < i; j++) begin
-        in_masked.r[i][j] = '0;
-      end
-    end
+    in_packed.tag    = dist_lane_data_i.tag;
+    in_packed.params = dist_lane_data_i.params;
+    in_packed.rz     = kb_rz_pack(dist_lane_data_i.r, dist_lane_data_i.z);
   end
 
   vtm_fifo #(
-      .WIDTH($bits(vtm_lane_in_t)),
+      .WIDTH($bits(in_ent_t)),
       .DEPTH(IN_DEPTH)
   ) u_in_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (dist_lane_valid_i),
       .in_ready_o (in_ready),
-      .in_data_i  (in_masked),
+      .in_data_i  (in_packed),
       .out_valid_o(fifo_valid),
       .out_ready_i(fifo_pop),
       .out_data_o (fifo_data),
@@ -121,8 +124,8 @@ module vtm_lane
     ctx[0].vid    = vid_q;
     ctx[0].tag    = fifo_data.tag;
     ctx[0].params = fifo_data.params;
-    ctx[0].r      = fifo_data.r;
-    ctx[0].z      = fifo_data.z;
+    ctx[0].r      = kb_rz_r(fifo_data.rz);
+    ctx[0].z      = kb_rz_z(fifo_data.rz);
   end
 
   // Stage 1 has no stage above it: no parents.

@@ -28,8 +28,8 @@ package vtm_lane_pkg;
   //   kb     vtm_lane_kb_t      K_l, rank 0 first (ascending key {PED, parent rank}), last flag
   //                             on the final path; nothing for a vector the stage passes.
   // Per stage, toward vtm_dp_unit, only for vectors at a level 2 .. 2NT-1 (the DP levels):
-  //   dp_ctx vtm_lane_dp_ctx_t  one per vector: the level and the context as the stage received
-  //                             it (it holds the row of level l and of every later level);
+  //   dp_ctx vtm_lane_dp_ctx_t  one per vector: the level and the context with vid, params and
+  //                             the row of level l (r and z of the other rows and tag are 0);
   //   dp_kb  vtm_lane_kb_t      a copy of the kb stream; the last path's dp_cnt is |DP_l|;
   //   dp_dp  vtm_lane_dp_t      DP_l in key order, dp_cnt items, last flag on the final one;
   //                             nothing when dp_cnt = 0.
@@ -91,7 +91,8 @@ package vtm_lane_pkg;
 
   // ---------------------------------------------------------------------------------------------
   // Vector context: travels down the level pipeline. A stage forwards R and z without the rows
-  // that no later level reads (they are driven 0).
+  // that no later level reads (they are driven 0); entries below the diagonal and Im r[i][i]
+  // are 0 everywhere in the lane.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [VID_W-1:0] vid;
@@ -140,6 +141,73 @@ package vtm_lane_pkg;
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned MULT_N = 16;  // j * d for j = 0 .. 15
   localparam int unsigned LOOKAHEAD = 2;  // later children whose keys an entry carries
+
+  // R and z as the lane stores them: per row i, row 0 first, the real diagonal Re r[i][i], the
+  // entries r[i][j] for j > i ({im, re} each) and z[i] ({im, re}); the entries the lane ignores
+  // (below the diagonal, Im r[i][i]) are not kept. Rows 0 .. n-1 are the low kb_rz_bits(n) bits,
+  // so a stage that holds only the rows it and the later stages read keeps a prefix.
+  localparam int unsigned RZ_PACK_W = RZ_W * NT_MAX * (NT_MAX + 2);  // all NT_MAX rows
+
+  typedef logic [RZ_PACK_W-1:0] vtm_kb_rz_t;
+
+  // Bits of rows 0 .. rows-1: row i takes RZ_W (1 + 2 (NT_MAX - i)).
+  function automatic int unsigned kb_rz_bits(int unsigned rows);
+    int unsigned n;
+    n = 0;
+    for (int unsigned i = 0; i < rows; i++) begin
+      n += RZ_W * (1 + 2 * (NT_MAX - i));
+    end
+    return n;
+  endfunction
+
+  function automatic vtm_kb_rz_t kb_rz_pack(vtm_rmat_t r, vtm_zvec_t z);
+    vtm_kb_rz_t  b;
+    int unsigned off;
+    b   = '0;
+    off = 0;
+    for (int unsigned i = 0; i < NT_MAX; i++) begin
+      b[off+:RZ_W] = unsigned'(r[i][i].re);
+      off += RZ_W;
+      for (int unsigned j = i + 1; j < NT_MAX; j++) begin
+        b[off+:2*RZ_W] = r[i][j];
+        off += 2 * RZ_W;
+      end
+      b[off+:2*RZ_W] = z[i];
+      off += 2 * RZ_W;
+    end
+    return b;
+  endfunction
+
+  // The inverse of kb_rz_pack; the entries not kept are 0.
+  function automatic vtm_rmat_t kb_rz_r(vtm_kb_rz_t b);
+    vtm_rmat_t   r;
+    int unsigned off;
+    r   = '0;
+    off = 0;
+    for (int unsigned i = 0; i < NT_MAX; i++) begin
+      r[i][i].re = signed'(b[off+:RZ_W]);
+      off += RZ_W;
+      for (int unsigned j = i + 1; j < NT_MAX; j++) begin
+        r[i][j] = b[off+:2*RZ_W];
+        off += 2 * RZ_W;
+      end
+      off += 2 * RZ_W;
+    end
+    return r;
+  endfunction
+
+  function automatic vtm_zvec_t kb_rz_z(vtm_kb_rz_t b);
+    vtm_zvec_t   z;
+    int unsigned off;
+    z   = '0;
+    off = 0;
+    for (int unsigned i = 0; i < NT_MAX; i++) begin
+      off += RZ_W * (1 + 2 * (NT_MAX - 1 - i));
+      z[i] = b[off+:2*RZ_W];
+      off += 2 * RZ_W;
+    end
+    return z;
+  endfunction
 
   // Row of one level, derived once per vector from R and z. The row's interference term is
   // sum over layers j of (cx[j] * sx_j + cy[j] * sy_j): for the imaginary row sx = b, sy = a;
