@@ -6,11 +6,11 @@
 //   in SE order with their PEDs, the child after those (its saturated |e|) and the SE frontier
 //   behind it; every PED is sat(parent PED + (min(|e|, 2^15-1)^2 + 2^9) >> 10, 2^20-1).
 //   Each pipeline stage keeps the part of the row (vtm_kb_row) that it or a later stage reads
-//   for its vector, loaded with the vector's first parent; the slicer works on the multiples
-//   j * d themselves (no table of negated multiples).
+//   for its vector, loaded with the vector's first parent: of the diagonal, stage 1 keeps d and
+//   stage 2 the multiples j * d, made from it once per vector (no table of negated multiples).
 // Latency: 5 cycles (products; L; slicer with the errors of every candidate and the one-hot
-//   selection of e1 and the side steps; squares beside the SE order; PEDs). Throughput: one
-//   parent per cycle.
+//   selection of e1 and the side steps; SE order, then the squares of c1 and of the two
+//   children it picks; PEDs). Throughput: one parent per cycle.
 // Handshakes: valid/ready in and out; in_ready_o = out_ready_i or a free pipeline stage
 //   (combinational through the stages). HOLD_ROW = 1: row_i is read with the first parent only
 //   (the block keeps it for the later ones); 0: row_i holds the vector's row with every parent.
@@ -30,7 +30,7 @@ module vtm_kb_fc
     output logic        in_ready_o,
     input  vtm_kb_par_t in_par_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  vtm_kb_row_t row_i,        // dmul[0] (= 0) and dmul above M_MAX - 1 are not read
+    input  vtm_kb_row_t row_i,        // of the multiples only dmul[1] = d is read
     // verilator lint_on UNUSEDSIGNAL
     // First children with their lookahead, in parent order
     output logic        out_valid_o,
@@ -45,6 +45,8 @@ module vtm_kb_fc
   localparam int unsigned NSTG = 5;
   localparam int unsigned JMAX = LOOKAHEAD + 2;  // side steps the SE order can reach here
   localparam int unsigned CNT_W = $clog2(MMAX);
+  localparam int unsigned D_W = KB_D_W;
+  localparam int unsigned ONES_W = $clog2(2 * NT_MAX + 1);
 
   if (ROW >= NT_MAX) begin : gen_row_check
     $error("vtm_kb_fc: ROW must be below NT_MAX");
@@ -74,17 +76,15 @@ module vtm_kb_fc
     return eval_t'(signed'({1'b0, m}));
   endfunction
 
-  // Shift-add product of a coefficient with an odd symbol (the thesis, section 4.4.1, MU):
-  // |s| * c = c + 2c * b0 + 4c * b1 + 8c * b2 with (|s| - 1) / 2 = {b2, b1, b0}; the sign of s
-  // is applied to the coefficient first. A zero symbol (not decided) gives 0.
-  function automatic prod_t mul_sym(logic signed [RZ_W-1:0] c, vtm_sym_t s);
+  // Shift-add product of a coefficient with the magnitude of an odd symbol (the thesis, section
+  // 4.4.1, MU): |s| * c = c + 2c * b0 + 4c * b1 + 8c * b2 with (|s| - 1) / 2 = {b2, b1, b0}. A
+  // zero symbol (not decided) gives 0. The sign of s is applied in stage 2.
+  function automatic prod_t mul_mag(logic signed [RZ_W-1:0] c, vtm_sym_t s);
     prod_t       cc;
     prod_t       acc;
     logic  [2:0] b;
-    logic        neg;
-    neg = (s < 0);
-    b   = 3'(unsigned'(neg ? -s : s) >> 1);
-    cc  = neg ? -prod_t'(c) : prod_t'(c);
+    b   = 3'(unsigned'((s < 0) ? -s : s) >> 1);
+    cc  = prod_t'(c);
     acc = cc + (b[0] ? (cc <<< 1) : prod_t'(0));
     acc = acc + (b[1] ? (cc <<< 2) : prod_t'(0)) + (b[2] ? (cc <<< 3) : prod_t'(0));
     return (s == 0) ? prod_t'(0) : acc;
@@ -106,10 +106,13 @@ module vtm_kb_fc
     vtm_path_sym_t     path;
   } pass_t;
 
+  // A product's term of L = z - sum of s * c: -(s * c) = |s| c for s < 0 and ~(|s| c) + 1 for
+  // s > 0. Stage 1 keeps |s| c or its complement, and the number of the + 1s.
   typedef struct packed {
     pass_t              p;
-    prod_t [NT_MAX-1:0] px;
-    prod_t [NT_MAX-1:0] py;
+    prod_t [NT_MAX-1:0] tx;
+    prod_t [NT_MAX-1:0] ty;
+    logic [ONES_W-1:0]  ones;  // products with s > 0
   } s1_t;
 
   typedef struct packed {
@@ -118,15 +121,15 @@ module vtm_kb_fc
   } s2_t;
 
   typedef struct packed {
-    pass_t                       p;
-    vtm_sym_t                    c1;
-    logic                        dir_up;   // toward side is +2 (e1 >= 0)
-    logic [U_W-1:0]              u1;
-    logic [LOOKAHEAD:1][U_W-1:0] u_up;     // saturated |e| of step j above c1
-    logic [LOOKAHEAD:1][U_W-1:0] u_dn;     // saturated |e| of step j below c1
-    logic [JMAX:1][MAG_W-1:0]    nmag_up;  // |e| - 1 of step j above c1 (one's complement)
-    logic [JMAX:1]               none_up;  // no candidate j steps above c1 (|e| taken as 0)
-    logic [JMAX:1][MAG_W-1:0]    mag_dn;   // |e| of step j below c1
+    pass_t                         p;
+    vtm_sym_t                      c1;
+    logic                          dir_up;   // toward side is +2 (e1 >= 0)
+    logic [U_W-1:0]                u1;
+    logic [LOOKAHEAD:1][U_W-1:0]   u_up;     // saturated |e| of step j above c1
+    logic [LOOKAHEAD:1][U_W-1:0]   u_dn;     // saturated |e| of step j below c1
+    logic [LOOKAHEAD:1][MAG_W-1:0] nmag_up;  // |e| - 1 of step j above c1 (one's complement)
+    logic [LOOKAHEAD:1]            none_up;  // no candidate j steps above c1 (|e| taken as 0)
+    logic [LOOKAHEAD:1][MAG_W-1:0] mag_dn;   // |e| of step j below c1
   } s3_t;
 
   typedef struct packed {
@@ -178,35 +181,37 @@ module vtm_kb_fc
 
   // ---------------------------------------------------------------------------------------------
   // Row constants. Stage 1 reads the coefficients, stage 2 z, stage 3 the multiples j * d,
-  // stage 4 the constellation. A stage keeps, for the vector of the parent it holds, what it and
-  // the later stages read (loaded with the vector's first parent), so the parents of consecutive
-  // vectors follow each other with no gap.
+  // stage 4 4 d and the constellation. A stage keeps, for the vector of the parent it holds, what
+  // it and the later stages read (loaded with the vector's first parent), so the parents of
+  // consecutive vectors follow each other with no gap: stage 1 d, stage 2 the multiples made from
+  // it, stage 3 4 d.
   // ---------------------------------------------------------------------------------------------
   vtm_coef_t [NT_MAX-1:0]             cur_cx;
   vtm_coef_t [NT_MAX-1:0]             cur_cy;
   vtm_coef_t                          cur_zp;
-  logic      [  MMAX-1:1][DMUL_W-1:0] cur_dmul;  // j * d, j = 1 .. MMAX-1
+  logic      [   D_W-1:0]             cur_d;
   logic      [       1:0]             cur_mlog;
   vtm_coef_t                          s1_zp_q;
-  logic      [  MMAX-1:1][DMUL_W-1:0] s1_dmul_q;  // j * d, j = 1 .. MMAX-1
+  logic      [   D_W-1:0]             s1_d_q;  // d; its multiples are made for stage 2
   logic      [       1:0]             s1_mlog_q;
-  logic      [  MMAX-1:1][DMUL_W-1:0] s2_dmul_q;
+  logic      [  MMAX-1:1][DMUL_W-1:0] s2_dmul_q;  // j * d, j = 1 .. MMAX-1
   logic      [       1:0]             s2_mlog_q;
   logic      [       1:0]             s3_mlog_q;
+  logic      [DMUL_W-1:0]             s3_d4_q;  // 4 d, for the steps beyond the second
 
   if (HOLD_ROW) begin : gen_hold
-    vtm_coef_t [NT_MAX-1:0]             row_cx_q;
-    vtm_coef_t [NT_MAX-1:0]             row_cy_q;
-    vtm_coef_t                          row_zp_q;
-    logic      [  MMAX-1:1][DMUL_W-1:0] row_dmul_q;
-    logic      [       1:0]             row_mlog_q;
+    vtm_coef_t [NT_MAX-1:0] row_cx_q;
+    vtm_coef_t [NT_MAX-1:0] row_cy_q;
+    vtm_coef_t              row_zp_q;
+    logic      [   D_W-1:0] row_d_q;
+    logic      [       1:0] row_mlog_q;
 
     always_ff @(posedge clk_i) begin
       if (in_valid_i && in_ready_o && in_par_i.first) begin
         row_cx_q   <= row_i.cx;
         row_cy_q   <= row_i.cy;
         row_zp_q   <= row_i.zp;
-        row_dmul_q <= row_i.dmul[MMAX-1:1];
+        row_d_q    <= D_W'(row_i.dmul[1]);
         row_mlog_q <= row_i.mlog;
       end
     end
@@ -217,13 +222,13 @@ module vtm_kb_fc
         cur_cx   = row_i.cx;
         cur_cy   = row_i.cy;
         cur_zp   = row_i.zp;
-        cur_dmul = row_i.dmul[MMAX-1:1];
+        cur_d    = D_W'(row_i.dmul[1]);
         cur_mlog = row_i.mlog;
       end else begin
         cur_cx   = row_cx_q;
         cur_cy   = row_cy_q;
         cur_zp   = row_zp_q;
-        cur_dmul = row_dmul_q;
+        cur_d    = row_d_q;
         cur_mlog = row_mlog_q;
       end
     end
@@ -231,34 +236,39 @@ module vtm_kb_fc
     assign cur_cx   = row_i.cx;
     assign cur_cy   = row_i.cy;
     assign cur_zp   = row_i.zp;
-    assign cur_dmul = row_i.dmul[MMAX-1:1];
+    assign cur_d    = D_W'(row_i.dmul[1]);
     assign cur_mlog = row_i.mlog;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 1: products r * symbol. Imaginary row: x * b + y * a; real row: x * a + y * (-b).
+  // Stage 1: products r * symbol as terms of L (see s1_t), no negation of a coefficient.
   // ---------------------------------------------------------------------------------------------
   s1_t s1_d;
   s1_t s1_q;
 
   always_comb begin
+    vtm_sym_t sx;
+    vtm_sym_t sy;
+    prod_t    qx;
+    prod_t    qy;
     s1_d.p.first   = in_par_i.first;
     s1_d.p.last    = in_par_i.last;
     s1_d.p.rank    = in_par_i.rank;
     s1_d.p.ped_par = in_par_i.ped;
     s1_d.p.path    = in_par_i.path;
+    s1_d.tx   = '0;
+    s1_d.ty   = '0;
+    s1_d.ones = '0;
     for (int unsigned j = 0; j < NT_MAX; j++) begin
       if (j > ROW) begin
-        if (IS_IM) begin
-          s1_d.px[j] = mul_sym(cur_cx[j], in_par_i.path[j].im);
-          s1_d.py[j] = mul_sym(cur_cy[j], in_par_i.path[j].re);
-        end else begin
-          s1_d.px[j] = mul_sym(cur_cx[j], in_par_i.path[j].re);
-          s1_d.py[j] = mul_sym(cur_cy[j], -in_par_i.path[j].im);
-        end
-      end else begin
-        s1_d.px[j] = '0;
-        s1_d.py[j] = '0;
+        // Imaginary row: x * b + y * a; real row: x * a + y * (-b).
+        sx         = IS_IM ? in_par_i.path[j].im : in_par_i.path[j].re;
+        sy         = IS_IM ? in_par_i.path[j].re : -in_par_i.path[j].im;
+        qx         = mul_mag(cur_cx[j], sx);
+        qy         = mul_mag(cur_cy[j], sy);
+        s1_d.tx[j] = (sx > 0) ? ~qx : qx;
+        s1_d.ty[j] = (sy > 0) ? ~qy : qy;
+        s1_d.ones  = s1_d.ones + ONES_W'(sx > 0) + ONES_W'(sy > 0);
       end
     end
   end
@@ -269,33 +279,41 @@ module vtm_kb_fc
     end
     if (stg_load[1] && in_par_i.first) begin
       s1_zp_q   <= cur_zp;
-      s1_dmul_q <= cur_dmul;
+      s1_d_q    <= cur_d;
       s1_mlog_q <= cur_mlog;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 2: L = z - sum of the products (exact in L_W bits).
+  // Stage 2: L = z - sum of the products = z + sum of the terms + ones (exact in L_W bits).
   // ---------------------------------------------------------------------------------------------
   s2_t s2_d;
   s2_t s2_q;
 
   always_comb begin
     lval_t acc;
-    acc = lval_t'(s1_zp_q);
+    acc = lval_t'(s1_zp_q) + lval_t'(s1_q.ones);
     for (int unsigned j = 0; j < NT_MAX; j++) begin
-      acc = acc - lval_t'(s1_q.px[j]) - lval_t'(s1_q.py[j]);
+      acc = acc + lval_t'(s1_q.tx[j]) + lval_t'(s1_q.ty[j]);
     end
     s2_d.p = s1_q.p;
     s2_d.l = acc;
   end
+
+  // The multiples j * d of the vector's clamped diagonal, made once per vector (with its first
+  // parent) from the d that stage 1 holds.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [MULT_N-1:0][DMUL_W-1:0] s2_dmul_d;  // 0 * d and the multiples above M_MAX - 1 unused
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign s2_dmul_d = kb_dmul(s1_d_q);
 
   always_ff @(posedge clk_i) begin
     if (stg_load[2]) begin
       s2_q <= s2_d;
     end
     if (stg_load[2] && s1_q.p.first) begin
-      s2_dmul_q <= s1_dmul_q;
+      s2_dmul_q <= s2_dmul_d[MMAX-1:1];
       s2_mlog_q <= s1_mlog_q;
     end
   end
@@ -305,7 +323,7 @@ module vtm_kb_fc
   // thermometer (d >= 0), so c1 = 2k + 1 is the one place with t(k) = 1 and t(k+1) = 0; the
   // error e = L - c d of every odd c is formed beside the compares (one add of L with the
   // multiple m = |c| d; for k < 0, t(k) is the sign of L + m) and the one-hot c1 selects e1 and
-  // the errors of the first JMAX steps on each side. Below c1 (c < c1, e >= 0) |e| = e; above c1
+  // the errors of the first two steps on each side (stage 4 makes steps 3 and 4 from them). Below c1 (c < c1, e >= 0) |e| = e; above c1
   // (c > c1, e < 0) |e| = c d - L = ~e + 1, so the step keeps ~e and the + 1 is added where the
   // value is used: in the saturation here (u = min(~e + 1, U_MAX)) and before the SE order in
   // stage 4. All in MAG_W bits, modulo 2^MAG_W as c d - L. Thresholds with |k| >= M/2 are forced.
@@ -358,7 +376,7 @@ module vtm_kb_fc
         c1 = c1 | vtm_sym_t'(2 * i + 1 - MMAX);
         e1 = e1 | pe[i];
       end
-      for (int unsigned j = 1; j <= JMAX; j++) begin
+      for (int unsigned j = 1; j <= LOOKAHEAD; j++) begin
         if (oh[i] && (i + j < MMAX)) begin
           s3_d.nmag_up[j] = s3_d.nmag_up[j] | ~pe[i+j];
         end
@@ -387,24 +405,24 @@ module vtm_kb_fc
     end
     if (stg_load[3] && s2_q.p.first) begin
       s3_mlog_q <= s2_mlog_q;
+      s3_d4_q   <= s2_dmul_q[1] << 2;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 4: squares of the saturated |e| of c1 and of the first two steps on each side, and
-  // beside them the Schnorr-Euchner order of the next children (kb_se_pick: alternate sides,
-  // starting toward, one side only when the other has left Omega): c2, c3 (lookahead) with
-  // their squares, c4 (nx) with its saturated |e|, and the frontier behind it.
+  // Stage 4: the Schnorr-Euchner order of the next children (kb_se_pick: alternate sides,
+  // starting toward, one side only when the other has left Omega): c2, c3 (lookahead) with the
+  // squares of their saturated |e|, c4 (nx) with its saturated |e|, and the frontier behind it;
+  // beside the order the square of c1's saturated |e|.
   // ---------------------------------------------------------------------------------------------
   s4_t s4_d;
   s4_t s4_q;
 
   always_comb begin
-    logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_up;
-    logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_dn;
-    logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_tw;
-    logic     [LOOKAHEAD:1][ SQ_W-1:0] sq_aw;
+    logic     [LOOKAHEAD:1][  U_W-1:0] u_tw;
+    logic     [LOOKAHEAD:1][  U_W-1:0] u_aw;
     logic     [     JMAX:1][MAG_W-1:0] mag_up;  // |e| of step j above c1
+    logic     [     JMAX:1][MAG_W-1:0] mag_dn;  // |e| of step j below c1
     logic     [     JMAX:1][MAG_W-1:0] mag_tw;
     logic     [     JMAX:1][MAG_W-1:0] mag_aw;
     logic     [    SYM_W:0]            mm1;
@@ -419,18 +437,25 @@ module vtm_kb_fc
     logic     [        1:0]            pick;
     vtm_sym_t                          sym;
     logic     [  MAG_W-1:0]            mag;
-    logic     [   SQ_W-1:0]            sq;
+    logic     [    U_W-1:0]            u;
     logic                              ok;
     for (int unsigned j = 1; j <= LOOKAHEAD; j++) begin
-      sq_up[j] = SQ_W'(s3_q.u_up[j]) * SQ_W'(s3_q.u_up[j]);
-      sq_dn[j] = SQ_W'(s3_q.u_dn[j]) * SQ_W'(s3_q.u_dn[j]);
-      sq_tw[j] = s3_q.dir_up ? sq_up[j] : sq_dn[j];
-      sq_aw[j] = s3_q.dir_up ? sq_dn[j] : sq_up[j];
+      u_tw[j] = s3_q.dir_up ? s3_q.u_up[j] : s3_q.u_dn[j];
+      u_aw[j] = s3_q.dir_up ? s3_q.u_dn[j] : s3_q.u_up[j];
     end
+    // |e| of the steps on both sides: steps 1 and 2 from stage 3, steps 3 and 4 two steps
+    // further out, where |e| has grown by 4 d (|e| = |L - c d| is linear in c on each side). A
+    // step outside Omega has a value too, which nothing reads (its side's steps left are 0).
     for (int unsigned j = 1; j <= JMAX; j++) begin
-      mag_up[j] = s3_q.none_up[j] ? '0 : s3_q.nmag_up[j] + MAG_W'(1'b1);
-      mag_tw[j] = s3_q.dir_up ? mag_up[j] : s3_q.mag_dn[j];
-      mag_aw[j] = s3_q.dir_up ? s3_q.mag_dn[j] : mag_up[j];
+      if (j <= LOOKAHEAD) begin
+        mag_up[j] = s3_q.none_up[j] ? '0 : s3_q.nmag_up[j] + MAG_W'(1'b1);
+        mag_dn[j] = s3_q.mag_dn[j];
+      end else begin
+        mag_up[j] = mag_up[j-LOOKAHEAD] + MAG_W'(s3_d4_q);
+        mag_dn[j] = mag_dn[j-LOOKAHEAD] + MAG_W'(s3_d4_q);
+      end
+      mag_tw[j] = s3_q.dir_up ? mag_up[j] : mag_dn[j];
+      mag_aw[j] = s3_q.dir_up ? mag_dn[j] : mag_up[j];
     end
     // Steps inside Omega above and below c1.
     mm1         = ((SYM_W + 1)'(2'd2) << s3_mlog_q) - (SYM_W + 1)'(1'b1);
@@ -451,17 +476,19 @@ module vtm_kb_fc
     s4_d.nx_ok  = 1'b0;
     s4_d.nx_sym = '0;
     s4_d.nx_u   = '0;
+    // The order works on the step counters only; each lookahead child's saturated |e| is
+    // selected by it (steps 1 and 2 of either side) and then squared: three squares per parent.
     for (int unsigned n = 0; n <= LOOKAHEAD; n++) begin
       pick = kb_se_pick(side_aw, lt, la);
       ok   = pick[1];
       if (pick[0]) begin
         sym = se_sym(s3_q.c1, ~s3_q.dir_up, ja);
         mag = mag_aw[ja];
-        sq  = (ja == 3'd1) ? sq_aw[1] : sq_aw[2];
+        u   = (ja == 3'd1) ? u_aw[1] : u_aw[2];
       end else begin
         sym = se_sym(s3_q.c1, s3_q.dir_up, jt);
         mag = mag_tw[jt];
-        sq  = (jt == 3'd1) ? sq_tw[1] : sq_tw[2];
+        u   = (jt == 3'd1) ? u_tw[1] : u_tw[2];
       end
       if (ok) begin
         if (pick[0]) begin
@@ -476,7 +503,7 @@ module vtm_kb_fc
       if (n < LOOKAHEAD) begin
         s4_d.la_ok[n]  = ok;
         s4_d.la_sym[n] = sym;
-        s4_d.la_sq[n]  = sq;
+        s4_d.la_sq[n]  = SQ_W'(u) * SQ_W'(u);
       end else begin
         s4_d.nx_ok  = ok;
         s4_d.nx_sym = sym;

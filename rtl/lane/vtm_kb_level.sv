@@ -101,11 +101,13 @@ module vtm_kb_level
     logic [RZ_BITS-1:0] rz;
   } qent_t;
 
-  // DP context FIFO entry: what the DP unit reads of the context, with the row of this level.
+  // DP context FIFO entry: what the DP unit reads of the context (the level, vid, NT, the
+  // constellation) with the row of this level.
   typedef struct packed {
     logic [LVL_W-1:0]    level;
     logic [VID_W-1:0]    vid;
-    vtm_det_params_t     params;
+    logic [NT_W-1:0]     nt;
+    vtm_mod_e            modu;
     logic [ROW_BITS-1:0] row;
   } dpc_ent_t;
 
@@ -247,8 +249,9 @@ module vtm_kb_level
   assign fc_z = kb_rz_z(vtm_kb_rz_t'(q_fc_ctx.rz));
 
   vtm_kb_row #(
-      .ROW  (ROW),
-      .IS_IM(IS_IM)
+      .ROW     (ROW),
+      .IS_IM   (IS_IM),
+      .DMUL_ALL(1'b0)
   ) u_row (
       .r_i   (fc_r),
       .z_i   (fc_z),
@@ -441,15 +444,17 @@ module vtm_kb_level
   // One context per vector (every I >= 4 cycles): one entry suffices, and it takes the next
   // vector's context in the cycle the DP unit takes the previous one (its ready follows
   // lvl_dp_ctx_ready_i, an AND of the DP stage's registered FIFO readies). It holds what the DP
-  // unit reads: the level, vid, the parameters and row ROW of R and z (tag and other rows 0).
+  // unit reads: the level, vid, NT, the constellation and row ROW of R and z (the tag, the other
+  // parameters and the other rows are 0).
   dpc_ent_t dpc_in;
   dpc_ent_t dpc_out;
 
   always_comb begin
-    dpc_in.level  = LVL_W'(unsigned'(hd_level));
-    dpc_in.vid    = q_hd_ctx.vid;
-    dpc_in.params = q_hd_ctx.params;
-    dpc_in.row    = q_hd_ctx.rz[RZ_BITS-1:ROW_LO];
+    dpc_in.level = LVL_W'(unsigned'(hd_level));
+    dpc_in.vid   = q_hd_ctx.vid;
+    dpc_in.nt    = q_hd_ctx.params.nt;
+    dpc_in.modu  = q_hd_ctx.params.modu;
+    dpc_in.row   = q_hd_ctx.rz[RZ_BITS-1:ROW_LO];
   end
 
   vtm_fifo #(
@@ -469,13 +474,14 @@ module vtm_kb_level
 
   always_comb begin
     vtm_kb_rz_t rz;
-    rz                      = vtm_kb_rz_t'(dpc_out.row) << ROW_LO;
-    lvl_dp_ctx_o            = '0;
-    lvl_dp_ctx_o.level      = dpc_out.level;
-    lvl_dp_ctx_o.ctx.vid    = dpc_out.vid;
-    lvl_dp_ctx_o.ctx.params = dpc_out.params;
-    lvl_dp_ctx_o.ctx.r      = kb_rz_r(rz);
-    lvl_dp_ctx_o.ctx.z      = kb_rz_z(rz);
+    rz                           = vtm_kb_rz_t'(dpc_out.row) << ROW_LO;
+    lvl_dp_ctx_o                 = '0;
+    lvl_dp_ctx_o.level           = dpc_out.level;
+    lvl_dp_ctx_o.ctx.vid         = dpc_out.vid;
+    lvl_dp_ctx_o.ctx.params.nt   = dpc_out.nt;
+    lvl_dp_ctx_o.ctx.params.modu = dpc_out.modu;
+    lvl_dp_ctx_o.ctx.r           = kb_rz_r(rz);
+    lvl_dp_ctx_o.ctx.z           = kb_rz_z(rz);
   end
 
   vtm_kb_dpq #(

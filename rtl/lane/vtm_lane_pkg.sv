@@ -28,8 +28,9 @@ package vtm_lane_pkg;
   //   kb     vtm_lane_kb_t      K_l, rank 0 first (ascending key {PED, parent rank}), last flag
   //                             on the final path; nothing for a vector the stage passes.
   // Per stage, toward vtm_dp_unit, only for vectors at a level 2 .. 2NT-1 (the DP levels):
-  //   dp_ctx vtm_lane_dp_ctx_t  one per vector: the level and the context with vid, params and
-  //                             the row of level l (r and z of the other rows and tag are 0);
+  //   dp_ctx vtm_lane_dp_ctx_t  one per vector: the level and the context with vid, NT, the
+  //                             constellation and the row of level l (the tag, the other
+  //                             parameters and the other rows of r and z are 0);
   //   dp_kb  vtm_lane_kb_t      a copy of the kb stream; the last path's dp_cnt is |DP_l|;
   //   dp_dp  vtm_lane_dp_t      DP_l in key order, dp_cnt items, last flag on the final one;
   //                             nothing when dp_cnt = 0.
@@ -207,6 +208,38 @@ package vtm_lane_pkg;
       off += 2 * RZ_W;
     end
     return z;
+  endfunction
+
+  // The clamped diagonal d = max(Re r[i][i], 0) of a row, unsigned, and its multiples j * d for
+  // j = 0 .. 15 by shift-add (at most two adds in series; 15 * 32767 < 2^19 never overflows
+  // DMUL_W).
+  localparam int unsigned KB_D_W = RZ_W - 1;
+
+  function automatic logic [MULT_N-1:0][DMUL_W-1:0] kb_dmul(logic [KB_D_W-1:0] d_i);
+    logic [MULT_N-1:0][DMUL_W-1:0] m;
+    logic [DMUL_W-1:0]             d;
+    logic [DMUL_W-1:0]             d3;
+    logic [DMUL_W-1:0]             d12;
+    d     = DMUL_W'(d_i);
+    d3    = (d << 1) + d;
+    d12   = (d << 3) + (d << 2);
+    m[0]  = '0;
+    m[1]  = d;
+    m[2]  = d << 1;
+    m[3]  = d3;
+    m[4]  = d << 2;
+    m[5]  = (d << 2) + d;
+    m[6]  = (d << 2) + (d << 1);
+    m[7]  = (d << 3) - d;
+    m[8]  = d << 3;
+    m[9]  = (d << 3) + d;
+    m[10] = (d << 3) + (d << 1);
+    m[11] = (d << 3) + d3;
+    m[12] = d12;
+    m[13] = d12 + d;
+    m[14] = (d << 4) - (d << 1);
+    m[15] = (d << 4) - d;
+    return m;
   endfunction
 
   // Row of one level, derived once per vector from R and z. The row's interference term is
