@@ -12,11 +12,20 @@
 #                        cell report (reports/.../synth_stat.txt) gives the cells of each
 #                        submodule. Logic is not optimised across kept boundaries, so its cell
 #                        count and slack are worse than the flat run's.
-#   make lane-level-regs register and operator inventory of the same stage (ST = 6, K_MAX = 16,
-#                        256-QAM) per submodule instance, from the RTL before technology mapping
-#                        (dv/scripts/vtm_reg_inventory.py: flip-flop bits per register, multiplexer
-#                        bits, arithmetic and compare operators with their widths), in
-#                        $(BUILD)/rtl-lane/regs/regs.txt.
+#   make lane-level-regs register and operator inventory of one stage (ST = LANE_LEVEL_ST,
+#                        default 6; K_MAX = 16, 256-QAM) per submodule instance, from the RTL
+#                        before technology mapping (dv/scripts/vtm_reg_inventory.py: flip-flop bits
+#                        per register, multiplexer bits, arithmetic and compare operators with
+#                        their widths), in $(BUILD)/rtl-lane/regs-st<ST>/regs.txt.
+#   make lane-regs       the same inventory of the whole lane (vtm_lane, default parameters:
+#                        K_MAX = 16, 256-QAM; LANE_REGS_PARAMS adds -G settings, e.g.
+#                        "K_MAX=4 MOD_MAX=2 IN_DEPTH=1" for the test-chip lane, with
+#                        LANE_REGS_TAG=tc naming its folder), every instance, then a table by
+#                        module type (instances, flop, multiplexer and operator bits), in
+#                        $(BUILD)/rtl-lane/regs-lane-<tag>/regs.txt. LANE_REGS_FLAT=1: the lane
+#                        flattened first (the flops a flat synthesis keeps: constant ones, such
+#                        as rows a stage drives 0, removed), flop bits by instance path, in
+#                        $(BUILD)/rtl-lane/regs-lane-<tag>-flat/regs.txt.
 # The level stage is a top of its own as well as inside vtm_lane.
 LINT_TOPS += vtm_kb_level vtm_lane
 ELAB_TOPS += vtm_kb_level vtm_lane
@@ -31,14 +40,31 @@ SYN_LANE_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES TMPDIR=
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(SYN_LANE_WORK) \
   DESIGN_CONFIG=$(SYN_LANE_CONFIG) $(SYN_LANE_VARS)
 
-.PHONY: syn-lane-level lane-level-regs
+.PHONY: syn-lane-level lane-level-regs lane-regs
+LANE_LEVEL_ST ?= 6
+LANE_LEVEL_REGS = $(BUILD)/rtl-lane/regs-st$(LANE_LEVEL_ST)
 lane-level-regs:
-	@mkdir -p $(BUILD)/rtl-lane/regs
-	@$(PYTHON) dv/scripts/vtm_reg_inventory.py --top vtm_kb_level --param ST=6 \
-	  --out $(BUILD)/rtl-lane/regs $(PKG_F) rtl/common/common.f rtl/lane/lane.f \
-	  > $(BUILD)/rtl-lane/regs/regs.txt || { echo "lane-level-regs: FAILED"; exit 1; }
-	@tail -n 1 $(BUILD)/rtl-lane/regs/regs.txt
-	@echo "lane-level-regs: $(BUILD)/rtl-lane/regs/regs.txt"
+	@mkdir -p $(LANE_LEVEL_REGS)
+	@$(PYTHON) dv/scripts/vtm_reg_inventory.py --top vtm_kb_level --param ST=$(LANE_LEVEL_ST) \
+	  --out $(LANE_LEVEL_REGS) $(PKG_F) rtl/common/common.f rtl/lane/lane.f \
+	  > $(LANE_LEVEL_REGS)/regs.txt || { echo "lane-level-regs: FAILED"; exit 1; }
+	@tail -n 1 $(LANE_LEVEL_REGS)/regs.txt
+	@echo "lane-level-regs: $(LANE_LEVEL_REGS)/regs.txt"
+
+LANE_REGS_PARAMS ?=
+LANE_REGS_TAG ?= default
+LANE_REGS_FLAT ?=
+LANE_REGS = $(BUILD)/rtl-lane/regs-lane-$(LANE_REGS_TAG)$(if $(LANE_REGS_FLAT),-flat)
+lane-regs:
+	@mkdir -p $(LANE_REGS)
+	@$(PYTHON) dv/scripts/vtm_reg_inventory.py --top vtm_lane \
+	  $(if $(LANE_REGS_FLAT),--flat,--summary) \
+	  $(foreach p,$(LANE_REGS_PARAMS),--param $(p)) --out $(LANE_REGS) $(PKG_F) \
+	  rtl/common/common.f rtl/lane/lane.f > $(LANE_REGS)/regs.txt \
+	  || { echo "lane-regs: FAILED"; exit 1; }
+	@if [ -n "$(LANE_REGS_FLAT)" ]; then tail -n 1 $(LANE_REGS)/regs.txt; \
+	else sed -n '/^summary/,$$p' $(LANE_REGS)/regs.txt; fi
+	@echo "lane-regs: $(LANE_REGS)/regs.txt"
 
 syn-lane-level:
 	@for tool in yosys openroad; do \
