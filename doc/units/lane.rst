@@ -34,8 +34,8 @@ vector's paths) and the K-Best paths of the upper level (``vtm_lane_kb_t``, rank
 stage forwards R and z without the rows that no later stage reads (they are driven 0), and it
 stores only what it receives: the queue of stage ST + 1 keeps rows 0 .. i of R and z, packed
 without the entries the lane ignores, so the rows that only earlier stages read are held by
-no queue below them. The DP unit gets the vector number, the parameters and the stage's own
-row (the rest of that context is 0).
+no queue below them. The DP unit gets the vector number, NT, the constellation and the stage's
+own row (the rest of that context is 0).
 
 Lane top (vtm_lane)
 -------------------
@@ -76,40 +76,45 @@ Parents and the root
 
 Row setup (vtm_kb_row)
    Combinational, from the queue entry at the FC pointer: the row's coefficients Re and Im of
-   ``r[i][j]`` for ``i < j < NT`` (others 0), the row's part of ``z[i]``, the multiples
-   ``j * d`` for j = 0 .. 15 of the clamped diagonal ``d = max(Re r[i][i], 0)`` (shift-add, two
-   adds in series at most) and log2(M) - 1. The FC pointer stays on a vector until its last
-   parent is in, so the row is valid with every parent and the FC block keeps no copy of it at
-   its input (``HOLD_ROW = 0``; the last-level unit, whose row comes from a FIFO, uses the
-   block's default ``HOLD_ROW = 1``, which samples the row with the first parent). Each FC
-   pipeline stage keeps, for the vector of the parent it holds, only what it or a later stage
-   reads (loaded with the vector's first parent, so parents of consecutive vectors follow with
-   no gap): stage 1 z, the multiples and the constellation; stage 2 the multiples and the
-   constellation; stage 3 the constellation. The FC pipeline can hold parents of three vectors
-   at once (one parent per vector at level 1), so one shared row register would stall it.
+   ``r[i][j]`` for ``i < j < NT`` (others 0), the row's part of ``z[i]``, the clamped diagonal
+   ``d = max(Re r[i][i], 0)`` and log2(M) - 1. The multiples ``j * d`` (j = 0 .. 15, shift-add,
+   two adds in series at most: ``kb_dmul`` of ``vtm_lane_pkg``) are made by the FC block, once
+   per vector; the level stage sets ``DMUL_ALL = 0`` so that the row setup delivers d alone
+   (the DP unit's stages, which use the multiples as they come, keep the default). The FC
+   pointer stays on a vector until its last parent is in, so the row is valid with every parent
+   and the FC block keeps no copy of it at its input (``HOLD_ROW = 0``; the last-level unit,
+   whose row comes from a FIFO, uses the block's default ``HOLD_ROW = 1``, which samples the row
+   with the first parent). Each FC pipeline stage keeps, for the vector of the parent it holds,
+   only what it or a later stage reads (loaded with the vector's first parent, so parents of
+   consecutive vectors follow with no gap): stage 1 z, d and the constellation; stage 2 the
+   multiples ``j * d`` (made from stage 1's d) and the constellation; stage 3 ``4 d`` and the
+   constellation. The FC pipeline can hold parents of three vectors at once (one parent per
+   vector at level 1), so one shared row register would stall it.
 
 FC block (vtm_kb_fc), 5 pipeline stages, one parent per cycle
-   1. Products ``r * symbol`` by shift-add (the thesis, section 4.4.1, MU block): the sign of
-      the symbol goes to the coefficient, then ``c + 2c b0 + 4c b1 + 8c b2``.
-   2. ``L = z - S`` with S the sum of the products (23 bits, exact), and ``L - 1 = z + ~S``
-      beside it.
+   1. Products ``r * symbol`` by shift-add (the thesis, section 4.4.1, MU block) of the
+      coefficient with the symbol's magnitude, ``c + 2c b0 + 4c b1 + 8c b2``; the sign is not
+      applied to the coefficient (no negation per product): the stage keeps the product's term
+      of L, ``|s| c`` for s < 0 and ``~(|s| c)`` for s > 0, and the number of the s > 0 terms.
+   2. ``L = z + sum of the terms + that number`` (= z - sum of the products, 23 bits, exact).
    3. Slicer and errors side by side: the flags ``t(k) = (L >= 2k d)`` for
       ``|k| < M/2`` (M - 1 compares, no divide; the others forced) form a thermometer because
       d >= 0, so ``c1 = 2k + 1`` is the one place with ``t(k) = 1`` and ``t(k+1) = 0``. In
-      parallel the errors ``L - c d`` and ``c d - L`` of every odd c are formed, each one add of
-      a multiple ``m = |c| d`` (no table of negated multiples): for c > 0 ``L - m`` and
-      ``m - L``, for c < 0 ``L + m`` and ``~(L - 1 + m)`` (= ``-m - L``); for k < 0 the flag is
-      the sign of ``L + m``. The one-hot c1 selects e1 (its
-      sign is the direction), ``|e1|`` and the ``|e|`` of the first four steps on each side:
-      above c1 ``c d - L``, below c1 ``L - c d`` (both non-negative there). Then the
-      saturation ``min(|e|, 2^15 - 1)`` of c1 and of the first two steps on each side.
-   4. Squares (15 x 15 bits) of the saturated ``|e|`` of c1 and of the first two steps on
-      each side, and beside them the Schnorr-Euchner order of the next three children
-      (``kb_se_pick``: alternate sides, starting toward, and continue on one side when the
-      other has left Omega): children 2 and 3 take their squares, child 4 its symbol and
-      saturated ``|e|``, and the frontier behind it (per side the next symbol, its ``|e|`` and
-      the steps left). The order logic works on the step counters only, so it is not in series
-      with the multipliers.
+      parallel the error ``L - c d`` of every odd c is formed, one add of a multiple
+      ``m = |c| d`` each (no table of negated multiples): ``L - m`` for c > 0, ``L + m`` for
+      c < 0; for k < 0 the flag is the sign of ``L + m``. The one-hot c1 selects e1 (its sign is
+      the direction) and the errors of the first two steps on each side: below c1 ``L - c d``,
+      above c1 its complement ``~(L - c d)`` (= ``c d - L - 1``, the + 1 added where it is
+      used). Then the saturation ``min(|e|, 2^15 - 1)`` of c1 and of those four steps.
+   4. The Schnorr-Euchner order of the next three children (``kb_se_pick``: alternate sides,
+      starting toward, and continue on one side when the other has left Omega), on the step
+      counters only; it selects the saturated ``|e|`` of children 2 and 3 among the four steps,
+      which are then squared (15 x 15 bits), beside the square of c1's: three squares per
+      parent. Child 4 takes its symbol and saturated ``|e|``, and the frontier behind it (per
+      side the next symbol, its ``|e|`` and the steps left). The ``|e|`` of steps 3 and 4 on a
+      side is that of step 1 or 2 plus ``4 d`` (``|L - c d|`` grows by ``2 d`` per step away
+      from c1); a step outside Omega gets a value too, which nothing reads (its side has no
+      steps left).
    5. PEDs ``sat(parent PED + (u^2 + 2^9) >> 10, 2^20 - 1)``; the sorter entry.
 
 Insertion sorter (vtm_kb_sorter), PE II of the thesis
@@ -167,8 +172,8 @@ DP store (vtm_kb_dpq) and outputs
    a last flag; the last announcement of a DP level waits while the store still sends the
    previous list. The announced paths leave through two 2-entry FIFOs (to the next stage and,
    at DP levels, the copy to the DP unit), the DP context through a 1-entry FIFO that holds
-   the level, the vector number, the parameters and the stage's row (191 bits at stage 7,
-   instead of the 779 of a whole context; stage 1 has no DP level). An
+   what the DP unit reads: the level, the vector number, NT, the constellation and the stage's
+   row (159 bits at stage 7, instead of the 779 of a whole context; stage 1 has no DP level). An
    announcement bypasses the FIFO to the next stage while that FIFO is empty, so the next
    stage's FC block takes the path in the cycle it is announced (the path comes from the loop's
    head register through one multiplexer). The loop advances only when the path FIFOs have room
@@ -226,6 +231,74 @@ row multiplexer into ``u_fc.s1_q``, depth 30); BC setup +689.7 ps (``up_ctx_i`` 
 ``up_ctx_ready_o``, the size comparison); hold +96.7 ps (WC) and +44.6 ps (BC). The stage meets
 2 ns at both corners; no RTL change was needed. The whole lane is on :doc:`vtm_lane`, section
 "Synthesis of the whole lane".
+
+Area breakdown
+--------------
+
+Where the lane's flip-flops and logic are, before (the RTL of the commit that added the
+breakdown targets, ``44cccc0``) and after the changes of this page, at the macro-cell
+parameters (K_MAX = 16, 256-QAM, IN_DEPTH = 2). The counts are RTL counts of Yosys before
+technology mapping (``dv/scripts/vtm_reg_inventory.py``); the cell counts are in section
+"Timing" and on :doc:`vtm_lane`.
+
+- ``make lane-regs LANE_REGS_FLAT=1``: the lane flattened, as the flat synthesis of ``make
+  syn-unit UNIT=vtm_lane`` sees it (flip-flops that are constant through the hierarchy are
+  removed), flop bits by instance path summed over the seven stages: 186,356 before, 162,751
+  after.
+- ``make lane-regs``: the same with the hierarchy kept, by module type (flop bits, multiplexer
+  bits, summed operator widths).
+- ``make lane-level-regs LANE_LEVEL_ST=<st>``: one level stage by submodule.
+
+Flop bits of the flat lane (``make lane-regs LANE_REGS_FLAT=1``), by kind:
+
+=================================================  ==========================  =======  =======
+kind                                               where                       before   after
+=================================================  ==========================  =======  =======
+list registers (entry 232 bits)                    sorters (7 x 18 entries)    26,082   26,082
+                                                   NC loops (7 x 15 entries)   29,946   29,945
+                                                   LLR unit sorter, two loops  11,824   11,824
+context queues (4 entries per stage)               level stages                22,630   12,838
+                                                   lane input FIFO             775      519
+first-child blocks (pipeline and row constants)    level stages                15,985   8,605
+                                                   LLR unit                    2,474    1,495
+DP stores (15 paths of 60 bits)                    level stages 2 .. 7         5,068    5,068
+path FIFOs (to the next stage, to the DP unit)     level stages                1,684    1,681
+ZF completion units                                DP stages, final ZF         11,615   10,845
+DP unit FIFOs (slices, lists, DP paths, tokens)    DP stages, final slice      29,707   29,323
+DP unit other (occurrence, tags, pack, sort, row)  DP unit                     12,630   8,606
+LLR tables and fill                                LLR unit banks, fill        7,793    7,793
+LLR unit other (calculation, FIFOs, row)           LLR unit, lane top          8,143    8,127
+total                                                                          186,356  162,751
+=================================================  ==========================  =======  =======
+
+The select multiplexers and the per-entry arithmetic sit in the lists (``make lane-regs``,
+hierarchy kept, multiplexer bits / summed operator widths over all instances): NC loops
+351,090 / 24,264, sorters 302,112 / 28,592 (unchanged here; their redesign to key and slot
+lists is the sorter/NC subsection's), LLR banks 146,406 / 19,594, DP sort 182,322 / 1,019,
+occurrence tables 106,116 / 50,100; the level stages' own logic (queue read multiplexers)
+55,412 / 504 before, 31,572 / 498 after; the first-child blocks 39,136 / 19,910 before,
+24,161 / 17,776 after; the DP stores 17,808 / 84.
+
+What changed, by kind:
+
+- Context queues: a stage stores R and z packed (``kb_rz_pack``, no entries below the diagonal,
+  no imaginary diagonal) and only rows 0 .. i; before, every queue held whole contexts, whose
+  zero rows a flat synthesis did not remove (they are written from a port of the stage). The
+  DP context FIFO holds 159 bits at stage 7 instead of 779 (the DP stages' slice registers
+  shrink with it, the "DP unit other" line).
+- Row constants: the FC block keeps d in stage 1 and makes the multiples once per vector for
+  stage 2 (before: the multiples at the input, in stage 1 and in stage 2, with tables of
+  thresholds and signed multiples, 2,016 + 2,184 + 1,953 flop bits in the seven stages); stage
+  3 keeps 4 d.
+- First-child arithmetic (``make lane-level-regs``, stage 7): squares 5 -> 3 (the SE order picks
+  the two lookahead children before they are squared), no negation of a coefficient per product
+  (6 negations of 20 bits at stage 7), one add per candidate error instead of two (16 of
+  24 bits), the one-hot selection of the errors of steps 1 and 2 only (steps 3 and 4 are
+  steps 1 and 2 plus 4 d, four adds of 24 bits in stage 4 instead of four 16-way selections of
+  24 bits).
+
+Not changed here: the DP stores, the lists, the DP unit and the LLR unit (their own
+subsections and :doc:`lane_dp_llr`).
 
 Checkers
 --------
