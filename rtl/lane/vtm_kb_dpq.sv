@@ -2,7 +2,9 @@
 // Function: in the cycle of a vector's last announcement the NC loop hands over DP_l (at most
 //   K_MAX-1 paths, in key order, valid ones first) with its length; the store sends them one
 //   per cycle, first one first, with the vector number, the level, the index and a last flag.
-//   It is free again when the last one has left (a list of length 0 leaves it free).
+//   It is free again when the last one has left (a list of length 0 leaves it free). A path
+//   stores the PED and the symbols of layers LAYER_LO .. NT_MAX-1 only: the layers below are not
+//   decided at this level (their symbols are 0).
 // Latency: the first path is offered in the cycle after the load.
 // Throughput: one path per cycle.
 // Handshakes: load_i only while free_o; output valid/ready (valid and data from flops).
@@ -10,7 +12,8 @@ module vtm_kb_dpq
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
 #(
-    parameter int unsigned K_MAX = 16
+    parameter int unsigned K_MAX    = 16,
+    parameter int unsigned LAYER_LO = 0    // lowest layer with a decided symbol at this level
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -18,7 +21,9 @@ module vtm_kb_dpq
     input  logic                      load_i,
     input  logic         [ VID_W-1:0] load_vid_i,
     input  logic         [ LVL_W-1:0] load_level_i,
-    input  vtm_path_t    [ K_MAX-2:0] load_path_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  vtm_path_t    [ K_MAX-2:0] load_path_i,   // symbols of layers below LAYER_LO are 0
+    // verilator lint_on UNUSEDSIGNAL
     input  logic         [RANK_W-1:0] load_cnt_i,
     output logic                      free_o,
     // Discarded paths to the DP unit
@@ -30,13 +35,22 @@ module vtm_kb_dpq
   if ((K_MAX < 2) || (K_MAX > K_LIMIT)) begin : gen_k_check
     $error("vtm_kb_dpq: K_MAX must be 2 .. K_LIMIT");
   end
+  if (LAYER_LO >= NT_MAX) begin : gen_layer_check
+    $error("vtm_kb_dpq: LAYER_LO must be below NT_MAX");
+  end
 
-  vtm_path_t [ K_MAX-2:0] path_q;
-  logic      [RANK_W-1:0] left_q;  // paths still to send
-  logic      [RANK_W-1:0] idx_q;
-  logic      [ VID_W-1:0] vid_q;
-  logic      [ LVL_W-1:0] level_q;
-  logic                   pop;
+  // A stored path: the PED and the decided layers' symbols.
+  typedef struct packed {
+    logic [PED_W-1:0]              ped;
+    vtm_csym_t [NT_MAX-1:LAYER_LO] sym;
+  } spath_t;
+
+  spath_t [ K_MAX-2:0] path_q;
+  logic   [RANK_W-1:0] left_q;  // paths still to send
+  logic   [RANK_W-1:0] idx_q;
+  logic   [ VID_W-1:0] vid_q;
+  logic   [ LVL_W-1:0] level_q;
+  logic                pop;
 
   assign pop = out_valid_o & out_ready_i;
 
@@ -56,7 +70,10 @@ module vtm_kb_dpq
   // The paths move one place toward the output per pop.
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      path_q  <= load_path_i;
+      for (int unsigned j = 0; j < K_MAX - 1; j++) begin
+        path_q[j].ped <= load_path_i[j].ped;
+        path_q[j].sym <= load_path_i[j].sym[NT_MAX-1:LAYER_LO];
+      end
       vid_q   <= load_vid_i;
       level_q <= load_level_i;
     end else if (pop) begin
@@ -68,10 +85,14 @@ module vtm_kb_dpq
 
   assign free_o      = (left_q == '0);
   assign out_valid_o = (left_q != '0);
-  assign out_o.vid   = vid_q;
-  assign out_o.level = level_q;
-  assign out_o.idx   = idx_q;
-  assign out_o.last  = (left_q == RANK_W'(1'b1));
-  assign out_o.path  = path_q[0];
+  always_comb begin
+    out_o.vid                         = vid_q;
+    out_o.level                       = level_q;
+    out_o.idx                         = idx_q;
+    out_o.last                        = (left_q == RANK_W'(1'b1));
+    out_o.path                        = '0;
+    out_o.path.ped                    = path_q[0].ped;
+    out_o.path.sym[NT_MAX-1:LAYER_LO] = path_q[0].sym;
+  end
 
 endmodule

@@ -99,11 +99,11 @@ module vtm_kb_fc
 
   // Fields every stage passes on.
   typedef struct packed {
-    logic              first;
-    logic              last;
-    logic [RANK_W-1:0] rank;
-    logic [PED_W-1:0]  ped_par;
-    vtm_path_sym_t     path;
+    logic                     first;
+    logic                     last;
+    logic [RANK_W-1:0]        rank;
+    logic [PED_W-1:0]         ped_par;
+    vtm_csym_t [NT_MAX-1:ROW] path;     // the layers below ROW are not decided (0)
   } pass_t;
 
   // A product's term of L = z - sum of s * c: -(s * c) = |s| c for s < 0 and ~(|s| c) + 1 for
@@ -255,7 +255,7 @@ module vtm_kb_fc
     s1_d.p.last    = in_par_i.last;
     s1_d.p.rank    = in_par_i.rank;
     s1_d.p.ped_par = in_par_i.ped;
-    s1_d.p.path    = in_par_i.path;
+    s1_d.p.path    = in_par_i.path[NT_MAX-1:ROW];
     s1_d.tx   = '0;
     s1_d.ty   = '0;
     s1_d.ones = '0;
@@ -542,12 +542,13 @@ module vtm_kb_fc
       s5_d.la[n].ped = kb_ped_add(s4_q.p.ped_par, s4_q.la_sq[n]);
       s5_d.la[n].sym = s4_q.la_sym[n];
     end
-    s5_d.nx_valid = s4_q.nx_ok;
-    s5_d.nx_sym   = s4_q.nx_sym;
-    s5_d.u_next   = s4_q.nx_u;
-    s5_d.se       = s4_q.se;
-    s5_d.ped_par  = s4_q.p.ped_par;
-    s5_d.path     = s4_q.p.path;
+    s5_d.nx_valid           = s4_q.nx_ok;
+    s5_d.nx_sym             = s4_q.nx_sym;
+    s5_d.u_next             = s4_q.nx_u;
+    s5_d.se                 = s4_q.se;
+    s5_d.ped_par            = s4_q.p.ped_par;
+    s5_d.path               = '0;
+    s5_d.path[NT_MAX-1:ROW] = s4_q.p.path;
   end
 
   always_ff @(posedge clk_i) begin

@@ -60,7 +60,7 @@ module vtm_kb_level
 
   localparam int unsigned ROW = NT_MAX - 1 - ST / 2;
   localparam bit IS_IM = ((ST % 2) == 0);
-  localparam int unsigned QD = 4;  // contexts between arrival and the start of their loop
+  localparam int unsigned QD = 3;  // contexts between arrival and the start of their loop
   localparam int unsigned QPW = $clog2(QD);
   localparam int unsigned QCW = $clog2(QD + 1);
   // Rows that later stages and the last-level unit read: 0 .. KEEP_ROWS-1. The queue keeps
@@ -166,14 +166,14 @@ module vtm_kb_level
       sizes_q    <= '0;
     end else begin
       if (q_push) begin
-        q_wr_q  <= q_wr_q + QPW'(1'b1);
+        q_wr_q  <= ((q_wr_q == QPW'(QD - 1)) ? '0 : q_wr_q + QPW'(1'b1));
         sizes_q <= '{nt: up_ctx_i.params.nt, modu: up_ctx_i.params.modu, k: up_ctx_i.params.k};
       end
       if (fc_done) begin
-        q_fc_q <= q_fc_q + QPW'(1'b1);
+        q_fc_q <= ((q_fc_q == QPW'(QD - 1)) ? '0 : q_fc_q + QPW'(1'b1));
       end
       if (q_pop) begin
-        q_rd_q <= q_rd_q + QPW'(1'b1);
+        q_rd_q <= ((q_rd_q == QPW'(QD - 1)) ? '0 : q_rd_q + QPW'(1'b1));
       end
       q_cnt_q    <= q_cnt_q + QCW'(q_push) - QCW'(q_pop);
       q_fc_cnt_q <= q_fc_cnt_q + QCW'(q_push) - QCW'(fc_done);
@@ -485,7 +485,8 @@ module vtm_kb_level
   end
 
   vtm_kb_dpq #(
-      .K_MAX(K_MAX)
+      .K_MAX   (K_MAX),
+      .LAYER_LO(ROW)
   ) u_dpq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
