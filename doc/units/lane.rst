@@ -57,12 +57,20 @@ Level stage (vtm_kb_level)
 --------------------------
 
 Context queue and size changes
-   A queue of QD = 4 contexts with three pointers: arrivals, the vector the FC block works on,
+   A queue of QD = 3 contexts with three pointers: arrivals, the vector the FC block works on,
    and the head (the next vector to start its NC loop, or to leave when the stage passes it). A
    context is accepted when the queue has room and either the stage is empty (queue empty, NC
    loop idle, DP store empty) or its (NT, constellation, K) equal the stage's current ones: the
    flush between jobs of different sizes. The queue depth covers the contexts between their
-   arrival and the start of their loop, K + 8 cycles or so, at one vector every 4 cycles.
+   arrival and the start of their loop, K + 8 cycles or so, at one vector every max(K, 4)
+   cycles: three at K <= 4, two above. QD was 4; with 3 the latencies of ``make
+   run-tb_lane_latency`` and ``run-tb_lane_tc_latency`` are the same, the intervals of ``make
+   run-tb_lane_interval`` at K >= 4 within 0.06 cycles of before, and those below K = 4, where
+   the lane ran faster than its target of 4, rose (NT = 1: 2.35 to 2.71 cycles per vector;
+   K = 2: up to 3.06; K = 3: up to 3.42), all within the test's bound (max(K, 4) per vector and
+   2 cycles of phase over the stream); the test-chip set's (``run-tb_lane_tc_interval``) moved
+   the same way; the largest interval over its target is 4.03 cycles for 4 (before 4.06), and
+   none of the macro-cell set's is over its target (before 4.03).
    An entry holds the vector number, the tag, the parameters and rows 0 .. i of R and z in the
    packed order of ``kb_rz_pack`` (``kb_rz_bits(i + 1)`` bits: 384 at stages 1 and 2, 336 at
    3 and 4, 256 at 5 and 6, 144 at stage 7), not the whole context: the stage above drives the
@@ -117,6 +125,10 @@ FC block (vtm_kb_fc), 5 pipeline stages, one parent per cycle
       steps left).
    5. PEDs ``sat(parent PED + (u^2 + 2^9) >> 10, 2^20 - 1)``; the sorter entry.
 
+   Each pipeline stage passes on the parent's rank, PED and the symbols of layers
+   i .. NT_MAX - 1 only (the lower layers are not decided at this level; the entry gets them
+   as 0).
+
 Insertion sorter (vtm_kb_sorter), PE II of the thesis
    One register list of K_MAX + 2 entries sorted by ``{PED, parent rank}``. It holds at most
    two vectors: the older one (A) at the head and, once A is complete, the next one (B) behind
@@ -169,7 +181,8 @@ NC loop (vtm_kb_nc), PE I of the thesis
 
 DP store (vtm_kb_dpq) and outputs
    The DP store sends DP_l one path per cycle to the DP unit (``lvl_dp_dp``), with the index and
-   a last flag; the last announcement of a DP level waits while the store still sends the
+   a last flag; it stores a path's PED and the symbols of layers i .. NT_MAX - 1 only (the
+   lower layers are not decided at this level), 30 to 60 bits instead of 60; the last announcement of a DP level waits while the store still sends the
    previous list. The announced paths leave through two 2-entry FIFOs (to the next stage and,
    at DP levels, the copy to the DP unit), the DP context through a 1-entry FIFO that holds
    what the DP unit reads: the level, the vector number, NT, the constellation and the stage's
@@ -243,7 +256,7 @@ technology mapping (``dv/scripts/vtm_reg_inventory.py``); the cell counts are in
 
 - ``make lane-regs LANE_REGS_FLAT=1``: the lane flattened, as the flat synthesis of ``make
   syn-unit UNIT=vtm_lane`` sees it (flip-flops that are constant through the hierarchy are
-  removed), flop bits by instance path summed over the seven stages: 186,356 before, 162,751
+  removed), flop bits by instance path summed over the seven stages: 186,356 before, 157,746
   after.
 - ``make lane-regs``: the same with the hierarchy kept, by module type (flop bits, multiplexer
   bits, summed operator widths).
@@ -257,18 +270,18 @@ kind                                               where                       b
 list registers (entry 232 bits)                    sorters (7 x 18 entries)    26,082   26,082
                                                    NC loops (7 x 15 entries)   29,946   29,945
                                                    LLR unit sorter, two loops  11,824   11,824
-context queues (4 entries per stage)               level stages                22,630   12,838
+context queues (4, now 3 entries per stage)        level stages                22,630   9,783
                                                    lane input FIFO             775      519
-first-child blocks (pipeline and row constants)    level stages                15,985   8,605
+first-child blocks (pipeline and row constants)    level stages                15,985   8,005
                                                    LLR unit                    2,474    1,495
-DP stores (15 paths of 60 bits)                    level stages 2 .. 7         5,068    5,068
+DP stores (15 paths of 60, now 30 .. 60 bits)      level stages 2 .. 7         5,068    3,808
 path FIFOs (to the next stage, to the DP unit)     level stages                1,684    1,681
 ZF completion units                                DP stages, final ZF         11,615   10,845
-DP unit FIFOs (slices, lists, DP paths, tokens)    DP stages, final slice      29,707   29,323
+DP unit FIFOs (slices, lists, DP paths, tokens)    DP stages, final slice      29,707   29,233
 DP unit other (occurrence, tags, pack, sort, row)  DP unit                     12,630   8,606
 LLR tables and fill                                LLR unit banks, fill        7,793    7,793
 LLR unit other (calculation, FIFOs, row)           LLR unit, lane top          8,143    8,127
-total                                                                          186,356  162,751
+total                                                                          186,356  157,746
 =================================================  ==========================  =======  =======
 
 The select multiplexers and the per-entry arithmetic sit in the lists (``make lane-regs``,
@@ -276,16 +289,17 @@ hierarchy kept, multiplexer bits / summed operator widths over all instances): N
 351,090 / 24,264, sorters 302,112 / 28,592 (unchanged here; their redesign to key and slot
 lists is the sorter/NC subsection's), LLR banks 146,406 / 19,594, DP sort 182,322 / 1,019,
 occurrence tables 106,116 / 50,100; the level stages' own logic (queue read multiplexers)
-55,412 / 504 before, 31,572 / 498 after; the first-child blocks 39,136 / 19,910 before,
-24,161 / 17,776 after; the DP stores 17,808 / 84.
+55,412 / 504 before, 28,573 / 498 after; the first-child blocks 39,136 / 19,910 before,
+24,161 / 17,776 after; the DP stores 17,808 / 84 before, 12,768 / 84 after.
 
 What changed, by kind:
 
 - Context queues: a stage stores R and z packed (``kb_rz_pack``, no entries below the diagonal,
   no imaginary diagonal) and only rows 0 .. i; before, every queue held whole contexts, whose
-  zero rows a flat synthesis did not remove (they are written from a port of the stage). The
-  DP context FIFO holds 159 bits at stage 7 instead of 779 (the DP stages' slice registers
-  shrink with it, the "DP unit other" line).
+  zero rows the inventory's optimisation did not remove (flops with an enable and a constant
+  input; whether the flow's synthesis removes them was not measured); three entries instead of
+  four. The DP context FIFO holds 159 bits at stage 7 instead of 779 (the DP stages' slice
+  registers shrink with it, the "DP unit other" line).
 - Row constants: the FC block keeps d in stage 1 and makes the multiples once per vector for
   stage 2 (before: the multiples at the input, in stage 1 and in stage 2, with tables of
   thresholds and signed multiples, 2,016 + 2,184 + 1,953 flop bits in the seven stages); stage
@@ -296,15 +310,17 @@ What changed, by kind:
   24 bits), the one-hot selection of the errors of steps 1 and 2 only (steps 3 and 4 are
   steps 1 and 2 plus 4 d, four adds of 24 bits in stage 4 instead of four 16-way selections of
   24 bits).
+- Paths: the DP store and the FC pipeline keep the symbols of layers i .. NT_MAX - 1 only.
 
-Not changed here: the DP stores, the lists, the DP unit and the LLR unit (their own
-subsections and :doc:`lane_dp_llr`).
+Not changed here: the lists, the DP unit and the LLR unit (their own subsections and
+:doc:`lane_dp_llr`).
 
 Checkers
 --------
 
 ``dv/checkers/vtm_kb_level_chk.sv`` (bound by ``vtm_kb_level_bind.sv``): valid/ready rules on
-the stage's seven ports, the queue counts, parents belong to the FC block's vector, the
+the stage's seven ports, the queue counts, a context taken carries no R or z bits outside the
+rows the stage keeps (rows 0 .. i, packed), parents belong to the FC block's vector, the
 sorter's order invariant within each of its two vectors, the NC loop's strict order, no
 announcement with a pending sibling, at most one sibling in flight per entry, a hand-over pair
 whenever one is taken, the merge's positions one-hot and gap-free, at most K announcements,

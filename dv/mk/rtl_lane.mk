@@ -18,8 +18,8 @@
 #                        per register, multiplexer bits, arithmetic and compare operators with
 #                        their widths), in $(BUILD)/rtl-lane/regs-st<ST>/regs.txt.
 #   make lane-regs       the same inventory of the whole lane (vtm_lane, default parameters:
-#                        K_MAX = 16, 256-QAM; LANE_REGS_PARAMS adds -G settings, e.g.
-#                        "K_MAX=4 MOD_MAX=2 IN_DEPTH=1" for the test-chip lane, with
+#                        K_MAX = 16, 256-QAM; LANE_REGS_PARAMS adds -G settings, e.g. "K_MAX=4
+#                        MOD_MAX=vtm_pkg::MOD_QAM64 IN_DEPTH=1" for the test-chip lane, with
 #                        LANE_REGS_TAG=tc naming its folder), every instance, then a table by
 #                        module type (instances, flop, multiplexer and operator bits), in
 #                        $(BUILD)/rtl-lane/regs-lane-<tag>/regs.txt. LANE_REGS_FLAT=1: the lane
