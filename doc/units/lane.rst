@@ -284,6 +284,26 @@ LLR unit other (calculation, FIFOs, row)           LLR unit, lane top          8
 total                                                                          186,356  157,746
 =================================================  ==========================  =======  =======
 
+One level stage by submodule (``make lane-level-regs LANE_LEVEL_ST=6``, stage 7, hierarchy
+kept, so rows that the stage above drives 0 count here; flop bits / multiplexer bits):
+
+===============================================  ===============  ===============
+submodule                                        before           after
+===============================================  ===============  ===============
+``vtm_kb_level`` itself (context queue)          3,123 / 7,916    858 / 2,683
+``u_fc`` (first-child block)                     2,513 / 5,179    1,298 / 3,315
+``u_row`` (row setup)                            0 / 115          0 / 111
+``u_sorter``                                     4,190 / 37,764   4,190 / 37,764
+``u_nc`` with ``u_sib``                          3,814 / 39,030   3,814 / 39,030
+``u_dpq`` (DP store)                             918 / 2,544      918 / 2,544
+``u_dpc_fifo`` (DP context)                      783 / 783        163 / 163
+``u_kb_fifo``, ``u_dpk_fifo``                    330 / 340        330 / 340
+total flop bits                                  15,671           11,571
+===============================================  ===============  ===============
+
+Stage 1 (``LANE_LEVEL_ST=0``): 15,423 -> 11,471 flop bits (queue 3,123 -> 1,578, FC 2,265 ->
+1,024, DP store 918 -> 468).
+
 The select multiplexers and the per-entry arithmetic sit in the lists (``make lane-regs``,
 hierarchy kept, multiplexer bits / summed operator widths over all instances): NC loops
 351,090 / 24,264, sorters 302,112 / 28,592 (unchanged here; their redesign to key and slot
@@ -291,6 +311,10 @@ lists is the sorter/NC subsection's), LLR banks 146,406 / 19,594, DP sort 182,32
 occurrence tables 106,116 / 50,100; the level stages' own logic (queue read multiplexers)
 55,412 / 504 before, 28,573 / 498 after; the first-child blocks 39,136 / 19,910 before,
 24,161 / 17,776 after; the DP stores 17,808 / 84 before, 12,768 / 84 after.
+
+The test-chip lane (K_MAX = 4, 64-QAM, IN_DEPTH = 1; ``make lane-regs LANE_REGS_FLAT=1
+LANE_REGS_TAG=tc LANE_REGS_PARAMS="K_MAX=4 MOD_MAX=vtm_pkg::MOD_QAM64 IN_DEPTH=1"``): 119,873
+flop bits before, 95,519 after.
 
 What changed, by kind:
 
@@ -329,3 +353,11 @@ ranks 0, 1, 2 ... per vector, the DP store loaded only when free.
 FIFO, one credit per pop in the following cycle, the credits held by the distributor within
 IN_DEPTH, the output's valid/ready rules, every accepted vector leaves exactly once and in
 order with its tag, and ``tag.killed`` set only from the input flag or the kill mask.
+
+Planted breaks, each in a copy of the lane (``TB_LANE_RTL_F`` and ``TB_LANE_BUILD`` pointing
+at it), run with ``make run-tb_lane_tc_streams``: the FC block's first lookahead child on the
+away side taking the toward side's saturated ``|e|`` (``u_tw[1]`` for ``u_aw[1]``): TEST FAILED,
+652 scoreboard errors in 192 vectors (LLR bytes, survivor PEDs and symbols); every stage
+forwarding its own row (``KEEP_ROWS = ROW + 1``, which the function tolerates, the next stage
+drops the row): TEST FAILED, the level checker's ``a_ctx_rows`` at stage 7 (context vid 48).
+Both copies were of the RTL before the queue of three entries and the path packing.
