@@ -182,8 +182,8 @@ NC loop (vtm_kb_nc), PE I of the thesis
 DP store (vtm_kb_dpq) and outputs
    The DP store sends DP_l one path per cycle to the DP unit (``lvl_dp_dp``), with the index and
    a last flag; it stores a path's PED and the symbols of layers i .. NT_MAX - 1 only (the
-   lower layers are not decided at this level), 30 to 60 bits instead of 60; the last announcement of a DP level waits while the store still sends the
-   previous list. The announced paths leave through two 2-entry FIFOs (to the next stage and,
+   lower layers are not decided at this level), 30 to 60 bits instead of 60; the last
+   announcement of a DP level waits while the store still sends the previous list. The announced paths leave through two 2-entry FIFOs (to the next stage and,
    at DP levels, the copy to the DP unit), the DP context through a 1-entry FIFO that holds
    what the DP unit reads: the level, the vector number, NT, the constellation and the stage's
    row (159 bits at stage 7, instead of the 779 of a whole context; stage 1 has no DP level). An
