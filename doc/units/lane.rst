@@ -181,20 +181,20 @@ NC loop (vtm_kb_nc), PE I of the thesis
 
 DP store (vtm_kb_dpq) and outputs
    The DP store sends DP_l one path per cycle to the DP unit (``lvl_dp_dp``), with the index and
-   a last flag; it stores a path's PED and the symbols of layers i .. NT_MAX - 1 only (the
-   lower layers are not decided at this level), 30 to 60 bits instead of 60; the last
-   announcement of a DP level waits while the store still sends the previous list. The announced paths leave through two 2-entry FIFOs (to the next stage and,
-   at DP levels, the copy to the DP unit), the DP context through a 1-entry FIFO that holds
-   what the DP unit reads: the level, the vector number, NT, the constellation and the stage's
-   row (159 bits at stage 7, instead of the 779 of a whole context; stage 1 has no DP level). An
-   announcement bypasses the FIFO to the next stage while that FIFO is empty, so the next
-   stage's FC block takes the path in the cycle it is announced (the path comes from the loop's
-   head register through one multiplexer). The loop advances only when the path FIFOs have room
-   (their registered ready), so no ready input reaches the loop's list enables except
-   ``dn_ctx_ready_i`` and ``lvl_dp_ctx_ready_i``, which start a vector: the one-entry DP context
-   FIFO takes the next context in the cycle the DP unit takes the previous one, so its ready is
-   ``lvl_dp_ctx_ready_i`` through one gate (the DP stage's context ready, an AND of registered
-   FIFO readies).
+   a last flag; it stores a path's PED and the symbols of layers i .. NT_MAX - 1 only (the lower
+   layers are not decided at this level), 30 to 60 bits instead of 60; the last announcement of
+   a DP level waits while the store still sends the previous list. The announced paths leave
+   through two 2-entry FIFOs (to the next stage and, at DP levels, the copy to the DP unit), the
+   DP context through a 1-entry FIFO that holds what the DP unit reads: the level, the vector
+   number, NT, the constellation and the stage's row (159 bits at stage 7, instead of the 779 of
+   a whole context; stage 1 has no DP level). An announcement bypasses the FIFO to the next
+   stage while that FIFO is empty, so the next stage's FC block takes the path in the cycle it
+   is announced (the path comes from the loop's head register through one multiplexer). The loop
+   advances only when the path FIFOs have room (their registered ready), so no ready input
+   reaches the loop's list enables except ``dn_ctx_ready_i`` and ``lvl_dp_ctx_ready_i``, which
+   start a vector: the one-entry DP context FIFO takes the next context in the cycle the DP unit
+   takes the previous one, so its ready is ``lvl_dp_ctx_ready_i`` through one gate (the DP
+   stage's context ready, an AND of registered FIFO readies).
 
 Throughput and latency
 ----------------------
