@@ -17,8 +17,12 @@
 -f dv/checkers/lane_dp_llr_chk.f
 dv/checkers/vtm_lane_chk.sv
 dv/checkers/vtm_kb_level_chk.sv
+dv/checkers/vtm_kb_sorter_chk.sv
+dv/checkers/vtm_kb_nc_chk.sv
 dv/checkers/vtm_lane_bind.sv
 dv/checkers/vtm_kb_level_bind.sv
+dv/checkers/vtm_kb_sorter_bind.sv
+dv/checkers/vtm_kb_nc_bind.sv
 // APB crossing, register file, job manager, tile buffer, QR engine (bind inside each file)
 dv/checkers/vtm_apb_cdc_chk.sv
 dv/checkers/vtm_regs_chk.sv

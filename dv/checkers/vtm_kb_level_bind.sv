@@ -1,9 +1,7 @@
 // Binds vtm_kb_level_chk into every vtm_kb_level instance.
 bind vtm_kb_level vtm_kb_level_chk #(
     .K_MAX(K_MAX),
-    .QD   (QD),
-    .NIN  (K_MAX + 2),
-    .SLEN (K_MAX + 2)
+    .QD   (QD)
 ) u_vtm_kb_level_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -31,21 +29,8 @@ bind vtm_kb_level vtm_kb_level_chk #(
     .q_cnt             (q_cnt_q),
     .q_fc_cnt          (q_fc_cnt_q),
     .q_fc_ctx          (q_fc_ctx),
-    .srt_list          (u_sorter.list_q),
-    .srt_n_a           (u_sorter.n_a_q),
-    .srt_n_b           (u_sorter.n_b_q),
-    .nc_list           (u_nc.list_q),
-    .nc_n              (u_nc.n_q),
     .nc_run            (u_nc.run_q),
     .nc_ho             (u_nc.ho_q),
-    .nc_ann            (u_nc.ann),
-    .nc_take           (u_nc.take),
-    .nc_start          (u_nc.start_i),
-    .nc_ann_cnt        (u_nc.ann_cnt_q),
-    .nc_k              (u_nc.k_q),
-    .nc_mrg_v          (u_nc.mrg_v),
-    .nc_mrg_pos        (u_nc.mrg_pos),
-    .nc_n_merged       (u_nc.n_merged),
     .srt_pair_valid    (pair_valid),
     .dp_load           (dp_load),
     .dpq_free          (dpq_free)

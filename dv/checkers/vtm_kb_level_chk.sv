@@ -1,75 +1,54 @@
 // vtm_kb_level_chk: concurrent assertions on vtm_kb_level, bound into every instance
 //   (dv/checkers/vtm_kb_level_bind.sv).
 // Function: valid/ready rules on the stage's seven ports (vtm_hs_chk); the context queue's
-//   counts; parents belong to the vector the FC block works on; the sorter's list is sorted by
-//   {PED, parent rank} within each of its two vectors and never over-full; the NC loop's list is
-//   strictly sorted, the head never announces with a pending sibling, at most one sibling is in
-//   flight per entry, a hand-over pair is there whenever the loop takes one, the merge places
-//   its valid inputs on distinct positions 0 .. n-1 (one source per position), and the count of
-//   announcements never passes K; the K-Best paths of a vector leave with ranks 0, 1, 2, ... and
-//   one level; the DP store is loaded only when free.
+//   counts; parents belong to the vector the FC block works on; the sorter offers a pair for
+//   as long as the NC loop's hand-over lasts; the K-Best paths of a vector leave with ranks 0,
+//   1, 2, ... and one level; the DP store is loaded only when free. The sorter's and the NC
+//   loop's own properties are in vtm_kb_sorter_chk and vtm_kb_nc_chk, bound to those modules.
 module vtm_kb_level_chk
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
 #(
     parameter int unsigned K_MAX = 16,
-    parameter int unsigned QD    = 4,
-    parameter int unsigned NIN   = K_MAX + 2,
-    parameter int unsigned SLEN  = K_MAX + 2
+    parameter int unsigned QD    = 4
 ) (
     // verilator lint_off UNUSEDSIGNAL
-    input logic                                                   clk_i,
-    input logic                                                   rst_ni,
+    input logic                                clk_i,
+    input logic                                rst_ni,
     // Ports
-    input logic                                                   up_ctx_valid_i,
-    input logic                                                   up_ctx_ready_o,
-    input vtm_lane_ctx_t                                          up_ctx_i,
-    input logic                                                   up_kb_valid_i,
-    input logic                                                   up_kb_ready_o,
-    input vtm_lane_kb_t                                           up_kb_i,
-    input logic                                                   dn_ctx_valid_o,
-    input logic                                                   dn_ctx_ready_i,
-    input vtm_lane_ctx_t                                          dn_ctx_o,
-    input logic                                                   dn_kb_valid_o,
-    input logic                                                   dn_kb_ready_i,
-    input vtm_lane_kb_t                                           dn_kb_o,
-    input logic                                                   lvl_dp_ctx_valid_o,
-    input logic                                                   lvl_dp_ctx_ready_i,
-    input vtm_lane_dp_ctx_t                                       lvl_dp_ctx_o,
-    input logic                                                   lvl_dp_kb_valid_o,
-    input logic                                                   lvl_dp_kb_ready_i,
-    input vtm_lane_kb_t                                           lvl_dp_kb_o,
-    input logic                                                   lvl_dp_dp_valid_o,
-    input logic                                                   lvl_dp_dp_ready_i,
-    input vtm_lane_dp_t                                           lvl_dp_dp_o,
+    input logic                                up_ctx_valid_i,
+    input logic                                up_ctx_ready_o,
+    input vtm_lane_ctx_t                       up_ctx_i,
+    input logic                                up_kb_valid_i,
+    input logic                                up_kb_ready_o,
+    input vtm_lane_kb_t                        up_kb_i,
+    input logic                                dn_ctx_valid_o,
+    input logic                                dn_ctx_ready_i,
+    input vtm_lane_ctx_t                       dn_ctx_o,
+    input logic                                dn_kb_valid_o,
+    input logic                                dn_kb_ready_i,
+    input vtm_lane_kb_t                        dn_kb_o,
+    input logic                                lvl_dp_ctx_valid_o,
+    input logic                                lvl_dp_ctx_ready_i,
+    input vtm_lane_dp_ctx_t                    lvl_dp_ctx_o,
+    input logic                                lvl_dp_kb_valid_o,
+    input logic                                lvl_dp_kb_ready_i,
+    input vtm_lane_kb_t                        lvl_dp_kb_o,
+    input logic                                lvl_dp_dp_valid_o,
+    input logic                                lvl_dp_dp_ready_i,
+    input vtm_lane_dp_t                        lvl_dp_dp_o,
     // Context queue
-    input logic             [$clog2(QD+1)-1:0]                    q_cnt,
-    input logic             [$clog2(QD+1)-1:0]                    q_fc_cnt,
-    input vtm_lane_ctx_t                                          q_fc_ctx,
-    // Sorter
-    input vtm_kb_ent_t      [        SLEN-1:0]                    srt_list,
-    input logic             [    KCNT_W+1-1:0]                    srt_n_a,
-    input logic             [    KCNT_W+1-1:0]                    srt_n_b,
-    // NC loop
-    input vtm_kb_ent_t      [       K_MAX-1:0]                    nc_list,
-    input logic             [      KCNT_W-1:0]                    nc_n,
-    input logic                                                   nc_run,
-    input logic                                                   nc_ho,
-    input logic                                                   nc_ann,
-    input logic                                                   nc_take,
-    input logic                                                   nc_start,
-    input logic             [         K_W-1:0]                    nc_ann_cnt,
-    input logic             [         K_W-1:0]                    nc_k,
-    input logic             [         NIN-1:0]                    nc_mrg_v,
-    input logic             [         NIN-1:0][$clog2(NIN+1)-1:0] nc_mrg_pos,
-    input logic             [      KCNT_W-1:0]                    nc_n_merged,
-    input logic                                                   srt_pair_valid,
-    input logic                                                   dp_load,
-    input logic                                                   dpq_free
+    input logic             [$clog2(QD+1)-1:0] q_cnt,
+    input logic             [$clog2(QD+1)-1:0] q_fc_cnt,
+    input vtm_lane_ctx_t                       q_fc_ctx,
+    // NC loop's hand-over state
+    input logic                                nc_run,
+    input logic                                nc_ho,
+    input logic                                srt_pair_valid,
+    input logic                                dp_load,
+    input logic                                dpq_free
     // verilator lint_on UNUSEDSIGNAL
 );
-
-  localparam int unsigned PW = $clog2(NIN + 1);
 
   // ---------------------------------------------------------------------------------------------
   // Handshakes.
@@ -151,100 +130,11 @@ module vtm_kb_level_chk
   else $error("%m: parent of vector %0d taken for vector %0d", up_kb_i.vid, q_fc_ctx.vid);
 
   // ---------------------------------------------------------------------------------------------
-  // Sorter order invariant: A = entries 0 .. n_a-1, B = n_a .. n_a+n_b-1, each ascending.
+  // Hand-over between the sorter and the NC loop.
   // ---------------------------------------------------------------------------------------------
-  logic srt_sorted;
-  logic nc_sorted;
-  logic nc_pend_ok;
-  logic mrg_onehot;
-
-  always_comb begin
-    srt_sorted = (32'(srt_n_a) + 32'(srt_n_b) <= SLEN) && (32'(srt_n_a) <= K_MAX);
-    for (int unsigned i = 0; i + 1 < SLEN; i++) begin
-      if ((i + 1 < 32'(srt_n_a) + 32'(srt_n_b)) && (i + 1 != 32'(srt_n_a))) begin
-        if ({srt_list[i].ped, srt_list[i].rank} >= {srt_list[i+1].ped, srt_list[i+1].rank}) begin
-          srt_sorted = 1'b0;
-        end
-      end
-    end
-  end
-
-  a_sorter_sorted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) srt_sorted)
-  else $error("%m: sorter list out of order or over-full");
-
-  // ---------------------------------------------------------------------------------------------
-  // NC loop.
-  // ---------------------------------------------------------------------------------------------
-  always_comb begin
-    nc_sorted  = (32'(nc_n) <= K_MAX);
-    nc_pend_ok = 1'b1;
-    for (int unsigned i = 0; i < K_MAX; i++) begin
-      if ((i + 1 < K_MAX) && (i + 1 < 32'(nc_n))) begin
-        if ({nc_list[i].ped, nc_list[i].rank} >= {nc_list[i+1].ped, nc_list[i+1].rank}) begin
-          nc_sorted = 1'b0;
-        end
-      end
-      if (i < 32'(nc_n)) begin
-        if ((nc_list[i].la[0].st == LA_PEND) && (nc_list[i].la[1].st == LA_PEND)) begin
-          nc_pend_ok = 1'b0;
-        end
-        if ((nc_list[i].la[0].st == LA_NONE) && (nc_list[i].la[1].st != LA_NONE)) begin
-          nc_pend_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Every valid merge input on its own position, the positions exactly 0 .. n_merged-1.
-  always_comb begin
-    logic [NIN-1:0] hit;
-    mrg_onehot = 1'b1;
-    hit = '0;
-    for (int unsigned x = 0; x < NIN; x++) begin
-      if (nc_mrg_v[x]) begin
-        if (nc_mrg_pos[x] >= PW'(nc_n_merged)) begin
-          mrg_onehot = 1'b0;
-        end else if (hit[nc_mrg_pos[x]]) begin
-          mrg_onehot = 1'b0;
-        end else begin
-          hit[nc_mrg_pos[x]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  a_nc_sorted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nc_sorted)
-  else $error("%m: NC loop list out of order");
-
-  a_nc_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nc_pend_ok)
-  else $error("%m: NC loop entry with two pending siblings or a gap");
-
-  a_nc_head_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nc_ann |-> nc_list[0].la[0].st != LA_PEND)
-  else $error("%m: announcement while the next sibling's PED is pending");
-
-  a_nc_pair :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nc_take |-> srt_pair_valid)
-  else $error("%m: hand-over pair taken while the sorter offers none");
-
   a_nc_ho_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni) nc_run && nc_ho |-> srt_pair_valid)
   else $error("%m: hand-over in progress without a pair");
-
-  a_nc_merge_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nc_ann |-> mrg_onehot)
-  else $error("%m: merge positions collide or leave a gap");
-
-  a_nc_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nc_run |-> nc_ann_cnt < nc_k)
-  else $error("%m: more announcements than K");
-
-  a_nc_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nc_start |-> !nc_run || nc_ann)
-  else $error("%m: start while the loop is busy");
 
   a_dp_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dp_load |-> dpq_free)
