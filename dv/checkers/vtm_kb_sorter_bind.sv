@@ -10,8 +10,14 @@ bind vtm_kb_sorter vtm_kb_sorter_chk #(
     .in_ready_o  (in_ready_o),
     .in_ent_i    (in_ent_i),
     .pair_valid_o(pair_valid_o),
+    .pair_o      (pair_o),
+    .pair_two_o  (pair_two_o),
     .pair_take_i (pair_take_i),
     .list_q      (list_q),
+    .free_q      (free_q),
+    .alloc       (alloc),
+    .in_slot     (in_key.slot),
+    .ins         (ins),
     .n_a_q       (n_a_q),
     .n_b_q       (n_b_q)
 );

@@ -1,10 +1,12 @@
 // vtm_kb_sorter: insertion sorter of first children (PE II of the thesis, Appendix B.6).
-// Function: takes one first child per cycle and inserts it into a register list sorted by the
-//   key {PED, parent rank}. The list holds at most two vectors: the older one (A) at the head
-//   and, once A is complete, the next one (B, entries marked young) behind it. When A is
-//   complete it is handed to the NC loop in pairs, the two smallest first (entries 0 and 1 of
-//   the list), one pair per take; after A's last pair the young entries become A. A new entry
-//   is compared only with the entries of its own vector, so the two vectors never mix.
+// Function: takes one first child per cycle and inserts its key {PED, parent rank} into a sorted
+//   register list; the rest of the entry (the payload) goes once into a free slot of a payload
+//   table, whose number the list entry carries. The list holds at most two vectors: the older
+//   one (A) at the head and, once A is complete, the next one (B, entries marked young) behind
+//   it. When A is complete it is handed to the NC loop in pairs, the two smallest first (entries
+//   0 and 1 of the list with their payloads read from the table), one pair per take; after A's
+//   last pair the young entries become A. A new entry is compared only with the entries of its
+//   own vector, so the two vectors never mix.
 // Latency: an entry is in the list the cycle after it is accepted.
 // Throughput: one insertion and one pair per cycle.
 // Handshakes: in valid/ready (in_ready_o from flops: room in the list and not both vectors
@@ -37,30 +39,37 @@ module vtm_kb_sorter
   // Two places beyond K_MAX let the next vector's first children enter while a full vector
   // waits for the cycle its hand-over starts (no bubble at K = K_MAX).
   localparam int unsigned LEN = K_MAX + 2;
+  localparam int unsigned SW = SRT_SLOT_W;
 
   if ((K_MAX < 2) || (K_MAX > K_LIMIT)) begin : gen_k_check
     $error("vtm_kb_sorter: K_MAX must be 2 .. K_LIMIT");
   end
 
-  // Entries 0 .. n_a-1 belong to A, n_a .. n_a+n_b-1 to B (young), the rest are empty.
-  vtm_kb_ent_t [LEN-1:0] list_q;
-  vtm_kb_ent_t [LEN-1:0] list_d;
-  logic        [ CW-1:0] n_a_q;
-  logic        [ CW-1:0] n_a_d;
-  logic        [ CW-1:0] n_b_q;
-  logic        [ CW-1:0] n_b_d;
-  logic                  a_done_q;
-  logic                  a_done_d;
-  logic                  b_done_q;
-  logic                  b_done_d;
+  // Entries 0 .. n_a-1 belong to A, n_a .. n_a+n_b-1 to B (young), the rest are empty. Each
+  // entry in the list owns one slot of the payload table; free_q marks the others.
+  vtm_kb_srt_ent_t [LEN-1:0] list_q;
+  vtm_kb_srt_ent_t [LEN-1:0] list_d;
+  vtm_kb_pl_t      [LEN-1:0] pl_q;
+  logic            [LEN-1:0] free_q;
+  logic            [LEN-1:0] free_d;
+  logic            [ CW-1:0] n_a_q;
+  logic            [ CW-1:0] n_a_d;
+  logic            [ CW-1:0] n_b_q;
+  logic            [ CW-1:0] n_b_d;
+  logic                      a_done_q;
+  logic                      a_done_d;
+  logic                      b_done_q;
+  logic                      b_done_d;
 
-  logic                  ins;
-  logic                  ins_young;
-  logic                  take;
-  logic                  a_leaves;
-  logic        [    1:0] drop;  // entries leaving at the head: 0, 1 or 2
-  logic        [LEN-1:0] ahead;  // entry ahead of the new one in the list order
-  logic        [ CW-1:0] n_all;
+  logic                      ins;
+  logic                      ins_young;
+  logic                      take;
+  logic                      a_leaves;
+  logic            [    1:0] drop;  // entries leaving at the head: 0, 1 or 2
+  logic            [LEN-1:0] ahead;  // entry ahead of the new one in the list order
+  logic            [ CW-1:0] n_all;
+  vtm_kb_srt_ent_t           in_key;  // the new entry: its key and its slot
+  logic            [LEN-1:0] alloc;  // one-hot: the lowest free slot
 
   assign take       = pair_take_i & pair_valid_o;
   assign a_leaves   = take & (n_a_q <= CW'(2'd2));
@@ -71,7 +80,52 @@ module vtm_kb_sorter
   // A complete vector in the list means the new entry belongs to the next one.
   assign ins_young  = a_done_q;
 
-  // Entries of A are ahead of every entry of B; within a vector the smaller key is ahead.
+  // ---------------------------------------------------------------------------------------------
+  // Payload table. The list holds n_all < LEN entries when an entry is accepted, so a slot is
+  // free; the slots of the entries leaving in the same cycle are freed at its end.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    logic found;
+    alloc       = '0;
+    found       = 1'b0;
+    in_key.key  = kb_ent_key(in_ent_i);
+    in_key.slot = '0;
+    for (int unsigned s = 0; s < LEN; s++) begin
+      if (free_q[s] && !found) begin
+        alloc[s]    = 1'b1;
+        in_key.slot = SW'(s);
+        found       = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    free_d = free_q;
+    if (ins) begin
+      free_d = free_d & ~alloc;
+    end
+    for (int unsigned s = 0; s < LEN; s++) begin
+      if ((drop != 2'd0) && (list_q[0].slot == SW'(s))) begin
+        free_d[s] = 1'b1;
+      end
+      if ((drop == 2'd2) && (list_q[1].slot == SW'(s))) begin
+        free_d[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < LEN; s++) begin
+      if (ins && alloc[s]) begin
+        pl_q[s] <= kb_ent_pl(in_ent_i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Key list. Entries of A are ahead of every entry of B; within a vector the smaller key is
+  // ahead.
+  // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned i = 0; i < LEN; i++) begin
       if (CW'(i) >= n_all) begin
@@ -79,8 +133,7 @@ module vtm_kb_sorter
       end else if (ins_young && (CW'(i) < n_a_q)) begin
         ahead[i] = 1'b1;
       end else begin
-        ahead[i] =
-            kb_key_lt(1'b1, {list_q[i].ped, list_q[i].rank}, 1'b1, {in_ent_i.ped, in_ent_i.rank});
+        ahead[i] = kb_key_lt(1'b1, list_q[i].key, 1'b1, in_key.key);
       end
     end
   end
@@ -90,11 +143,11 @@ module vtm_kb_sorter
   // first), and the entries that leave at the head are all ahead.
   always_comb begin
     for (int unsigned j = 0; j < LEN; j++) begin
-      int unsigned q;
-      logic        q_ahead;
-      logic        prev_ahead;
-      vtm_kb_ent_t q_ent;
-      vtm_kb_ent_t prev_ent;
+      int unsigned     q;
+      logic            q_ahead;
+      logic            prev_ahead;
+      vtm_kb_srt_ent_t q_ent;
+      vtm_kb_srt_ent_t prev_ent;
       q          = j + 32'(drop);
       q_ahead    = (q < LEN) ? ahead[q] : 1'b0;
       prev_ahead = (q == 0) ? 1'b1 : ahead[q-1];
@@ -103,7 +156,7 @@ module vtm_kb_sorter
       if (!ins || q_ahead) begin
         list_d[j] = q_ent;
       end else if (prev_ahead) begin
-        list_d[j] = in_ent_i;
+        list_d[j] = in_key;
       end else begin
         list_d[j] = prev_ent;
       end
@@ -131,11 +184,13 @@ module vtm_kb_sorter
       n_b_q    <= '0;
       a_done_q <= 1'b0;
       b_done_q <= 1'b0;
+      free_q   <= '1;
     end else begin
       n_a_q    <= n_a_d;
       n_b_q    <= n_b_d;
       a_done_q <= a_done_d;
       b_done_q <= b_done_d;
+      free_q   <= free_d;
     end
   end
 
@@ -145,7 +200,12 @@ module vtm_kb_sorter
     end
   end
 
-  assign pair_o       = {list_q[1], list_q[0]};
+  // ---------------------------------------------------------------------------------------------
+  // Hand-over: the keys of entries 0 and 1 with their payloads (two table reads). pair_o[1] is
+  // read only when pair_two_o is set.
+  // ---------------------------------------------------------------------------------------------
+  assign pair_o[0]    = kb_ent_join(list_q[0].key, pl_q[list_q[0].slot]);
+  assign pair_o[1]    = kb_ent_join(list_q[1].key, pl_q[list_q[1].slot]);
   assign pair_valid_o = a_done_q & (n_a_q != '0);
   assign pair_two_o   = n_a_q >= CW'(2'd2);
   assign pair_last_o  = n_a_q <= CW'(2'd2);

@@ -184,10 +184,10 @@ package vtm_lane_pkg;
     logic [LEFT_W-1:0] left_aw;
   } vtm_kb_se_t;
 
-  // One entry of the insertion sorter and of the NC loop: a parent's current child, the next
-  // LOOKAHEAD children with their keys, the child after those (nx, PED not computed: u_next is
-  // its saturated |e|) and the frontier behind it. The lists keep the entries' validity apart
-  // (valid entries form a prefix of each list).
+  // A first child with everything the loop needs of its parent, as the FC block produces it and
+  // as the sorter hands it over: a parent's current child, the next LOOKAHEAD children with
+  // their keys, the child after those (nx, PED not computed: u_next is its saturated |e|) and
+  // the frontier behind it.
   typedef struct packed {
     logic [RANK_W-1:0]          rank;      // parent rank
     logic [PED_W-1:0]           ped;       // current child's PED (key {ped, rank})
@@ -200,6 +200,79 @@ package vtm_lane_pkg;
     logic [PED_W-1:0]           ped_par;   // parent PED
     vtm_path_sym_t              path;      // parent's symbols
   } vtm_kb_ent_t;
+
+  // The sorter and the NC loop sort keys, never payloads: a list entry is the sort key and the
+  // slot of a payload table that holds the rest of the entry once (rtl/lane/vtm_kb_sorter.sv,
+  // rtl/lane/vtm_kb_nc.sv).
+  localparam int unsigned SRT_SLOT_W = $clog2(K_LIMIT + 2);  // sorter slot, 0 .. K_MAX+1
+  localparam int unsigned NC_SLOT_W = RANK_W;  // NC loop slot = hand-over position, 0 .. K_MAX-1
+
+  typedef struct packed {
+    logic [PED_W-1:0]  ped;
+    logic [RANK_W-1:0] rank;
+  } vtm_kb_key_t;
+
+  typedef struct packed {
+    vtm_kb_key_t           key;
+    logic [SRT_SLOT_W-1:0] slot;
+  } vtm_kb_srt_ent_t;
+
+  typedef struct packed {
+    vtm_kb_key_t          key;
+    logic [NC_SLOT_W-1:0] slot;
+  } vtm_kb_nc_ent_t;
+
+  // Search state of a parent: changes with every announcement of one of its children.
+  typedef struct packed {
+    vtm_sym_t                   sym;
+    vtm_kb_la_t [LOOKAHEAD-1:0] la;
+    logic                       nx_valid;
+    vtm_sym_t                   nx_sym;
+    logic [U_W-1:0]             u_next;
+    vtm_kb_se_t                 se;
+  } vtm_kb_srch_t;
+
+  // Payload of an entry: the search state and the parent's fixed part (PED and symbols).
+  typedef struct packed {
+    vtm_kb_srch_t     srch;
+    logic [PED_W-1:0] ped_par;
+    vtm_path_sym_t    path;
+  } vtm_kb_pl_t;
+
+  // Key and payload of an entry: each reads only its part of the entry.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic vtm_kb_key_t kb_ent_key(vtm_kb_ent_t e);
+    return '{ped: e.ped, rank: e.rank};
+  endfunction
+
+  function automatic vtm_kb_pl_t kb_ent_pl(vtm_kb_ent_t e);
+    vtm_kb_pl_t p;
+    p.srch.sym      = e.sym;
+    p.srch.la       = e.la;
+    p.srch.nx_valid = e.nx_valid;
+    p.srch.nx_sym   = e.nx_sym;
+    p.srch.u_next   = e.u_next;
+    p.srch.se       = e.se;
+    p.ped_par       = e.ped_par;
+    p.path          = e.path;
+    return p;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic vtm_kb_ent_t kb_ent_join(vtm_kb_key_t k, vtm_kb_pl_t p);
+    vtm_kb_ent_t e;
+    e.rank     = k.rank;
+    e.ped      = k.ped;
+    e.sym      = p.srch.sym;
+    e.la       = p.srch.la;
+    e.nx_valid = p.srch.nx_valid;
+    e.nx_sym   = p.srch.nx_sym;
+    e.u_next   = p.srch.u_next;
+    e.se       = p.srch.se;
+    e.ped_par  = p.ped_par;
+    e.path     = p.path;
+    return e;
+  endfunction
 
   // A parent entering the first-child block.
   typedef struct packed {
