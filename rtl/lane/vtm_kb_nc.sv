@@ -1,14 +1,19 @@
 // vtm_kb_nc: next-child (NC) loop of one tree level (PE I of the thesis, Appendix B.4, B.5).
-// Function: a register list sorted by {PED, parent rank}, one entry per parent that still has
-//   children. Each cycle its head is announced as the next K-Best path, and the head's next
-//   sibling, whose key the entry carries, is inserted in the same cycle together with the next
-//   pair of the sorter's hand-over (pair 0 is loaded at the start, pair q in announcement cycle
-//   q-1). The loop therefore holds only compare, insert and select. The sibling after the
-//   carried ones is started in vtm_kb_sib and written back by parent rank one cycle later; an
-//   entry carries LOOKAHEAD = 2 keys ahead, so the write is always in before it is needed.
-//   An exhausted parent's entry leaves the list. The loop stops after k announcements or when
-//   the list is empty; in the cycle of the last announcement the entries behind the head are
-//   DP_l (the last path's sibling is not inserted) and go to the DP store.
+// Function: a register list of keys {PED, parent rank}, sorted, one entry per parent that still
+//   has children; each entry names the parent's slot in a payload table (its symbols and PED,
+//   the current child's symbol, the next children with their keys, the SE frontier), which holds
+//   them once. Pair q of the sorter's hand-over goes to slots 2q and 2q+1 (pair 0 at the start,
+//   pair q in announcement cycle q-1). Each cycle the head is announced as the next K-Best path,
+//   and the head's next sibling, whose key the head's payload carries, is inserted in the same
+//   cycle together with the pair; the merge moves keys only, so the loop holds compare, insert
+//   and select of keys. The head's payload sits in a register of its own, loaded with list
+//   entry 1's slot read from the table or with the sibling (pair entry 0 at a start), so no
+//   table read is in series with the loop. The sibling after the carried ones is started in
+//   vtm_kb_sib and written back by slot one cycle later; an entry carries LOOKAHEAD = 2 keys
+//   ahead, so the write is always in before it is needed. An exhausted parent's entry leaves
+//   the list. The loop stops after k announcements or when the list is empty; in the cycle of
+//   the last announcement the entries behind the head are DP_l (the last path's sibling is not
+//   inserted, every pair is in) and go to the DP store with their payloads read from the table.
 // Latency: the first path is announced in the cycle after the start.
 // Throughput: one path per cycle; a new vector starts in the cycle of the last announcement.
 // Handshakes: start_i when can_start_o and the sorter offers a pair; adv_ok_i (output room,
@@ -52,12 +57,17 @@ module vtm_kb_nc
   localparam int unsigned NIN = K_MAX + 2;  // merge inputs: list entries 1.., sibling, pair
   localparam int unsigned PW = $clog2(NIN + 1);
   localparam int unsigned CW = KCNT_W;
+  localparam int unsigned NSL = 2 * ((K_MAX + 1) / 2);  // table slots, two per pair
+  localparam int unsigned SW = NC_SLOT_W;
 
   if ((K_MAX < 2) || (K_MAX > K_LIMIT)) begin : gen_k_check
     $error("vtm_kb_nc: K_MAX must be 2 .. K_LIMIT");
   end
   if (LAYER >= NT_MAX) begin : gen_layer_check
     $error("vtm_kb_nc: LAYER must be below NT_MAX");
+  end
+  if (NSL > (1 << SW)) begin : gen_slot_check
+    $error("vtm_kb_nc: NC_SLOT_W too small for K_MAX");
   end
 
   // The path of an entry's current child: the parent's symbols plus this level's symbol.
@@ -73,12 +83,11 @@ module vtm_kb_nc
     return p;
   endfunction
 
-  // The sibling unit's result fills the entry's first pending lookahead slot.
-  function automatic vtm_kb_ent_t ent_write(vtm_kb_ent_t e, logic e_valid, logic wr,
-                                            logic [RANK_W-1:0] rank, logic [PED_W-1:0] ped);
-    vtm_kb_ent_t o;
+  // The sibling unit's result fills the first pending lookahead child of a search state.
+  function automatic vtm_kb_srch_t srch_write(vtm_kb_srch_t e, logic wr, logic [PED_W-1:0] ped);
+    vtm_kb_srch_t o;
     o = e;
-    if (wr && e_valid && (e.rank == rank)) begin
+    if (wr) begin
       if (e.la[0].st == LA_PEND) begin
         o.la[0].st  = LA_KNOWN;
         o.la[0].ped = ped;
@@ -90,37 +99,45 @@ module vtm_kb_nc
     return o;
   endfunction
 
-  // The list: entries 0 .. n_q-1 are valid and sorted; list_q[0] is the head.
-  vtm_kb_ent_t [ K_MAX-1:0] list_q;
-  vtm_kb_ent_t [ K_MAX-1:0] list_d;
-  vtm_kb_ent_t [ K_MAX-1:0] list_w;  // the list with the sibling write applied
-  logic        [    CW-1:0] n_q;
-  logic        [    CW-1:0] n_d;
-  logic                     run_q;
-  logic                     ho_q;  // hand-over pairs still to come
-  logic        [   K_W-1:0] ann_cnt_q;
-  logic        [ VID_W-1:0] vid_q;
-  logic        [ LVL_W-1:0] level_q;
-  logic        [   K_W-1:0] k_q;
-  logic        [DMUL_W-1:0] d2_q;
-  logic                     dp_q;
+  // The list: entries 0 .. n_q-1 are valid and sorted; list_q[0] is the head, hd_q its payload
+  // (equal to its table slot's).
+  vtm_kb_nc_ent_t [ K_MAX-1:0] list_q;
+  vtm_kb_nc_ent_t [ K_MAX-1:0] list_d;
+  vtm_kb_pl_t     [   NSL-1:0] pl_q;
+  vtm_kb_pl_t                  hd_q;
+  vtm_kb_pl_t                  hd_d;
+  logic           [    CW-1:0] n_q;
+  logic           [    CW-1:0] n_d;
+  logic                        run_q;
+  logic                        ho_q;  // hand-over pairs still to come
+  logic           [    SW-2:0] ho_pair_q;  // number q of the next pair (slots 2q, 2q+1)
+  logic           [   K_W-1:0] ann_cnt_q;
+  logic           [ VID_W-1:0] vid_q;
+  logic           [ LVL_W-1:0] level_q;
+  logic           [   K_W-1:0] k_q;
+  logic           [DMUL_W-1:0] d2_q;
+  logic                        dp_q;
 
-  vtm_kb_ent_t              head;
-  logic                     head_valid;
-  vtm_kb_ent_t              repl;  // head's next sibling, the sibling write applied
-  logic                     repl_ok;
-  logic                     repl_valid;
-  logic                     ann;
-  logic                     last;
-  logic                     take;
-  logic                     sib_start;
-  logic                     wr_valid;
-  logic        [RANK_W-1:0] wr_rank;
-  logic        [ PED_W-1:0] wr_ped;
+  vtm_kb_nc_ent_t              head;
+  logic                        head_valid;
+  vtm_kb_nc_ent_t              repl;  // head's next sibling: key and slot
+  vtm_kb_srch_t                repl_srch;  // its search state, the sibling write applied
+  logic                        repl_ok;
+  logic                        repl_valid;
+  logic                        ann;
+  logic                        last;
+  logic                        take;
+  logic           [    SW-2:0] take_pair;  // pair number of this cycle's take
+  logic                        sib_start;
+  logic                        wr_valid;
+  logic           [    SW-1:0] wr_slot;
+  logic           [ PED_W-1:0] wr_ped;
+  logic                        wr_head;  // the sibling write is for the head's parent
 
   assign head       = list_q[0];
   assign head_valid = (n_q != '0);
-  assign repl_ok    = (head.la[0].st == LA_KNOWN);
+  assign repl_ok    = (hd_q.srch.la[0].st == LA_KNOWN);
+  assign wr_head    = wr_valid & (wr_slot == head.slot);
 
   // ---------------------------------------------------------------------------------------------
   // Announcement. The last one: k reached, or nothing is left behind it (no entry, no sibling,
@@ -134,104 +151,103 @@ module vtm_kb_nc
   end
 
   assign take        = start_i | (ann & ho_q);
+  assign take_pair   = start_i ? '0 : ho_pair_q;
   assign pair_take_o = take;
-  assign sib_start   = ann & ~last & head.nx_valid;
+  assign sib_start   = ann & ~last & hd_q.srch.nx_valid;
   assign repl_valid  = repl_ok & ~last;
 
   vtm_kb_sib u_sib (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (sib_start),
-      .start_rank_i   (head.rank),
-      .start_ped_par_i(head.ped_par),
-      .start_u_i      (head.u_next),
+      .start_slot_i   (head.slot),
+      .start_ped_par_i(hd_q.ped_par),
+      .start_u_i      (hd_q.srch.u_next),
       .wr_valid_o     (wr_valid),
-      .wr_rank_o      (wr_rank),
+      .wr_slot_o      (wr_slot),
       .wr_ped_o       (wr_ped)
   );
 
   // ---------------------------------------------------------------------------------------------
   // The head's next sibling: its carried child moves up, the child at the frontier becomes
-  // pending (started in vtm_kb_sib this cycle) and the frontier moves one SE step.
+  // pending (started in vtm_kb_sib this cycle) and the frontier moves one SE step. Its key is
+  // the head's la[0] key, from the head register.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    vtm_kb_ent_t       r;
-    logic        [1:0] pick;
-    logic              aw;
-    vtm_sym_t          two;
-    pick         = kb_se_pick(head.se.side_aw, head.se.left_tw, head.se.left_aw);
+    vtm_kb_srch_t       h;
+    vtm_kb_srch_t       r;
+    logic         [1:0] pick;
+    logic               aw;
+    vtm_sym_t           two;
+    h            = hd_q.srch;
+    pick         = kb_se_pick(h.se.side_aw, h.se.left_tw, h.se.left_aw);
     aw           = pick[0];
     two          = vtm_sym_t'(2);
-    r            = head;
-    r.ped        = head.la[0].ped;
-    r.sym        = head.la[0].sym;
-    r.la[0]      = head.la[1];
-    r.la[1].st   = head.nx_valid ? LA_PEND : LA_NONE;
+    r            = h;
+    r.sym        = h.la[0].sym;
+    r.la[0]      = h.la[1];
+    r.la[1].st   = h.nx_valid ? LA_PEND : LA_NONE;
     r.la[1].ped  = '0;
-    r.la[1].sym  = head.nx_sym;
-    r.nx_valid   = head.nx_valid & pick[1];
-    r.nx_sym     = aw ? head.se.sym_aw : head.se.sym_tw;
-    r.u_next     = kb_sat_u(aw ? head.se.mag_aw : head.se.mag_tw);
+    r.la[1].sym  = h.nx_sym;
+    r.nx_valid   = h.nx_valid & pick[1];
+    r.nx_sym     = aw ? h.se.sym_aw : h.se.sym_tw;
+    r.u_next     = kb_sat_u(aw ? h.se.mag_aw : h.se.mag_tw);
     r.se.side_aw = ~aw;
     if (aw) begin
-      r.se.sym_aw  = head.se.tw_up ? (head.se.sym_aw - two) : (head.se.sym_aw + two);
-      r.se.mag_aw  = head.se.mag_aw + MAG_W'(d2_q);
-      r.se.left_aw = head.se.left_aw - LEFT_W'(1'b1);
+      r.se.sym_aw  = h.se.tw_up ? (h.se.sym_aw - two) : (h.se.sym_aw + two);
+      r.se.mag_aw  = h.se.mag_aw + MAG_W'(d2_q);
+      r.se.left_aw = h.se.left_aw - LEFT_W'(1'b1);
     end else begin
-      r.se.sym_tw  = head.se.tw_up ? (head.se.sym_tw + two) : (head.se.sym_tw - two);
-      r.se.mag_tw  = head.se.mag_tw + MAG_W'(d2_q);
-      r.se.left_tw = head.se.left_tw - LEFT_W'(1'b1);
+      r.se.sym_tw  = h.se.tw_up ? (h.se.sym_tw + two) : (h.se.sym_tw - two);
+      r.se.mag_tw  = h.se.mag_tw + MAG_W'(d2_q);
+      r.se.left_tw = h.se.left_tw - LEFT_W'(1'b1);
     end
-    repl = ent_write(r, repl_valid, wr_valid, wr_rank, wr_ped);
-  end
-
-  always_comb begin
-    for (int unsigned j = 0; j < K_MAX; j++) begin
-      list_w[j] = ent_write(list_q[j], CW'(j) < n_q, wr_valid, wr_rank, wr_ped);
-    end
+    repl_srch     = srch_write(r, wr_head, wr_ped);
+    repl.key.ped  = h.la[0].ped;
+    repl.key.rank = head.key.rank;
+    repl.slot     = head.slot;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Merge: list entries 1 .. K_MAX-1, the sibling and the pair, each placed at the number of
-  // valid inputs with a smaller key (all keys differ). Entry i can only move to i-1 .. i+2.
+  // Merge of keys: list entries 1 .. K_MAX-1, the sibling and the pair, each placed at the
+  // number of valid inputs with a smaller key (all keys differ). Entry i can only move to
+  // i-1 .. i+2.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned XR = K_MAX - 1;  // merge input of the sibling
   localparam int unsigned XP0 = K_MAX;  // merge inputs of the pair
   localparam int unsigned XP1 = K_MAX + 1;
 
-  vtm_kb_ent_t [  NIN-1:0]         mrg_in;
-  logic        [  NIN-1:0]         mrg_v;
-  logic        [  NIN-1:0][PW-1:0] mrg_pos;
-  vtm_kb_ent_t [K_MAX-1:0]         merged;
-  logic        [   CW-1:0]         n_merged;
+  vtm_kb_nc_ent_t [  NIN-1:0]         mrg_in;
+  logic           [  NIN-1:0]         mrg_v;
+  logic           [  NIN-1:0][PW-1:0] mrg_pos;
+  vtm_kb_nc_ent_t [K_MAX-1:0]         merged;
+  logic           [   CW-1:0]         n_merged;
+  logic           [  NIN-1:0]         lt_r;  // input x is before the sibling
+  logic           [  NIN-1:0]         lt_p0;  // input x is before pair entry 0
+  logic           [  NIN-1:0]         lt_p1;  // input x is before pair entry 1
 
   always_comb begin
     for (int unsigned i = 0; i < K_MAX - 1; i++) begin
-      mrg_in[i] = list_w[i+1];
+      mrg_in[i] = list_q[i+1];
       mrg_v[i]  = CW'(i + 1) < n_q;
     end
-    mrg_in[XR]  = repl;
-    mrg_v[XR]   = repl_valid;
-    mrg_in[XP0] = pair_i[0];
-    mrg_v[XP0]  = ho_q;
-    mrg_in[XP1] = pair_i[1];
-    mrg_v[XP1]  = ho_q & pair_two_i;
+    mrg_in[XR]       = repl;
+    mrg_v[XR]        = repl_valid;
+    mrg_in[XP0].key  = kb_ent_key(pair_i[0]);
+    mrg_in[XP0].slot = {take_pair, 1'b0};
+    mrg_v[XP0]       = ho_q;
+    mrg_in[XP1].key  = kb_ent_key(pair_i[1]);
+    mrg_in[XP1].slot = {take_pair, 1'b1};
+    mrg_v[XP1]       = ho_q & pair_two_i;
   end
 
   // Positions: the list part is sorted and pair entry 0 is before entry 1, so only the
-  // comparisons with the three new inputs are needed. lt_r[x]: input x is before the sibling
-  // (an invalid input is after every valid one).
+  // comparisons with the three new inputs are needed (an invalid input is after every valid one).
   always_comb begin
-    logic [NIN-1:0] lt_r;
-    logic [NIN-1:0] lt_p0;
-    logic [NIN-1:0] lt_p1;
     for (int unsigned x = 0; x < NIN; x++) begin
-      lt_r[x] = kb_key_lt(mrg_v[x], {mrg_in[x].ped, mrg_in[x].rank}, mrg_v[XR],
-                          {mrg_in[XR].ped, mrg_in[XR].rank});
-      lt_p0[x] = kb_key_lt(mrg_v[x], {mrg_in[x].ped, mrg_in[x].rank}, mrg_v[XP0],
-                           {mrg_in[XP0].ped, mrg_in[XP0].rank});
-      lt_p1[x] = kb_key_lt(mrg_v[x], {mrg_in[x].ped, mrg_in[x].rank}, mrg_v[XP1],
-                           {mrg_in[XP1].ped, mrg_in[XP1].rank});
+      lt_r[x]  = kb_key_lt(mrg_v[x], mrg_in[x].key, mrg_v[XR], mrg_in[XR].key);
+      lt_p0[x] = kb_key_lt(mrg_v[x], mrg_in[x].key, mrg_v[XP0], mrg_in[XP0].key);
+      lt_p1[x] = kb_key_lt(mrg_v[x], mrg_in[x].key, mrg_v[XP1], mrg_in[XP1].key);
     end
     // A valid list input keeps its place plus one for each valid new input before it.
     for (int unsigned i = 0; i < K_MAX - 1; i++) begin
@@ -267,19 +283,107 @@ module vtm_kb_nc
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Head register: after an announcement the new head is list entry 1 or the sibling. Entries
+  // further down have entry 1 ahead, pair entry 1 has pair entry 0 ahead, and pair entry 0 (pair
+  // q, loaded in announcement q-1, q >= 1) has a first child of pairs 0 .. q-1 ahead: those are
+  // 2q entries, at most q of them announced by the end of this cycle, and every one has a
+  // smaller key than pair q's (the hand-over is in key order). So the head register loads list
+  // entry 1's table slot, read from flops in parallel with the compares, or the sibling's new
+  // search state; only the choice, one compare, waits.
+  // ---------------------------------------------------------------------------------------------
+  vtm_kb_pl_t rd1;  // payload of list entry 1, the sibling write applied
+  vtm_kb_pl_t repl_pl;
+  logic       hd_l1;  // list entry 1 is the new head
+
+  always_comb begin
+    rd1          = pl_q[list_q[1].slot];
+    rd1.srch     = srch_write(rd1.srch, wr_valid & (wr_slot == list_q[1].slot), wr_ped);
+    repl_pl      = hd_q;
+    repl_pl.srch = repl_srch;
+    hd_l1        = mrg_v[0] & lt_r[0];
+  end
+
+  always_comb begin
+    if (start_i) begin
+      hd_d = kb_ent_pl(pair_i[0]);
+    end else if (ann) begin
+      hd_d = hd_l1 ? rd1 : repl_pl;
+    end else begin
+      hd_d      = hd_q;
+      hd_d.srch = srch_write(hd_q.srch, wr_head, wr_ped);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Payload table: a pair's entries into slots 2q and 2q+1, the sibling's new search state into
+  // the head's slot, the sibling unit's PED into the slot it names (that entry's la[1]: its
+  // la[0] was known when it was started). One source per slot and cycle, the pair first: at a
+  // start a late write of the previous vector may name slot 0 or 1.
+  // ---------------------------------------------------------------------------------------------
+  for (genvar s = 0; s < NSL; s++) begin : gen_slot
+    localparam int unsigned SU = s;
+    logic       wr_pair;
+    logic       wr_repl;
+    logic       wr_sib;
+    vtm_kb_pl_t pl_d;
+
+    if ((SU % 2) == 0) begin : gen_even
+      assign wr_pair = take & (take_pair == (SW - 1)'(SU / 2));
+    end else begin : gen_odd
+      assign wr_pair = take & pair_two_i & (take_pair == (SW - 1)'(SU / 2));
+    end
+    assign wr_repl = ann & repl_valid & (head.slot == SW'(SU));
+    assign wr_sib  = wr_valid & (wr_slot == SW'(SU));
+
+    // The parent's PED and symbols come only with the pair; the search state also from the
+    // sibling; la[1]'s PED and state also from the sibling unit.
+    always_comb begin
+      pl_d = pl_q[s];
+      if (wr_pair) begin
+        pl_d = kb_ent_pl(pair_i[SU%2]);
+      end else if (wr_repl) begin
+        pl_d.srch = repl_srch;
+      end else begin
+        pl_d.srch.la[1].st  = LA_KNOWN;
+        pl_d.srch.la[1].ped = wr_ped;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wr_pair) begin
+        pl_q[s].ped_par <= pl_d.ped_par;
+        pl_q[s].path    <= pl_d.path;
+      end
+      if (wr_pair || wr_repl) begin
+        pl_q[s].srch.sym       <= pl_d.srch.sym;
+        pl_q[s].srch.la[0]     <= pl_d.srch.la[0];
+        pl_q[s].srch.la[1].sym <= pl_d.srch.la[1].sym;
+        pl_q[s].srch.nx_valid  <= pl_d.srch.nx_valid;
+        pl_q[s].srch.nx_sym    <= pl_d.srch.nx_sym;
+        pl_q[s].srch.u_next    <= pl_d.srch.u_next;
+        pl_q[s].srch.se        <= pl_d.srch.se;
+      end
+      if (wr_pair || wr_repl || wr_sib) begin
+        pl_q[s].srch.la[1].st  <= pl_d.srch.la[1].st;
+        pl_q[s].srch.la[1].ped <= pl_d.srch.la[1].ped;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Next list: pair 0 at a start, the merge after an announcement, else the held list.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     if (start_i) begin
-      list_d    = list_w;
-      list_d[0] = pair_i[0];
-      list_d[1] = pair_i[1];
+      list_d    = list_q;
+      list_d[0] = mrg_in[XP0];
+      list_d[1] = mrg_in[XP1];
       n_d       = pair_two_i ? CW'(2'd2) : CW'(1'b1);
     end else if (ann) begin
       list_d = merged;
       n_d    = n_merged;
     end else begin
-      list_d = list_w;
+      list_d = list_q;
       n_d    = n_q;
     end
   end
@@ -288,10 +392,14 @@ module vtm_kb_nc
     if (!rst_ni) begin
       run_q     <= 1'b0;
       ho_q      <= 1'b0;
+      ho_pair_q <= '0;
       ann_cnt_q <= '0;
       n_q       <= '0;
     end else begin
       n_q <= n_d;
+      if (take) begin
+        ho_pair_q <= take_pair + (SW - 1)'(1'b1);
+      end
       if (start_i) begin
         run_q     <= 1'b1;
         ho_q      <= ~pair_last_i;
@@ -307,8 +415,11 @@ module vtm_kb_nc
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i || ann || wr_valid) begin
+    if (start_i || ann) begin
       list_q <= list_d;
+    end
+    if (start_i || ann || wr_valid) begin
+      hd_q <= hd_d;
     end
     if (start_i) begin
       vid_q   <= start_vid_i;
@@ -320,11 +431,13 @@ module vtm_kb_nc
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Outputs.
+  // Outputs. At the last announcement no sibling is inserted and every pair is in, so the merge
+  // is list entries 1 .. n_q-1 in place: DP_l is read from the list and the table.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned j = 0; j < K_MAX - 1; j++) begin
-      dp_path_o[j] = ent_path(merged[j].ped, merged[j].sym, merged[j].path);
+      dp_path_o[j] = ent_path(list_q[j+1].key.ped, pl_q[list_q[j+1].slot].srch.sym,
+                              pl_q[list_q[j+1].slot].path);
     end
     dp_cnt_o     = RANK_W'(n_merged);
     ann_o.vid    = vid_q;
@@ -332,7 +445,7 @@ module vtm_kb_nc
     ann_o.rank   = RANK_W'(ann_cnt_q);
     ann_o.last   = last;
     ann_o.dp_cnt = last ? RANK_W'(n_merged) : '0;
-    ann_o.path   = ent_path(head.ped, head.sym, head.path);
+    ann_o.path   = ent_path(head.key.ped, hd_q.srch.sym, hd_q.path);
   end
 
   assign ann_valid_o = ann;
