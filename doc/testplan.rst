@@ -348,7 +348,8 @@ the netlist and the checker list cut to the checkers of the unit's ports.
    stage ready, survivor list and chosen-DP port of the LLR unit) are made output ports of the
    netlist before optimisation and appear in the wrapper under their RTL names. Bound:
    ``vtm_lane_chk`` and the testbench top's handshake checker. Left out: the checkers of the
-   level stages (``vtm_kb_level_chk``), of the DP unit and of the LLR unit, and the testbench's
+   level stages (``vtm_kb_level_chk``), of the sorters and NC loops (``vtm_kb_sorter_chk``,
+   ``vtm_kb_nc_chk``), of the DP unit and of the LLR unit, and the testbench's
    tie counter in the sorters (read only by the ``ties`` test), which bind inside the lane.
 ``netlist-selftest``
    ``dv/netlist/selftest``: a module that widens a bit-select and a part-select of a signed

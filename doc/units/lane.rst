@@ -93,37 +93,69 @@ FC block (vtm_kb_fc), 5 pipeline stages, one parent per cycle
       with the multipliers.
    5. PEDs ``sat(parent PED + (u^2 + 2^9) >> 10, 2^20 - 1)``; the sorter entry.
 
+Keys, not payloads
+   The sorter and the NC loop sort keys, never payloads (the architecture's area rule). An
+   entry of either list is the sort key ``{PED, parent rank}`` (24 bits) and the number of a
+   slot in a payload table; the payload (``vtm_kb_pl_t``: the current child's symbol, the next
+   two children with their keys, the child after those, the SE frontier, the parent's PED and
+   symbols, 208 bits) is written once into its slot and read only where an entry leaves: the
+   sorter's hand-over pair, the NC loop's next head and, at the last announcement, DP_l. The
+   compare, insert and select of the lists move 29-bit (sorter) and 28-bit (NC loop) entries;
+   no list entry holds arithmetic.
+
 Insertion sorter (vtm_kb_sorter), PE II of the thesis
-   One register list of K_MAX + 2 entries sorted by ``{PED, parent rank}``. It holds at most
-   two vectors: the older one (A) at the head and, once A is complete, the next one (B) behind
-   it. A new first child is compared only with the entries of its own vector (all of A is ahead
-   of B), so one compare per entry, a thermometer, and a five-way select per position (hold,
-   shift by one or two for the pairs leaving, or the new entry). When A is complete the NC loop
-   takes it in pairs from the head (entries 0 and 1 per take). The two entries beyond K_MAX let
-   the next vector's first children enter in the cycle a full vector starts its hand-over, so
-   there is no bubble at K = K_MAX. The specification's reference uses two ping-pong lists; one
-   list with two vectors gives the same order with fewer registers.
+   One key list of K_MAX + 2 entries sorted by ``{PED, parent rank}``, and a payload table of
+   K_MAX + 2 slots. It holds at most two vectors: the older one (A) at the head and, once A is
+   complete, the next one (B) behind it. A new first child is compared only with the entries of
+   its own vector (all of A is ahead of B), so one compare per entry, a thermometer, and a
+   five-way select per position (hold, shift by one or two for the pairs leaving, or the new
+   entry), of keys and slot numbers. Its payload goes into the lowest free slot (a priority
+   encoder over a free mask, from flops); the slots of the entries leaving at the head are
+   freed in the cycle they leave. The list never holds more than K_MAX + 2 entries, so a slot is
+   free whenever an entry is accepted, and the input's ready is unchanged. When A is complete
+   the NC loop takes it in pairs from the head (entries 0 and 1 per take, their payloads read
+   from the table by slot and joined with the keys, so the hand-over port carries the same
+   entries as before). The two entries beyond K_MAX let the next vector's first children enter
+   in the cycle a full vector starts its hand-over, so there is no bubble at K = K_MAX. The
+   specification's reference uses two ping-pong lists; one list with two vectors gives the same
+   order with fewer registers.
 
 NC loop (vtm_kb_nc), PE I of the thesis
-   A register list of K_MAX entries, one per parent that still has children, sorted by
-   ``{PED, parent rank}``; valid entries form a prefix counted by a register. Each entry carries
-   its current child (key and symbol), the next two children with their keys
-   (``la[0]``, ``la[1]``: known, pending or none), the child after those (symbol and u) and the
-   SE frontier behind it. In every cycle with room at the outputs:
+   A key list of K_MAX entries, one per parent that still has children, sorted by
+   ``{PED, parent rank}``; valid entries form a prefix counted by a register. Pair q of the
+   hand-over goes into payload slots 2q and 2q + 1 (so each slot has one pair source); a list
+   entry carries its slot number. The head's payload is also held in a head register, equal to
+   its slot (the checker compares them). It holds the current child's symbol, the next two
+   children with their keys (``la[0]``, ``la[1]``: known, pending or none), the child after
+   those (symbol and u) and the SE frontier behind it. In every cycle with room at the outputs:
 
-   - the head is announced (path = parent's symbols plus this level's symbol);
-   - its replacement is the head's ``la[0]`` (key already known), with ``la[1]`` moved up, the
-     next child pending and the frontier moved one SE step (one add of 2d);
-   - the merge places, in one cycle, the list entries 1 .. K_MAX-1, the replacement and the
-     hand-over pair (pair 0 at the start, pair q in announcement cycle q - 1). The list part is
-     sorted and the pair is sorted, so each position needs only the comparisons with the three
-     new inputs: the position of a list entry is its index plus the number of new inputs ahead
-     of it, that of a new input the number of inputs ahead of it. Each position selects among
-     at most seven sources. The loop therefore holds only compare, insert and select.
+   - the head is announced (path = parent's symbols plus this level's symbol, from the head
+     register and the head key, both flops);
+   - its replacement is the head's ``la[0]`` (key already known, from the head register), with
+     ``la[1]`` moved up, the next child pending and the frontier moved one SE step (one add of
+     2d): computed once, on the head register, and written back into the head's slot;
+   - the merge places, in one cycle, the keys of list entries 1 .. K_MAX-1, of the replacement
+     and of the hand-over pair (pair 0 at the start, pair q in announcement cycle q - 1). The
+     list part is sorted and the pair is sorted, so each position needs only the comparisons
+     with the three new inputs: the position of a list entry is its index plus the number of
+     new inputs ahead of it, that of a new input the number of inputs ahead of it. Each position
+     selects among at most seven 28-bit sources. The loop therefore holds only compare, insert
+     and select.
+   - the new head is list entry 1 or the replacement, never a hand-over entry: pair entry 1
+     has pair entry 0 ahead of it, and pair entry 0 of pair q (taken in announcement q - 1,
+     q >= 1) has the 2q first children of pairs 0 .. q - 1 ahead of it, of which at most q are
+     announced by the end of that cycle. So the head register loads one of two payloads: list
+     entry 1's slot (read from the table by a slot number that is a flop, in parallel with the
+     compares) or the replacement's (pair entry 0's only at the start); only the choice, one
+     compare, waits for the keys, so no table read is in series with the loop.
    - the pending child is started in the sibling unit (``vtm_kb_sib``): the square in the cycle
      of the announcement, the rounding and saturating add in the next cycle, whose result is
-     written into the entry with the same parent rank (a write by rank; the write is applied to
-     the list entries and the replacement before the merge, not on the compare path).
+     written into the slot the unit was started with (``la[1]`` of that entry, whose ``la[0]``
+     was known when it was started) and, when that entry is the head, into the head register
+     (the write is applied to the head register's sources, not on the compare path). A slot
+     belongs to one parent of the vector, so this is the specification's write by parent
+     rank. One unit per loop: at most one child is started per cycle, so at most one entry has
+     a child in flight.
 
    Why two keys ahead: an entry whose parent is announced in consecutive cycles (always the
    case at level 1, where the root is the only parent) needs, in cycle t + 2, the key of a child
@@ -134,9 +166,12 @@ NC loop (vtm_kb_nc), PE I of the thesis
 
    The loop stops after K announcements or when nothing is left (no entry behind the head, no
    replacement, no pair to come): fewer than K paths for small constellations and early levels,
-   and exhausted parents leave the list. In the cycle of the last announcement the merge
-   without the replacement is DP_l (its entries are sorted, at most K - 1); it is copied into
-   the DP store, and pair 0 of the next vector is loaded in the same cycle.
+   and exhausted parents leave the list. In the cycle of the last announcement no replacement
+   is inserted and every pair is in (a vector has n <= k parents, and its last pair, number
+   ceil(n/2) - 1, is taken in announcement ceil(n/2) - 2 < k - 1), so the merge is list
+   entries 1 .. n-1 in place: DP_l (sorted, at most K - 1) is read from the list and the table
+   (the parents' symbols and the current symbols of up to K - 1 slots) and copied into the DP
+   store, and pair 0 of the next vector is loaded in the same cycle.
 
    Pair loading is correct because in announcement cycle q the list holds pairs 0 .. q (2q + 2
    first children) after q announcements, so at least q + 2 of them are unannounced, and their
@@ -210,11 +245,23 @@ Checkers
 --------
 
 ``dv/checkers/vtm_kb_level_chk.sv`` (bound by ``vtm_kb_level_bind.sv``): valid/ready rules on
-the stage's seven ports, the queue counts, parents belong to the FC block's vector, the
-sorter's order invariant within each of its two vectors, the NC loop's strict order, no
-announcement with a pending sibling, at most one sibling in flight per entry, a hand-over pair
-whenever one is taken, the merge's positions one-hot and gap-free, at most K announcements,
-ranks 0, 1, 2 ... per vector, the DP store loaded only when free.
+the stage's seven ports, the queue counts, parents belong to the FC block's vector, a pair
+offered for as long as the NC loop's hand-over lasts, ranks 0, 1, 2 ... per vector, the DP store
+loaded only when free.
+``dv/checkers/vtm_kb_sorter_chk.sv`` (bound to every ``vtm_kb_sorter`` by
+``vtm_kb_sorter_bind.sv``, so also to the LLR unit's): valid/ready rules of the first-child
+input, the key list strictly sorted within each of its two vectors and never over-full, the
+listed entries' slots in range, distinct and exactly the taken ones, a new entry takes one free
+slot, a pair taken only while offered, and every entry handed over equal to the entry accepted
+with its key (the checker keeps its own copy of each accepted entry by slot).
+``dv/checkers/vtm_kb_nc_chk.sv`` (bound to every ``vtm_kb_nc`` by ``vtm_kb_nc_bind.sv``, the
+LLR unit's two loops included): the key list strictly sorted, its slots in range and distinct,
+the head register equal to the head's slot, no entry with two siblings in flight or a pending
+one behind an absent one, at most one entry with a sibling in flight and that one written in
+this cycle (in ``la[1]`` unless it is the head), no announcement with a pending sibling, the
+merge's positions one-hot and gap-free, the head register's source one-hot, every pair in by
+the last announcement, at most K announcements, a start only when idle or at the last
+announcement.
 ``dv/checkers/vtm_lane_chk.sv`` (bound by ``vtm_lane_bind.sv``): no send into a full input
 FIFO, one credit per pop in the following cycle, the credits held by the distributor within
 IN_DEPTH, the output's valid/ready rules, every accepted vector leaves exactly once and in
