@@ -259,9 +259,16 @@ LLR unit's two loops included): the key list strictly sorted, its slots in range
 the head register equal to the head's slot, no entry with two siblings in flight or a pending
 one behind an absent one, at most one entry with a sibling in flight and that one written in
 this cycle (in ``la[1]`` unless it is the head), no announcement with a pending sibling, the
-merge's positions one-hot and gap-free, the head register's source one-hot, every pair in by
-the last announcement, at most K announcements, a start only when idle or at the last
-announcement.
+merge's positions one-hot and gap-free, the new head list entry 1 or the replacement (never a
+hand-over entry, as the head register assumes), every pair in by the last announcement, at most
+K announcements, a start only when idle or at the last announcement.
+Planted break (a copy of ``rtl/lane`` in the build folder, run with ``TB_LANE_RTL_F``): a sorter
+that also frees list entry 1's slot when only one entry leaves fails ``make run-tb_lane_sizes``
+on the sorter checker's slot property; with the sorter checker left out of the build
+(``TB_LANE_CHK_F``), ``make run-tb_lane_streams`` fails on the scoreboard (3,052 errors in the
+survivor list and the LLRs; ``tb_lane_sizes`` and ``tb_lane_ties`` pass with that break). An
+NC loop that gives hand-over pair entry 1 the slot of pair entry 0 fails ``make
+run-tb_lane_sizes`` and ``make run-tb_lane_streams`` on the NC checker's slot property.
 ``dv/checkers/vtm_lane_chk.sv`` (bound by ``vtm_lane_bind.sv``): no send into a full input
 FIFO, one credit per pop in the following cycle, the credits held by the distributor within
 IN_DEPTH, the output's valid/ready rules, every accepted vector leaves exactly once and in
