@@ -431,10 +431,10 @@ the netlist and the checker list cut to the checkers of the unit's ports.
    stage ready, survivor list and chosen-DP port of the LLR unit) are made output ports of the
    netlist before optimisation and appear in the wrapper under their RTL names. Bound:
    ``vtm_lane_chk`` and the testbench top's handshake checker. Left out: the checkers of the
-   level stages (``vtm_kb_level_chk``), of the DP unit and of the LLR unit, the testbench's
-   tie counter in the sorters (read only by the ``ties`` test) and its path monitor on the level
-   stages' ports (the path check is not run there, and the test prints so), which bind inside
-   the lane.
+   level stages (``vtm_kb_level_chk``), of the sorters and NC loops (``vtm_kb_sorter_chk``,
+   ``vtm_kb_nc_chk``), of the DP unit and of the LLR unit, the testbench's tie counter in the
+   sorters (read only by the ``ties`` test) and its path monitor on the level stages' ports (the
+   path check is not run there, and the test prints so), which bind inside the lane.
 ``netlist-selftest``
    ``dv/netlist/selftest``: a module that widens a bit-select and a part-select of a signed
    typedef'd vector. Its test (every input, against the zero-extended value) must pass on the RTL

@@ -28,8 +28,9 @@ package vtm_lane_pkg;
   //   kb     vtm_lane_kb_t      K_l, rank 0 first (ascending key {PED, parent rank}), last flag
   //                             on the final path; nothing for a vector the stage passes.
   // Per stage, toward vtm_dp_unit, only for vectors at a level 2 .. 2NT-1 (the DP levels):
-  //   dp_ctx vtm_lane_dp_ctx_t  one per vector: the level and the context as the stage received
-  //                             it (it holds the row of level l and of every later level);
+  //   dp_ctx vtm_lane_dp_ctx_t  one per vector: the level and the context with vid, NT, the
+  //                             constellation and the row of level l (the tag, the other
+  //                             parameters and the other rows of r and z are 0);
   //   dp_kb  vtm_lane_kb_t      a copy of the kb stream; the last path's dp_cnt is |DP_l|;
   //   dp_dp  vtm_lane_dp_t      DP_l in key order, dp_cnt items, last flag on the final one;
   //                             nothing when dp_cnt = 0.
@@ -91,7 +92,8 @@ package vtm_lane_pkg;
 
   // ---------------------------------------------------------------------------------------------
   // Vector context: travels down the level pipeline. A stage forwards R and z without the rows
-  // that no later level reads (they are driven 0).
+  // that no later level reads (they are driven 0); entries below the diagonal and Im r[i][i]
+  // are 0 everywhere in the lane.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [VID_W-1:0] vid;
@@ -141,6 +143,105 @@ package vtm_lane_pkg;
   localparam int unsigned MULT_N = 16;  // j * d for j = 0 .. 15
   localparam int unsigned LOOKAHEAD = 2;  // later children whose keys an entry carries
 
+  // R and z as the lane stores them: per row i, row 0 first, the real diagonal Re r[i][i], the
+  // entries r[i][j] for j > i ({im, re} each) and z[i] ({im, re}); the entries the lane ignores
+  // (below the diagonal, Im r[i][i]) are not kept. Rows 0 .. n-1 are the low kb_rz_bits(n) bits,
+  // so a stage that holds only the rows it and the later stages read keeps a prefix.
+  localparam int unsigned RZ_PACK_W = RZ_W * NT_MAX * (NT_MAX + 2);  // all NT_MAX rows
+
+  typedef logic [RZ_PACK_W-1:0] vtm_kb_rz_t;
+
+  // Bits of rows 0 .. rows-1: row i takes RZ_W (1 + 2 (NT_MAX - i)).
+  function automatic int unsigned kb_rz_bits(int unsigned rows);
+    int unsigned n;
+    n = 0;
+    for (int unsigned i = 0; i < rows; i++) begin
+      n += RZ_W * (1 + 2 * (NT_MAX - i));
+    end
+    return n;
+  endfunction
+
+  function automatic vtm_kb_rz_t kb_rz_pack(vtm_rmat_t r, vtm_zvec_t z);
+    vtm_kb_rz_t  b;
+    int unsigned off;
+    b   = '0;
+    off = 0;
+    for (int unsigned i = 0; i < NT_MAX; i++) begin
+      b[off+:RZ_W] = unsigned'(r[i][i].re);
+      off += RZ_W;
+      for (int unsigned j = i + 1; j < NT_MAX; j++) begin
+        b[off+:2*RZ_W] = r[i][j];
+        off += 2 * RZ_W;
+      end
+      b[off+:2*RZ_W] = z[i];
+      off += 2 * RZ_W;
+    end
+    return b;
+  endfunction
+
+  // The inverse of kb_rz_pack; the entries not kept are 0.
+  function automatic vtm_rmat_t kb_rz_r(vtm_kb_rz_t b);
+    vtm_rmat_t   r;
+    int unsigned off;
+    r   = '0;
+    off = 0;
+    for (int unsigned i = 0; i < NT_MAX; i++) begin
+      r[i][i].re = signed'(b[off+:RZ_W]);
+      off += RZ_W;
+      for (int unsigned j = i + 1; j < NT_MAX; j++) begin
+        r[i][j] = b[off+:2*RZ_W];
+        off += 2 * RZ_W;
+      end
+      off += 2 * RZ_W;
+    end
+    return r;
+  endfunction
+
+  function automatic vtm_zvec_t kb_rz_z(vtm_kb_rz_t b);
+    vtm_zvec_t   z;
+    int unsigned off;
+    z   = '0;
+    off = 0;
+    for (int unsigned i = 0; i < NT_MAX; i++) begin
+      off += RZ_W * (1 + 2 * (NT_MAX - 1 - i));
+      z[i] = b[off+:2*RZ_W];
+      off += 2 * RZ_W;
+    end
+    return z;
+  endfunction
+
+  // The clamped diagonal d = max(Re r[i][i], 0) of a row, unsigned, and its multiples j * d for
+  // j = 0 .. 15 by shift-add (at most two adds in series; 15 * 32767 < 2^19 never overflows
+  // DMUL_W).
+  localparam int unsigned KB_D_W = RZ_W - 1;
+
+  function automatic logic [MULT_N-1:0][DMUL_W-1:0] kb_dmul(logic [KB_D_W-1:0] d_i);
+    logic [MULT_N-1:0][DMUL_W-1:0] m;
+    logic [DMUL_W-1:0]             d;
+    logic [DMUL_W-1:0]             d3;
+    logic [DMUL_W-1:0]             d12;
+    d     = DMUL_W'(d_i);
+    d3    = (d << 1) + d;
+    d12   = (d << 3) + (d << 2);
+    m[0]  = '0;
+    m[1]  = d;
+    m[2]  = d << 1;
+    m[3]  = d3;
+    m[4]  = d << 2;
+    m[5]  = (d << 2) + d;
+    m[6]  = (d << 2) + (d << 1);
+    m[7]  = (d << 3) - d;
+    m[8]  = d << 3;
+    m[9]  = (d << 3) + d;
+    m[10] = (d << 3) + (d << 1);
+    m[11] = (d << 3) + d3;
+    m[12] = d12;
+    m[13] = d12 + d;
+    m[14] = (d << 4) - (d << 1);
+    m[15] = (d << 4) - d;
+    return m;
+  endfunction
+
   // Row of one level, derived once per vector from R and z. The row's interference term is
   // sum over layers j of (cx[j] * sx_j + cy[j] * sy_j): for the imaginary row sx = b, sy = a;
   // for the real row sx = a, sy = -b (the stage chooses the operands). Columns j <= i and
@@ -184,10 +285,10 @@ package vtm_lane_pkg;
     logic [LEFT_W-1:0] left_aw;
   } vtm_kb_se_t;
 
-  // One entry of the insertion sorter and of the NC loop: a parent's current child, the next
-  // LOOKAHEAD children with their keys, the child after those (nx, PED not computed: u_next is
-  // its saturated |e|) and the frontier behind it. The lists keep the entries' validity apart
-  // (valid entries form a prefix of each list).
+  // A first child with everything the loop needs of its parent, as the FC block produces it and
+  // as the sorter hands it over: a parent's current child, the next LOOKAHEAD children with
+  // their keys, the child after those (nx, PED not computed: u_next is its saturated |e|) and
+  // the frontier behind it.
   typedef struct packed {
     logic [RANK_W-1:0]          rank;      // parent rank
     logic [PED_W-1:0]           ped;       // current child's PED (key {ped, rank})
@@ -200,6 +301,79 @@ package vtm_lane_pkg;
     logic [PED_W-1:0]           ped_par;   // parent PED
     vtm_path_sym_t              path;      // parent's symbols
   } vtm_kb_ent_t;
+
+  // The sorter and the NC loop sort keys, never payloads: a list entry is the sort key and the
+  // slot of a payload table that holds the rest of the entry once (rtl/lane/vtm_kb_sorter.sv,
+  // rtl/lane/vtm_kb_nc.sv).
+  localparam int unsigned SRT_SLOT_W = $clog2(K_LIMIT + 2);  // sorter slot, 0 .. K_MAX+1
+  localparam int unsigned NC_SLOT_W = RANK_W;  // NC loop slot = hand-over position, 0 .. K_MAX-1
+
+  typedef struct packed {
+    logic [PED_W-1:0]  ped;
+    logic [RANK_W-1:0] rank;
+  } vtm_kb_key_t;
+
+  typedef struct packed {
+    vtm_kb_key_t           key;
+    logic [SRT_SLOT_W-1:0] slot;
+  } vtm_kb_srt_ent_t;
+
+  typedef struct packed {
+    vtm_kb_key_t          key;
+    logic [NC_SLOT_W-1:0] slot;
+  } vtm_kb_nc_ent_t;
+
+  // Search state of a parent: changes with every announcement of one of its children.
+  typedef struct packed {
+    vtm_sym_t                   sym;
+    vtm_kb_la_t [LOOKAHEAD-1:0] la;
+    logic                       nx_valid;
+    vtm_sym_t                   nx_sym;
+    logic [U_W-1:0]             u_next;
+    vtm_kb_se_t                 se;
+  } vtm_kb_srch_t;
+
+  // Payload of an entry: the search state and the parent's fixed part (PED and symbols).
+  typedef struct packed {
+    vtm_kb_srch_t     srch;
+    logic [PED_W-1:0] ped_par;
+    vtm_path_sym_t    path;
+  } vtm_kb_pl_t;
+
+  // Key and payload of an entry: each reads only its part of the entry.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic vtm_kb_key_t kb_ent_key(vtm_kb_ent_t e);
+    return '{ped: e.ped, rank: e.rank};
+  endfunction
+
+  function automatic vtm_kb_pl_t kb_ent_pl(vtm_kb_ent_t e);
+    vtm_kb_pl_t p;
+    p.srch.sym      = e.sym;
+    p.srch.la       = e.la;
+    p.srch.nx_valid = e.nx_valid;
+    p.srch.nx_sym   = e.nx_sym;
+    p.srch.u_next   = e.u_next;
+    p.srch.se       = e.se;
+    p.ped_par       = e.ped_par;
+    p.path          = e.path;
+    return p;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic vtm_kb_ent_t kb_ent_join(vtm_kb_key_t k, vtm_kb_pl_t p);
+    vtm_kb_ent_t e;
+    e.rank     = k.rank;
+    e.ped      = k.ped;
+    e.sym      = p.srch.sym;
+    e.la       = p.srch.la;
+    e.nx_valid = p.srch.nx_valid;
+    e.nx_sym   = p.srch.nx_sym;
+    e.u_next   = p.srch.u_next;
+    e.se       = p.srch.se;
+    e.ped_par  = p.ped_par;
+    e.path     = p.path;
+    return e;
+  endfunction
 
   // A parent entering the first-child block.
   typedef struct packed {
