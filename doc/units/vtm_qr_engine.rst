@@ -40,7 +40,9 @@ hand from ``spec/qr``, and the structs between the stages), ``vtm_qr_engine.sv``
 one slot), ``vtm_qr_bank.sv`` (the register bank the stages share), ``vtm_qr_bank_rd.sv`` (its
 read ports, one per bank slot), ``vtm_qr_proc2d.sv``, ``vtm_qr_proc4d.sv``,
 ``vtm_qr_proc3d.sv`` (processors), ``vtm_qr_ms2d.sv``, ``vtm_qr_ms4d.sv``, ``vtm_qr_ms3d.sv``
-(micro-rotation register stages), ``vtm_qr_csd.sv`` (shift-add constant multiplication),
+(micro-rotation register stages), ``vtm_qr_mrot.sv`` (one micro-rotation with given direction
+bits: the arithmetic of those stages and of the rotation replay's), ``vtm_qr_csd.sv``
+(shift-add constant multiplication),
 ``vtm_qr_out_stage.sv`` (output controller). Assertions: ``dv/checkers/vtm_qr_engine_chk.sv``
 (engine ports), ``dv/checkers/vtm_qr_engine_stage_chk.sv`` (every compute stage),
 ``dv/checkers/vtm_qr_engine_bank_chk.sv`` (the register bank) and
@@ -150,7 +152,23 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    when each stage read any column of any bank slot (see "Timing"; with the read ports the
    select after the arbitration is one of five columns, and the register was kept). The micro-rotation adders take
    the round-half-up bit of each shifted term as a carry-in (the carry-save levels' free bit 0 and
-   the final adder's carry-in), so rounding costs no adder. In 2D mode the 4D/2D processor runs
+   the final adder's carry-in), so rounding costs no adder.
+
+   Micro-rotation stages (``vtm_qr_ms2d``, ``vtm_qr_ms3d``, ``vtm_qr_ms4d``): each holds the
+   stage's direction registers and the vectoring decision (the sign of the operand a vectoring
+   annihilates, or the stored bits for a rotation) and takes the arithmetic from
+   ``vtm_qr_mrot``, one micro-rotation of shift i with given direction bits: 2D on two lanes,
+   Householder 3D on three, 4D on four, the kinds a stage can run chosen by parameters and,
+   where it runs two (the 4D/2D stage), by an operation input that gates only the terms in
+   which they differ. ``vtm_qr_ms2d`` chains two of them, the second direction of a vectoring
+   taken from the first one's result. The rotation replay's processors use the same module for
+   every micro-rotation (a rotation only: no vectoring, no coarse rotation, no direction
+   registers), so the replay's words are the engine's y path's by construction. The 4D/2D
+   stage leaves lanes 3 and 4 of an IM operation don't-care (``HOLD_IDLE`` = 0: their 4D terms
+   are not gated), as before, since the processor takes lanes 1 and 2 of an IM result only.
+   The switch changed no arithmetic (same terms, same adders; the order of the three terms of
+   the Householder 3D x1 sum differs, which changes no bit): every QR unit test passes bit for
+   bit (see "What was run"). In 2D mode the 4D/2D processor runs
    the 2D operation on lanes 1 and 2 with the other terms forced to zero and the stages
    n = 2, 6, 10, 14, 18, 21, 22 passing through; its compensation tree takes K2 or K4 per
    operation. Direction bits travel with a vectoring to the bank, which writes them into the
@@ -462,7 +480,12 @@ Choices where ``spec/qr`` leaves room
      register instead (27 and 12, as the reference). The bits are unchanged.
 
 What was run
-   On the RTL as it stands (the unit tests on a copy of it, ``TB_QR_RTL_F`` pointing at the
+   After the micro-rotation stages took their arithmetic from ``vtm_qr_mrot``: ``make
+   lint-verilator-vtm_qr_engine lint-slang-vtm_qr_engine`` and ``make elab-vtm_qr_engine``
+   clean; the twelve ``tb_qr_*`` unit tests (MOD_MAX 256- and 64-QAM) and ``make
+   run-model_qr`` pass, bit for bit with the model; ``tb_qr_perf`` printed the figures above.
+
+   Before that change, on the RTL as it stood then (the unit tests on a copy of it, ``TB_QR_RTL_F`` pointing at the
    copy's file list, so that edits could go on while they ran; the copy and the committed RTL
    differ only in comments):
 

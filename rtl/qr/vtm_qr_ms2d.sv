@@ -6,7 +6,8 @@
 //   operation's index is ignored); a rotation of the same set uses the stored bits
 //   (implicit angle transfer). The in-order pipeline makes every rotation of a pass reach this
 //   stage after its vectoring has left it. The direction bits also travel with a vectoring to
-//   the register bank for the direction record.
+//   the register bank for the direction record. The arithmetic is vtm_qr_mrot's, as in the
+//   rotation replay.
 // Latency: 1 cycle. Handshakes: none (the pipeline never stalls).
 module vtm_qr_ms2d
   import vtm_qr_pkg::*;
@@ -45,24 +46,48 @@ module vtm_qr_ms2d
   logic      [               1:0]                dir_stored;
   logic                                          d0;
   logic                                          d1;
-  vtm_qr_c_t                                     x1;
-  vtm_qr_c_t                                     y1;
-  vtm_qr_c_t                                     x2;
-  vtm_qr_c_t                                     y2;
+  vtm_qr_c_t [               1:0]                v0;
+  vtm_qr_c_t [               1:0]                v1;
+  vtm_qr_c_t [               1:0]                v2;
   logic      [CORDIC_2D_ITER-1:0]                dir_next;
 
   assign dslot = (SLOTS > 1) ? in_op_i.slot[DirSlotW-1:0] : '0;
   assign dset = (SETS > 1) ? in_op_i.set[DirSetW-1:0] : '0;
   assign dir_stored = dir_q[dslot][dset];
 
-  // Two micro-rotations; in vectoring the second direction is the sign of the first's y.
+  // Two micro-rotations (vtm_qr_mrot, lane 0 x, lane 1 y); in vectoring each direction is the
+  // sign of the y it turns, the second one that of the first's result.
+  assign v0[0] = in_x_i;
+  assign v0[1] = in_y_i;
+  assign d0    = in_op_i.vec ? unsigned'(in_y_i[QR_C-1]) : dir_stored[0];
+
+  vtm_qr_mrot #(
+      .LANES(2),
+      .SHIFT(SHIFT)
+  ) u_mr0 (
+      .op_2d_i(1'b1),
+      .op_h3_i(1'b0),
+      .op_4d_i(1'b0),
+      .dir_i  ({2'b00, d0}),
+      .x_i    (v0),
+      .x_o    (v1)
+  );
+
+  assign d1 = in_op_i.vec ? unsigned'(v1[1][QR_C-1]) : dir_stored[1];
+
+  vtm_qr_mrot #(
+      .LANES(2),
+      .SHIFT(SHIFT + 1)
+  ) u_mr1 (
+      .op_2d_i(1'b1),
+      .op_h3_i(1'b0),
+      .op_4d_i(1'b0),
+      .dir_i  ({2'b00, d1}),
+      .x_i    (v1),
+      .x_o    (v2)
+  );
+
   always_comb begin
-    d0 = in_op_i.vec ? unsigned'(in_y_i[QR_C-1]) : dir_stored[0];
-    x1 = qr_add(in_x_i, qr_term(in_y_i, SHIFT, d0).val, qr_term(in_y_i, SHIFT, d0).cin);
-    y1 = qr_add(in_y_i, qr_term(in_x_i, SHIFT, ~d0).val, qr_term(in_x_i, SHIFT, ~d0).cin);
-    d1 = in_op_i.vec ? unsigned'(y1[QR_C-1]) : dir_stored[1];
-    x2 = qr_add(x1, qr_term(y1, SHIFT + 1, d1).val, qr_term(y1, SHIFT + 1, d1).cin);
-    y2 = qr_add(y1, qr_term(x1, SHIFT + 1, ~d1).val, qr_term(x1, SHIFT + 1, ~d1).cin);
     dir_next = in_dir_i;
     dir_next[SHIFT] = d0;
     dir_next[SHIFT+1] = d1;
@@ -86,8 +111,8 @@ module vtm_qr_ms2d
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
       out_op_o  <= in_op_i;
-      out_x_o   <= x2;
-      out_y_o   <= y2;
+      out_x_o   <= v2[0];
+      out_y_o   <= v2[1];
       out_dir_o <= dir_next;
     end
   end

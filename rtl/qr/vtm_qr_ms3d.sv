@@ -1,7 +1,7 @@
 // vtm_qr_ms3d: one register stage of the Householder 3D CORDIC processor, one micro-rotation.
 // Function: micro-rotation N (i = N + 1) of the specification's Householder 3D CORDIC, with
 //   a_k = rs(x_k, i-1) and b_k = rs(x_k, 2i-1): x1' = x1 - b1 + s1 a2 + s2 a3,
-//   x2' = x2 - s1 a1 - s1 s2 b3, x3' = x3 - s2 a1 - s1 s2 b2 (carry-save sums, one
+//   x2' = x2 - s1 a1 - s1 s2 b3, x3' = x3 - s2 a1 - s1 s2 b2 (vtm_qr_mrot: carry-save sums, one
 //   carry-propagate add each). A vectoring takes s1, s2 from the signs of x2, x3 and stores them
 //   in the stage's direction register of its slot (S3 runs only RE passes: one set per slot);
 //   rotations use the stored bits.
@@ -26,8 +26,8 @@ module vtm_qr_ms3d
     output vtm_qr_re_dir_t       out_dir_o
 );
 
+  // vtm_qr_mrot takes the Householder 3D micro-rotation by its shift i - 1 = N.
   localparam int unsigned ShiftA = N;
-  localparam int unsigned ShiftB = 2 * N + 1;
 
   if (N >= CORDIC_H3_ITER) begin : gen_n_check
     $error("vtm_qr_ms3d: N must be below CORDIC_H3_ITER");
@@ -35,28 +35,26 @@ module vtm_qr_ms3d
 
   logic           [SLOTS-1:0][1:0] dir_q;
   logic           [      1:0]      d;
-  logic                            d12;
   vtm_qr_c_t      [      2:0]      x_next;
   vtm_qr_re_dir_t                  dir_next;
 
+  assign d = in_op_i.vec ? {in_x_i[2][QR_C-1], in_x_i[1][QR_C-1]} : dir_q[in_op_i.slot];
+
+  vtm_qr_mrot #(
+      .LANES (3),
+      .SHIFT (ShiftA),
+      .HAS_2D(1'b0),
+      .HAS_H3(1'b1)
+  ) u_mr (
+      .op_2d_i(1'b0),
+      .op_h3_i(1'b1),
+      .op_4d_i(1'b0),
+      .dir_i  ({1'b0, d}),
+      .x_i    (in_x_i),
+      .x_o    (x_next)
+  );
+
   always_comb begin
-    d = in_op_i.vec ? {in_x_i[2][QR_C-1], in_x_i[1][QR_C-1]} : dir_q[in_op_i.slot];
-    d12 = d[0] ^ d[1];
-    x_next[0] = qr_sum4(
-      in_x_i[0],
-      qr_term(
-        in_x_i[0], ShiftB, 1'b1
-      ),
-      qr_term(
-        in_x_i[1], ShiftA, d[0]
-      ),
-      qr_term(
-        in_x_i[2], ShiftA, d[1])
-    );
-    x_next[1] =
-        qr_sum3(in_x_i[1], qr_term(in_x_i[0], ShiftA, ~d[0]), qr_term(in_x_i[2], ShiftB, ~d12));
-    x_next[2] =
-        qr_sum3(in_x_i[2], qr_term(in_x_i[0], ShiftA, ~d[1]), qr_term(in_x_i[1], ShiftB, ~d12));
     dir_next = in_dir_i;
     dir_next.dir[N][1:0] = d;
   end

@@ -3,9 +3,10 @@
 // Function: micro-rotation N of the 4D CORDIC of the specification (shift QR_4D_SHIFT[N]):
 //   x1' = x1 + s1 r2 + s2 r3 + s3 r4, x2' = x2 - s1 r1 - s3 r3 + s2 r4,
 //   x3' = x3 - s2 r1 + s3 r2 - s1 r4, x4' = x4 - s3 r1 - s2 r2 + s1 r3, r_k = rs(x_k, i), each
-//   output one four-operand sum (two carry-save levels, one carry-propagate add). In 2D mode
-//   (IM operations) the stage performs 2D micro-rotation QR_4D_AS_2D[N] on (x1, x2) with the
-//   terms of x3 and x4 forced to zero, or passes its operands through where that index is -1.
+//   output one four-operand sum (vtm_qr_mrot: two carry-save levels, one carry-propagate add).
+//   In 2D mode (IM operations) the stage performs 2D micro-rotation QR_4D_AS_2D[N] on (x1, x2)
+//   with the terms of x3 and x4 forced to zero, or passes (x1, x2) through where that index is
+//   -1; x3 and x4 of an IM operation are don't-care (the processor uses lanes 1 and 2 only).
 //   Directions: a vectoring takes s_k from the signs of x2, x3, x4 (2D: of x2) and stores them
 //   in the stage's direction register of its slot and pass kind: three bits per slot for the
 //   RE pass, one bit per (slot, row) for the IM passes (none in a stage that 2D mode passes
@@ -43,13 +44,10 @@ module vtm_qr_ms4d
   logic           [      2:0]      d_stored;
   logic           [      2:0]      d;
   logic                            mode_2d;
-  vtm_qr_term_t   [      3:0][3:0] t;
-  vtm_qr_term_t                    t_zero;
   vtm_qr_c_t      [      3:0]      x_next;
   vtm_qr_re_dir_t                  dir_next;
 
   assign mode_2d = (in_op_i.kind == QR_OP_IM);
-  assign t_zero  = '0;
 
   always_comb begin
     if (in_op_i.vec) begin
@@ -81,42 +79,31 @@ module vtm_qr_ms4d
     assign d_stored = mode_2d ? 3'b000 : dir_re_q[in_op_i.slot];
   end
 
-  // t[k][m]: the term of operand m in output k.
-  always_comb begin
-    t = '0;
-    t[0][1] = qr_term(in_x_i[1], Shift, d[0]);
-    t[0][2] = qr_term(in_x_i[2], Shift, d[1]);
-    t[0][3] = qr_term(in_x_i[3], Shift, d[2]);
-    t[1][0] = qr_term(in_x_i[0], Shift, ~d[0]);
-    t[1][2] = qr_term(in_x_i[2], Shift, ~d[2]);
-    t[1][3] = qr_term(in_x_i[3], Shift, d[1]);
-    t[2][0] = qr_term(in_x_i[0], Shift, ~d[1]);
-    t[2][1] = qr_term(in_x_i[1], Shift, d[2]);
-    t[2][3] = qr_term(in_x_i[3], Shift, ~d[0]);
-    t[3][0] = qr_term(in_x_i[0], Shift, ~d[2]);
-    t[3][1] = qr_term(in_x_i[1], Shift, ~d[1]);
-    t[3][2] = qr_term(in_x_i[2], Shift, d[0]);
-    if (mode_2d) begin
-      t[0][2] = t_zero;
-      t[0][3] = t_zero;
-      t[1][2] = t_zero;
-      t[1][3] = t_zero;
-    end
-  end
+  // The micro-rotation (vtm_qr_mrot): 4D for an RE operation; for an IM operation the 2D one on
+  // lanes 0, 1, or none where 2D mode passes this stage. Lanes 2, 3 of an IM operation are not
+  // used (the processor's output takes lanes 0, 1), so their 4D terms stay on (HOLD_IDLE = 0).
+  vtm_qr_mrot #(
+      .LANES    (4),
+      .SHIFT    (Shift),
+      .HAS_2D   (Index2d >= 0),
+      .HAS_H3   (1'b0),
+      .HAS_4D   (1'b1),
+      .HOLD_IDLE(1'b0)
+  ) u_mr (
+      .op_2d_i(mode_2d),
+      .op_h3_i(1'b0),
+      .op_4d_i(!mode_2d),
+      .dir_i  (d),
+      .x_i    (in_x_i),
+      .x_o    (x_next)
+  );
 
   always_comb begin
-    x_next[0] = qr_sum4(in_x_i[0], t[0][1], t[0][2], t[0][3]);
-    x_next[1] = qr_sum4(in_x_i[1], t[1][0], t[1][2], t[1][3]);
-    x_next[2] = qr_sum4(in_x_i[2], t[2][0], t[2][1], t[2][3]);
-    x_next[3] = qr_sum4(in_x_i[3], t[3][0], t[3][1], t[3][2]);
-    dir_next  = in_dir_i;
+    dir_next = in_dir_i;
     if (!mode_2d) begin
       dir_next.dir[N] = d;
     end else if (Index2d >= 0) begin
       dir_next.dir[Index2dSafe][0] = d[0];
-    end
-    if (mode_2d && (Index2d < 0)) begin
-      x_next = in_x_i;
     end
   end
 
