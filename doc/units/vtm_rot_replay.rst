@@ -67,80 +67,114 @@ Microarchitecture
 -----------------
 
 Files: ``rtl/replay/``, one module per file. ``vtm_rep_pkg.sv`` (beat format, Re-pass modes,
-unity constant, stage maps, latencies), ``vtm_rot_replay.sv`` (top: store flags, input register,
-issue, the pass chain), ``vtm_rep_ser.sv`` (serializer), ``vtm_rep_im_pass.sv`` and
-``vtm_rep_re_pass.sv`` (one pass each, with its slice of the direction store),
-``vtm_rep_rot2d.sv`` and ``vtm_rep_ms2d.sv`` (2D rotation processor and its stage),
-``vtm_rep_rotre.sv`` and ``vtm_rep_msre.sv`` (4D / Householder 3D / 2D rotation processor and
-its stage), ``vtm_rep_turn_rp.sv`` and ``vtm_rep_turn_pr.sv`` (corner turns),
-``vtm_rep_zout.sv`` (z output stage), ``vtm_rep_obuf.sv`` (output buffer). The gain compensation
-uses the QR engine's shift-add unit ``vtm_qr_csd`` and the arithmetic helpers of ``vtm_qr_pkg``;
-the RAMs are ``vtm_ram_1r1w``. Assertions: ``dv/checkers/vtm_rot_replay_chk.sv``, bound by
-``dv/checkers/vtm_rot_replay_bind.sv``.
+unity constant, stage map, z conversion, latencies and the schedule), ``vtm_rot_replay.sv``
+(top: store flags, input register, issue on the grid, output buffer), ``vtm_rep_pipe.sv`` (the
+pipeline: the passes and the z stage), ``vtm_rep_ser.sv`` (serializer), ``vtm_rep_rot2d.sv``
+(2D rotation processor), ``vtm_rep_rotre.sv`` (4D / Householder 3D / 2D rotation processor),
+``vtm_rep_imdir.sv`` and ``vtm_rep_redir.sv`` (a pass's slice of the direction store),
+``vtm_rep_turn_rp.sv`` and ``vtm_rep_turn_pr.sv`` (corner turns), ``vtm_rep_dly.sv`` (beat
+delay), ``vtm_rep_zcol.sv`` and ``vtm_rep_zfifo.sv`` (z stage and its row stores),
+``vtm_rep_obuf.sv`` (output buffer). Every micro-rotation is the QR engine's
+``vtm_qr_mrot`` (``rtl/qr``), the module whose arithmetic the engine's own micro-rotation
+stages use; the gain compensation is the engine's shift-add unit ``vtm_qr_csd`` with the
+arithmetic helpers of ``vtm_qr_pkg``; the RAMs are ``vtm_ram_1r1w``. Assertions:
+``dv/checkers/vtm_rot_replay_chk.sv`` (ports, record gate, order) and
+``dv/checkers/vtm_rot_replay_pipe_chk.sv`` (issue grid, shared processors, z row stores),
+bound by ``dv/checkers/vtm_rot_replay_bind.sv``.
 
 Beats
-   A y vector travels through a fixed pipeline as NR_MAX row beats on consecutive cycles, row i
-   in beat i (its real and imaginary W words, Q6.15), whatever its size. A vector therefore
-   occupies 4 cycles of every stage, which is the unit's interval for every size; vectors enter
-   at most one per 4 cycles. Im passes work on row beats. A Re pass works on the real vector of
-   one part, so a corner turn in front of it gathers the four rows and sends two part beats (all
-   real parts, then all imaginary parts; the other two beat slots stay empty), and one behind it
-   turns them back into row beats.
+   A y vector enters the pipeline as row beats on consecutive cycles, row i in beat i (its real
+   and imaginary W words, Q6.15). Im passes work on row beats. A Re pass works on the real
+   vector of one part, so a corner turn in front of it gathers the rows and sends two part
+   beats (all real parts, then all imaginary parts), and one behind it turns them back into row
+   beats. Vectors enter at most one per 4 cycles.
 
-Pass chain
-   In the order of the pass table (``spec/qr``, rule behind the table): for j = 0 .. NT_MAX-1
-   the Im pass j, then, where NR_MAX-1-j >= 1, the Re pass j. For a record whose size has fewer
-   passes, the passes it lacks (and the rows a pass does not touch) pass their words through
-   unchanged: the micro-rotation terms are forced to zero and the compensation tree takes the
-   unity constant (csd(x, 1) = x exactly), so the words are bit for bit what went in and the
-   latency is the same for every size. The rows of a vector are never mixed with rows at and
-   above the record's nr.
+Rows leave when final
+   Row j is final after RE j (row 3 after IM 3): no later pass of the table touches it. The turn
+   behind RE j hands row j to the z stage and sends only rows j + 1 .. 3 on, so IM 1 sees rows
+   1 .. 3, RE 1 the real vector of rows 1 .. 3, IM 2 rows 2 and 3, RE 2 the pair (row 2, row 3),
+   IM 3 row 3. No pass carries rows it cannot change. In the z stage each finished row is
+   converted to Q5.10 (z[i] = sat(rs(w, 5), 16)) and waits in an in-order store
+   (``vtm_rep_zfifo``, a ``vtm_ram_1r1w`` of 32, 16 and 4 entries for rows 0, 1, 2: the 20, 10
+   and 3 vectors that can be between the row's end and row 3's, rounded up to a power of two so
+   that every pointer value addresses an entry) until row 3 is final; one cycle later the
+   vector's z (entries at and above the record's nt set to 0) goes into the output buffer. The
+   record's nt is read from its own store slice in the cycle before row 0 is final and waits
+   with row 0.
 
-   - Im pass j (``vtm_rep_im_pass``): a 2D rotation processor (``vtm_rep_rot2d``): 16
-     micro-rotations, two per register stage (8 stages, each two chained 24-bit adds whose
-     add/subtract control is the direction bit), the K2 compensation (``vtm_qr_csd``, two stages:
-     carry-save tree, then one 43-bit add), then the output inverse coarse rotation (negation
-     when the row's coarse flag is set) and saturation to W, registered. Row beat i is rotated
-     with ``im[j][i]`` when j < nt and j <= i < nr, else passed through.
-   - Re pass j (``vtm_rep_re_pass``): turn, processor, turn back. The processor serves passes of
-     up to MAXM = NR_MAX-1-j annihilated components on rows j .. NR_MAX-1 and takes the mode of
-     the record's size (m = nr-1-j, or none when the size has no RE j). MAXM = 3
-     (``vtm_rep_rotre``): the 23 stages of the 4D sequence, one micro-rotation per stage (each
-     output one four-operand sum: two carry-save levels, one carry-propagate add; the mode
-     selects the terms); a Householder 3D or 2D operation runs on the stages that hold the first
-     use of each shift (the Householder 3D micro-rotation n and the 2D micro-rotation n both take
-     their terms of shift n there; the Householder 3D one adds its terms of shift 2n + 1, a
-     constant of the stage), the other stages pass through. MAXM = 2: the 17 Householder 3D stages, 2D on
-     stages 0 .. 15. MAXM = 1: the 2D rotation processor above. Compensation per word by K4, K3,
-     K2 or unity (words beyond the mode's m + 1 rows), aligned to the largest constant's
-     fraction, then saturation to W. Rows 0 .. j-1 travel beside the processor in its tag.
-   - z stage (``vtm_rep_zout``): z[i] = sat(rs(w, 5), 16) per row as it arrives; one cycle after
-     the last row the vector's z (entries at and above the record's nt set to 0) goes into the
-     output buffer.
+Processors and the schedule
+   Per vector the passes need 12 2D rotations of a row or a part pair (IM 0 four, IM 1 three,
+   IM 2 two, IM 3 one, RE 2 two) and four Re-pass rotations (RE 0 and RE 1, two parts each), at
+   one vector every 4 cycles. Four processors serve the seven passes, each busy in every cycle
+   of the interval:
 
-   Direction bits come with the beat: there is no direction register per set as in the QR
-   engine, because the replay has no vectoring. Each processor stage uses the low bits of the
-   direction word it receives and passes the rest on shifted down, so every stage reads the
-   same bit positions.
+   - processor A (``vtm_rep_rot2d``): IM 0;
+   - processor R (``vtm_rep_rotre``): RE 0 and RE 1;
+   - processor B (``vtm_rep_rot2d``): IM 1 and IM 3;
+   - processor C (``vtm_rep_rot2d``): IM 2 and RE 2.
+
+   Every vector issues on a common 4-cycle grid (a multiple of 4 cycles after the previous
+   one, or, when that one issued more than ``REP_T_SPAN`` = 110 cycles before and so has left
+   every processor, on a grid of its own). The cycle at which a pass's first beat reaches its
+   processor is then a fixed offset from issue, and the schedule in ``vtm_rep_pkg`` adds, where
+   a pass would land on cycles of the interval its processor's other pass uses, the register
+   delay (``vtm_rep_dly``) that moves it onto the free ones: 1 cycle in front of RE 1, 2 in
+   front of RE 2, none in front of IM 3, after 1 cycle in front of IM 1, the delay there that
+   makes the last pass start soonest (without it the later delays are 2, 2 and 3 cycles and
+   the latency 3 cycles longer). A shared processor takes the beat of whichever of its two
+   inputs is valid (the grid makes them disjoint; the pipeline checker asserts it) and marks it
+   in the beat's tag, by which its result goes on. Offsets from issue of the first beat at each
+   processor (``REP_T_*``): IM 0 1, RE 0 15, IM 1 43, RE 1 57, IM 2 84, RE 2 98, IM 3 110.
+
+   For a record whose size has fewer passes, the passes it lacks (and the rows a pass does not
+   touch) pass their words through unchanged: the micro-rotation terms are zero and the
+   compensation tree takes the unity constant (csd(x, 1) = x exactly), so the words are bit for
+   bit what went in and the latency is the same for every size. The rows of a vector are never
+   mixed with rows at and above the record's nr.
+
+   - 2D rotation processor (``vtm_rep_rot2d``): 16 micro-rotations, two per register stage (8
+     stages, each two chained ``vtm_qr_mrot`` of two lanes: one 24-bit add per word and
+     micro-rotation, whose add/subtract control is the direction bit), the K2 compensation
+     (``vtm_qr_csd``, two stages: carry-save tree, then one 43-bit add), then, combinational
+     from that adder's register, the output inverse coarse rotation (negation when the beat's
+     coarse flag is set) and saturation to W, registered by the consumer (a turn, a delay or
+     the z stage). 10 cycles from input to result. An IM j row beat i is rotated with
+     ``im[j][i]`` when j < nt and j <= i < nr, else passed through; the RE 2 part beats with
+     ``re[2]`` (2D) when the size has that pass.
+   - Re-pass processor (``vtm_rep_rotre``): the 23 stages of the 4D sequence, one
+     ``vtm_qr_mrot`` of four lanes per stage (each output one four-operand sum: two carry-save
+     levels, one carry-propagate add; the beat's mode selects the terms in which the kinds
+     differ); a Householder 3D or 2D operation runs on the stages that hold the first use of
+     each shift, the other stages pass through. Compensation per word by K4, K3, K2 or unity
+     (words beyond the mode's m + 1 rows), aligned to the largest constant's fraction, then
+     saturation to W, combinational from the compensation's adder register. 25 cycles. RE 0
+     uses lanes 0 .. 3 for rows 0 .. 3 (mode 4D, Householder 3D, 2D or none by nr); RE 1 lanes
+     0 .. 2 for rows 1 .. 3 (Householder 3D, 2D or none), lane 3 idle and unchanged.
+
+   No processor has vectoring, an input coarse rotation or direction registers: the direction
+   bits come with the beat, and each stage passes on only the bits of the stages after it.
 
 Direction store
    One ``vtm_ram_1r1w`` of REC_DEPTH entries per pass, each holding only that pass's fields of
    the record, and one holding nt for the z stage, all written in the cycle a record arrives at
    its entry. Each pass needs its fields at a different time, so each has its own read port; a
    pass reads its entry once per vector, in the cycle before the vector's first beat reaches
-   its first stage (the read data register holds for the vector's beats). Per-pass entries
-   (NR_MAX = NT_MAX = 4, bits): IM 0 72, IM 1 54, IM 2 36, IM 3 18 (per row: rotate flag, coarse
-   flag, 16 direction bits); RE 0 71, RE 1 36, RE 2 18 (mode, direction bits in stage order:
-   for a Householder 3D or 2D record on the 4D processor the bits of micro-rotation n are placed
-   on the stage that performs it, when the record is written); z stage 3. Per entry a
-   generation flop and a written flag (reset to 0) are set with the record.
+   its processor (the read data holds for the vector's beats). Per-pass entries (NR_MAX =
+   NT_MAX = 4, bits): IM 0 72, IM 1 54, IM 2 36, IM 3 18 (per row: rotate flag, coarse flag, 16
+   direction bits); RE 0 71 and RE 1 48 (mode, direction bits in the Re-pass processor's stage
+   order: for a Householder 3D or 2D record the bits of micro-rotation n are placed on the
+   stage that performs it, when the record is written), RE 2 18 (mode, 16 bits); nt 3. At
+   REC_DEPTH 8 these are 2,560 bits, under the 4,096 bits above which the RAM wrapper uses a
+   macro, so they are flops. Per entry a generation flop and a written flag (reset to 0) are
+   set with the record.
 
 Input, issue and order
    A y vector is taken into a one-entry input register whenever it is empty or its vector
    leaves (``tb_rep_ready_o`` comes from flops only). The vector enters the pipeline (issue)
    when its entry's written flag is set and the stored generation equals ``hdr.rec_gen``, the
-   serializer is free (its last row is leaving) and the output buffer has a free slot. A record
-   written in cycle c matches from cycle c + 1, so the first store read of the vector sees it.
+   serializer is free (its last row is leaving), the output buffer has a free slot and the grid
+   allows it (a saturating count of the cycles since the last issue). A record written in
+   cycle c matches from cycle c + 1, so the first store read of the vector sees it.
 
 Output buffer and back-pressure
    The pipeline never stalls. A vector takes a slot of the output buffer (``vtm_rep_obuf``) at
@@ -149,55 +183,60 @@ Output buffer and back-pressure
    completed slot is read into the RAMs' read registers, which are the output register; the slot
    is freed when the vector is taken. A vector issues only with a free slot, so the pipeline
    never has a result that cannot be stored, and a low ``rep_dist_ready_i`` reaches the input
-   through the slot count. Depth: a slot is busy from issue to 3 cycles after the z is written
-   (counted, read, taken), 127 cycles, so ceil(127 / 4) = 32 slots keep the input at one vector
-   per 4 cycles while ``rep_dist_ready_i`` is high (localparam ``ObufDepth``, derived from the
-   stage counts). RAMs: 32 x 126 bits (metadata) and 32 x 128 bits (z).
+   through the slot count. A slot is busy from issue to 3 cycles after the z is written
+   (counted, read, taken), 124 cycles, so ceil(124 / 4) = 31 slots keep the input at one vector
+   per 4 cycles while ``rep_dist_ready_i`` is high. The buffer has 64 slots (localparam
+   ``ObufDepth``), the depth of the register-file macro the RAM wrapper maps the two arrays to
+   (64 x 126 and 64 x 128 bits: two ``fakeregfile_64x64`` each); with 31 or 32 slots they would
+   be arrays of at most 4,096 bits, which the wrapper keeps in flops (before this change 8,128
+   flops with two 32-way read multiplexers).
 
 Latency and throughput (as designed; the same for every size)
    - Interval: one y vector every 4 cycles, sustained, for every NR x NT, while
      ``rep_dist_ready_i`` is high.
-   - Issue to ``rep_dist_valid_o``: 126 cycles (``rep_latency()`` + 2): serializer 1; Im passes
-     0 .. 3, 11 each; Re pass 0, 32 (turn 4, 4D processor 26, turn back 2); Re pass 1, 26 (4, 20,
-     2); Re pass 2, 17 (4, 11, 2); z stage 4; output buffer 2.
-   - Input transfer to output transfer: 127 cycles with the record stored, the serializer free
-     and ``rep_dist_ready_i`` high.
+   - Issue to ``rep_dist_valid_o``: 123 cycles (``REP_LATENCY`` + 2): the z of a vector is
+     written 121 cycles after its issue (row 3 final at 120), then counted and read.
+   - Input transfer to output transfer: 124 cycles with the record stored, the serializer free,
+     no vector inside (or the input on the grid) and ``rep_dist_ready_i`` high; up to 3 cycles
+     more for a vector that waits for the grid of the vectors inside.
 
-   ``make run-tb_replay_perf`` (seed 307) measured 4.000 cycles per vector in and out and a
-   latency of 127 cycles for 4 x 4 (one group of 200 vectors, and groups interleaved over the
-   entries); ``make run-tb_replay_perf_rd4`` (seed 317) the same interval with REC_DEPTH = 4.
-   The latency does not shrink for smaller sizes: every vector takes every pass (absent ones as
-   pass-through), which keeps the pipeline fixed and the order trivial.
+   ``make run-tb_replay_perf`` (seed 307) measured 4.000 cycles per vector in and out for every
+   size 1 x 1 .. 4 x 4 (one group of 200 vectors, and groups interleaved over the entries), and
+   an input-to-output latency of 124 cycles for one group (127 before this design), 127 in the
+   interleaved streams (a vector whose record arrives later waits for the grid of the vectors
+   inside); ``make run-tb_replay_perf_rd4`` (seed 317) the same interval with REC_DEPTH = 4.
 
 Choices where the contract leaves room
    - ``qr_rep_ready_o`` is constant 1 (the entry scheme leaves nothing to wait for).
    - A vector with ``err`` waits for its record like any other (the engine emits the record of
      an errored ``TILE_H`` tile by the same rule), so its z is computed from known bits.
-   - Fixed 4-cycle interval for every size: a vector of NR < 4 still takes four beats.
+   - Fixed 4-cycle interval for every size: a vector of NR < 4 still takes every pass.
    - Rows beyond NR_MAX = 4 or Re passes of more than 3 components (next release, NR_MAX = 8:
-     split vectorings in the pass table) are rejected at elaboration.
+     split vectorings in the pass table) are rejected at elaboration, as is a schedule in which a
+     shared processor would need a delay outside 1 .. 3 cycles.
 
-Assertions (``vtm_rot_replay_chk``)
-   Handshake stability on the three ports (``vtm_hs_chk``); record and vector entries below
-   REC_DEPTH, record sizes legal; ready, valid and the output fields known out of reset (z only
-   for a vector without ``err``); the record input never refused; a vector enters the pipeline
-   only when a shadow of the store kept from the record port holds its entry's record of its
-   generation, and at most one every 4 cycles; every output vector is the oldest accepted input
-   vector not yet sent (order, nothing dropped, duplicated or invented); at most 33 vectors
-   inside (input register and the buffer's slots).
+Assertions
+   ``vtm_rot_replay_chk``: handshake stability on the three ports (``vtm_hs_chk``); record and
+   vector entries below REC_DEPTH, record sizes legal; ready, valid and the output fields known
+   out of reset (z only for a vector without ``err``); the record input never refused; a vector
+   enters the pipeline only when a shadow of the store kept from the record port holds its
+   entry's record of its generation, and at most one every 4 cycles; every output vector is the
+   oldest accepted input vector not yet sent (order, nothing dropped, duplicated or invented);
+   at most ``ObufDepth`` + 1 vectors inside (input register and the buffer's slots).
+   ``vtm_rot_replay_pipe_chk`` (in ``vtm_rep_pipe``): issues on the grid; the two inputs of each
+   shared processor never valid together; the z stage's row stores read only with a row
+   waiting and never holding more than the schedule's count; every vector completes, in order,
+   ``REP_LATENCY`` cycles after its issue; at most the latency's worth of vectors inside.
+
+Area
+   Not yet measured for this design (``make syn-unit UNIT=vtm_rot_replay``); the figure before
+   it is 262,324 cells (``make synth``, the unit's instance).
 
 What was run
-   - Lint with ``vtm_rot_replay`` as top: ``verilator --lint-only -Wall lint/verilator.vlt -f
-     rtl/vtm.f --top-module vtm_rot_replay`` and slang with the Makefile's ``SLANG_FLAGS``:
-     nothing reported. Verible format check of every file of ``rtl/replay`` and of the checker
-     and bind files. Yosys elaboration of ``vtm_rot_replay`` as ``make elab`` does it: clean.
-   - Unit tests of ``dv/tests/replay`` against ``vtm_model_replay`` (and ``vtm_model_qr``),
-     checker bound: ``make run-tb_replay_<test>`` for directed, random, late, gen, stall, reset
-     and perf, at REC_DEPTH 8 and (suffix ``_rd4``) 4: all 14 pass.
-   - Planted bugs, each in a copy of ``rtl/replay`` run through ``TB_REPLAY_RTL_F``: a vector
-     issued without waiting for its record generation (tb_replay_directed and tb_replay_late
-     fail on the checker's record-gate assertion); the Householder 3D second shift 2n instead of
-     2n + 1 (both tests fail with z mismatches).
-   - Not run: synthesis and timing with the layout flow (no ``syn-replay`` target exists); the
-     2 ns rule of the stages (two chained adds, or one four-operand sum, per stage) is the
-     design's, not a timing result.
+   - Lint: ``make lint-verilator-vtm_rot_replay lint-slang-vtm_rot_replay``: nothing reported;
+     Verible format check of every file of ``rtl/replay`` and of the checker and bind files:
+     clean; ``make elab-vtm_rot_replay``: clean.
+   - Unit tests of ``dv/tests/replay`` against ``vtm_model_replay`` (and ``vtm_model_qr``), both
+     checkers bound: ``make run-tb_replay_<test>`` for directed, random, late, gen, stall, reset
+     and perf, at REC_DEPTH 8 and (suffix ``_rd4``) 4: all 14 pass. ``make run-model_qr``
+     passes.

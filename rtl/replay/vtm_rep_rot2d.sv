@@ -1,14 +1,15 @@
-// vtm_rep_rot2d: pipelined 2D CORDIC rotation processor of the rotation replay (every Im pass,
-//   and the Re pass whose vectoring is 2D).
+// vtm_rep_rot2d: pipelined 2D CORDIC rotation processor of the rotation replay (Im passes, and
+//   the Re pass whose vectoring is 2D).
 // Function: one beat per cycle on (x, y) W words: the 16 micro-rotations with the beat's
-//   direction bits (vtm_rep_ms2d, two per register stage), gain compensation by K2
-//   (vtm_qr_csd, two stages), then the output inverse coarse rotation (negate both words when
-//   the beat's coarse flag is set) and saturation to W, registered. A beat with in_act_i low is
-//   passed through unchanged: zero micro-rotation terms and the unity constant in place of K2,
-//   no negation. No vectoring and no input coarse rotation: the direction bits come with the
-//   beat. in_tag_i travels beside the beat unchanged.
-// Latency: REP_ROT2D_LAT (11) cycles from the input to the output registers; one beat per
-//   cycle, no stall.
+//   direction bits, two per register stage (vtm_qr_mrot, shift 2k and 2k + 1 in stage k), gain
+//   compensation by K2 (vtm_qr_csd, two stages), then, combinational from the compensation's
+//   register, the output inverse coarse rotation (negate both words when the beat's coarse flag
+//   is set) and saturation to W; the consumer registers the result. A beat with in_act_i low
+//   passes through unchanged: no micro-rotation, the unity constant in place of K2, no
+//   negation. No vectoring, no input coarse rotation, no direction registers: each beat brings
+//   its bits, and each stage passes on only the bits of the stages after it. in_tag_i travels
+//   beside the beat.
+// Latency: REP_ROT2D_LAT (10) cycles from the input to the result; one beat per cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the beat.
 module vtm_rep_rot2d
   import vtm_qr_pkg::*;
@@ -26,7 +27,7 @@ module vtm_rep_rot2d
     input  vtm_qr_w_t                      in_x_i,
     input  vtm_qr_w_t                      in_y_i,
     input  logic      [         TAG_W-1:0] in_tag_i,
-    // Beat out, registered
+    // Result, combinational from the last register
     output logic                           out_valid_o,
     output vtm_qr_w_t                      out_x_o,
     output vtm_qr_w_t                      out_y_o,
@@ -38,48 +39,71 @@ module vtm_rep_rot2d
   // Constant 1 of the compensation trees: K2 (active beat), 0: unity (pass-through).
   localparam vtm_qr_csd_t [1:0] Consts = {QR_CSD_K2, REP_CSD_ONE};
 
-  // Micro-rotation stages; index 0 is the input.
+  // Stage registers; index 0 is the input. Stage k keeps the direction bits of the stages from
+  // k on (bit 0 the next micro-rotation's).
   logic      [Stages:0]                     ms_valid;
   logic      [Stages:0]                     ms_act;
   logic      [Stages:0]                     ms_coarse;
   logic      [Stages:0][CORDIC_2D_ITER-1:0] ms_dir;
-  vtm_qr_c_t [Stages:0]                     ms_x;
-  vtm_qr_c_t [Stages:0]                     ms_y;
+  vtm_qr_c_t [Stages:0][               1:0] ms_v;
   logic      [Stages:0][         TAG_W-1:0] ms_tag;
 
   assign ms_valid[0]  = in_valid_i;
   assign ms_act[0]    = in_act_i;
   assign ms_coarse[0] = in_coarse_i;
   assign ms_dir[0]    = in_dir_i;
-  assign ms_x[0]      = vtm_qr_c_t'(in_x_i);
-  assign ms_y[0]      = vtm_qr_c_t'(in_y_i);
+  assign ms_v[0][0]   = vtm_qr_c_t'(in_x_i);
+  assign ms_v[0][1]   = vtm_qr_c_t'(in_y_i);
   assign ms_tag[0]    = in_tag_i;
 
   for (genvar k = 0; k < Stages; k++) begin : gen_ms
-    vtm_rep_ms2d #(
-        .SHIFT(2 * k),
-        .TAG_W(TAG_W)
-    ) u_ms (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .in_valid_i  (ms_valid[k]),
-        .in_act_i    (ms_act[k]),
-        .in_coarse_i (ms_coarse[k]),
-        .in_dir_i    (ms_dir[k]),
-        .in_x_i      (ms_x[k]),
-        .in_y_i      (ms_y[k]),
-        .in_tag_i    (ms_tag[k]),
-        .out_valid_o (ms_valid[k+1]),
-        .out_act_o   (ms_act[k+1]),
-        .out_coarse_o(ms_coarse[k+1]),
-        .out_dir_o   (ms_dir[k+1]),
-        .out_x_o     (ms_x[k+1]),
-        .out_y_o     (ms_y[k+1]),
-        .out_tag_o   (ms_tag[k+1])
+    vtm_qr_c_t [1:0] mid;
+    vtm_qr_c_t [1:0] nxt;
+
+    vtm_qr_mrot #(
+        .LANES(2),
+        .SHIFT(2 * k)
+    ) u_mr0 (
+        .op_2d_i(ms_act[k]),
+        .op_h3_i(1'b0),
+        .op_4d_i(1'b0),
+        .dir_i  ({2'b00, ms_dir[k][0]}),
+        .x_i    (ms_v[k]),
+        .x_o    (mid)
     );
+
+    vtm_qr_mrot #(
+        .LANES(2),
+        .SHIFT(2 * k + 1)
+    ) u_mr1 (
+        .op_2d_i(ms_act[k]),
+        .op_h3_i(1'b0),
+        .op_4d_i(1'b0),
+        .dir_i  ({2'b00, ms_dir[k][1]}),
+        .x_i    (mid),
+        .x_o    (nxt)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ms_valid[k+1] <= 1'b0;
+      end else begin
+        ms_valid[k+1] <= ms_valid[k];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ms_valid[k]) begin
+        ms_act[k+1]    <= ms_act[k];
+        ms_coarse[k+1] <= ms_coarse[k];
+        ms_dir[k+1]    <= ms_dir[k] >> 2;
+        ms_v[k+1]      <= nxt;
+        ms_tag[k+1]    <= ms_tag[k];
+      end
+    end
   end
 
-  // Gain compensation of both words; the beat's flags and tag travel beside it.
+  // Gain compensation of both words; the beat's negation flag and tag travel beside it.
   logic                                 cx_valid;
   logic                                 cy_valid;
   logic signed [CsdOutW-1:0]            cx;
@@ -98,7 +122,7 @@ module vtm_rep_rot2d
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (ms_valid[Stages]),
-      .in_x_i     (ms_x[Stages]),
+      .in_x_i     (ms_v[Stages][0]),
       .sel_i      (ms_act[Stages]),
       .out_valid_o(cx_valid),
       .out_y_o    (cx)
@@ -114,7 +138,7 @@ module vtm_rep_rot2d
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (ms_valid[Stages]),
-      .in_x_i     (ms_y[Stages]),
+      .in_x_i     (ms_v[Stages][1]),
       .sel_i      (ms_act[Stages]),
       .out_valid_o(cy_valid),
       .out_y_o    (cy)
@@ -139,8 +163,8 @@ module vtm_rep_rot2d
     end
   end
 
-  // Output stage: inverse coarse rotation (exact negation in the C word), saturation to W.
-  // The compensated words fit C; the wider bits of the csd result are its sign extension.
+  // Result: inverse coarse rotation (exact negation in the C word), saturation to W. The
+  // compensated words fit C; the wider bits of the csd result are its sign extension.
   vtm_qr_c_t fin_x;
   vtm_qr_c_t fin_y;
 
@@ -153,24 +177,13 @@ module vtm_rep_rot2d
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_o <= 1'b0;
-    end else begin
-      out_valid_o <= cx_valid;
-    end
-  end
+  assign out_valid_o = cx_valid;
+  assign out_x_o     = qr_sat_w(fin_x);
+  assign out_y_o     = qr_sat_w(fin_y);
+  assign out_tag_o   = cd_tag_q[1];
 
-  always_ff @(posedge clk_i) begin
-    if (cx_valid) begin
-      out_x_o   <= qr_sat_w(fin_x);
-      out_y_o   <= qr_sat_w(fin_y);
-      out_tag_o <= cd_tag_q[1];
-    end
-  end
-
-  // cy_valid equals cx_valid (both trees take every beat); cd_valid_q[1] equals cx_valid; the
-  // last stage's direction bits are all consumed.
+  // cy_valid and cd_valid_q[1] equal cx_valid (both trees take every beat); the last stage's
+  // direction bits are all consumed.
   logic unused_rot2d;
   assign unused_rot2d = ^{cy_valid, cd_valid_q[1], ms_dir[Stages], cx[CsdOutW-1:QR_C],
                           cy[CsdOutW-1:QR_C]};

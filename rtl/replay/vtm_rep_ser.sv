@@ -62,6 +62,7 @@ module vtm_rep_ser
     if (issue_i) begin
       out_tag_o.beat <= '0;
       out_tag_o.rec  <= issue_rec_i;
+      out_tag_o.sel  <= 1'b0;
       out_row_o.re   <= to_w(issue_y_i[0].re);
       out_row_o.im   <= to_w(issue_y_i[0].im);
     end else if (busy_q) begin

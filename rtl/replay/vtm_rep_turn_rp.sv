@@ -1,21 +1,22 @@
-// vtm_rep_turn_rp: corner turn of the rotation replay from row beats to part beats, in front
-//   of a Re pass.
-// Function: gathers the REP_BEATS row beats of a vector (complex W words, row r in beat r);
-//   when the last row arrives it sends the real parts of all rows as part beat REP_PART_RE,
-//   and in the next cycle the imaginary parts as part beat REP_PART_IM. pre_o is high in the
-//   cycle before the real part beat enters the output register, with that vector's entry on
-//   pre_rec_o (the Re pass reads its direction store then).
-// Latency: REP_TURN_RP_LAT (REP_BEATS) cycles from row 0 in the input to the real part beat in
-//   the output register. A new vector may start right behind: the gather registers of rows
-//   0 .. REP_BEATS-2 are read for the imaginary part beat at the edge where the next vector's
-//   row 0 may overwrite the first of them; only the last row's imaginary part has its own hold.
-// Handshakes: none (the pipeline never stalls); the row beats of a vector arrive on
-//   consecutive cycles.
+// vtm_rep_turn_rp: corner turn of the rotation replay from row beats to part beats, in front of
+//   a Re pass on rows FIRST .. REP_BEATS-1.
+// Function: gathers the row beats FIRST .. REP_BEATS-1 of a vector (complex W words, row r in
+//   a beat tagged r, on consecutive cycles); when the last row arrives it sends the real parts
+//   of those rows as part beat REP_PART_RE, and in the next cycle the imaginary parts as part
+//   beat REP_PART_IM (the words of rows below FIRST are 0). pre_o is high in the cycle before
+//   the real part beat enters the output register, with that vector's entry on pre_rec_o.
+// Latency: REP_TURN_IN_LAT (1) cycle from the last row in to the real part beat in the output
+//   register. The next vector may start right behind: the gather registers are read for the
+//   imaginary part beat at the edge where the next vector's first row may overwrite the first
+//   of them; only the last row's imaginary part has a hold of its own.
+// Handshakes: none (the pipeline never stalls).
 module vtm_rep_turn_rp
   import vtm_pkg::*;
   import vtm_qr_pkg::*;
   import vtm_rep_pkg::*;
-(
+#(
+    parameter int unsigned FIRST = 0
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     // Row beats in
@@ -31,17 +32,21 @@ module vtm_rep_turn_rp
     output vtm_rep_part_t             out_part_o
 );
 
-  vtm_qr_cw_t    [REP_BEATS-2:0] gather_q;
-  vtm_qr_w_t                     im_last_q;
-  logic                          im_pend_q;
-  logic                          last_in;
-  vtm_rep_part_t                 re_part;
-  vtm_rep_part_t                 im_part;
+  if (FIRST + 1 >= REP_BEATS) begin : gen_first_check
+    $error("vtm_rep_turn_rp: FIRST must leave at least two rows");
+  end
+
+  vtm_qr_cw_t    [REP_BEATS-2:FIRST] gather_q;
+  vtm_qr_w_t                         im_last_q;
+  logic                              im_pend_q;
+  logic                              last_in;
+  vtm_rep_part_t                     re_part;
+  vtm_rep_part_t                     im_part;
 
   assign last_in = in_valid_i && (in_tag_i.beat == REP_BEAT_LAST);
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned r = 0; r < REP_BEATS - 1; r++) begin
+    for (int unsigned r = FIRST; r < REP_BEATS - 1; r++) begin
       if (in_valid_i && (in_tag_i.beat == REP_BEAT_W'(r))) begin
         gather_q[r] <= in_row_i;
       end
@@ -52,7 +57,9 @@ module vtm_rep_turn_rp
   end
 
   always_comb begin
-    for (int unsigned r = 0; r < REP_BEATS - 1; r++) begin
+    re_part = '0;
+    im_part = '0;
+    for (int unsigned r = FIRST; r < REP_BEATS - 1; r++) begin
       re_part[r] = gather_q[r].re;
       im_part[r] = gather_q[r].im;
     end
@@ -75,6 +82,7 @@ module vtm_rep_turn_rp
     if (last_in) begin
       out_tag_o.beat <= REP_PART_RE;
       out_tag_o.rec  <= in_tag_i.rec;
+      out_tag_o.sel  <= 1'b0;
       out_part_o     <= re_part;
     end else if (im_pend_q) begin
       out_tag_o.beat <= REP_PART_IM;
@@ -84,5 +92,9 @@ module vtm_rep_turn_rp
 
   assign pre_o     = last_in;
   assign pre_rec_o = in_tag_i.rec;
+
+  // The beat's pass flag is the processor's own.
+  logic unused_turn_rp;
+  assign unused_turn_rp = in_tag_i.sel;
 
 endmodule

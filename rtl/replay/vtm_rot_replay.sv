@@ -5,17 +5,19 @@
 // Function: a direction store of REC_DEPTH entries (a vtm_ram_1r1w slice per pass and one for
 //   nt, written at entry hdr.rec when a record arrives; per entry a generation flop and a
 //   written flag); an input register where a y vector waits until its entry holds a record of
-//   its generation (hdr.rec_gen) and the output buffer has a slot for it; a fixed pipeline that
-//   sends the vector's rows one per cycle through every pass of the table in order (Im pass j:
-//   2D rotations; Re pass j: 4D, Householder 3D or 2D rotation of the real and the imaginary
-//   parts), each with the record's bits, passing its words through unchanged where the
-//   record's size has no such pass; the z stage; the output buffer, in arrival order.
-// Latency: rep_latency() + 2 cycles from issue to rep_dist_valid_o, every size (126 for
-//   NR_MAX = NT_MAX = 4); issue is the cycle after the input transfer when the record is there.
+//   its generation (hdr.rec_gen), the output buffer has a slot for it and the 4-cycle grid of
+//   the vectors inside allows it; a fixed pipeline that sends the vector's rows one per cycle
+//   through every pass of the table in order, four processors for the seven passes (IM 0; RE 0
+//   and RE 1; IM 1 and IM 3; IM 2 and RE 2, each pair on disjoint cycles of the grid), each
+//   pass with the record's bits, passing its words unchanged where the record's size has no
+//   such pass; each row leaves for the z stage when its last pass ends; the output buffer, in
+//   arrival order.
+// Latency: REP_LATENCY + 2 cycles from issue to rep_dist_valid_o, every size (123 for
+//   NR_MAX = NT_MAX = 4); issue is the cycle after the input transfer when the record is there,
+//   up to 3 cycles later while another vector is inside (its grid).
 // Throughput: one vector every REP_BEATS (4) cycles, every size, while rep_dist_ready_i is high.
-// Handshakes: valid/ready on all three ports. qr_rep_ready_o is constant 1: each record has an
-//   entry of its own (the job manager allocates entries), so the store never refuses one.
-//   tb_rep_ready_o comes from flops only; rep_dist_data_o holds while valid and not ready.
+// Handshakes: valid/ready on all three ports; qr_rep_ready_o is constant 1, tb_rep_ready_o comes
+//   from flops only, rep_dist_data_o holds while valid and not ready.
 module vtm_rot_replay
   import vtm_pkg::*;
   import vtm_qr_pkg::*;
@@ -41,10 +43,12 @@ module vtm_rot_replay
 );
 
   localparam int unsigned RecAW = $clog2(REC_DEPTH);
-  localparam int unsigned Latency = rep_latency();
   // A slot is taken at issue and free again 3 cycles after the vector's z is written (counted,
-  // read, taken); one slot per REP_BEATS cycles of that time keeps the input at full rate.
-  localparam int unsigned ObufDepth = (Latency + 3 + REP_BEATS - 1) / REP_BEATS;
+  // read, taken); one slot per REP_BEATS cycles of that time keeps the input at full rate (31).
+  // The buffer has the 64 words of the register-file macro the RAM wrapper maps its arrays to:
+  // 31 or 32 slots would be arrays of at most 4,096 bits, which the wrapper keeps in flops.
+  localparam int unsigned ObufMin = (REP_LATENCY + 3 + REP_BEATS - 1) / REP_BEATS;
+  localparam int unsigned ObufDepth = (ObufMin > 64) ? ObufMin : 64;
 
   if ((REC_DEPTH < 2) || (REC_DEPTH > REC_DEPTH_MAX) || ((REC_DEPTH & (REC_DEPTH - 1)) != 0))
   begin : gen_rec_depth_check
@@ -78,20 +82,41 @@ module vtm_rot_replay
 
   // -----------------------------------------------------------------------------------------
   // Input register and issue. A record written in cycle c is in every store slice from c + 1,
-  // the first cycle its entry's flags match, so the first read of it sees it.
+  // the first cycle its entry's flags match, so the first read of it sees it. Vectors inside
+  // the pipeline share processors on fixed cycles of a 4-cycle grid: a vector issues a multiple
+  // of 4 cycles after the previous one, or on a grid of its own when the previous one issued
+  // more than REP_T_SPAN cycles ago (it has left every processor).
   // -----------------------------------------------------------------------------------------
-  logic                    in_valid_q;
-  vtm_rep_in_t             in_q;
-  logic        [RecAW-1:0] in_entry;
-  logic                    in_match;
-  logic                    ser_ready;
-  logic                    alloc_ok;
-  logic                    issue;
+  localparam int unsigned SinceW = $clog2(REP_T_SPAN + 2);
+  localparam logic [SinceW-1:0] SinceMax = '1;
+  localparam logic [SinceW-1:0] SinceOne = SinceW'(1);
+
+  logic                     in_valid_q;
+  vtm_rep_in_t              in_q;
+  logic        [ RecAW-1:0] in_entry;
+  logic                     in_match;
+  logic                     ser_ready;
+  logic                     alloc_ok;
+  logic        [SinceW-1:0] since_q;
+  logic                     grid_ok;
+  logic                     issue;
 
   assign in_entry       = in_q.hdr.rec[RecAW-1:0];
   assign in_match       = written_q[in_entry] && (gen_q[in_entry] == in_q.hdr.rec_gen);
-  assign issue          = in_valid_q && in_match && ser_ready && alloc_ok;
+  assign grid_ok        = (since_q[1:0] == 2'b00) || (since_q == SinceMax);
+  assign issue          = in_valid_q && in_match && ser_ready && alloc_ok && grid_ok;
   assign tb_rep_ready_o = !in_valid_q || issue;
+
+  // Cycles since the last issue, saturating.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= SinceMax;
+    end else if (issue) begin
+      since_q <= SinceOne;
+    end else if (since_q != SinceMax) begin
+      since_q <= since_q + SinceOne;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,98 +133,24 @@ module vtm_rot_replay
   end
 
   // -----------------------------------------------------------------------------------------
-  // Pipeline: serializer, then for every column j the Im pass and (where NR_MAX-1-j >= 1) the
-  // Re pass, in the order of the pass table. st_*[j] is the row beat stream into Im pass j,
-  // st_*[NT_MAX] the stream into the z stage.
+  // Pipeline (vtm_rep_pipe: the passes and the z stage) and output buffer.
   // -----------------------------------------------------------------------------------------
-  logic         [  NT_MAX:0]            st_valid;
-  vtm_rep_tag_t [  NT_MAX:0]            st_tag;
-  vtm_qr_cw_t   [  NT_MAX:0]            st_row;
-  logic         [  NT_MAX:0]            st_pre;
-  logic         [  NT_MAX:0][REC_W-1:0] st_pre_rec;
-  logic         [NT_MAX-1:0]            im_valid;
-  vtm_rep_tag_t [NT_MAX-1:0]            im_tag;
-  vtm_qr_cw_t   [NT_MAX-1:0]            im_row;
-
-  assign st_pre[0]     = issue;
-  assign st_pre_rec[0] = in_q.hdr.rec;
-
-  vtm_rep_ser u_ser (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_o    (ser_ready),
-      .issue_i    (issue),
-      .issue_rec_i(in_q.hdr.rec),
-      .issue_y_i  (in_q.y),
-      .out_valid_o(st_valid[0]),
-      .out_tag_o  (st_tag[0]),
-      .out_row_o  (st_row[0])
-  );
-
-  for (genvar j = 0; j < NT_MAX; j++) begin : gen_col
-    vtm_rep_im_pass #(
-        .J        (j),
-        .REC_DEPTH(REC_DEPTH)
-    ) u_im (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .rec_we_i   (rec_we),
-        .rec_waddr_i(rec_waddr),
-        .rec_i      (qr_rep_rec_i),
-        .pre_i      (st_pre[j]),
-        .pre_rec_i  (st_pre_rec[j]),
-        .in_valid_i (st_valid[j]),
-        .in_tag_i   (st_tag[j]),
-        .in_row_i   (st_row[j]),
-        .out_valid_o(im_valid[j]),
-        .out_tag_o  (im_tag[j]),
-        .out_row_o  (im_row[j])
-    );
-
-    if (NR_MAX - 1 - j >= 1) begin : gen_re
-      vtm_rep_re_pass #(
-          .J        (j),
-          .REC_DEPTH(REC_DEPTH)
-      ) u_re (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .rec_we_i   (rec_we),
-          .rec_waddr_i(rec_waddr),
-          .rec_i      (qr_rep_rec_i),
-          .in_valid_i (im_valid[j]),
-          .in_tag_i   (im_tag[j]),
-          .in_row_i   (im_row[j]),
-          .pre_o      (st_pre[j+1]),
-          .pre_rec_o  (st_pre_rec[j+1]),
-          .out_valid_o(st_valid[j+1]),
-          .out_tag_o  (st_tag[j+1]),
-          .out_row_o  (st_row[j+1])
-      );
-    end else begin : gen_no_re
-      assign st_valid[j+1]   = im_valid[j];
-      assign st_tag[j+1]     = im_tag[j];
-      assign st_row[j+1]     = im_row[j];
-      assign st_pre[j+1]     = 1'b0;
-      assign st_pre_rec[j+1] = '0;
-    end
-  end
-
-  // z stage and output buffer.
   logic           done;
   vtm_zvec_t      done_z;
   vtm_rep_vmeta_t in_meta;
 
-  vtm_rep_zout #(
+  vtm_rep_pipe #(
       .REC_DEPTH(REC_DEPTH)
-  ) u_zout (
+  ) u_pipe (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .rec_we_i   (rec_we),
       .rec_waddr_i(rec_waddr),
       .rec_i      (qr_rep_rec_i),
-      .in_valid_i (st_valid[NT_MAX]),
-      .in_tag_i   (st_tag[NT_MAX]),
-      .in_row_i   (st_row[NT_MAX]),
+      .ready_o    (ser_ready),
+      .issue_i    (issue),
+      .issue_rec_i(in_q.hdr.rec),
+      .issue_y_i  (in_q.y),
       .done_o     (done),
       .done_z_o   (done_z)
   );
@@ -224,10 +175,9 @@ module vtm_rot_replay
       .rep_dist_data_o (rep_dist_data_o)
   );
 
-  // The record's header supplies only the entry and its generation; the read notice after the
-  // last pass has no store behind it; the entry index is narrower than the header's field when
-  // REC_DEPTH < REC_DEPTH_MAX.
+  // The record's header supplies only the entry and its generation; the entry index is
+  // narrower than the header's field when REC_DEPTH < REC_DEPTH_MAX.
   logic unused_replay;
-  assign unused_replay = ^{qr_rep_hdr_i, st_pre[NT_MAX], st_pre_rec[NT_MAX]};
+  assign unused_replay = ^qr_rep_hdr_i;
 
 endmodule
