@@ -484,10 +484,14 @@ What was run
    lint-verilator-vtm_qr_engine lint-slang-vtm_qr_engine`` and ``make elab-vtm_qr_engine``
    clean; the twelve ``tb_qr_*`` unit tests (MOD_MAX 256- and 64-QAM) and ``make
    run-model_qr`` pass, bit for bit with the model; ``tb_qr_perf`` printed the figures above.
+   ``make netlist-qr`` on it (a ``git archive`` copy of the commit): 199,407 generic gates
+   (the netlist script's count, not a cell count of the layout flow), and tb_qr_directed,
+   tb_qr_random, tb_qr_stall, tb_qr_corner, tb_qr_perf and tb_qr_reset pass on the netlist.
+   ``make syn-qr`` was not run on it.
 
-   Before that change, on the RTL as it stood then (the unit tests on a copy of it, ``TB_QR_RTL_F`` pointing at the
-   copy's file list, so that edits could go on while they ran; the copy and the committed RTL
-   differ only in comments):
+   Before that change, on the RTL as it stood then (the unit tests on a copy of it,
+   ``TB_QR_RTL_F`` pointing at the copy's file list, so that edits could go on while they ran;
+   the copy and the committed RTL differ only in comments):
 
    - Lint: ``make lint-verilator-vtm_qr_engine lint-slang-vtm_qr_engine`` and the same for
      ``vtm_top_macro`` and ``vtm_top_testchip`` (the tops that hold the engine): nothing

@@ -239,4 +239,17 @@ What was run
    - Unit tests of ``dv/tests/replay`` against ``vtm_model_replay`` (and ``vtm_model_qr``), both
      checkers bound: ``make run-tb_replay_<test>`` for directed, random, late, gen, stall, reset
      and perf, at REC_DEPTH 8 and (suffix ``_rd4``) 4: all 14 pass. ``make run-model_qr``
-     passes.
+     passes. Lint of the tops that hold the replay (``make lint-verilator-vtm_top_macro
+     lint-slang-vtm_top_macro`` and the same for ``vtm_top_testchip``, and ``vtm_dbg``, which
+     sizes a count by ``rep_latency()``): nothing reported.
+   - Top level, on the test-chip configuration's build of a ``git archive`` copy of the commit
+     (the binary run with each make target's arguments and seed): top_e2e_4x4_qam64,
+     top_replay_random, top_replay_store_full, top_replay_abort, top_replay_rd_err,
+     top_random_jobs, top_backpressure, top_reset_traffic, top_rand_init and top_errors pass.
+     The macro-cell configuration's build did not get a build slot in time (not run).
+   - Planted bugs, each in a copy of ``rtl`` in the build folder run through
+     ``TB_REPLAY_RTL_F``: the Re-pass processor's compensation giving the mode's constant only
+     to lanes below m instead of up to m (``make run-tb_replay_random`` fails with z
+     mismatches); the issue grid of 2 cycles instead of 4 (``make run-tb_replay_random`` fails
+     on the pipeline checker's grid assertion: a vector issued 10 cycles after the previous
+     one).
