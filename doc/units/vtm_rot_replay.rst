@@ -229,8 +229,28 @@ Assertions
    ``REP_LATENCY`` cycles after its issue; at most the latency's worth of vectors inside.
 
 Area
-   Not yet measured for this design (``make syn-unit UNIT=vtm_rot_replay``); the figure before
-   it is 262,324 cells (``make synth``, the unit's instance).
+   Target 120,000 cells (``make syn-unit UNIT=vtm_rot_replay``, macro-cell parameters). Before
+   this design: 262,324 cells (``make synth``, the unit's instance). ``make syn-unit
+   UNIT=vtm_rot_replay SYN_UNIT_HIER=1`` of this design was queued for the synthesis slot and
+   had not run when this was written: no cell count of it yet.
+
+   Register bits at elaboration (Yosys ``read_slang``, ``proc``, ``stat -width``, no synthesis;
+   "arrays" are the RAM wrappers' arrays, kept in flops up to 4,096 bits per array):
+
+   ==========================================  ===========  ===========  ====================
+   Part                                        flops        array bits   before (flops, array)
+   ==========================================  ===========  ===========  ====================
+   Re-pass processor R (RE 0 and RE 1)         4,362        0            RE 0 5,046; RE 1 3,261
+   2D processors A, B, C (IM 0 .. 3, RE 2)     3 x 800      0            IM 0 .. 3 927, 909,
+                                                                         891, 873; RE 2 1,807
+   corner turns and delays                     1,424        0            (in the passes)
+   direction store slices                      317          2,536        (in the passes) 2,464
+   z stage and its row stores                  134          1,784        128, 24
+   output buffer                               254          16,256       254, 8,128
+                                                            (4 macros)
+   serializer                                  178          0            177
+   total                                       9,069        20,576       14,276, 10,592
+   ==========================================  ===========  ===========  ====================
 
 What was run
    - Lint: ``make lint-verilator-vtm_rot_replay lint-slang-vtm_rot_replay``: nothing reported;
