@@ -487,7 +487,8 @@ What was run
    ``make netlist-qr`` on it (a ``git archive`` copy of the commit): 199,407 generic gates
    (the netlist script's count, not a cell count of the layout flow), and tb_qr_directed,
    tb_qr_random, tb_qr_stall, tb_qr_corner, tb_qr_perf and tb_qr_reset pass on the netlist.
-   ``make syn-qr`` was not run on it.
+   ``make netlist-qr-mod64`` and ``make syn-qr`` were not run on it (no large-build slot in
+   time).
 
    Before that change, on the RTL as it stood then (the unit tests on a copy of it,
    ``TB_QR_RTL_F`` pointing at the copy's file list, so that edits could go on while they ran;
