@@ -231,8 +231,9 @@ Assertions
 Area
    Target 120,000 cells (``make syn-unit UNIT=vtm_rot_replay``, macro-cell parameters). Before
    this design: 262,324 cells (``make synth``, the unit's instance). ``make syn-unit
-   UNIT=vtm_rot_replay SYN_UNIT_HIER=1`` of this design was queued for the synthesis slot and
-   had not run when this was written: no cell count of it yet.
+   UNIT=vtm_rot_replay SYN_UNIT_HIER=1`` of this design (and of the commit before it, for the
+   cells per part before) waited for the shared synthesis slot and did not run: no cell count
+   of this design yet, and whether it meets the target is open.
 
    Register bits at elaboration (Yosys ``read_slang``, ``proc``, ``stat -width``, no synthesis;
    "arrays" are the RAM wrappers' arrays, kept in flops up to 4,096 bits per array):
