@@ -5,7 +5,7 @@
 //   entries; a vector's list never exceeds the store (LIST_MAX); discarded paths of a vector
 //   arrive with idx 0, 1, 2, ... and at most K_MAX-1 of them; the output is sorted by
 //   (PED, DP id) within each vector, DP ids are below LIST_MAX and one vector's transfers carry
-//   one vid.
+//   one vid; no path that enters a stage has a symbol decided below the stage's level.
 module vtm_dp_unit_chk
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -104,6 +104,51 @@ module vtm_dp_unit_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lst_valid[st] |-> (lst_cnt_d <= CW'(LIST_MAX)))
     else $error("%m: a vector's chosen-DP list exceeds LIST_MAX");
+
+    // Undecided layers: the stage works on complex row ROW (its imaginary row for even st), so
+    // no K-Best or discarded path of its level, nor any entry of the list completed to the
+    // level above, has a symbol below layer ROW; on the imaginary row the real part of layer
+    // ROW is open too. The stage's queues do not store those fields.
+    localparam int unsigned ROW = NT_MAX - 1 - st / 2;
+    localparam bit IS_IM = ((st % 2) == 0);
+
+    logic kb_low_zero;
+    logic dp_low_zero;
+    logic lst_low_zero;
+
+    always_comb begin
+      kb_low_zero  = 1'b1;
+      dp_low_zero  = !IS_IM || (lvl_dp_dp_i[st].path.sym[ROW].re == '0);
+      lst_low_zero = 1'b1;
+      for (int unsigned j = 0; j + 1 <= ROW; j++) begin
+        kb_low_zero = kb_low_zero && (lvl_dp_kb_i[st].path.sym[j] == '0);
+        dp_low_zero = dp_low_zero && (lvl_dp_dp_i[st].path.sym[j] == '0);
+      end
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (lst[st-1].valid[e]) begin
+          if (IS_IM) begin
+            lst_low_zero = lst_low_zero && (lst[st-1].path[e].sym[ROW] == '0);
+          end else begin
+            lst_low_zero = lst_low_zero && (lst[st-1].path[e].sym[ROW].re == '0);
+          end
+          for (int unsigned j = 0; j + 1 <= ROW; j++) begin
+            lst_low_zero = lst_low_zero && (lst[st-1].path[e].sym[j] == '0);
+          end
+        end
+      end
+    end
+
+    a_kb_low :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lvl_dp_kb_valid_i[st] |-> kb_low_zero)
+    else $error("%m: K-Best path with a symbol decided below the stage's row");
+
+    a_dp_low :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lvl_dp_dp_valid_i[st] |-> dp_low_zero)
+    else $error("%m: discarded path with a symbol decided below the stage's level");
+
+    a_lst_low :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lst_valid[st-1] |-> lst_low_zero)
+    else $error("%m: list entry with a symbol decided below the level above the stage");
 
     // Discarded paths of one vector: idx counts up from 0, at most K_MAX-1 of them.
     logic [RANK_W-1:0] dp_idx_q;

@@ -16,7 +16,8 @@ module vtm_dp_nbo
   import vtm_lane_pkg::*;
   import vtm_dp_pkg::*;
 #(
-    parameter int unsigned KBQ_DEPTH = 2  // K-Best sides that can wait for their list
+    parameter int unsigned KBQ_DEPTH = 2,  // K-Best sides that can wait for their list
+    parameter int unsigned ROW = 0  // complex row of the level: no path decides a layer below
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,10 +48,24 @@ module vtm_dp_nbo
     output vtm_dp_tok_t tok_o
 );
 
+  // Flags at and above OCC_LO can be set; the queues hold only those.
+  localparam int unsigned OCC_LO = ROW * LAYER_OCC;
+
+  if (ROW >= NT_MAX) begin : gen_row_check
+    $error("vtm_dp_nbo: ROW must be below NT_MAX");
+  end
+
   typedef struct packed {
-    logic [RANK_W-1:0] dp_cnt;
-    vtm_occ_t          occ;
+    logic [RANK_W-1:0]     dp_cnt;
+    logic [OCC_W-1:OCC_LO] occ;
   } kbtok_t;
+
+  typedef struct packed {
+    logic [VID_W-1:0]      vid;
+    logic [1:0]            mlog;
+    logic [RANK_W-1:0]     dp_cnt;
+    logic [OCC_W-1:OCC_LO] occ;
+  } tokq_t;
 
   logic kb_first_q;  // the next K-Best path is the first of its vector
   logic lst_first_q;
@@ -69,7 +84,8 @@ module vtm_dp_nbo
   kbtok_t kbq_d;
   logic push;
   logic tok_in_ready;
-  vtm_dp_tok_t tok_d;
+  tokq_t tok_d;
+  tokq_t tok_q;
   logic [$clog2(KBQ_DEPTH+1)-1:0] kbq_count;
   logic [1:0] tok_count;
   // Values no logic reads (the FIFO fill levels, for the bound checker); slang exempts the name _
@@ -90,12 +106,12 @@ module vtm_dp_nbo
 
   always_comb begin
     vtm_occ_t kb_occ;
-    kb_occ = path_occ(kb_i.path.sym, kb_info_modu_i);
+    kb_occ = occ_live(path_occ(kb_i.path.sym, kb_info_modu_i), ROW);
     kb_acc = kb_first_q ? kb_occ : (kb_acc_q | kb_occ);
   end
 
   assign kbq_d.dp_cnt = kb_i.dp_cnt;
-  assign kbq_d.occ    = kb_acc;
+  assign kbq_d.occ    = kb_acc[OCC_W-1:OCC_LO];
 
   vtm_fifo #(
       .WIDTH($bits(kbtok_t)),
@@ -126,7 +142,7 @@ module vtm_dp_nbo
     lst_occ = '0;
     for (int unsigned e = 0; e < 2; e++) begin
       if (lst_i.valid[e]) begin
-        lst_occ = lst_occ | path_occ(lst_i.path[e].sym, lst_info_modu_i);
+        lst_occ = lst_occ | occ_live(path_occ(lst_i.path[e].sym, lst_info_modu_i), ROW);
       end
     end
     if (lst_fire) begin
@@ -139,7 +155,7 @@ module vtm_dp_nbo
   assign tok_d.vid    = lst_info_vid_i;
   assign tok_d.mlog   = lst_info_modu_i;
   assign tok_d.dp_cnt = kbq.dp_cnt;
-  assign tok_d.occ    = kbq.occ | lst_acc;
+  assign tok_d.occ    = kbq.occ | lst_acc[OCC_W-1:OCC_LO];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,7 +186,7 @@ module vtm_dp_nbo
   end
 
   vtm_fifo #(
-      .WIDTH($bits(vtm_dp_tok_t)),
+      .WIDTH($bits(tokq_t)),
       .DEPTH(2)
   ) u_tok_fifo (
       .clk_i      (clk_i),
@@ -180,8 +196,16 @@ module vtm_dp_nbo
       .in_data_i  (tok_d),
       .out_valid_o(tok_valid_o),
       .out_ready_i(tok_ready_i),
-      .out_data_o (tok_o),
+      .out_data_o (tok_q),
       .count_o    (tok_count)
   );
+
+  always_comb begin
+    tok_o                     = '0;
+    tok_o.vid                 = tok_q.vid;
+    tok_o.mlog                = tok_q.mlog;
+    tok_o.dp_cnt              = tok_q.dp_cnt;
+    tok_o.occ[OCC_W-1:OCC_LO] = tok_q.occ;
+  end
 
 endmodule

@@ -1,15 +1,17 @@
 // vtm_dp_sort: DP sorter (the thesis, section 4.4.5, Fig. 4.16).
 // Function: takes a vector's chosen DPs, completed to the last level, up to two per cycle in DP
-//   id order (the id is the arrival position) and inserts them into a register list sorted by
-//   (PED, DP id); when the vector's last pair is in, the list is delivered two per cycle from
-//   the head, in ascending (PED, DP id) order. Every new entry has a larger id than the entries
-//   already held, and path[0] of a pair a smaller id than path[1], so every comparison is a
-//   strict PED comparison (the two entries of a pair are inserted one after the other within
-//   the cycle). Two lists (ping-pong) let one vector arrive while the other one leaves. A vector
-//   without chosen DPs leaves as one transfer with valid = 2'b00, last = 1.
+//   id order (the id is the arrival position); their keys (PED, DP id) go into a register list
+//   sorted by key, their symbols into a table at their id. When the vector's last pair is in,
+//   the list is delivered two per cycle from the head, in ascending (PED, DP id) order, each
+//   entry with its symbols read from the table by id. Every new entry has a larger id than the
+//   entries already held, and path[0] of a pair a smaller id than path[1], so every comparison
+//   is a strict PED comparison (the two entries of a pair are inserted one after the other
+//   within the cycle). Two lists and tables (ping-pong) let one vector arrive while the other
+//   one leaves. A vector without chosen DPs leaves as one transfer with valid = 2'b00, last = 1.
 // Latency: the first pair leaves the cycle after the vector's last pair arrives.
 // Throughput: two entries in and two out per cycle.
-// Handshakes: valid/ready; in_ready_o from flops; out_valid_o and out_o from flops.
+// Handshakes: valid/ready; in_ready_o and out_valid_o from flops; out_o from flops through the
+//   table's read multiplexers.
 module vtm_dp_sort
   import vtm_lane_pkg::*;
   import vtm_dp_pkg::*;
@@ -34,9 +36,11 @@ module vtm_dp_sort
     $error("vtm_dp_sort: LIST_MAX must be 3 .. DP_LIST_MAX");
   end
 
+  // The list holds keys only: the PED and the DP id, which is also the entry's place in the
+  // bank's symbol table (written in arrival order, never moved). The output reads the symbols of
+  // its two entries through the ids.
   typedef struct packed {
     logic [PED_W-1:0]   ped;
-    vtm_path_sym_t      sym;
     logic [DP_ID_W-1:0] id;
   } ent_t;
 
@@ -67,18 +71,19 @@ module vtm_dp_sort
     return o;
   endfunction
 
-  logic  [        1:0]            vld_full_q;  // bank b holds a complete vector
-  logic                           wsel_q;
-  logic                           rsel_q;
-  logic  [        1:0][    N-1:0] vld_q;
-  ent_t  [        1:0][    N-1:0] ent_q;
-  logic  [        1:0][VID_W-1:0] vid_q;
-  logic  [DP_ID_W-1:0]            id_q;  // DP id of the next arriving entry
-  logic                           in_fire;
-  logic                           out_fire;
-  logic                           out_last;
-  list_t                          ins;
-  ent_t  [        1:0]            x;
+  logic          [        1:0]            vld_full_q;  // bank b holds a complete vector
+  logic                                   wsel_q;
+  logic                                   rsel_q;
+  logic          [        1:0][    N-1:0] vld_q;
+  ent_t          [        1:0][    N-1:0] ent_q;
+  vtm_path_sym_t [        1:0][    N-1:0] sym_q;  // symbols by DP id
+  logic          [        1:0][VID_W-1:0] vid_q;
+  logic          [DP_ID_W-1:0]            id_q;  // DP id of the next arriving entry
+  logic                                   in_fire;
+  logic                                   out_fire;
+  logic                                   out_last;
+  list_t                                  ins;
+  ent_t          [        1:0]            x;
 
   assign in_ready_o = ~vld_full_q[wsel_q];
   assign in_fire    = in_valid_i & in_ready_o;
@@ -87,7 +92,6 @@ module vtm_dp_sort
     list_t l;
     for (int unsigned e = 0; e < 2; e++) begin
       x[e].ped = in_i.path[e].ped;
-      x[e].sym = in_i.path[e].sym;
       x[e].id  = id_q + DP_ID_W'(e);
     end
     l.vld = vld_q[wsel_q];
@@ -100,15 +104,28 @@ module vtm_dp_sort
   assign out_last    = ~vld_q[rsel_q][2];
   assign out_fire    = out_valid_o & out_ready_i;
 
+  // An id at or above LIST_MAX never occurs in a valid entry (the list holds at most N); such a
+  // read returns zero symbols.
+  function automatic vtm_path_sym_t sym_at(vtm_path_sym_t [N-1:0] tab, logic [DP_ID_W-1:0] id);
+    vtm_path_sym_t o;
+    o = '0;
+    for (int unsigned j = 0; j < N; j++) begin
+      if (id == DP_ID_W'(j)) begin
+        o = tab[j];
+      end
+    end
+    return o;
+  endfunction
+
   always_comb begin
     out_o             = '0;
     out_o.vid         = vid_q[rsel_q];
     out_o.valid       = vld_q[rsel_q][1:0];
     out_o.last        = out_last;
     out_o.path[0].ped = ent_q[rsel_q][0].ped;
-    out_o.path[0].sym = ent_q[rsel_q][0].sym;
+    out_o.path[0].sym = sym_at(sym_q[rsel_q], ent_q[rsel_q][0].id);
     out_o.path[1].ped = ent_q[rsel_q][1].ped;
-    out_o.path[1].sym = ent_q[rsel_q][1].sym;
+    out_o.path[1].sym = sym_at(sym_q[rsel_q], ent_q[rsel_q][1].id);
     out_o.id0         = ent_q[rsel_q][0].id;
   end
 
@@ -141,6 +158,7 @@ module vtm_dp_sort
     end
   end
 
+  // Keys: inserted on arrival, shifted by two on departure.
   always_ff @(posedge clk_i) begin
     if (in_fire) begin
       ent_q[wsel_q] <= ins.ent;
@@ -151,6 +169,29 @@ module vtm_dp_sort
     if (out_fire) begin
       for (int unsigned j = 0; j < N; j++) begin
         ent_q[rsel_q][j] <= (j + 2 < N) ? ent_q[rsel_q][j+2] : ent_t'('0);
+      end
+    end
+  end
+
+  // Symbols: written at the entry's DP id in the input bank, one or two per transfer.
+  localparam logic [DP_ID_W-1:0] ID_ONE = 1;
+
+  logic [DP_ID_W-1:0] id_nx;  // DP id of path[1]
+
+  assign id_nx = id_q + ID_ONE;
+
+  for (genvar b = 0; b < 2; b++) begin : gen_bank
+    localparam logic BANK = 1'(b);
+    for (genvar j = 0; j < N; j++) begin : gen_ent
+      localparam logic [DP_ID_W-1:0] ID = DP_ID_W'(j);
+      logic wr0;
+      logic wr1;
+      assign wr0 = in_fire & (wsel_q == BANK) & in_i.valid[0] & (id_q == ID);
+      assign wr1 = in_fire & (wsel_q == BANK) & in_i.valid[1] & (id_nx == ID);
+      always_ff @(posedge clk_i) begin
+        if (wr0 || wr1) begin
+          sym_q[b][j] <= wr1 ? in_i.path[1].sym : in_i.path[0].sym;
+        end
       end
     end
   end

@@ -45,10 +45,10 @@ module vtm_dp_stage
     output logic             next_valid_o,
     input  logic             next_ready_i,
     output vtm_dp_pair_t     next_o,
-    // Copy of each vector's slice (FWD_SLICE), for the completion at the last level
+    // Row 0, real part, of each vector (FWD_SLICE), for the completion at the last level
     output logic             slice_valid_o,
     input  logic             slice_ready_i,
-    output vtm_dp_slice_t    slice_o
+    output vtm_dp_fslice_t   slice_o
 );
 
   localparam int unsigned ROW = NT_MAX - 1 - ST / 2;
@@ -75,64 +75,114 @@ module vtm_dp_stage
     vtm_mod_e         modu;
   } info_t;
 
+  // The part of a vector's context that the stage's ZF completion reads: complex row ROW of R
+  // right of the diagonal (columns ROW+1 .. NT_MAX-1, those at and above NT zero), the clamped
+  // diagonal, the stage's part of z[ROW] and the sizes. Stage index 1 is level 2 for every vector
+  // it sees, whose list is empty: it has no slice and no completion.
+  localparam bit HAS_LIST = (ST > 1);
+  localparam int unsigned NCOL = NT_MAX - 1 - ROW;
+
+  typedef struct packed {
+    logic [VID_W-1:0]       vid;
+    logic                   lvl_two;  // the vector is at level 2 here (its list is empty)
+    vtm_mod_e               modu;
+    logic [RZ_W-2:0]        d;
+    logic signed [RZ_W-1:0] zp;
+  } slc_hdr_t;
+
+  // Paths as the stage's queues hold them: layers ROW .. NT_MAX-1 (no path of this level or of
+  // the list completed to it decides a layer below ROW; the bound checker asserts it).
+  typedef struct packed {
+    logic [PED_W-1:0]         ped;
+    vtm_csym_t [NT_MAX-1:ROW] sym;
+  } spath_t;
+
+  typedef struct packed {
+    logic [VID_W-1:0] vid;
+    logic [1:0]       valid;
+    logic             last;
+    spath_t [1:0]     path;
+  } spair_t;
+
+  function automatic spath_t path_cut(vtm_path_t p);
+    spath_t o;
+    o.ped = p.ped;
+    for (int unsigned j = ROW; j < NT_MAX; j++) begin
+      o.sym[j] = p.sym[j];
+    end
+    return o;
+  endfunction
+
+  function automatic vtm_path_t path_ext(spath_t p);
+    vtm_path_t o;
+    o     = '0;
+    o.ped = p.ped;
+    for (int unsigned j = ROW; j < NT_MAX; j++) begin
+      o.sym[j] = p.sym[j];
+    end
+    return o;
+  endfunction
+
+  localparam int unsigned HDR_W = $bits(slc_hdr_t);
+  localparam int unsigned COL_W = $bits(vtm_rz_cplx_t);
+  localparam int unsigned SLC_W = HDR_W + NCOL * COL_W;
+
   // ---------------------------------------------------------------------------------------------
   // Contexts: the slice for the ZF completion, the sizes for both sides of the table.
   // ---------------------------------------------------------------------------------------------
-  vtm_dp_slice_t                             slc_in;
-  logic                                      slc_in_ready;
-  logic                                      slc_valid;
-  logic                                      slc_pop;
-  vtm_dp_slice_t                             slc;
-  logic                                      kbi_in_ready;
-  logic                                      kbi_valid;
-  logic                                      kbi_ready;
-  logic          [                      1:0] kbi_modu;
-  logic                                      lsi_in_ready;
-  logic                                      lsi_valid;
-  logic                                      lsi_ready;
-  info_t                                     lsi;
-  logic                                      ctx_fire;
-  logic          [$clog2(SLICE_DEPTH+1)-1:0] slc_count;
-  logic          [$clog2(SLICE_DEPTH+1)-1:0] kbi_count;
-  logic          [$clog2(SLICE_DEPTH+1)-1:0] lsi_count;
-  logic          [  $clog2(CMP_DEPTH+1)-1:0] cmp_count;
-  logic          [   $clog2(DP_DEPTH+1)-1:0] dp_count;
-  // Values no logic reads (the FIFO fill levels, for the bound checker); slang exempts the name _
-  // from its unused checks.
+  logic     [                SLC_W-1:0] slc_in;
+  logic                                 slc_in_ready;
+  logic                                 kbi_in_ready;
+  logic                                 kbi_valid;
+  logic                                 kbi_ready;
+  logic     [                      1:0] kbi_modu;
+  logic                                 lsi_in_ready;
+  logic                                 lsi_valid;
+  logic                                 lsi_ready;
+  info_t                                lsi;
+  logic                                 ctx_fire;
+  logic     [$clog2(SLICE_DEPTH+1)-1:0] kbi_count;
+  logic     [$clog2(SLICE_DEPTH+1)-1:0] lsi_count;
+  logic     [   $clog2(DP_DEPTH+1)-1:0] dp_count;
+  logic     [$clog2(SLICE_DEPTH+1)-1:0] slc_count;
+  logic     [  $clog2(CMP_DEPTH+1)-1:0] cmp_count;
+  slc_hdr_t                             slc_in_hdr;
+  // Values no logic reads (the FIFO fill levels, for the bound checker; at stage index 1 the
+  // list input and the slice); slang exempts the name _ from its unused checks.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                      _;
+  logic                                 _;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign _ = ^{slc_count, kbi_count, lsi_count, cmp_count, dp_count};
-
   always_comb begin
-    slc_in.vid   = ctx_i.ctx.vid;
-    slc_in.level = ctx_i.level;
-    slc_in.nt    = ctx_i.ctx.params.nt;
-    slc_in.modu  = ctx_i.ctx.params.modu;
-    slc_in.r     = ctx_i.ctx.r[ROW];
-    slc_in.z     = ctx_i.ctx.z[ROW];
+    slc_in_hdr.vid     = ctx_i.ctx.vid;
+    slc_in_hdr.lvl_two = (ctx_i.level == LVL_TWO);
+    slc_in_hdr.modu    = ctx_i.ctx.params.modu;
+    slc_in_hdr.d       = ctx_i.ctx.r[ROW][ROW].re[RZ_W-1] ? '0 : ctx_i.ctx.r[ROW][ROW].re[RZ_W-2:0];
+    slc_in_hdr.zp      = IS_IM ? ctx_i.ctx.z[ROW].im : ctx_i.ctx.z[ROW].re;
+  end
+
+  assign slc_in[HDR_W-1:0] = slc_in_hdr;
+  for (genvar j = 0; j < NCOL; j++) begin : gen_col
+    assign slc_in[HDR_W+j*COL_W+:COL_W] =
+        (ROW + 1 + j < 32'(ctx_i.ctx.params.nt)) ? ctx_i.ctx.r[ROW][ROW+1+j] : '0;
+  end
+
+  // Row 0, real part, for the last level.
+  always_comb begin
+    slice_o      = '0;
+    slice_o.modu = ctx_i.ctx.params.modu;
+    slice_o.d    = ctx_i.ctx.r[0][0].re[RZ_W-1] ? '0 : ctx_i.ctx.r[0][0].re[RZ_W-2:0];
+    slice_o.zp   = ctx_i.ctx.z[0].re;
+    for (int unsigned j = 1; j < NT_MAX; j++) begin
+      if (j < 32'(ctx_i.ctx.params.nt)) begin
+        slice_o.r[j] = ctx_i.ctx.r[0][j];
+      end
+    end
   end
 
   assign ctx_ready_o   = slc_in_ready & kbi_in_ready & lsi_in_ready & (~FWD_SLICE | slice_ready_i);
   assign ctx_fire      = ctx_valid_i & ctx_ready_o;
   assign slice_valid_o = FWD_SLICE & ctx_valid_i & slc_in_ready & kbi_in_ready & lsi_in_ready;
-  assign slice_o       = slc_in;
-
-  vtm_fifo #(
-      .WIDTH($bits(vtm_dp_slice_t)),
-      .DEPTH(SLICE_DEPTH)
-  ) u_slc_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ctx_fire),
-      .in_ready_o (slc_in_ready),
-      .in_data_i  (slc_in),
-      .out_valid_o(slc_valid),
-      .out_ready_i(slc_pop),
-      .out_data_o (slc),
-      .count_o    (slc_count)
-  );
 
   vtm_fifo #(
       .WIDTH($bits(vtm_mod_e)),
@@ -142,7 +192,7 @@ module vtm_dp_stage
       .rst_ni     (rst_ni),
       .in_valid_i (ctx_fire),
       .in_ready_o (kbi_in_ready),
-      .in_data_i  (slc_in.modu),
+      .in_data_i  (ctx_i.ctx.params.modu),
       .out_valid_o(kbi_valid),
       .out_ready_i(kbi_ready),
       .out_data_o (kbi_modu),
@@ -157,7 +207,7 @@ module vtm_dp_stage
       .rst_ni     (rst_ni),
       .in_valid_i (ctx_fire),
       .in_ready_o (lsi_in_ready),
-      .in_data_i  ({slc_in.vid, slc_in.modu}),
+      .in_data_i  ({ctx_i.ctx.vid, ctx_i.ctx.params.modu}),
       .out_valid_o(lsi_valid),
       .out_ready_i(lsi_ready),
       .out_data_o (lsi),
@@ -165,91 +215,179 @@ module vtm_dp_stage
   );
 
   // ---------------------------------------------------------------------------------------------
-  // ZF completion: the list from the stage above, or an empty list at level 2.
+  // ZF completion: the list from the stage above, or an empty list at level 2. The completed
+  // list goes to the table from the ZF tap (its bits are final two cycles before its PEDs, so
+  // the token and the tagging start that much earlier) and to the output queue from the ZF
+  // output.
   // ---------------------------------------------------------------------------------------------
-  logic         zf_in_valid;
-  logic         zf_in_ready;
-  vtm_dp_pair_t zf_in;
-  logic         lvl_first;
-  vtm_rmat_t    slc_r;
-  vtm_zvec_t    slc_z;
-  vtm_kb_row_t  row;
-  logic         zf_out_valid;
-  logic         zf_out_ready;
-  vtm_dp_pair_t zf_out;
   logic         zf_tap_valid;
   logic         zf_tap_ready;
   vtm_dp_pair_t zf_tap;
+  logic         cmp_valid;
+  logic         cmp_ready;
+  vtm_dp_pair_t cmp;
+  logic         chs_valid;
+  logic         chs_ready;
+  vtm_dp_pair_t chs;
 
-  assign lvl_first = (slc.level == LVL_TWO);
+  if (HAS_LIST) begin : gen_zf
+    logic                     slc_valid;
+    logic                     slc_pop;
+    logic         [SLC_W-1:0] slc;
+    slc_hdr_t                 slc_hdr;
+    logic                     zf_in_valid;
+    logic                     zf_in_ready;
+    vtm_dp_pair_t             zf_in;
+    vtm_rmat_t                slc_r;
+    vtm_zvec_t                slc_z;
+    vtm_kb_row_t              row;
+    logic                     zf_out_valid;
+    logic                     zf_out_ready;
+    vtm_dp_pair_t             zf_out;
+    vtm_fifo #(
+        .WIDTH(SLC_W),
+        .DEPTH(SLICE_DEPTH)
+    ) u_slc_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (ctx_fire),
+        .in_ready_o (slc_in_ready),
+        .in_data_i  (slc_in),
+        .out_valid_o(slc_valid),
+        .out_ready_i(slc_pop),
+        .out_data_o (slc),
+        .count_o    (slc_count)
+    );
 
-  always_comb begin
-    if (lvl_first) begin
-      zf_in       = '0;
-      zf_in.vid   = slc.vid;
-      zf_in.last  = 1'b1;
-      zf_in_valid = slc_valid;
-    end else begin
-      zf_in       = prev_i;
-      zf_in_valid = slc_valid & prev_valid_i;
+    assign slc_hdr = slc[HDR_W-1:0];
+
+    always_comb begin
+      if (slc_hdr.lvl_two) begin
+        zf_in       = '0;
+        zf_in.vid   = slc_hdr.vid;
+        zf_in.last  = 1'b1;
+        zf_in_valid = slc_valid;
+      end else begin
+        zf_in       = prev_i;
+        zf_in_valid = slc_valid & prev_valid_i;
+      end
     end
+
+    assign prev_ready_o = slc_valid & ~slc_hdr.lvl_two & zf_in_ready;
+    assign slc_pop      = zf_in_valid & zf_in_ready & zf_in.last;
+
+    // The slice as the row setup reads it: row ROW of R (columns already masked by NT) and z.
+    always_comb begin
+      slc_r              = '0;
+      slc_z              = '0;
+      slc_r[ROW][ROW].re = signed'({1'b0, slc_hdr.d});
+      for (int unsigned j = ROW + 1; j < NT_MAX; j++) begin
+        slc_r[ROW][j] = slc[HDR_W+(j-ROW-1)*COL_W+:COL_W];
+      end
+      if (IS_IM) begin
+        slc_z[ROW].im = slc_hdr.zp;
+      end else begin
+        slc_z[ROW].re = slc_hdr.zp;
+      end
+    end
+
+    vtm_kb_row #(
+        .ROW  (ROW),
+        .IS_IM(IS_IM)
+    ) u_row (
+        .r_i   (slc_r),
+        .z_i   (slc_z),
+        .nt_i  (NT_W'(NT_MAX)),
+        .modu_i(slc_hdr.modu),
+        .row_o (row)
+    );
+
+    vtm_dp_zf #(
+        .ROW    (ROW),
+        .IS_IM  (IS_IM),
+        .MOD_MAX(MOD_MAX)
+    ) u_zf (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (zf_in_valid),
+        .in_ready_o (zf_in_ready),
+        .in_pair_i  (zf_in),
+        .row_i      (row),
+        .out_valid_o(zf_out_valid),
+        .out_ready_i(zf_out_ready),
+        .out_pair_o (zf_out),
+        .tap_valid_o(zf_tap_valid),
+        .tap_ready_i(zf_tap_ready),
+        .tap_pair_o (zf_tap)
+    );
+
+    spair_t cmp_in;
+    spair_t cmp_q;
+
+    always_comb begin
+      cmp_in.vid   = zf_out.vid;
+      cmp_in.valid = zf_out.valid;
+      cmp_in.last  = zf_out.last;
+      for (int unsigned e = 0; e < 2; e++) begin
+        cmp_in.path[e] = path_cut(zf_out.path[e]);
+      end
+      cmp.vid   = cmp_q.vid;
+      cmp.valid = cmp_q.valid;
+      cmp.last  = cmp_q.last;
+      for (int unsigned e = 0; e < 2; e++) begin
+        cmp.path[e] = path_ext(cmp_q.path[e]);
+      end
+    end
+
+    vtm_fifo #(
+        .WIDTH($bits(spair_t)),
+        .DEPTH(CMP_DEPTH)
+    ) u_cmp_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (zf_out_valid),
+        .in_ready_o (zf_out_ready),
+        .in_data_i  (cmp_in),
+        .out_valid_o(cmp_valid),
+        .out_ready_i(cmp_ready),
+        .out_data_o (cmp_q),
+        .count_o    (cmp_count)
+    );
+  end else begin : gen_no_zf
+    // Level 2: the completed list is empty. The table's list side takes one empty transfer per
+    // vector (from the size queue), and the merge sees an empty completed list that ends at
+    // once, so the output is the chosen list. The chosen list's vid names the vector.
+    assign slc_count    = '0;
+    assign cmp_count    = '0;
+    assign slc_in_ready = 1'b1;
+    assign prev_ready_o = 1'b1;
+    assign zf_tap_valid = lsi_valid;
+
+    always_comb begin
+      zf_tap      = '0;
+      zf_tap.vid  = lsi.vid;
+      zf_tap.last = 1'b1;
+      cmp         = '0;
+      cmp.vid     = chs.vid;
+      cmp.last    = 1'b1;
+    end
+
+    assign cmp_valid = 1'b1;
   end
 
-  assign prev_ready_o = slc_valid & ~lvl_first & zf_in_ready;
-  assign slc_pop      = zf_in_valid & zf_in_ready & zf_in.last;
-
-  always_comb begin
-    slc_r      = '0;
-    slc_z      = '0;
-    slc_r[ROW] = slc.r;
-    slc_z[ROW] = slc.z;
-  end
-
-  vtm_kb_row #(
-      .ROW  (ROW),
-      .IS_IM(IS_IM)
-  ) u_row (
-      .r_i   (slc_r),
-      .z_i   (slc_z),
-      .nt_i  (slc.nt),
-      .modu_i(slc.modu),
-      .row_o (row)
-  );
-
-  vtm_dp_zf #(
-      .ROW    (ROW),
-      .IS_IM  (IS_IM),
-      .MOD_MAX(MOD_MAX)
-  ) u_zf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (zf_in_valid),
-      .in_ready_o (zf_in_ready),
-      .in_pair_i  (zf_in),
-      .row_i      (row),
-      .out_valid_o(zf_out_valid),
-      .out_ready_i(zf_out_ready),
-      .out_pair_o (zf_out),
-      .tap_valid_o(zf_tap_valid),
-      .tap_ready_i(zf_tap_ready),
-      .tap_pair_o (zf_tap)
-  );
+  assign _ = ^{kbi_count, lsi_count, dp_count, slc_count, cmp_count, prev_valid_i, prev_i,
+               zf_tap_ready, cmp_ready, slc_in};
 
   // ---------------------------------------------------------------------------------------------
-  // The completed list goes to the table from the ZF tap (its bits are final two cycles before
-  // its PEDs, so the token and the tagging start that much earlier) and to the output queue
-  // from the ZF output.
+  // Bit-occurrence table.
   // ---------------------------------------------------------------------------------------------
-  logic cmp_in_ready;
-
-  assign zf_out_ready = cmp_in_ready;
-
   logic        tok_valid;
   logic        tok_ready;
   vtm_dp_tok_t tok;
 
   vtm_dp_nbo #(
-      .KBQ_DEPTH(KBQ_DEPTH)
+      .KBQ_DEPTH(KBQ_DEPTH),
+      .ROW      (ROW)
   ) u_nbo (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -271,32 +409,13 @@ module vtm_dp_stage
       .tok_o           (tok)
   );
 
-  logic         cmp_valid;
-  logic         cmp_ready;
-  vtm_dp_pair_t cmp;
-
-  vtm_fifo #(
-      .WIDTH($bits(vtm_dp_pair_t)),
-      .DEPTH(CMP_DEPTH)
-  ) u_cmp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (zf_out_valid),
-      .in_ready_o (cmp_in_ready),
-      .in_data_i  (zf_out),
-      .out_valid_o(cmp_valid),
-      .out_ready_i(cmp_ready),
-      .out_data_o (cmp),
-      .count_o    (cmp_count)
-  );
-
   // ---------------------------------------------------------------------------------------------
   // Tagging of DP_l.
   // ---------------------------------------------------------------------------------------------
   // A queued discarded path: vid, level and idx are for the bound checker only.
   typedef struct packed {
-    logic      last;
-    vtm_path_t path;
+    logic   last;
+    spath_t path;
   } dpq_t;
 
   logic         dpq_valid;
@@ -317,14 +436,16 @@ module vtm_dp_stage
       .rst_ni     (rst_ni),
       .in_valid_i (dp_valid_i),
       .in_ready_o (dp_ready_o),
-      .in_data_i  ({dp_i.last, dp_i.path}),
+      .in_data_i  ({dp_i.last, path_cut(dp_i.path)}),
       .out_valid_o(dpq_valid),
       .out_ready_i(dpq_ready),
       .out_data_o (dpq),
       .count_o    (dp_count)
   );
 
-  vtm_dp_tag u_tag (
+  vtm_dp_tag #(
+      .ROW(ROW)
+  ) u_tag (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .tok_valid_i(tok_valid),
@@ -333,7 +454,7 @@ module vtm_dp_stage
       .dp_valid_i (dpq_valid),
       .dp_ready_o (dpq_ready),
       .dp_last_i  (dpq.last),
-      .dp_path_i  (dpq.path),
+      .dp_path_i  (path_ext(dpq.path)),
       .out_valid_o(tag_valid),
       .out_ready_i(tag_ready),
       .out_o      (tag)
@@ -353,10 +474,6 @@ module vtm_dp_stage
   );
 
   // The packer's output register holds the chosen pairs until the merge takes them.
-  logic         chs_valid;
-  logic         chs_ready;
-  vtm_dp_pair_t chs;
-
   assign chs_valid = tgp_valid;
   assign chs       = tgp;
   assign tgp_ready = chs_ready;

@@ -11,9 +11,12 @@
 //   or 2'b00 on the vector's last transfer when its last path is not chosen); each vector ends
 //   with one transfer with last = 1.
 module vtm_dp_tag
+  import vtm_pkg::*;
   import vtm_lane_pkg::*;
   import vtm_dp_pkg::*;
-(
+#(
+    parameter int unsigned ROW = 0  // complex row of the level: no path decides a layer below
+) (
     input  logic         clk_i,
     input  logic         rst_ni,
     // Bit-occurrence table and |DP_l| of each vector
@@ -40,9 +43,13 @@ module vtm_dp_tag
   logic     emit;  // this path produces an output transfer
   logic     step;  // this cycle's path (or empty vector) is done
 
+  if (ROW >= NT_MAX) begin : gen_row_check
+    $error("vtm_dp_tag: ROW must be below NT_MAX");
+  end
+
   assign none   = (tok_i.dp_cnt == '0);
-  assign tab    = first_q ? tok_i.occ : tab_q;
-  assign occ    = path_occ(dp_path_i.sym, tok_i.mlog);
+  assign tab    = occ_live(first_q ? tok_i.occ : tab_q, ROW);
+  assign occ    = occ_live(path_occ(dp_path_i.sym, tok_i.mlog), ROW);
   assign chosen = |(occ & ~tab);
   assign emit   = chosen | dp_last_i;
 

@@ -68,14 +68,14 @@ module vtm_dp_unit
   // ---------------------------------------------------------------------------------------------
   // The first stage's input list (list[0]) is always empty; only the last stage's slice is read.
   // verilator lint_off UNUSEDSIGNAL
-  logic          [KB_STAGES-1:0] lst_valid;
-  logic          [KB_STAGES-1:0] lst_ready;
-  vtm_dp_pair_t  [KB_STAGES-1:0] lst;
-  logic          [KB_STAGES-1:0] slc_valid;
-  logic          [KB_STAGES-1:0] slc_ready;
-  vtm_dp_slice_t [KB_STAGES-1:0] slc;
+  logic           [KB_STAGES-1:0] lst_valid;
+  logic           [KB_STAGES-1:0] lst_ready;
+  vtm_dp_pair_t   [KB_STAGES-1:0] lst;
+  logic           [KB_STAGES-1:0] slc_valid;
+  logic           [KB_STAGES-1:0] slc_ready;
+  vtm_dp_fslice_t [KB_STAGES-1:0] slc;
   // verilator lint_on UNUSEDSIGNAL
-  logic                          fin_slc_ready;
+  logic                           fin_slc_ready;
 
   assign lst_valid[0] = 1'b0;
   assign lst[0]       = '0;
@@ -119,36 +119,35 @@ module vtm_dp_unit
   // ---------------------------------------------------------------------------------------------
   // Completion by the last level (row 0, real part), then the sorter.
   // ---------------------------------------------------------------------------------------------
-  logic                                    fs_valid;
-  logic                                    fs_pop;
-  // The completion reads the row and sizes of the slice, not its vid and level.
+  logic                                     fs_valid;
+  logic                                     fs_pop;
+  vtm_dp_fslice_t                           fs;
   // verilator lint_off UNUSEDSIGNAL
-  vtm_dp_slice_t                           fs;
-  logic          [$clog2(FIN_DEPTH+1)-1:0] fin_slc_count;
+  logic           [$clog2(FIN_DEPTH+1)-1:0] fin_slc_count;
   // verilator lint_on UNUSEDSIGNAL
-  vtm_rmat_t                               fs_r;
-  vtm_zvec_t                               fs_z;
-  vtm_kb_row_t                             fs_row;
-  logic                                    zf_in_valid;
-  logic                                    zf_in_ready;
-  logic                                    zf_out_valid;
-  logic                                    zf_out_ready;
-  vtm_dp_pair_t                            zf_out;
+  vtm_rmat_t                                fs_r;
+  vtm_zvec_t                                fs_z;
+  vtm_kb_row_t                              fs_row;
+  logic                                     zf_in_valid;
+  logic                                     zf_in_ready;
+  logic                                     zf_out_valid;
+  logic                                     zf_out_ready;
+  vtm_dp_pair_t                             zf_out;
   // The completion's tap is not needed at the last level (the sorter takes the output): its
   // ready is tied to 1 and its outputs are left unread.
-  logic                                    fin_tap_valid;
-  vtm_dp_pair_t                            fin_tap;
+  logic                                     fin_tap_valid;
+  vtm_dp_pair_t                             fin_tap;
 
   // Values no logic reads (the FIFO fill levels, for the bound checker); slang exempts the name _
   // from its unused checks.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                    _;
+  logic                                     _;
   // verilator lint_on UNUSEDSIGNAL
 
   assign _ = ^{fin_slc_count, fin_tap_valid, fin_tap};
 
   vtm_fifo #(
-      .WIDTH($bits(vtm_dp_slice_t)),
+      .WIDTH($bits(vtm_dp_fslice_t)),
       .DEPTH(FIN_DEPTH)
   ) u_fin_slc_fifo (
       .clk_i      (clk_i),
@@ -166,11 +165,13 @@ module vtm_dp_unit
   assign lst_ready[LAST_ST] = fs_valid & zf_in_ready;
   assign fs_pop             = zf_in_valid & zf_in_ready & lst[LAST_ST].last;
 
+  // The slice as the row setup reads it: row 0 of R (columns already masked by NT) and Re z[0].
   always_comb begin
-    fs_r    = '0;
-    fs_z    = '0;
-    fs_r[0] = fs.r;
-    fs_z[0] = fs.z;
+    fs_r                = '0;
+    fs_z                = '0;
+    fs_r[0][0].re       = signed'({1'b0, fs.d});
+    fs_r[0][NT_MAX-1:1] = fs.r;
+    fs_z[0].re          = fs.zp;
   end
 
   vtm_kb_row #(
@@ -179,7 +180,7 @@ module vtm_dp_unit
   ) u_fin_row (
       .r_i   (fs_r),
       .z_i   (fs_z),
-      .nt_i  (fs.nt),
+      .nt_i  (NT_W'(NT_MAX)),
       .modu_i(fs.modu),
       .row_o (fs_row)
   );

@@ -7,7 +7,7 @@
 //   the path at layer ROW. Framing (valid, last, vid) passes unchanged; a pair without entries
 //   (a vector with an empty list) passes as it is. The tap offers each pair from stage 3 with
 //   its symbols complete and its PED not yet updated, for users that need only the bits.
-// Latency: 5 cycles (products, L, slicer beside e1 and u, square, PED); the tap 3 cycles.
+// Latency: 5 cycles (products, L, slicer beside e1, square, PED); the tap 3 cycles.
 // Throughput: one pair per cycle.
 // Handshakes: valid/ready in, out and tap; a pair leaves stage 3 only after the tap took it
 //   (tie tap_ready_i to 1 when unused). in_ready_o depends on out_ready_i and tap_ready_i
@@ -54,7 +54,6 @@ module vtm_dp_zf
   typedef logic signed [RZ_W-1:0] coef_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   localparam logic [CNT_W-1:0] CNT_ONE = 1;
-  typedef logic signed [DMUL_W:0] cd_t;  // c * d, signed
 
   // Shift-add product of a coefficient with an odd symbol (the thesis, section 4.4.1, MU block):
   // |s| * c = c + 2c b0 + 4c b1 + 8c b2 with (|s| - 1) / 2 = {b2, b1, b0}, negated for s < 0.
@@ -148,7 +147,7 @@ module vtm_dp_zf
   coef_t [NT_MAX-1:0]             cur_cx;
   coef_t [NT_MAX-1:0]             cur_cy;
   coef_t                          s1_zp_q;
-  logic  [MULT_N-1:0][DMUL_W-1:0] s1_dmul_q;
+  logic  [  RZ_W-2:0]             s1_d_q;  // the clamped diagonal d
   logic  [       1:0]             s1_mlog_q;
   pass_t                          s1_q;
   prod_t [       1:0][NT_MAX-1:0] s1_px_d;
@@ -165,8 +164,31 @@ module vtm_dp_zf
 
   always_comb begin
     for (int unsigned j = 0; j < NT_MAX; j++) begin
-      cur_cx[j] = first_q ? signed'(row_i.cx[j]) : row_cx_q[j];
-      cur_cy[j] = first_q ? signed'(row_i.cy[j]) : row_cy_q[j];
+      // Only the columns right of the diagonal enter a product.
+      if (j > ROW) begin
+        cur_cx[j] = first_q ? signed'(row_i.cx[j]) : row_cx_q[j];
+        cur_cy[j] = first_q ? signed'(row_i.cy[j]) : row_cy_q[j];
+      end else begin
+        cur_cx[j] = '0;
+        cur_cy[j] = '0;
+      end
+    end
+  end
+
+  // The input paths are complete to the level above: no symbol below layer ROW is decided, nor
+  // the real part of layer ROW on its imaginary row. Those fields are driven 0 here, so the
+  // pipeline keeps no flops for them.
+  vtm_dp_pair_t in_pair;
+
+  always_comb begin
+    in_pair = in_pair_i;
+    for (int unsigned e = 0; e < 2; e++) begin
+      for (int unsigned j = 0; j + 1 <= ROW; j++) begin
+        in_pair.path[e].sym[j] = '0;
+      end
+      if (IS_IM) begin
+        in_pair.path[e].sym[ROW].re = '0;
+      end
     end
   end
 
@@ -175,11 +197,11 @@ module vtm_dp_zf
       for (int unsigned j = 0; j < NT_MAX; j++) begin
         if (j > ROW) begin
           if (IS_IM) begin
-            s1_px_d[e][j] = mul_sym(cur_cx[j], in_pair_i.path[e].sym[j].im);
-            s1_py_d[e][j] = mul_sym(cur_cy[j], in_pair_i.path[e].sym[j].re);
+            s1_px_d[e][j] = mul_sym(cur_cx[j], in_pair.path[e].sym[j].im);
+            s1_py_d[e][j] = mul_sym(cur_cy[j], in_pair.path[e].sym[j].re);
           end else begin
-            s1_px_d[e][j] = mul_sym(cur_cx[j], in_pair_i.path[e].sym[j].re);
-            s1_py_d[e][j] = mul_sym(cur_cy[j], -in_pair_i.path[e].sym[j].im);
+            s1_px_d[e][j] = mul_sym(cur_cx[j], in_pair.path[e].sym[j].re);
+            s1_py_d[e][j] = mul_sym(cur_cy[j], -in_pair.path[e].sym[j].im);
           end
         end else begin
           s1_px_d[e][j] = '0;
@@ -192,26 +214,26 @@ module vtm_dp_zf
   always_ff @(posedge clk_i) begin
     if (stg_load[1]) begin
       s1_q.first <= first_q;
-      s1_q.pair  <= in_pair_i;
+      s1_q.pair  <= in_pair;
       s1_px_q    <= s1_px_d;
       s1_py_q    <= s1_py_d;
     end
     if (stg_load[1] && first_q) begin
       s1_zp_q   <= signed'(row_i.zp);
-      s1_dmul_q <= row_i.dmul;
+      s1_d_q    <= row_i.dmul[1][RZ_W-2:0];
       s1_mlog_q <= row_i.mlog;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 2: L = z - sum of the products (exact in L_W bits).
+  // Stage 2: L = z - sum of the products (exact in L_W bits), and the multiples j d (j = 1 .. M-1)
+  // of the vector's diagonal by shift-add, as in vtm_kb_row (stage 1 keeps d only).
   // ---------------------------------------------------------------------------------------------
   pass_t                        s2_q;
   lval_t [     1:0]             s2_l_d;
   lval_t [     1:0]             s2_l_q;
-  logic  [HALF-1:0][DMUL_W-1:0] s2_thr_q;  // 2k * d
-  cd_t   [MMAX-1:0]             s2_cd_d;  // c * d for odd c, index (c + MMAX - 1) / 2
-  cd_t   [MMAX-1:0]             s2_cd_q;
+  logic  [MMAX-1:1][DMUL_W-1:0] s2_dmul_d;
+  logic  [MMAX-1:1][DMUL_W-1:0] s2_dmul_q;  // j * d: thresholds 2k d, magnitudes of c d
   logic  [     1:0]             s2_mlog_q;
 
   always_comb begin
@@ -221,12 +243,32 @@ module vtm_dp_zf
         s2_l_d[e] = s2_l_d[e] - lval_t'(s1_px_q[e][j]) - lval_t'(s1_py_q[e][j]);
       end
     end
-    for (int unsigned n = 0; n < MMAX; n++) begin
-      if (n >= HALF) begin
-        s2_cd_d[n] = cd_t'({1'b0, s1_dmul_q[2*n-MMAX+1]});
-      end else begin
-        s2_cd_d[n] = -cd_t'({1'b0, s1_dmul_q[MMAX-1-2*n]});
-      end
+  end
+
+  always_comb begin
+    logic [DMUL_W-1:0] d;
+    logic [DMUL_W-1:0] d3;
+    logic [DMUL_W-1:0] dm [MULT_N];
+    d      = DMUL_W'(s1_d_q);
+    d3     = (d << 1) + d;
+    dm[0]  = '0;
+    dm[1]  = d;
+    dm[2]  = d << 1;
+    dm[3]  = d3;
+    dm[4]  = d << 2;
+    dm[5]  = (d << 2) + d;
+    dm[6]  = (d << 2) + (d << 1);
+    dm[7]  = (d << 3) - d;
+    dm[8]  = d << 3;
+    dm[9]  = (d << 3) + d;
+    dm[10] = (d << 3) + (d << 1);
+    dm[11] = (d << 3) + d3;
+    dm[12] = (d << 3) + (d << 2);
+    dm[13] = (d << 3) + (d << 2) + d;
+    dm[14] = (d << 4) - (d << 1);
+    dm[15] = (d << 4) - d;
+    for (int unsigned j = 1; j < MMAX; j++) begin
+      s2_dmul_d[j] = dm[j];
     end
   end
 
@@ -236,44 +278,48 @@ module vtm_dp_zf
       s2_l_q <= s2_l_d;
     end
     if (stg_load[2] && s1_q.first) begin
-      for (int unsigned k = 0; k < HALF; k++) begin
-        s2_thr_q[k] <= s1_dmul_q[2*k];
-      end
-      s2_cd_q   <= s2_cd_d;
+      s2_dmul_q <= s2_dmul_d;
       s2_mlog_q <= s1_mlog_q;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 3: slicer and e1 in parallel (as in vtm_kb_fc). The threshold flags t(k) = (L >= 2k d)
-  // form a thermometer (d >= 0), so c1 = 2k + 1 is the one place with t(k) = 1 and t(k+1) = 0,
-  // which is c1 = -(M-1) + 2 #{k in -(M/2-1) .. M/2-1 : L >= 2k d}. Beside the compares the
-  // errors L - c d and c d - L of every odd c are formed; the one-hot c1 selects |e1| and its
-  // saturation u = min(|e1|, 2^15 - 1). Thresholds with |k| >= M/2 are forced.
+  // Stage 3: slicer and e1 (as in vtm_kb_fc). The threshold flags t(k) = (L >= 2k d) form a
+  // thermometer (d >= 0), so c1 = 2k + 1 is the one place with t(k) = 1 and t(k+1) = 0, which is
+  // c1 = -(M-1) + 2 #{k in -(M/2-1) .. M/2-1 : L >= 2k d}; thresholds with |k| >= M/2 are forced.
+  // The one-hot c1 selects |c1| d from the row's multiples, and one adder forms e1 = L - c1 d
+  // (L + |c1| d for c1 < 0; exact in MW bits), instead of the errors of every odd c. |e1| is kept
+  // as its ones' complement magnitude v (e1 for e1 >= 0, -e1 - 1 = ~e1 otherwise) with
+  // neg = (e1 < 0), so |e1| = v + neg without a negation: u = min(v + neg, 2^15 - 1) saturates
+  // when v >= 2^15 - neg, and the square of stage 4 is v^2 + neg (2v + 1) = (v + neg)^2 otherwise.
   // ---------------------------------------------------------------------------------------------
   pass_t                   s3_q;
   vtm_sym_t [1:0]          s3_c1_d;
   vtm_sym_t [1:0]          s3_c1_q;
-  logic     [1:0][U_W-1:0] s3_u_d;
-  logic     [1:0][U_W-1:0] s3_u_q;
+  logic     [1:0][U_W-1:0] s3_v_d;
+  logic     [1:0][U_W-1:0] s3_v_q;
+  logic     [1:0]          s3_neg_d;
+  logic     [1:0]          s3_neg_q;
+  logic     [1:0]          s3_sat_d;
+  logic     [1:0]          s3_sat_q;
 
   always_comb begin
-    logic        [   MMAX:0] tk;  // t(k) at index k + HALF
-    logic        [ MMAX-1:0] oh;  // one-hot c1, index (c1 + MMAX - 1) / 2
-    logic signed [   MW-1:0] lx;
-    logic signed [   MW-1:0] mx;
-    logic signed [   MW-1:0] pe;  // L - c d
-    logic signed [   MW-1:0] ne;  // c d - L
-    logic        [   MW-1:0] mag;
-    logic        [CNT_W-1:0] mhalf;
-    lval_t                   thr;
+    logic        [    MMAX:0] tk;  // t(k) at index k + HALF
+    logic        [  MMAX-1:0] oh;  // one-hot c1, index (c1 + MMAX - 1) / 2
+    logic        [ CNT_W-1:0] mhalf;
+    lval_t                    thr;
+    logic        [DMUL_W-1:0] cd;  // |c1| d
+    logic signed [    MW-1:0] lx;
+    logic signed [    MW-1:0] mx;
+    logic        [    MW-1:0] e1;
+    logic        [    MW-1:0] v;
     mhalf = CNT_ONE << s2_mlog_q;
     for (int unsigned e = 0; e < 2; e++) begin
       tk       = '0;
       tk[0]    = 1'b1;
       tk[HALF] = (s2_l_q[e] >= 0);
       for (int unsigned k = 1; k < HALF; k++) begin
-        thr = lval_t'(s2_thr_q[k]);
+        thr = lval_t'(s2_dmul_q[2*k]);
         if (CNT_W'(k) < mhalf) begin
           tk[HALF+k] = (s2_l_q[e] >= thr);
           tk[HALF-k] = (s2_l_q[e] >= -thr);
@@ -283,27 +329,33 @@ module vtm_dp_zf
         end
       end
       s3_c1_d[e] = '0;
-      mag        = '0;
-      lx         = MW'(s2_l_q[e]);
+      cd         = '0;
       for (int unsigned i = 0; i < MMAX; i++) begin
         oh[i] = tk[i] & ~tk[i+1];
-        mx    = MW'(s2_cd_q[i]);
-        pe    = lx - mx;
-        ne    = mx - lx;
         if (oh[i]) begin
           s3_c1_d[e] = s3_c1_d[e] | vtm_sym_t'(2 * i + 1 - MMAX);
-          mag        = mag | unsigned'(pe[MW-1] ? ne : pe);
+          // |c| = 2i + 1 - M for c > 0, M - 1 - 2i for c < 0.
+          cd = cd | s2_dmul_q[(i>=HALF)?(2*i+1-MMAX) : (MMAX-1-2*i)];
         end
       end
-      s3_u_d[e] = kb_sat_u(mag);
+      lx          = MW'(s2_l_q[e]);
+      mx          = signed'(MW'(cd));
+      e1          = unsigned'(tk[HALF] ? (lx - mx) : (lx + mx));  // c1 > 0 exactly when L >= 0
+      s3_neg_d[e] = e1[MW-1];
+      v           = e1 ^ {MW{e1[MW-1]}};
+      // |e1| > 2^15 - 1: v >= 2^15, or v = 2^15 - 1 with neg.
+      s3_sat_d[e] = (|v[MW-1:U_W]) | (s3_neg_d[e] & (&v[U_W-1:0]));
+      s3_v_d[e]   = v[U_W-1:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (stg_load[3]) begin
-      s3_q    <= s2_q;
-      s3_c1_q <= s3_c1_d;
-      s3_u_q  <= s3_u_d;
+      s3_q     <= s2_q;
+      s3_c1_q  <= s3_c1_d;
+      s3_v_q   <= s3_v_d;
+      s3_neg_q <= s3_neg_d;
+      s3_sat_q <= s3_sat_d;
     end
   end
 
@@ -320,21 +372,33 @@ module vtm_dp_zf
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 4: squares of the saturated magnitudes (15 x 15 bits).
+  // Stage 4: squares of the saturated magnitudes (15 x 15 bits), as one multiply-add.
   // ---------------------------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
   pass_t                    s4_q;  // no row constant is sampled after stage 3
   // verilator lint_on UNUSEDSIGNAL
   vtm_sym_t [1:0]           s4_c1_q;
+  logic     [1:0][SQ_W-1:0] s4_sq_d;
   logic     [1:0][SQ_W-1:0] s4_sq_q;
+  localparam logic [SQ_W-1:0] SQ_SAT = SQ_W'(U_MAX) * SQ_W'(U_MAX);
+
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      logic [SQ_W-1:0] lin;
+      lin = s3_neg_q[e] ? SQ_W'({s3_v_q[e], 1'b1}) : '0;
+      if (s3_sat_q[e]) begin
+        s4_sq_d[e] = SQ_SAT;
+      end else begin
+        s4_sq_d[e] = SQ_W'(s3_v_q[e]) * SQ_W'(s3_v_q[e]) + lin;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (stg_load[4]) begin
       s4_q    <= s3_q;
       s4_c1_q <= s3_c1_q;
-      for (int unsigned e = 0; e < 2; e++) begin
-        s4_sq_q[e] <= SQ_W'(s3_u_q[e]) * SQ_W'(s3_u_q[e]);
-      end
+      s4_sq_q <= s4_sq_d;
     end
   end
 
