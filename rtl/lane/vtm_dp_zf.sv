@@ -44,7 +44,10 @@ module vtm_dp_zf
   localparam int unsigned NSTG = 5;
   localparam int unsigned TAP_STG = 3;  // the stage whose pairs the tap offers
   localparam int unsigned CNT_W = $clog2(MMAX) + 1;
-  localparam int unsigned MW = MAG_W;  // |L| + 15 * 32767 < 2^23: e1 and -e1 never wrap
+  localparam int unsigned MW = MAG_W;
+  // Multiples j d kept for the slicer: j = 1 .. M/2-1 (at least d itself), 7 d < 2^18.
+  localparam int unsigned JD_N = (HALF > 2) ? HALF - 1 : 1;
+  localparam int unsigned JD_W = RZ_W + 2;  // |L| + 15 * 32767 < 2^23: e1 and -e1 never wrap
 
   if (ROW >= NT_MAX) begin : gen_row_check
     $error("vtm_dp_zf: ROW must be below NT_MAX");
@@ -53,6 +56,7 @@ module vtm_dp_zf
   typedef logic signed [L_W-1:0] lval_t;
   typedef logic signed [RZ_W-1:0] coef_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic [JD_W-1:0] jd_t;
   localparam logic [CNT_W-1:0] CNT_ONE = 1;
 
   // Shift-add product of a coefficient with an odd symbol (the thesis, section 4.4.1, MU block):
@@ -226,15 +230,15 @@ module vtm_dp_zf
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 2: L = z - sum of the products (exact in L_W bits), and the multiples j d (j = 1 .. M-1)
-  // of the vector's diagonal by shift-add, as in vtm_kb_row (stage 1 keeps d only).
+  // Stage 2: L = z - sum of the products (exact in L_W bits), and the multiples j d
+  // (j = 1 .. M/2-1) of the vector's diagonal by shift-add (stage 1 keeps d only).
   // ---------------------------------------------------------------------------------------------
-  pass_t                        s2_q;
-  lval_t [     1:0]             s2_l_d;
-  lval_t [     1:0]             s2_l_q;
-  logic  [MMAX-1:1][DMUL_W-1:0] s2_dmul_d;
-  logic  [MMAX-1:1][DMUL_W-1:0] s2_dmul_q;  // j * d: thresholds 2k d, magnitudes of c d
-  logic  [     1:0]             s2_mlog_q;
+  pass_t          s2_q;
+  lval_t [   1:0] s2_l_d;
+  lval_t [   1:0] s2_l_q;
+  jd_t   [JD_N:1] s2_jd_d;
+  jd_t   [JD_N:1] s2_jd_q;  // j d: thresholds 2j d, and d = s2_jd_q[1]
+  logic  [   1:0] s2_mlog_q;
 
   always_comb begin
     for (int unsigned e = 0; e < 2; e++) begin
@@ -246,29 +250,19 @@ module vtm_dp_zf
   end
 
   always_comb begin
-    logic [DMUL_W-1:0] d;
-    logic [DMUL_W-1:0] d3;
-    logic [DMUL_W-1:0] dm [MULT_N];
-    d      = DMUL_W'(s1_d_q);
-    d3     = (d << 1) + d;
-    dm[0]  = '0;
-    dm[1]  = d;
-    dm[2]  = d << 1;
-    dm[3]  = d3;
-    dm[4]  = d << 2;
-    dm[5]  = (d << 2) + d;
-    dm[6]  = (d << 2) + (d << 1);
-    dm[7]  = (d << 3) - d;
-    dm[8]  = d << 3;
-    dm[9]  = (d << 3) + d;
-    dm[10] = (d << 3) + (d << 1);
-    dm[11] = (d << 3) + d3;
-    dm[12] = (d << 3) + (d << 2);
-    dm[13] = (d << 3) + (d << 2) + d;
-    dm[14] = (d << 4) - (d << 1);
-    dm[15] = (d << 4) - d;
-    for (int unsigned j = 1; j < MMAX; j++) begin
-      s2_dmul_d[j] = dm[j];
+    jd_t d;
+    jd_t jd[8];
+    d     = jd_t'(s1_d_q);
+    jd[0] = '0;
+    jd[1] = d;
+    jd[2] = d << 1;
+    jd[3] = (d << 1) + d;
+    jd[4] = d << 2;
+    jd[5] = (d << 2) + d;
+    jd[6] = ((d << 1) + d) << 1;
+    jd[7] = (d << 3) - d;
+    for (int unsigned j = 1; j <= JD_N; j++) begin
+      s2_jd_d[j] = jd[j];
     end
   end
 
@@ -278,20 +272,24 @@ module vtm_dp_zf
       s2_l_q <= s2_l_d;
     end
     if (stg_load[2] && s1_q.first) begin
-      s2_dmul_q <= s2_dmul_d;
+      s2_jd_q   <= s2_jd_d;
       s2_mlog_q <= s1_mlog_q;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 3: slicer and e1 (as in vtm_kb_fc). The threshold flags t(k) = (L >= 2k d) form a
-  // thermometer (d >= 0), so c1 = 2k + 1 is the one place with t(k) = 1 and t(k+1) = 0, which is
-  // c1 = -(M-1) + 2 #{k in -(M/2-1) .. M/2-1 : L >= 2k d}; thresholds with |k| >= M/2 are forced.
-  // The one-hot c1 selects |c1| d from the row's multiples, and one adder forms e1 = L - c1 d
-  // (L + |c1| d for c1 < 0; exact in MW bits), instead of the errors of every odd c. |e1| is kept
-  // as its ones' complement magnitude v (e1 for e1 >= 0, -e1 - 1 = ~e1 otherwise) with
-  // neg = (e1 < 0), so |e1| = v + neg without a negation: u = min(v + neg, 2^15 - 1) saturates
-  // when v >= 2^15 - neg, and the square of stage 4 is v^2 + neg (2v + 1) = (v + neg)^2 otherwise.
+  // Stage 3: slicer and e1. The slicer of the specification, c1 = -(M-1) + 2 #{k in -(M/2-1) ..
+  // M/2-1 : L >= 2k d}, is symmetric: for L >= 0, c1 = 1 + 2 #{j >= 1 : L >= 2j d}; for L < 0,
+  // c1 = -(1 + 2 #{j >= 1 : |L| > 2j d}), and |L| > 2j d is a >= 2j d with a = -L - 1 = ~L. So
+  // one ones' complement a of L (a = L for L >= 0) and the M/2-1 comparisons a >= 2j d
+  // (j = 1 .. M/2-1, the others forced 0) give |c1|: the flags form a thermometer (d >= 0)
+  // whose one-hot edge j gives |c1| = 2j + 1 and selects t = 2j d (t = 0 for j = 0). With
+  // f = a - t - d (one three-input add; f >= -d, exact in MW bits), e1 = L - c1 d is f for
+  // L >= 0 and -f - 1 = ~f for L < 0. |e1| is kept as its ones' complement magnitude v (e1 for
+  // e1 >= 0, ~e1 otherwise), which is f or ~f by the sign of f alone, with neg = (e1 < 0) =
+  // sign(f) XOR (L < 0); so |e1| = v + neg without a negation: u = min(v + neg, 2^15 - 1)
+  // saturates when v >= 2^15 - neg, and the square of stage 4 is v^2 + neg (2v + 1) =
+  // (v + neg)^2 otherwise.
   // ---------------------------------------------------------------------------------------------
   pass_t                   s3_q;
   vtm_sym_t [1:0]          s3_c1_d;
@@ -304,45 +302,39 @@ module vtm_dp_zf
   logic     [1:0]          s3_sat_q;
 
   always_comb begin
-    logic        [    MMAX:0] tk;  // t(k) at index k + HALF
-    logic        [  MMAX-1:0] oh;  // one-hot c1, index (c1 + MMAX - 1) / 2
-    logic        [ CNT_W-1:0] mhalf;
-    lval_t                    thr;
-    logic        [DMUL_W-1:0] cd;  // |c1| d
-    logic signed [    MW-1:0] lx;
-    logic signed [    MW-1:0] mx;
-    logic        [    MW-1:0] e1;
-    logic        [    MW-1:0] v;
+    logic [   HALF:0] tm;  // tm[j] = (a >= 2j d), tm[0] = 1, tm[M/2] = 0
+    logic [ HALF-1:0] oh;  // one-hot |c1| = 2j + 1
+    logic [CNT_W-1:0] mhalf;
+    logic             neg_l;  // L < 0
+    logic [  L_W-2:0] a;  // L for L >= 0, -L - 1 for L < 0
+    logic [SYM_W-1:0] cm;  // |c1|
+    logic [  L_W-2:0] t;  // 2j d at the edge
+    logic [   MW-1:0] f;
+    logic [   MW-1:0] v;
     mhalf = CNT_ONE << s2_mlog_q;
     for (int unsigned e = 0; e < 2; e++) begin
-      tk       = '0;
-      tk[0]    = 1'b1;
-      tk[HALF] = (s2_l_q[e] >= 0);
-      for (int unsigned k = 1; k < HALF; k++) begin
-        thr = lval_t'(s2_dmul_q[2*k]);
-        if (CNT_W'(k) < mhalf) begin
-          tk[HALF+k] = (s2_l_q[e] >= thr);
-          tk[HALF-k] = (s2_l_q[e] >= -thr);
-        end else begin
-          tk[HALF+k] = 1'b0;
-          tk[HALF-k] = 1'b1;
+      neg_l = (s2_l_q[e] < 0);
+      a     = unsigned'(s2_l_q[e][L_W-2:0]) ^ {(L_W - 1) {neg_l}};
+      tm    = '0;
+      tm[0] = 1'b1;
+      for (int unsigned j = 1; j < HALF; j++) begin
+        tm[j] = (CNT_W'(j) < mhalf) && (a >= {(L_W - 2 - JD_W)'(0), s2_jd_q[j], 1'b0});
+      end
+      cm = '0;
+      t  = '0;
+      for (int unsigned j = 0; j < HALF; j++) begin
+        oh[j] = tm[j] & ~tm[j+1];
+        if (oh[j]) begin
+          cm = cm | SYM_W'(2 * j + 1);
+          if (j > 0) begin
+            t = t | {(L_W - 2 - JD_W)'(0), s2_jd_q[j], 1'b0};
+          end
         end
       end
-      s3_c1_d[e] = '0;
-      cd         = '0;
-      for (int unsigned i = 0; i < MMAX; i++) begin
-        oh[i] = tk[i] & ~tk[i+1];
-        if (oh[i]) begin
-          s3_c1_d[e] = s3_c1_d[e] | vtm_sym_t'(2 * i + 1 - MMAX);
-          // |c| = 2i + 1 - M for c > 0, M - 1 - 2i for c < 0.
-          cd = cd | s2_dmul_q[(i>=HALF)?(2*i+1-MMAX) : (MMAX-1-2*i)];
-        end
-      end
-      lx          = MW'(s2_l_q[e]);
-      mx          = signed'(MW'(cd));
-      e1          = unsigned'(tk[HALF] ? (lx - mx) : (lx + mx));  // c1 > 0 exactly when L >= 0
-      s3_neg_d[e] = e1[MW-1];
-      v           = e1 ^ {MW{e1[MW-1]}};
+      s3_c1_d[e]  = neg_l ? -signed'(cm) : signed'(cm);
+      f           = MW'(a) - MW'(t) - MW'(s2_jd_q[1]);
+      v           = f ^ {MW{f[MW-1]}};
+      s3_neg_d[e] = f[MW-1] ^ neg_l;
       // |e1| > 2^15 - 1: v >= 2^15, or v = 2^15 - 1 with neg.
       s3_sat_d[e] = (|v[MW-1:U_W]) | (s3_neg_d[e] & (&v[U_W-1:0]));
       s3_v_d[e]   = v[U_W-1:0];
