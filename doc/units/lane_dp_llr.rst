@@ -79,26 +79,46 @@ sorter.
 Slices (``vtm_dp_stage``)
    A context is taken when the stage's slice queue and two small size queues have room (eight
    vectors each: the DP chain lags the level pipeline by up to about \|DP_l\| cycles per level, so
-   at small K several vectors' K-Best paths run ahead of their lists). The slice is row ROW of R
-   and element ROW of z with NT, the constellation, the vid and the level; ``vtm_kb_row`` derives
-   the row constants from the queue head. The last DP stage copies each slice into a queue (eight
-   vectors) for the completion at the last level. Synthesis drops the slice bits a stage never
-   reads (columns left of the diagonal, the other part of z).
+   at small K several vectors' K-Best paths run ahead of their lists). The slice holds only what
+   the stage's completion reads: the vid, whether the vector is at level 2 here, the
+   constellation, the clamped diagonal d of row ROW, the stage's part of z[ROW] (imaginary or
+   real) and the coefficients r[ROW][ROW+1 .. NT_MAX-1] with the columns at and above NT already
+   zero (so no NT is kept); ``vtm_kb_row`` derives the row constants from the queue head. Stage
+   index 1 sees only level 2 (it is level 2 for NT = NT_MAX and skipped for smaller NT), whose
+   list is empty: it has no slice queue, no completion and no completed-list queue. The last DP
+   stage copies the real part of row 0 (d_0, Re z[0], r[0][1 .. NT_MAX-1] masked by NT) and the
+   constellation into a queue (eight vectors) for the completion at the last level. The stage
+   reads from ``vtm_lane_dp_ctx_t`` only ``level``, ``ctx.vid``, ``ctx.params.nt``,
+   ``ctx.params.modu``, row ROW of ``ctx.r`` from the diagonal on, ``ctx.z[ROW]`` and, at the
+   last DP stage, row 0 of ``ctx.r`` and ``ctx.z[0]``.
+
+Paths held by a stage
+   A stage on row ROW never sees a decided symbol below layer ROW: its level's K-Best and
+   discarded paths and the list completed to the level above decide layers ROW .. NT-1 only (on
+   its imaginary row the real part of layer ROW is open too). The stage's queues (the discarded
+   paths, the completed list) and the completion pipeline store layers ROW .. NT_MAX-1 only, and
+   the bit-occurrence flags below ROW are left out of the flag queues and tables. The bound
+   checker asserts the fact on the stage's three path inputs.
 
 ZF completion (``vtm_dp_zf``)
    The list of a vector at level 2 is empty (one empty transfer made locally); otherwise it is the
-   previous DP stage's output list, completed to level l-1. Two first-child computations per
-   cycle in a five-stage pipeline: shift-add products; L; the slicer beside the errors (the
-   M-1 comparisons with 2k d form a thermometer whose one-hot edge is c1 and selects
-   \|e1\| = \|L - c1 d\| among the errors of every odd c, formed in parallel, then
-   u = min(\|e1\|, 2^15-1), as in the level stage's first-child block); the 15 x 15 square; the
-   rounded saturating PED add. c1 is written at layer ROW. The row constants are sampled per
-   pipeline stage with a vector's first pair. The framing (vid, valid, last) rides through, so
-   an empty or half pair costs one slot and nothing else. A tap offers every pair again from
-   stage 3, with c1 written and the PED not yet updated: the bits of the completed paths are
-   final two cycles before their PEDs, and the bit-occurrence table needs only the bits. A pair
-   leaves stage 3 only once the tap has taken it (the last-level completion ties the tap's
-   ready to 1).
+   previous DP stage's output list, completed to level l-1. Two first-child computations per cycle
+   in a five-stage pipeline: shift-add products; L beside the multiples j d (j = 1 .. M/2-1,
+   shift-add from d, which is all that stage 1 keeps of the diagonal); the slicer beside e1; the 15
+   x 15 square as one multiply-add; the rounded saturating PED add. The slicer uses the symmetry of
+   the specification's rule: with a = L for L >= 0 and a = ~L = -L - 1 for L < 0, the M/2-1
+   comparisons a >= 2j d form a thermometer whose edge j gives \|c1\| = 2j + 1 (for L < 0 this is
+   \|L\| > 2j d, the specification's rounding of a value on a threshold toward plus infinity), so
+   it needs M/2-1 comparisons instead of M-1 and no negated thresholds. The edge selects t = 2j d,
+   and one three-input add f = a - t - d gives e1 = L - c1 d as f for L >= 0 and ~f for L < 0;
+   \|e1\| is kept as the ones' complement magnitude of f and a sign, u = min(\|e1\|, 2^15-1) as a
+   saturation flag, and the square is (v + neg)^2 = v^2 + neg (2v + 1). No error of any other odd c
+   is formed. c1 is written at layer ROW. The row constants are sampled per pipeline stage with a
+   vector's first pair. The framing (vid, valid, last) rides through, so an empty or half pair
+   costs one slot and nothing else. A tap offers every pair again from stage 3, with c1 written and
+   the PED not yet updated: the bits of the completed paths are final two cycles before their PEDs,
+   and the bit-occurrence table needs only the bits. A pair leaves stage 3 only once the tap has
+   taken it (the last-level completion ties the tap's ready to 1).
 
 Note bit occurrences (``vtm_dp_nbo``)
    The K-Best side ORs the flags of K_l (one path per cycle; the first path of a vector loads the
@@ -107,7 +127,8 @@ Note bit occurrences (``vtm_dp_nbo``)
    ORs the flags of the completed list (two per cycle, from the ZF tap) and, with its last pair,
    merges them with the queued K-Best flags into the vector's token (two-entry FIFO). Taking the
    list from the tap rather than the ZF output lets the tagging start two cycles earlier; the
-   completed pairs themselves go to the output queue from the ZF output.
+   completed pairs themselves go to the output queue from the ZF output. The inverse bit mapping
+   is one of four fixed mappings chosen by the constellation (constant thresholds).
 
 Tag discarded paths (``vtm_dp_tag``)
    DP_l (queued, K_LIMIT-1 = 15 entries: one vector at K = 16, several at small K) is examined one
@@ -129,12 +150,15 @@ Output list (``vtm_dp_pack``, merge in ``vtm_dp_stage``)
 
 Last level and sorter (``vtm_dp_unit``, ``vtm_dp_sort``)
    The last DP stage's list is completed at level 2NT (row 0, real part) with the forwarded
-   slices, then sorted. The sorter inserts up to two entries per cycle into a register list of
-   LIST_MAX entries; every arriving entry has a larger DP id than those held and path[0] of a pair
-   a smaller one than path[1], so a strict PED comparison decides every place (the two entries of
+   slices, then sorted. The sorter inserts up to two keys per cycle into a register list of
+   LIST_MAX keys (PED, DP id); the symbols of each entry are written once, at its DP id, into a
+   table beside the list, and the output reads the symbols of its two entries through their ids
+   (a 25-way multiplexer after the list's flops; the list moves 25-bit keys instead of 65-bit
+   entries). Every arriving entry has a larger DP id than those held and path[0] of a pair a
+   smaller one than path[1], so a strict PED comparison decides every place (the two entries of
    a pair are inserted one after the other within the cycle). After the vector's last pair the
-   list leaves two per cycle from the head by shifting. Two lists (ping-pong) overlap the arrival
-   of one vector with the departure of the previous one.
+   list leaves two per cycle from the head by shifting. Two lists and tables (ping-pong) overlap
+   the arrival of one vector with the departure of the previous one.
 
 LIST_MAX is the bound W of the specification: 25 with MOD_MAX = 256-QAM and K_MAX > 4, else 18.
 
@@ -233,6 +257,19 @@ Decisions
 - NT = 1: the DP unit sees no vector and sends nothing; the LLR unit takes no DP transfer for it
   (the package text asks for at least one transfer per vector, which the DP unit cannot produce
   for a vector it never sees).
+- ZF completions: two per DP stage and two for the last level (twelve at NT_MAX = 4; stage
+  index 1 has none), not a pool shared by the stages. Counted from the specification's bound
+  (section "Discarded-path unit"; every NT, constellation and K, the completions of levels
+  3 .. 2NT with A_(l-1) at its bound): a pool that keeps every size that is not DP-bound at one
+  vector per I cycles needs at least 7.0 completions per cycle with no slot lost (4 x 4 256-QAM
+  K = 12: 84 completions in 12 cycles; 4 x 4 64-QAM K = 10 needs 5.7), and one that keeps the
+  specification's rule that only a vector whose own list is longer than 2I stalls needs 10.4 per
+  cycle (4 x 4 256-QAM K = 5, lists up to 2I at every level, 52 completions in 5 cycles). A
+  shared unit must serve every row (three coefficient columns, a row-constant multiplexer and
+  the pair routing to and from six places) where the per-stage units have one to three columns
+  fixed by their row, so a pool of 11 saves one slicer, square and PED add and adds more in
+  multiplexers; a pool of 7 would change the interval rule of the specification, which this
+  page does not do. The DP-bound list is unchanged.
 - Step 1 of the last level (minimum PED of the ZF paths) is a first fill over the sorter's sorted
   hand-over instead of comparators; it gives the same minimum.
 - The survivor list is an output of the LLR unit (``llr_cap_surv_o``) beside the lane output,
@@ -278,6 +315,46 @@ checked by ``syn/check_timing.sh``; work folder ``build/rtl-lane-dp/syn``.
   34); hold +87.1 ps (WC), +40.6 ps (BC), both a FIFO pointer's own feedback. The target PASSED:
   the unit meets 2 ns at both corners, and no RTL change was needed.
 
+Size of the DP unit
+-------------------
+
+Cells of ``vtm_dp_unit`` at the macro-cell parameters: 379,059 in the hierarchical synthesis of
+the whole lane (:doc:`vtm_lane`, ``make syn-unit UNIT=vtm_lane SYN_UNIT_HIER=1``), before the
+changes of this page's sections "Slices", "Paths held by a stage", "ZF completion" and "Last
+level and sorter". ``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1`` on the RTL before and
+after them was queued and had not run when this page was written (no cell figure of asap7 for
+the new RTL; worst slack at 2 ns not measured).
+
+``make stat-lane-dp`` counts the elaborated RTL (each module alone, so a constant that crosses a
+module boundary is still counted; not asap7 cells), before and after, per kind of submodule
+(instances; flip-flop bits; adder, subtractor and comparator bits; multiplexer bits;
+multipliers)::
+
+   kind          inst      flop bits       arith bits          mux bits      mul
+   fifo tok       6/6     948     660      42      42     1434     1002    0   0
+   fifo kbq       6/6    2532    1668     108     108     5862     3846    0   0
+   dp_pack      12/12    2376    2376      96      96    20952    20952    0   0
+   dp_tag         6/6     390     390    5562    2136    14628     1404    0   0
+   fifo dp        6/6    5598    4248     144     144    11544     8754    0   0
+   fifo cmp       6/5   10170    6915     144     120    22644    15390    0   0
+   dp_nbo         6/6     786     786   15156    6372    69252     3996    0   0
+   dp_zf          7/6   11883    5954   22606    9176    15288     6762   13  12
+   kb_row         7/6       0       0    1471    1266      489      474    0   0
+   fifo lsi       6/6     474     474     120     120      936      936    0   0
+   fifo kbi       6/6     186     186     120     120      360      360    0   0
+   fifo slc       6/5    8490    3979     120     100    16968     7948    0   0
+   dp_sort        1/1    3321    3321    1015    1015    16286    10446    0   0
+   fifo fin_slc   1/1    1415    1047      20      20     2828     2092    0   0
+   dp_stage       6/6       6       6       0      54    16512    16175    0   0
+   total                48575   32010   46724   20889   215983   100537   13  12
+
+The queues and pipelines now store 34 % fewer flip-flop bits, the operators are 55 % fewer bits
+and the multiplexers 53 % fewer. The largest parts left are the ZF completions, the completed-
+list queues (the DP store of the specification), the sorter and the packers. The packers' and
+the merge's multiplexers include the layers below the row, which are constant 0 at their
+inputs: the same count on the flattened unit (a throw-away Yosys run, not a make target) gave
+10,836 multiplexer bits in the packers against 20,952.
+
 Checks run
 ----------
 
@@ -304,4 +381,26 @@ Checks run
   block and before the two-layer LLR block) with a cycle probe bound into a copy of the lane
   test build (``build/rtl-lane-dp/probe2``, not a make target).
 - Synthesis: see section "Synthesis".
+- DP unit, on the RTL of sections "Slices" to "Last level and sorter" (two steps; the second is
+  the slicer on the ones' complement of L): lint of ``vtm_dp_unit``, ``vtm_lane`` and both tops,
+  Verible format check and ``make elab-vtm_dp_unit``, clean. A throw-away Verilator bench (not
+  a make target) ran ``vtm_dp_zf`` against the ZF before these changes, side by side with the
+  same inputs, for all six row choices at MOD_MAX = 256-QAM and 64-QAM: random rows, symbols,
+  PEDs, list framing and back-pressure on the output and the tap, a third of the vectors with L
+  on or next to a multiple of d; about 237,000 pairs per row choice and seed, equal cycle for
+  cycle on five seeds. Copies with e1's sign broken and with the comparison a >= 2j d made
+  strict differ at once (the second only on the values on a threshold).
+- Lane tests on each of the two steps, each by its own make target on its fixed seed, both
+  parameter sets: all 16 TEST PASSED with 0 scoreboard errors both times, and the two runs print
+  the same intervals, latencies and hold counts: intervals as above (largest 4.06 cycles for 4,
+  NT = 3 16-QAM K = 4, test-chip set; 4 x 4 64-QAM K = 10 streamed at 10.00 cycles); latencies
+  4 x 4 64-QAM K = 4 92 to 96 cycles of 103, 4 x 4 64-QAM K = 10 144 of 157, largest 200 at
+  4 x 4 256-QAM K = 16, of 211; ``tb_lane_dp_hold`` gives the figures of :doc:`../known-issues`
+  again (4 x 4 256-QAM K = 4: 10 of 200 vectors, 11 entries, 6 cycles).
+- Planted breaks, each in a copy of ``rtl/lane`` under ``build/dp`` run by ``make
+  run-tb_lane_sizes`` with ``TB_LANE_RTL_F`` and ``TB_LANE_BUILD`` pointing at the copy: (1) the
+  stage's queue output writes layer ROW's symbol into layer 0 as well (the next stage's
+  completion and flag tables ignore it, so the results stay right): the checker's
+  ``a_lst_low`` stops the run at stage index 2; (2) the sorter writes path[1]'s symbols at
+  path[0]'s DP id: scoreboard errors in the first vector's LLRs, TEST FAILED.
 

@@ -1,6 +1,7 @@
 // vtm_dp_stage: the DP unit beside level stage ST+1 (one DP level l = 2 .. 2NT-1 of a vector).
 // Function: (1) ZF completion of the chosen DPs of the earlier levels by this level, two per
-//   cycle (vtm_dp_zf; a vector at level 2 has an empty list); (2) the bit-occurrence table from
+//   cycle (vtm_dp_zf; a vector at level 2 has an empty list, and stage index 1, which sees
+//   level 2 only, has no completion); (2) the bit-occurrence table from
 //   the level's K-Best paths and the completed list (vtm_dp_nbo); (3) tagging of DP_l in key
 //   order (vtm_dp_tag); (4) the vector's new list, the completed entries then the chosen ones
 //   (DP id order), packed into pairs for the next DP stage (vtm_dp_pack). The row of the level
