@@ -103,7 +103,8 @@ Paths held by a stage
 ZF completion (``vtm_dp_zf``)
    The list of a vector at level 2 is empty (one empty transfer made locally); otherwise it is the
    previous DP stage's output list, completed to level l-1. Two first-child computations per cycle
-   in a five-stage pipeline: shift-add products; L beside the multiples j d (j = 1 .. M/2-1,
+   in a five-stage pipeline: shift-add products (two adds each: (\|s\| - 1) / 2 recoded so that
+   \|s\| = 1 + 2l + 8h with l in {0, 1, 2, -1} and h in {0, 1, 2}); L beside the multiples j d (j = 1 .. M/2-1,
    shift-add from d, which is all that stage 1 keeps of the diagonal); the slicer beside e1; the 15
    x 15 square as one multiply-add; the rounded saturating PED add. The slicer uses the symmetry of
    the specification's rule: with a = L for L >= 0 and a = ~L = -L - 1 for L < 0, the M/2-1
@@ -338,7 +339,7 @@ multipliers)::
    fifo dp        6/6    5598    4248     144     144    11544     8754    0   0
    fifo cmp       6/5   10170    6915     144     120    22644    15390    0   0
    dp_nbo         6/6     786     786   15156    6372    69252     3996    0   0
-   dp_zf          7/6   11883    5954   22606    9176    15288     6762   13  12
+   dp_zf          7/6   11883    5954   22606    8216    15288     4794   13  12
    kb_row         7/6       0       0    1471    1266      489      474    0   0
    fifo lsi       6/6     474     474     120     120      936      936    0   0
    fifo kbi       6/6     186     186     120     120      360      360    0   0
@@ -346,10 +347,10 @@ multipliers)::
    dp_sort        1/1    3321    3321    1015    1015    16286    10446    0   0
    fifo fin_slc   1/1    1415    1047      20      20     2828     2092    0   0
    dp_stage       6/6       6       6       0      54    16512    16175    0   0
-   total                48575   32010   46724   20889   215983   100537   13  12
+   total                48575   32010   46724   19929   215983    98569   13  12
 
-The queues and pipelines now store 34 % fewer flip-flop bits, the operators are 55 % fewer bits
-and the multiplexers 53 % fewer. The largest parts left are the ZF completions, the completed-
+The queues and pipelines now store 34 % fewer flip-flop bits, the operators are 57 % fewer bits
+and the multiplexers 54 % fewer. The largest parts left are the ZF completions, the completed-
 list queues (the DP store of the specification), the sorter and the packers. The packers' and
 the merge's multiplexers include the layers below the row, which are constant 0 at their
 inputs: the same count on the flattened unit (a throw-away Yosys run, not a make target) gave
@@ -381,17 +382,19 @@ Checks run
   block and before the two-layer LLR block) with a cycle probe bound into a copy of the lane
   test build (``build/rtl-lane-dp/probe2``, not a make target).
 - Synthesis: see section "Synthesis".
-- DP unit, on the RTL of sections "Slices" to "Last level and sorter" (two steps; the second is
-  the slicer on the ones' complement of L): lint of ``vtm_dp_unit``, ``vtm_lane`` and both tops,
+- DP unit, on the RTL of sections "Slices" to "Last level and sorter" (three steps; the second
+  is the slicer on the ones' complement of L, the third the products in two adds): lint of ``vtm_dp_unit``, ``vtm_lane`` and both tops,
   Verible format check and ``make elab-vtm_dp_unit``, clean. A throw-away Verilator bench (not
   a make target) ran ``vtm_dp_zf`` against the ZF before these changes, side by side with the
   same inputs, for all six row choices at MOD_MAX = 256-QAM and 64-QAM: random rows, symbols,
   PEDs, list framing and back-pressure on the output and the tap, a third of the vectors with L
   on or next to a multiple of d; about 237,000 pairs per row choice and seed, equal cycle for
   cycle on five seeds. Copies with e1's sign broken and with the comparison a >= 2j d made
-  strict differ at once (the second only on the values on a threshold).
-- Lane tests on each of the two steps, each by its own make target on its fixed seed, both
-  parameter sets: all 16 TEST PASSED with 0 scoreboard errors both times, and the two runs print
+  strict differ at once (the second only on the values on a threshold). The product function
+  of the third step, copied into a throw-away bench, equals c * s for every 16-bit c and every
+  odd s from -15 to 15 (and 0 for s = 0); a copy with l = -1 taken as +1 does not.
+- Lane tests on each of the three steps, each by its own make target on its fixed seed, both
+  parameter sets: all 16 TEST PASSED with 0 scoreboard errors each time, and the runs print
   the same intervals, latencies and hold counts: intervals as above (largest 4.06 cycles for 4,
   NT = 3 16-QAM K = 4, test-chip set; 4 x 4 64-QAM K = 10 streamed at 10.00 cycles); latencies
   4 x 4 64-QAM K = 4 92 to 96 cycles of 103, 4 x 4 64-QAM K = 10 144 of 157, largest 200 at

@@ -59,19 +59,37 @@ module vtm_dp_zf
   typedef logic [JD_W-1:0] jd_t;
   localparam logic [CNT_W-1:0] CNT_ONE = 1;
 
-  // Shift-add product of a coefficient with an odd symbol (the thesis, section 4.4.1, MU block):
-  // |s| * c = c + 2c b0 + 4c b1 + 8c b2 with (|s| - 1) / 2 = {b2, b1, b0}, negated for s < 0.
-  // A symbol 0 (not decided) gives 0.
+  // Shift-add product of a coefficient with an odd symbol (the thesis, section 4.4.1, MU block),
+  // in two adds: with (|s| - 1) / 2 = {b2, b1, b0} = 4 h' + l' (h' = b2, l' = {b1, b0}),
+  // recoded as l = l' (l' < 3) or -1 (l' = 3) and h = b2 + (b1 & b0), |s| = 1 + 2l + 8h, so
+  // s * c = cc + 2l cc + 8h cc with cc = c for s > 0, -c for s < 0 (l in {0, 1, 2, -1}, h in
+  // {0, 1, 2}). Intermediate terms may wrap in PROD_W bits; the sum, |s * c| <= 15 * 2^15, does
+  // not. A symbol 0 (not decided) gives 0.
   function automatic prod_t mul_sym(coef_t c, vtm_sym_t s);
-    prod_t       cc;
-    prod_t       acc;
+    prod_t       cc;  // c with the sign of s
+    prod_t       nc;  // -cc
+    prod_t       lo;
+    prod_t       hi;
     prod_t       zero;
     logic  [2:0] b;
+    logic  [1:0] hsel;
     zero = '0;
-    cc = (s < 0) ? -prod_t'(c) : prod_t'(c);
-    b = 3'(unsigned'((s < 0) ? -s : s) >> 1);
-    acc = cc + (b[0] ? (cc <<< 1) : zero) + (b[1] ? (cc <<< 2) : zero) + (b[2] ? (cc <<< 3) : zero);
-    return (s == 0) ? zero : acc;
+    cc   = (s < 0) ? -prod_t'(c) : prod_t'(c);
+    nc   = (s < 0) ? prod_t'(c) : -prod_t'(c);
+    b    = 3'(unsigned'((s < 0) ? -s : s) >> 1);
+    case (b[1:0])
+      2'd0:    lo = zero;
+      2'd1:    lo = cc <<< 1;
+      2'd2:    lo = cc <<< 2;
+      default: lo = nc <<< 1;
+    endcase
+    hsel = {b[2], b[1] & b[0]};  // h = 0, 1, 1, 2
+    case (hsel)
+      2'b00:   hi = zero;
+      2'b11:   hi = cc <<< 4;
+      default: hi = cc <<< 3;
+    endcase
+    return (s == 0) ? zero : cc + lo + hi;
   endfunction
 
   typedef struct packed {
