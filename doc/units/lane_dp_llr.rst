@@ -104,22 +104,22 @@ ZF completion (``vtm_dp_zf``)
    The list of a vector at level 2 is empty (one empty transfer made locally); otherwise it is the
    previous DP stage's output list, completed to level l-1. Two first-child computations per cycle
    in a five-stage pipeline: shift-add products (two adds each: (\|s\| - 1) / 2 recoded so that
-   \|s\| = 1 + 2l + 8h with l in {0, 1, 2, -1} and h in {0, 1, 2}); L beside the multiples j d (j = 1 .. M/2-1,
-   shift-add from d, which is all that stage 1 keeps of the diagonal); the slicer beside e1; the 15
-   x 15 square as one multiply-add; the rounded saturating PED add. The slicer uses the symmetry of
-   the specification's rule: with a = L for L >= 0 and a = ~L = -L - 1 for L < 0, the M/2-1
-   comparisons a >= 2j d form a thermometer whose edge j gives \|c1\| = 2j + 1 (for L < 0 this is
-   \|L\| > 2j d, the specification's rounding of a value on a threshold toward plus infinity), so
-   it needs M/2-1 comparisons instead of M-1 and no negated thresholds. The edge selects t = 2j d,
-   and one three-input add f = a - t - d gives e1 = L - c1 d as f for L >= 0 and ~f for L < 0;
-   \|e1\| is kept as the ones' complement magnitude of f and a sign, u = min(\|e1\|, 2^15-1) as a
-   saturation flag, and the square is (v + neg)^2 = v^2 + neg (2v + 1). No error of any other odd c
-   is formed. c1 is written at layer ROW. The row constants are sampled per pipeline stage with a
-   vector's first pair. The framing (vid, valid, last) rides through, so an empty or half pair
-   costs one slot and nothing else. A tap offers every pair again from stage 3, with c1 written and
-   the PED not yet updated: the bits of the completed paths are final two cycles before their PEDs,
-   and the bit-occurrence table needs only the bits. A pair leaves stage 3 only once the tap has
-   taken it (the last-level completion ties the tap's ready to 1).
+   \|s\| = 1 + 2l + 8h with l in {0, 1, 2, -1} and h in {0, 1, 2}); L beside the multiples j d (j =
+   1 .. M/2-1, shift-add from d, which is all that stage 1 keeps of the diagonal); the slicer
+   beside e1; the 15 x 15 square as one multiply-add; the rounded saturating PED add. The slicer
+   uses the symmetry of the specification's rule: with a = L for L >= 0 and a = ~L = -L - 1 for L <
+   0, the M/2-1 comparisons a >= 2j d form a thermometer whose edge j gives \|c1\| = 2j + 1 (for L
+   < 0 this is \|L\| > 2j d, the specification's rounding of a value on a threshold toward plus
+   infinity), so it needs M/2-1 comparisons instead of M-1 and no negated thresholds. The edge
+   selects t = 2j d, and one three-input add f = a - t - d gives e1 = L - c1 d as f for L >= 0 and
+   ~f for L < 0; \|e1\| is kept as the ones' complement magnitude of f and a sign, u = min(\|e1\|,
+   2^15-1) as a saturation flag, and the square is (v + neg)^2 = v^2 + neg (2v + 1). No error of
+   any other odd c is formed. c1 is written at layer ROW. The row constants are sampled per
+   pipeline stage with a vector's first pair. The framing (vid, valid, last) rides through, so an
+   empty or half pair costs one slot and nothing else. A tap offers every pair again from stage 3,
+   with c1 written and the PED not yet updated: the bits of the completed paths are final two
+   cycles before their PEDs, and the bit-occurrence table needs only the bits. A pair leaves stage
+   3 only once the tap has taken it (the last-level completion ties the tap's ready to 1).
 
 Note bit occurrences (``vtm_dp_nbo``)
    The K-Best side ORs the flags of K_l (one path per cycle; the first path of a vector loads the
@@ -382,17 +382,18 @@ Checks run
   block and before the two-layer LLR block) with a cycle probe bound into a copy of the lane
   test build (``build/rtl-lane-dp/probe2``, not a make target).
 - Synthesis: see section "Synthesis".
-- DP unit, on the RTL of sections "Slices" to "Last level and sorter" (three steps; the second
-  is the slicer on the ones' complement of L, the third the products in two adds): lint of ``vtm_dp_unit``, ``vtm_lane`` and both tops,
-  Verible format check and ``make elab-vtm_dp_unit``, clean. A throw-away Verilator bench (not
-  a make target) ran ``vtm_dp_zf`` against the ZF before these changes, side by side with the
-  same inputs, for all six row choices at MOD_MAX = 256-QAM and 64-QAM: random rows, symbols,
-  PEDs, list framing and back-pressure on the output and the tap, a third of the vectors with L
-  on or next to a multiple of d; about 237,000 pairs per row choice and seed, equal cycle for
-  cycle on five seeds. Copies with e1's sign broken and with the comparison a >= 2j d made
-  strict differ at once (the second only on the values on a threshold). The product function
-  of the third step, copied into a throw-away bench, equals c * s for every 16-bit c and every
-  odd s from -15 to 15 (and 0 for s = 0); a copy with l = -1 taken as +1 does not.
+- DP unit, on the RTL of sections "Slices" to "Last level and sorter" (three steps; the second is
+  the slicer on the ones' complement of L, the third the products in two adds): lint of
+  ``vtm_dp_unit``, ``vtm_lane`` and both tops, Verible format check and ``make elab-vtm_dp_unit``,
+  clean. A throw-away Verilator bench (not a make target) ran ``vtm_dp_zf`` against the ZF before
+  these changes, side by side with the same inputs, for all six row choices at MOD_MAX = 256-QAM
+  and 64-QAM: random rows, symbols, PEDs, list framing and back-pressure on the output and the tap,
+  a third of the vectors with L on or next to a multiple of d; about 237,000 pairs per row choice
+  and seed, equal cycle for cycle on five seeds. Copies with e1's sign broken and with the
+  comparison a >= 2j d made strict differ at once (the second only on the values on a threshold).
+  The product function of the third step, copied into a throw-away bench, equals c * s for every
+  16-bit c and every odd s from -15 to 15 (and 0 for s = 0); a copy with l = -1 taken as +1 does
+  not.
 - Lane tests on each of the three steps, each by its own make target on its fixed seed, both
   parameter sets: all 16 TEST PASSED with 0 scoreboard errors each time, and the runs print
   the same intervals, latencies and hold counts: intervals as above (largest 4.06 cycles for 4,
