@@ -393,7 +393,10 @@ Checks run
   comparison a >= 2j d made strict differ at once (the second only on the values on a threshold).
   The product function of the third step, copied into a throw-away bench, equals c * s for every
   16-bit c and every odd s from -15 to 15 (and 0 for s = 0); a copy with l = -1 taken as +1 does
-  not.
+  not. The same ZF bench with the final ``vtm_dp_zf`` read by Yosys ``read_slang`` (each row
+  choice, proc, flatten) and written back as Verilog in its place: equal to the earlier ZF cycle
+  for cycle on three seeds, so the synthesis front end reads the new signed and width casts as
+  Verilator does.
 - Lane tests on each of the three steps, each by its own make target on its fixed seed, both
   parameter sets: all 16 TEST PASSED with 0 scoreboard errors each time, and the runs print
   the same intervals, latencies and hold counts: intervals as above (largest 4.06 cycles for 4,
