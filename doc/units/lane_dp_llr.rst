@@ -322,9 +322,28 @@ Size of the DP unit
 Cells of ``vtm_dp_unit`` at the macro-cell parameters: 379,059 in the hierarchical synthesis of
 the whole lane (:doc:`vtm_lane`, ``make syn-unit UNIT=vtm_lane SYN_UNIT_HIER=1``), before the
 changes of this page's sections "Slices", "Paths held by a stage", "ZF completion" and "Last
-level and sorter". ``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1`` on the RTL before and
-after them was queued and had not run when this page was written (no cell figure of asap7 for
-the new RTL; worst slack at 2 ns not measured).
+level and sorter". ``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1`` (the unit alone, default
+parameters, hierarchical) on the RTL of the first two steps (ZF products still in three adds;
+the third step was committed a minute after that run began): 238,846 cells, per kind of
+submodule (the smaller FIFOs are flattened into their parents)::
+
+   vtm_dp_zf (6)        75,367
+   vtm_fifo cmp (5)     34,508
+   vtm_dp_sort          28,585
+   vtm_dp_stage (6)     21,857
+   vtm_dp_pack (12)     20,724
+   vtm_dp_nbo (6)       16,069
+   vtm_fifo slc (5)     13,132
+   vtm_fifo dp (6)      12,183
+   vtm_kb_row (6)        7,164
+   vtm_fifo fin_slc      4,917
+   vtm_dp_tag (6)        4,332
+   total               238,846
+
+The same target on the RTL before the changes and its worst slack at 2 ns had not finished when
+this page was written; nor had the timing of the run above. Hierarchical synthesis keeps each
+packer a module of its own, so the constant layers below a stage's row are not removed there
+(each packer is the same 1,727 cells).
 
 ``make stat-lane-dp`` counts the elaborated RTL (each module alone, so a constant that crosses a
 module boundary is still counted; not asap7 cells), before and after, per kind of submodule
