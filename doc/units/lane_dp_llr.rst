@@ -324,8 +324,12 @@ the whole lane (:doc:`vtm_lane`, ``make syn-unit UNIT=vtm_lane SYN_UNIT_HIER=1``
 changes of this page's sections "Slices", "Paths held by a stage", "ZF completion" and "Last
 level and sorter". ``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1`` (the unit alone, default
 parameters, hierarchical) on the RTL of the first two steps (ZF products still in three adds;
-the third step was committed a minute after that run began): 238,846 cells, per kind of
-submodule (the smaller FIFOs are flattened into their parents)::
+the third step was committed a minute after that run began): PASSED, 225,593 cells and no RAM
+macro in the target's report (the floorplanned database), worst setup slack at 2 ns +205.2 ps at
+WC (register to register, from the sorter's ``wsel_q`` to the last DP stage's discarded-path
+queue, logic depth 41) and +980.3 ps at BC, hold +79.1 ps (WC) and +36.7 ps (BC), no failing
+endpoint. Per kind of submodule, from the synthesis report before the floorplan (238,846 cells
+there; the smaller FIFOs are flattened into their parents)::
 
    vtm_dp_zf (6)        75,367
    vtm_fifo cmp (5)     34,508
@@ -340,8 +344,8 @@ submodule (the smaller FIFOs are flattened into their parents)::
    vtm_dp_tag (6)        4,332
    total               238,846
 
-The same target on the RTL before the changes and its worst slack at 2 ns had not finished when
-this page was written; nor had the timing of the run above. Hierarchical synthesis keeps each
+The same target on the RTL before the changes had not finished when this page was written.
+Hierarchical synthesis keeps each
 packer a module of its own, so the constant layers below a stage's row are not removed there
 (each packer is the same 1,727 cells).
 
