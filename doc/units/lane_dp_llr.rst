@@ -328,24 +328,26 @@ the third step was committed a minute after that run began): PASSED, 225,593 cel
 macro in the target's report (the floorplanned database), worst setup slack at 2 ns +205.2 ps at
 WC (register to register, from the sorter's ``wsel_q`` to the last DP stage's discarded-path
 queue, logic depth 41) and +980.3 ps at BC, hold +79.1 ps (WC) and +36.7 ps (BC), no failing
-endpoint. Per kind of submodule, from the synthesis report before the floorplan (238,846 cells
-there; the smaller FIFOs are flattened into their parents)::
+endpoint. Per kind of submodule, from the synthesis report before the floorplan, the same
+target on the RTL before the changes (base) beside it (the FIFOs below the keep size are
+flattened into their parents, which moves some of them into ``vtm_dp_stage``)::
 
-   vtm_dp_zf (6)        75,367
-   vtm_fifo cmp (5)     34,508
-   vtm_dp_sort          28,585
-   vtm_dp_stage (6)     21,857
-   vtm_dp_pack (12)     20,724
-   vtm_dp_nbo (6)       16,069
-   vtm_fifo slc (5)     13,132
-   vtm_fifo dp (6)      12,183
-   vtm_kb_row (6)        7,164
-   vtm_fifo fin_slc      4,917
-   vtm_dp_tag (6)        4,332
-   total               238,846
+   kind                     base     after
+   vtm_dp_zf             156,357    75,367
+   vtm_fifo cmp           50,568    34,508
+   vtm_dp_sort            31,747    28,585
+   vtm_dp_stage            8,159    21,857
+   vtm_dp_pack            20,724    20,724
+   vtm_dp_nbo             42,947    16,069
+   vtm_fifo slc           39,824    13,132
+   vtm_fifo dp            27,234    12,183
+   vtm_kb_row              8,412     7,164
+   vtm_fifo fin_slc        6,662     4,917
+   vtm_dp_tag             13,397     4,332
+   total                 406,039   238,846
 
-The same target on the RTL before the changes had not finished when this page was written.
-Hierarchical synthesis keeps each
+The base run's floorplan and timing had not finished when this page was written (its cell
+figure in the target's report and its slack are missing). Hierarchical synthesis keeps each
 packer a module of its own, so the constant layers below a stage's row are not removed there
 (each packer is the same 1,727 cells).
 
