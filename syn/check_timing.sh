@@ -3,7 +3,9 @@
 # usage: check_timing.sh TARGET REPORT MODE [ROUTE_METRICS_JSON]
 #   MODE setup:  worst setup slack >= 0 at every corner (synthesis and floorplan results)
 #   MODE signoff: setup and hold slack >= 0 at every corner, no unrouted net, and no violation
-#                 left by the detailed router (ROUTE_METRICS_JSON, the flow's 5_2_route.json)
+#                 left by the detailed router (ROUTE_METRICS_JSON, the flow's 5_2_route.json);
+#                 prints the core area and utilisation from the flow's final report
+#                 (6_report.json beside it)
 # Fails (exit 1) when the report or a section of it is missing, a number does not parse, or a
 # limit is missed; the last line says PASSED or FAILED.
 set -uo pipefail
@@ -45,10 +47,21 @@ for c in WC BC; do
   done
 done
 
-# Failing setup endpoints and their total negative slack per corner (information; the slack
-# checks above decide).
-awk -v t="$target" '$2 == "violations" { print t ": corner", $3, "setup endpoints failing", $5,
-  "total negative slack", $7, "ps" }' "$rpt"
+# Failing endpoints and their total negative slack per corner (information; the slack checks
+# above decide): setup in every mode, hold too in signoff mode (the report has hold counts only
+# after routing).
+kinds=setup
+[ "$mode" = signoff ] && kinds="setup hold"
+for c in WC BC; do
+  for check in $kinds; do
+    line=$(awk -v c="$c" -v k="$check" '$2 == "violations" && $3 == c && $4 == k' "$rpt")
+    n=$(awk '{ print $5 }' <<<"$line")
+    tns=$(awk '{ print $7 }' <<<"$line")
+    [[ "$n" =~ ^[0-9]+$ && "$tns" =~ $num ]] ||
+      fail "no or unparsed $check violation count for corner $c in $rpt"
+    echo "$target: corner $c $check endpoints failing $n, total negative slack $tns ps"
+  done
+done
 
 internal=$(awk '$2 == "internal" && $3 == "WC" && $4 == "setup"' "$rpt")
 if [ -n "$internal" ]; then
@@ -100,6 +113,16 @@ if [ "$mode" = signoff ]; then
   [[ "$drc" =~ ^[0-9]+$ ]] || fail "no detailed-route violation count in $metrics"
   echo "$target: detailed-route violations $drc"
   [ "$drc" -eq 0 ] || bad=1
+  # Size of the finished layout (information): the flow's final report beside the route metrics.
+  final="$(dirname "$metrics")/6_report.json"
+  [ -s "$final" ] || fail "final metrics $final missing"
+  area=$(grep -o '"finish__design__core__area": *[0-9.e+-]*' "$final" | grep -o '[0-9.e+-]*$')
+  util=$(grep -o '"finish__design__instance__utilization": *[0-9.e+-]*' "$final" |
+    grep -o '[0-9.e+-]*$')
+  [[ "$area" =~ $num && "$util" =~ $num ]] ||
+    fail "no core area or utilisation in $final"
+  awk -v t="$target" -v a="$area" -v u="$util" 'BEGIN { printf "%s: core area %.1f um^2, " \
+    "utilisation %.1f%%\n", t, a, 100 * u }'
 elif [ "$mode" != setup ]; then
   fail "unknown mode $mode"
 fi

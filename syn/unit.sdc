@@ -1,9 +1,11 @@
-# Timing constraints of one unit synthesized alone (make syn-unit UNIT=<module>).
+# Timing constraints of one unit synthesized alone (make syn-unit UNIT=<module>) or laid out
+# alone (make pnr-unit UNIT=<module>).
 # Units: the asap7 Liberty files are in picoseconds, so every time below is in ps.
 #
 # One clock: the core clock at 500 MHz (2.000 ns) on the unit's clock port (clk_i unless the
-# environment variable VTM_UNIT_CLOCK_PORT names another one). Ideal: a unit run stops at the
-# floorplan, before clock tree synthesis.
+# environment variable VTM_UNIT_CLOCK_PORT names another one). Ideal here: make syn-unit stops
+# at the floorplan, before clock tree synthesis; in make pnr-unit the flow propagates the clock
+# after its clock tree, and the routed timing report times it propagated.
 set clk_port clk_i
 if {[info exists ::env(VTM_UNIT_CLOCK_PORT)] && $::env(VTM_UNIT_CLOCK_PORT) != ""} {
   set clk_port $::env(VTM_UNIT_CLOCK_PORT)
@@ -25,6 +27,7 @@ set_load 3.898 [all_outputs]
 # Every input but the clock, the reset included, and every output: relative to the core clock.
 # At unit level rst_ni is the output of the core reset synchroniser (vtm_rst_sync), de-asserted
 # synchronously to the clock, so it is a timed input with no exception; before placement the
-# unit timing report times data pins only (reset nets are not buffered yet).
+# unit timing report times data pins only (reset nets are not buffered yet), after routing it
+# checks recovery and removal too.
 set_input_delay $io_delay -clock core_clk [all_inputs -no_clocks]
 set_output_delay $io_delay -clock core_clk [all_outputs]

@@ -127,10 +127,11 @@ proc worst_path { kind corner args } {
   return [format "%.1f start %s end %s depth %d" [get_property $pe slack] $start $end $depth]
 }
 
-# Endpoints with a negative setup slack at a corner and the sum of their slacks (at most
-# 100,000 endpoints are counted).
-proc setup_violations { corner } {
-  set pes [find_timing_paths -path_delay max -corner $corner -group_path_count 100000 \
+# Endpoints with a negative setup (kind "setup") or hold ("hold") slack at a corner and the sum
+# of their slacks (at most 100,000 endpoints are counted).
+proc vtm_violations { kind corner } {
+  set min_max [expr { $kind == "setup" ? "max" : "min" }]
+  set pes [find_timing_paths -path_delay $min_max -corner $corner -group_path_count 100000 \
     -endpoint_path_count 1 -slack_max 0]
   set tns 0.0
   foreach pe $pes {
@@ -142,7 +143,11 @@ proc setup_violations { corner } {
 foreach corner $::env(CORNERS) {
   out "corner $corner setup [worst_path setup $corner]"
   out "corner $corner hold [worst_path hold $corner]"
-  out "violations $corner setup [setup_violations $corner]"
+  out "violations $corner setup [vtm_violations setup $corner]"
+  # Hold is checked after the clock tree only (the routed stage).
+  if { $stage == "routed" } {
+    out "violations $corner hold [vtm_violations hold $corner]"
+  }
 }
 # For the designers: the worst register-to-register setup path at the slow corner, which the
 # port budgets do not affect (informative; the checks above cover it).

@@ -11,6 +11,11 @@
 #                           corners with the extracted parasitics; fails on a negative setup or
 #                           hold slack, an unrouted net or a detailed-router violation. Not part
 #                           of the per-landing CI (hours, not minutes).
+#   make pnr-unit UNIT=<module>
+#                           one unit with the parameters that the test-chip top gives it (read
+#                           from the top's front end) through the whole stock flow
+#                           (syn/config/pnr_unit.mk, syn/unit.sdc), then timing at both corners
+#                           with the extracted parasitics; fails as make pnr does
 #   make syn-unit UNIT=<module> [SYN_UNIT_HIER=1]
 #                           one unit alone, default parameters (the macro-cell configuration's),
 #                           synthesis (flat, or hierarchical with SYN_UNIT_HIER=1) and floorplan,
@@ -42,12 +47,14 @@ define syn_prepare
 endef
 
 # $(1): target name, $(2): work folder, $(3): configuration, $(4): extra variables,
-# $(5): flow targets, $(6): log file in the work folder (default flow.log).
+# $(5): flow targets, $(6): log file in the work folder (default flow.log), $(7): a command that
+# the flow runs under (such as flock LOCKFILE; default none).
 define syn_run_flow
-	@echo "$(1): flow '$(notdir $(5))' in $(2), log $(2)/$(or $(6),flow.log)"
-	@cd $(2) && $(call syn_flow,$(3),$(4),$(5)) > $(or $(6),flow.log) 2>&1 || \
-	  { tail -n 30 $(or $(6),flow.log); \
-	    echo "$(1): flow failed, see $(2)/$(or $(6),flow.log)"; echo "$(1): FAILED"; exit 1; }
+	@echo "$(1): flow '$(notdir $(5))' in $(2), log $(2)/$(or $(strip $(6)),flow.log)"
+	@cd $(2) && $(strip $(7)) $(call syn_flow,$(3),$(4),$(5)) > $(or $(strip $(6)),flow.log) 2>&1 || \
+	  { tail -n 30 $(or $(strip $(6)),flow.log); \
+	    echo "$(1): flow failed, see $(2)/$(or $(strip $(6)),flow.log)"; echo "$(1): FAILED"; \
+	    exit 1; }
 endef
 
 # $(1): target name, $(2): work folder, $(3): configuration, $(4): extra variables,
@@ -63,7 +70,7 @@ define syn_run_timing
 	    echo "$(1): FAILED"; exit 1; }
 endef
 
-.PHONY: synth pnr syn-unit
+.PHONY: synth pnr pnr-unit syn-unit
 
 SYN_UNIT_DIR = $(SYN_BUILD)/unit/$(UNIT)
 # SYN_UNIT_HIER=1: hierarchical synthesis (the flow's SYNTH_HIERARCHICAL), so that the flow's cell
@@ -208,3 +215,57 @@ pnr:
 	$(call syn_run_timing,pnr,$(SYN_TESTCHIP_DIR),testchip,,6_final.odb 6_final.sdc routed)
 	@syn/check_timing.sh pnr $(SYN_TESTCHIP_DIR)/timing.rpt signoff \
 	  $(SYN_TESTCHIP_LOGS)/5_2_route.json
+
+# make pnr-unit UNIT=<module>: the test chip is too large to route on the project's machines, so
+# its units are laid out one at a time. The test-chip top's front end with the unit (and the other
+# units of SYN_MACRO_UNITS, to keep it short) as black boxes gives the parameters of the unit's
+# instances (syn/macro_units.py params, as make synth; the same at every instance, or the target
+# stops); the unit then goes through the whole stock flow with those parameters
+# (syn/config/pnr_unit.mk, syn/unit.sdc): synthesis, then floorplan to finish, and is timed at
+# both corners after routing, with the extracted parasitics and propagated clocks. Fails on a
+# negative setup or hold slack at either corner, an unrouted net or a detailed-router violation.
+#   PNR_UNIT_UTIL=<percent>   core utilisation (default 40)
+#   PNR_UNIT_RESUME=1         keep the work folder of an interrupted run: the flow's own make
+#                             redoes only the steps whose results are missing or out of date
+#                             (a step cut off mid-way runs again from its start)
+#   PNR_UNIT_SYN_LOCK=<file>, PNR_UNIT_ROUTE_LOCK=<file>
+#                             run synthesis, and floorplan to finish, under flock of that file
+#                             (for a shared machine; default none)
+SYN_PNR_UNIT_DIR = $(SYN_BUILD)/pnr-unit/$(UNIT)
+SYN_PNR_TOP_RES = results/asap7/vtm_top_testchip/base
+SYN_PNR_FE = $$PWD/$(SYN_PNR_TOP_RES)/1_1_yosys_canonicalize.rtlil
+SYN_PNR_BB = SYNTH_BLACKBOXES="$(sort $(SYN_MACRO_UNITS) $(UNIT))"
+SYN_PNR_PARAMS = $(abspath $(SYN_PNR_UNIT_DIR))/params
+SYN_PNR_VARS = VTM_UNIT=$(UNIT) VERILOG_TOP_PARAMS="$$(cat $(SYN_PNR_PARAMS)/$(UNIT).params)" \
+  $(if $(PNR_UNIT_UTIL),PNR_UNIT_UTIL=$(PNR_UNIT_UTIL))
+SYN_PNR_LOGS = $(SYN_PNR_UNIT_DIR)/logs/asap7/$(UNIT)/base
+PNR_UNIT_RESUME ?=
+PNR_UNIT_SYN_LOCK ?=
+PNR_UNIT_ROUTE_LOCK ?=
+SYN_PNR_LOCK = $(if $(1),flock $(1))
+.PHONY: pnr-unit-params
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: UNIT=<module> is required"; exit 1; }
+	@if [ -n "$(PNR_UNIT_RESUME)" ] && [ -s $(SYN_PNR_PARAMS)/$(UNIT).params ]; then \
+	  echo "pnr-unit $(UNIT): resuming in $(SYN_PNR_UNIT_DIR)"; \
+	else $(MAKE) --no-print-directory pnr-unit-params; fi
+	@echo "pnr-unit $(UNIT): parameters $$(cat $(SYN_PNR_PARAMS)/$(UNIT).params)"
+	$(call syn_run_flow,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),pnr_unit,$(SYN_PNR_VARS),synth,\
+	  synth.log,$(call SYN_PNR_LOCK,$(PNR_UNIT_SYN_LOCK)))
+	$(call syn_run_flow,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),pnr_unit,$(SYN_PNR_VARS),finish,\
+	  flow.log,$(call SYN_PNR_LOCK,$(PNR_UNIT_ROUTE_LOCK)))
+	$(call syn_run_timing,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),pnr_unit,$(SYN_PNR_VARS),\
+	  6_final.odb 6_final.sdc routed)
+	@syn/check_timing.sh "pnr-unit $(UNIT)" $(SYN_PNR_UNIT_DIR)/timing.rpt signoff \
+	  $(SYN_PNR_LOGS)/5_2_route.json
+
+# The first step of make pnr-unit: an empty work folder, the test chip's front end and the
+# unit's parameters.
+pnr-unit-params:
+	$(call syn_prepare,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR))
+	$(call syn_run_flow,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),testchip,$(SYN_PNR_BB),\
+	  $(SYN_PNR_FE),frontend.log)
+	@set -o pipefail; $(PYTHON) syn/macro_units.py params \
+	  $(SYN_PNR_UNIT_DIR)/$(SYN_PNR_TOP_RES)/1_1_yosys_canonicalize.rtlil $(SYN_PNR_UNIT_DIR) \
+	  $(SYN_PNR_PARAMS) $(UNIT) | sed 's/^macro_units:/pnr-unit $(UNIT): test chip:/' \
+	  && test -s $(SYN_PNR_PARAMS)/$(UNIT).params || { echo "pnr-unit $(UNIT): FAILED"; exit 1; }
