@@ -41,6 +41,25 @@ Make targets
    unrouted net, or a violation left by the detailed router. It takes hours and runs outside the
    per-landing CI. Build folder ``build/syn/testchip``.
 
+``make pnr-unit UNIT=<module>``
+   One unit of the test chip laid out alone, with the parameters that ``vtm_top_testchip`` gives
+   its instance: the test chip's front end with the unit as a black box gives them (the same
+   step as in ``make synth``), then the whole stock flow (synthesis, floorplan with macro
+   placement, power grid, placement, clock tree, global and detailed routing, finish) with
+   ``syn/config/pnr_unit.mk`` and ``syn/unit.sdc``, then timing at both corners with the
+   extracted parasitics and propagated clocks. It prints the cells, the worst setup and hold
+   path and the failing endpoints with their total negative slack at each corner, the unrouted
+   nets, the detailed router's violations, the core area and the utilisation, and fails on a
+   negative setup or hold slack at either corner, an unrouted net or a router violation, as
+   ``make pnr`` does, and when a line it reads is missing or does not parse. Synthesis and the
+   layout steps (floorplan to finish) run as two calls of the flow. Options:
+   ``PNR_UNIT_UTIL`` sets the core utilisation (default 40%); ``PNR_UNIT_RESUME=1`` keeps the
+   folder of an interrupted run, and the flow's own make redoes only the steps whose results
+   are missing or older than their inputs (a step cut off mid-way runs again from its start);
+   ``PNR_UNIT_SYN_LOCK`` and ``PNR_UNIT_ROUTE_LOCK`` name a lock file that synthesis and the
+   layout steps run under (``flock``), for a shared machine. Build folder
+   ``build/syn/pnr-unit/<module>``. See "Layout of units" under Results.
+
 ``make syn-qr``, ``make syn-lane-level``, ``make syn-lane-llr``
    One unit each with a flow configuration of its own (``syn/qr/``, ``syn/lane/``): the QR
    engine, one lane level stage (``vtm_kb_level``, ST = 6, K_MAX = 16, 256-QAM) and the lane's
@@ -49,7 +68,8 @@ Make targets
    ``build/rtl-lane-dp/syn``. Their results are on the units' pages
    (:doc:`units/vtm_qr_engine`, :doc:`units/lane`, :doc:`units/lane_dp_llr`).
 
-Every target starts from an empty build folder and fails when a tool is missing, the flow or the
+Every target starts from an empty build folder (``make pnr-unit`` too, unless
+``PNR_UNIT_RESUME=1``) and fails when a tool is missing, the flow or the
 timing script exits non-zero, or a section of the timing report is missing or does not parse.
 (``make syn-qr`` empties only its timing report, and fails when that report is incomplete.)
 
@@ -69,6 +89,28 @@ bits behind the output register), over the flow's default of 4,096.
 A unit run (``unit.mk``) reads the block's whole file list ``rtl/vtm.f`` (several units import
 other units' packages or instantiate their cells); the front end elaborates only the unit's
 hierarchy.
+
+Layout of one unit (``pnr_unit.mk``, ``make pnr-unit``). The test chip as a whole is too large
+to route on the project's machines (about 30,000 cells route in an hour, and 60,000 took 18 GB),
+so its units are laid out one at a time, each from this one configuration and
+``syn/unit.sdc``; a unit that the test chip repeats would be laid out once (its instances must
+have the same parameters, or the target stops). The unit's parameters are not copied by hand:
+the test chip's front end runs with the units of ``make synth`` and the unit itself as black
+boxes, and ``syn/macro_units.py params`` reads the parameters of the unit's instance from it
+(``build/syn/pnr-unit/<module>/params/<module>.params``), which the flow gets as
+``VERILOG_TOP_PARAMS``. Settings: flat synthesis (as ``make syn-unit``); a square core at 40%
+utilisation with a 2 um margin for the pins, the platform's placement density (0.60); the
+platform's power grid (M1/M2 rails, M5/M6 stripes), which gives each RAM macro a grid of its
+own with a 2 um halo connecting its M4 power pins to the M5 stripes; the flow's macro placer
+with the halo of ``common.mk`` (2 um each side); and ``GDS_ALLOW_EMPTY`` widened to the
+register-file macros, which like the single-port RAM macros have LEF and Liberty views but no
+layout in the platform (the platform's own pattern covers only ``fakeram*``), so that the final
+GDS merge accepts them. The timing report after routing
+(``syn/vtm_timing.tcl``, stage "routed") reads the flow's extracted parasitics
+(``6_final.spef``), propagates the clocks, checks recovery and removal, and counts the failing
+setup and hold endpoints at each corner and the unrouted nets; ``syn/check_timing.sh`` reads
+the detailed router's violation count from the flow's ``5_2_route.json`` and the core area and
+utilisation from its ``6_report.json``.
 
 ``make synth`` (``macro.mk``) synthesizes hierarchically (``SYNTH_HIERARCHICAL = 1``,
 ``SYNTH_MINIMUM_KEEP_SIZE = 10000``): modules above 10,000 NAND2 equivalents keep their
@@ -193,7 +235,7 @@ macro-cell top the crossing report has not run yet (``make synth`` did not finis
 
 Before placement, reset nets are not buffered, so the timing report of ``make syn-unit`` and
 ``make synth`` times data pins only (recovery and removal checks are left out); ``make pnr``
-times them.
+and ``make pnr-unit`` time them.
 
 Results
 -------

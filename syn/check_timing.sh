@@ -69,9 +69,18 @@ if [ -n "$internal" ]; then
     "ps, from", $7, "to", $9, "logic depth", $11 }' <<<"$internal"
 fi
 
-# Clock domain crossing, where the report has it (the top level): every path between the
-# clocks bounded, bounded paths met at every corner, no hold check on them.
+# Clock domain crossing, where the constraints define both the core and the APB clock (the
+# top level; a unit has the core clock only): every path between the clocks bounded, bounded
+# paths met at every corner, no hold check on them.
+clocks=$(awk '$2 == "clocks" { $1 = ""; $2 = ""; print }' "$rpt")
+[ -n "$clocks" ] || fail "no clock line in $rpt"
+echo "$target: clocks$clocks"
 cdc=$(awk '$2 == "cdc"' "$rpt")
+if grep -qw core_clk <<<"$clocks" && grep -qw apb_clk <<<"$clocks"; then
+  [ -n "$cdc" ] || fail "both clocks defined but no crossing section in $rpt"
+elif [ -n "$cdc" ]; then
+  fail "crossing section in $rpt without both clocks"
+fi
 if [ -n "$cdc" ]; then
   for dir in "apb_clk core_clk" "core_clk apb_clk"; do
     set -- $dir

@@ -36,6 +36,16 @@ if { $stage == "unplaced" } {
 }
 
 out "design $::env(DESIGN_NAME) stage $stage database $::env(VTM_TIMING_ODB)"
+# The clocks of the constraints (syn/check_timing.sh requires the crossing section when both
+# the core and the APB clock are defined).
+set clk_names {}
+foreach clk [all_clocks] {
+  lappend clk_names [get_name $clk]
+}
+if { [llength $clk_names] == 0 } {
+  error "vtm_timing: no clock in $::env(VTM_TIMING_SDC)"
+}
+out "clocks [lsort $clk_names]"
 
 # Cells of each separately synthesized unit (make synth): VTM_TIMING_UNITS names a file of
 # "UNIT INSTANCE" lines (syn/macro_units.py); the cells and macros under each instance are

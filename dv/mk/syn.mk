@@ -16,6 +16,9 @@
 #                           from the top's front end) through the whole stock flow
 #                           (syn/config/pnr_unit.mk, syn/unit.sdc), then timing at both corners
 #                           with the extracted parasitics; fails as make pnr does
+#   make pnr-unit-selftest UNIT=<module>
+#                           after make pnr-unit: the report check on broken copies of its
+#                           report and metrics, each of which it must fail
 #   make syn-unit UNIT=<module> [SYN_UNIT_HIER=1]
 #                           one unit alone, default parameters (the macro-cell configuration's),
 #                           synthesis (flat, or hierarchical with SYN_UNIT_HIER=1) and floorplan,
@@ -243,7 +246,7 @@ PNR_UNIT_RESUME ?=
 PNR_UNIT_SYN_LOCK ?=
 PNR_UNIT_ROUTE_LOCK ?=
 SYN_PNR_LOCK = $(if $(1),flock $(1))
-.PHONY: pnr-unit-params
+.PHONY: pnr-unit-params pnr-unit-selftest
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit: UNIT=<module> is required"; exit 1; }
 	@if [ -n "$(PNR_UNIT_RESUME)" ] && [ -s $(SYN_PNR_PARAMS)/$(UNIT).params ]; then \
@@ -269,3 +272,11 @@ pnr-unit-params:
 	  $(SYN_PNR_UNIT_DIR)/$(SYN_PNR_TOP_RES)/1_1_yosys_canonicalize.rtlil $(SYN_PNR_UNIT_DIR) \
 	  $(SYN_PNR_PARAMS) $(UNIT) | sed 's/^macro_units:/pnr-unit $(UNIT): test chip:/' \
 	  && test -s $(SYN_PNR_PARAMS)/$(UNIT).params || { echo "pnr-unit $(UNIT): FAILED"; exit 1; }
+
+# make pnr-unit-selftest UNIT=<module>, after make pnr-unit: syn/check_timing.sh on broken
+# copies of the unit's routed report and metrics (syn/check_timing_selftest.sh), each of which
+# it must fail. Folder $(SYN_PNR_UNIT_DIR)/selftest.
+pnr-unit-selftest:
+	@test -n "$(UNIT)" || { echo "pnr-unit-selftest: UNIT=<module> is required"; exit 1; }
+	@syn/check_timing_selftest.sh $(SYN_PNR_UNIT_DIR)/timing.rpt $(SYN_PNR_LOGS)/5_2_route.json \
+	  $(SYN_PNR_UNIT_DIR)/selftest

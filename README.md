@@ -97,6 +97,7 @@ make run-<test>   # one test, e.g. make run-tb_qr_perf; doc/testplan.rst lists t
 make netlist-qr   # the six QR engine tests on its Yosys netlist (large build; not in make test)
 make netlist-lane # tb_lane_tc_streams on the lane's Yosys netlist (not in make test)
 make synth        # macro-cell top bottom up on asap7, timing at both corners (hours; not in CI)
+make pnr-unit UNIT=<module> # one test-chip unit through the whole layout flow (not in CI)
 ```
 
 The test command is `make test`; `.ci/run` runs `make lint`, `make elab` and `make test` side
