@@ -51,13 +51,13 @@ Make targets
    path and the failing endpoints with their total negative slack at each corner, the unrouted
    nets, the detailed router's violations, the core area and the utilisation, and fails on a
    negative setup or hold slack at either corner, an unrouted net or a router violation, as
-   ``make pnr`` does, and when a line it reads is missing or does not parse. Synthesis and the
-   layout steps (floorplan to finish) run as two calls of the flow. Options:
+   ``make pnr`` does, and when a line it reads is missing or does not parse. Three calls of the
+   flow: synthesis; floorplan, placement and clock tree; routing and finish. Options:
    ``PNR_UNIT_UTIL`` sets the core utilisation (default 40%); ``PNR_UNIT_RESUME=1`` keeps the
    folder of an interrupted run, and the flow's own make redoes only the steps whose results
    are missing or older than their inputs (a step cut off mid-way runs again from its start);
-   ``PNR_UNIT_SYN_LOCK`` and ``PNR_UNIT_ROUTE_LOCK`` name a lock file that synthesis and the
-   layout steps run under (``flock``), for a shared machine. Build folder
+   ``PNR_UNIT_SYN_LOCK`` and ``PNR_UNIT_ROUTE_LOCK`` name a lock file that synthesis, and
+   routing with finish, run under (``flock``), for a shared machine. Build folder
    ``build/syn/pnr-unit/<module>``. See "Layout of units" under Results.
 
 ``make syn-qr``, ``make syn-lane-level``, ``make syn-lane-llr``

@@ -60,6 +60,8 @@ run_case() {
 }
 
 # Breaks: each is a check that must fail.
+cdc_line='vtm_timing: cdc apb_clk core_clk paths 1 unbounded 0'
+util_key='"finish__design__instance__utilization"'
 cases=(
   "incomplete|rpt|/^vtm_timing: complete$/d"
   "no_clock_line|rpt|/^vtm_timing: clocks /d"
@@ -72,11 +74,11 @@ cases=(
   "no_unrouted_count|rpt|/^vtm_timing: unrouted_nets /d"
   "unrouted_net|rpt|s/^(vtm_timing: unrouted_nets )[0-9]+/\17/"
   "no_cell_count|rpt|/^vtm_timing: cells /d"
-  "crossing_without_clocks|rpt|s/^vtm_timing: complete$/vtm_timing: cdc apb_clk core_clk paths 1 unbounded 0\nvtm_timing: complete/"
+  "crossing_without_clocks|rpt|s/^vtm_timing: complete$/$cdc_line\nvtm_timing: complete/"
   "drc_violations|route|s/(\"detailedroute__route__drc_errors\": *)[0-9]+/\13/"
   "no_drc_count|route|/detailedroute__route__drc_errors/d"
   "no_core_area|final|/finish__design__core__area/d"
-  "unparsed_utilisation|final|s/(\"finish__design__instance__utilization\": *)[0-9.e+-]+/\1\"n\/a\"/"
+  "unparsed_utilisation|final|s/($util_key: *)[0-9.e+-]+/\1\"n\/a\"/"
 )
 for c in "${cases[@]}"; do
   IFS='|' read -r name file script <<<"$c"
@@ -85,7 +87,9 @@ for c in "${cases[@]}"; do
   [ -f "$d/rc.txt" ] || continue
   last=$(tail -n 1 "$d/out.txt")
   if [ "$(cat "$d/rc.txt")" = 1 ] && [ "$last" = "selftest $name: FAILED" ]; then
-    echo "check_timing_selftest: $name: fails as it must ($(tail -n 2 "$d/out.txt" | head -n 1))"
+    why=$(grep -m 1 -E ': (negative|unrouted nets [1-9]|detailed-route violations [1-9])' \
+      "$d/out.txt" || tail -n 2 "$d/out.txt" | head -n 1)
+    echo "check_timing_selftest: $name: fails as it must ($why)"
   else
     echo "check_timing_selftest: $name: NOT caught (exit $(cat "$d/rc.txt"), '$last')"
     bad=1

@@ -224,15 +224,16 @@ pnr:
 # units of SYN_MACRO_UNITS, to keep it short) as black boxes gives the parameters of the unit's
 # instances (syn/macro_units.py params, as make synth; the same at every instance, or the target
 # stops); the unit then goes through the whole stock flow with those parameters
-# (syn/config/pnr_unit.mk, syn/unit.sdc): synthesis, then floorplan to finish, and is timed at
-# both corners after routing, with the extracted parasitics and propagated clocks. Fails on a
+# (syn/config/pnr_unit.mk, syn/unit.sdc) in three calls of the flow (synthesis; floorplan,
+# placement and clock tree; routing and finish), and is timed at both corners after routing,
+# with the extracted parasitics and propagated clocks. Fails on a
 # negative setup or hold slack at either corner, an unrouted net or a detailed-router violation.
 #   PNR_UNIT_UTIL=<percent>   core utilisation (default 40)
 #   PNR_UNIT_RESUME=1         keep the work folder of an interrupted run: the flow's own make
 #                             redoes only the steps whose results are missing or out of date
 #                             (a step cut off mid-way runs again from its start)
 #   PNR_UNIT_SYN_LOCK=<file>, PNR_UNIT_ROUTE_LOCK=<file>
-#                             run synthesis, and floorplan to finish, under flock of that file
+#                             run synthesis, and routing and finish, under flock of that file
 #                             (for a shared machine; default none)
 SYN_PNR_UNIT_DIR = $(SYN_BUILD)/pnr-unit/$(UNIT)
 SYN_PNR_TOP_RES = results/asap7/vtm_top_testchip/base
@@ -255,8 +256,10 @@ pnr-unit:
 	@echo "pnr-unit $(UNIT): parameters $$(cat $(SYN_PNR_PARAMS)/$(UNIT).params)"
 	$(call syn_run_flow,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),pnr_unit,$(SYN_PNR_VARS),synth,\
 	  synth.log,$(call SYN_PNR_LOCK,$(PNR_UNIT_SYN_LOCK)))
+	$(call syn_run_flow,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),pnr_unit,$(SYN_PNR_VARS),cts,\
+	  place.log)
 	$(call syn_run_flow,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),pnr_unit,$(SYN_PNR_VARS),finish,\
-	  flow.log,$(call SYN_PNR_LOCK,$(PNR_UNIT_ROUTE_LOCK)))
+	  route.log,$(call SYN_PNR_LOCK,$(PNR_UNIT_ROUTE_LOCK)))
 	$(call syn_run_timing,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),pnr_unit,$(SYN_PNR_VARS),\
 	  6_final.odb 6_final.sdc routed)
 	@syn/check_timing.sh "pnr-unit $(UNIT)" $(SYN_PNR_UNIT_DIR)/timing.rpt signoff \
