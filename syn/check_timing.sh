@@ -2,6 +2,8 @@
 # Checks a syn/vtm_timing.tcl report and prints its summary line.
 # usage: check_timing.sh TARGET REPORT MODE [ROUTE_METRICS_JSON]
 #   MODE setup:  worst setup slack >= 0 at every corner (synthesis and floorplan results)
+#   MODE placed: setup and hold slack >= 0 at every corner (after the clock tree, parasitics
+#                estimated from the placement)
 #   MODE signoff: setup and hold slack >= 0 at every corner, no unrouted net, and no violation
 #                 left by the detailed router (ROUTE_METRICS_JSON, the flow's 5_2_route.json);
 #                 prints the core area and utilisation from the flow's final report
@@ -38,7 +40,7 @@ for c in WC BC; do
       fail "corner $c $check: no constrained path or unparsed slack '$slack'"
     path=$(awk '{ print "from", $7, "to", $9, "logic depth", $11 }' <<<"$line")
     echo "$target: corner $c worst $check slack $slack ps, $path"
-    if [ "$check" = setup ] || [ "$mode" = signoff ]; then
+    if [ "$check" = setup ] || [ "$mode" != setup ]; then
       if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
         echo "$target: negative $check slack at $c"
         bad=1
@@ -48,10 +50,10 @@ for c in WC BC; do
 done
 
 # Failing endpoints and their total negative slack per corner (information; the slack checks
-# above decide): setup in every mode, hold too in signoff mode (the report has hold counts only
-# after routing).
+# above decide): setup in every mode, hold too in the placed and signoff modes (the report has
+# hold counts only after the clock tree).
 kinds=setup
-[ "$mode" = signoff ] && kinds="setup hold"
+[ "$mode" != setup ] && kinds="setup hold"
 for c in WC BC; do
   for check in $kinds; do
     line=$(awk -v c="$c" -v k="$check" '$2 == "violations" && $3 == c && $4 == k' "$rpt")
@@ -72,9 +74,9 @@ fi
 # Clock domain crossing, where the constraints define both the core and the APB clock (the
 # top level; a unit has the core clock only): every path between the clocks bounded, bounded
 # paths met at every corner, no hold check on them.
-clocks=$(awk '$2 == "clocks" { $1 = ""; $2 = ""; print }' "$rpt")
+clocks=$(awk '$2 == "clocks" { $1 = ""; $2 = ""; sub(/^ +/, ""); print }' "$rpt")
 [ -n "$clocks" ] || fail "no clock line in $rpt"
-echo "$target: clocks$clocks"
+echo "$target: clocks $clocks"
 cdc=$(awk '$2 == "cdc"' "$rpt")
 if grep -qw core_clk <<<"$clocks" && grep -qw apb_clk <<<"$clocks"; then
   [ -n "$cdc" ] || fail "both clocks defined but no crossing section in $rpt"
@@ -132,7 +134,7 @@ if [ "$mode" = signoff ]; then
     fail "no core area or utilisation in $final"
   awk -v t="$target" -v a="$area" -v u="$util" 'BEGIN { printf "%s: core area %.1f um^2, " \
     "utilisation %.1f%%\n", t, a, 100 * u }'
-elif [ "$mode" != setup ]; then
+elif [ "$mode" != setup ] && [ "$mode" != placed ]; then
   fail "unknown mode $mode"
 fi
 

@@ -5,6 +5,9 @@
 #   VTM_TIMING_SDC     its constraints (1_synth.sdc, 2_floorplan.sdc, 6_final.sdc)
 #   VTM_TIMING_STAGE   "unplaced": ideal clocks, data pins only (reset nets are not buffered
 #                      before placement, so recovery/removal checks are left out);
+#                      "placed": after the clock tree (4_cts.odb), propagated clocks,
+#                      recovery/removal checked, parasitics estimated from the placement (no
+#                      wires yet: an estimate, not a layout result);
 #                      "routed": propagated clocks, recovery/removal checked, parasitics from
 #                      the flow's extraction (6_final.spef), and a count of unrouted nets
 #   VTM_TIMING_REPORT  output file; each result line starts with "vtm_timing:"
@@ -31,6 +34,10 @@ if { $stage == "unplaced" } {
     error "vtm_timing: routed stage needs $spef"
   }
   read_spef $spef
+} elseif { $stage == "placed" } {
+  sta::set_recovery_removal_checks_enabled 1
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -placement
 } else {
   error "vtm_timing: unknown VTM_TIMING_STAGE $stage"
 }
@@ -154,8 +161,8 @@ foreach corner $::env(CORNERS) {
   out "corner $corner setup [worst_path setup $corner]"
   out "corner $corner hold [worst_path hold $corner]"
   out "violations $corner setup [vtm_violations setup $corner]"
-  # Hold is checked after the clock tree only (the routed stage).
-  if { $stage == "routed" } {
+  # Hold is checked after the clock tree only (the placed and routed stages).
+  if { $stage != "unplaced" } {
     out "violations $corner hold [vtm_violations hold $corner]"
   }
 }

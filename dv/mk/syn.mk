@@ -61,15 +61,17 @@ define syn_run_flow
 endef
 
 # $(1): target name, $(2): work folder, $(3): configuration, $(4): extra variables,
-# $(5): database, constraints and stage (see syn/vtm_timing.tcl), separated by spaces.
+# $(5): database, constraints and stage (see syn/vtm_timing.tcl), separated by spaces;
+# $(6): name of the report and log in the work folder (default timing: timing.rpt, timing.log).
 define syn_run_timing
-	@echo "$(1): timing of $(word 1,$(5)) at both corners, log $(2)/timing.log"
+	@echo "$(1): timing of $(word 1,$(5)) at both corners, log $(2)/$(or $(strip $(6)),timing).log"
 	@cd $(2) && VTM_TIMING_ODB=$(word 1,$(5)) VTM_TIMING_SDC=$(word 2,$(5)) \
 	  VTM_TIMING_STAGE=$(word 3,$(5)) \
-	  VTM_TIMING_REPORT=timing.rpt \
+	  VTM_TIMING_REPORT=$(or $(strip $(6)),timing).rpt \
 	  $(call syn_flow,$(3),$(4),run RUN_SCRIPT=$(SYN_ROOT)/syn/vtm_timing.tcl \
-	    RUN_LOG_NAME_STEM=vtm_timing) > timing.log 2>&1 || \
-	  { tail -n 30 timing.log; echo "$(1): timing script failed, see $(2)/timing.log"; \
+	    RUN_LOG_NAME_STEM=vtm_$(or $(strip $(6)),timing)) > $(or $(strip $(6)),timing).log 2>&1 || \
+	  { tail -n 30 $(or $(strip $(6)),timing).log; \
+	    echo "$(1): timing script failed, see $(2)/$(or $(strip $(6)),timing).log"; \
 	    echo "$(1): FAILED"; exit 1; }
 endef
 
@@ -232,6 +234,10 @@ pnr:
 #   PNR_UNIT_RESUME=1         keep the work folder of an interrupted run: the flow's own make
 #                             redoes only the steps whose results are missing or out of date
 #                             (a step cut off mid-way runs again from its start)
+#   PNR_UNIT_STOP=cts         stop after the clock tree and time 4_cts.odb with parasitics
+#                             estimated from the placement (timing_cts.rpt; checks setup and
+#                             hold at both corners): an estimate for a run whose routing could
+#                             not run, not a layout result
 #   PNR_UNIT_SYN_LOCK=<file>, PNR_UNIT_ROUTE_LOCK=<file>
 #                             run synthesis, and routing and finish, under flock of that file
 #                             (for a shared machine; default none)
@@ -258,12 +264,19 @@ pnr-unit:
 	  synth.log,$(call SYN_PNR_LOCK,$(PNR_UNIT_SYN_LOCK)))
 	$(call syn_run_flow,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),pnr_unit,$(SYN_PNR_VARS),cts,\
 	  place.log)
+ifeq ($(PNR_UNIT_STOP),cts)
+	$(call syn_run_timing,pnr-unit $(UNIT) (clock tree),$(SYN_PNR_UNIT_DIR),pnr_unit,\
+	  $(SYN_PNR_VARS),4_cts.odb 4_cts.sdc placed,timing_cts)
+	@syn/check_timing.sh "pnr-unit $(UNIT) (clock tree, not routed)" \
+	  $(SYN_PNR_UNIT_DIR)/timing_cts.rpt placed
+else
 	$(call syn_run_flow,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),pnr_unit,$(SYN_PNR_VARS),finish,\
 	  route.log,$(call SYN_PNR_LOCK,$(PNR_UNIT_ROUTE_LOCK)))
 	$(call syn_run_timing,pnr-unit $(UNIT),$(SYN_PNR_UNIT_DIR),pnr_unit,$(SYN_PNR_VARS),\
 	  6_final.odb 6_final.sdc routed)
 	@syn/check_timing.sh "pnr-unit $(UNIT)" $(SYN_PNR_UNIT_DIR)/timing.rpt signoff \
 	  $(SYN_PNR_LOGS)/5_2_route.json
+endif
 
 # The first step of make pnr-unit: an empty work folder, the test chip's front end and the
 # unit's parameters.
