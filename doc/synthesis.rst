@@ -352,6 +352,42 @@ about 1,630. The hierarchical run's WC setup slack is -115.6 ps (input regs_jm_r
 to ring 6's ``ctx_out_q[36]``, depth 33) against +145.3 ps flat; only the flat figure is the
 unit's result.
 
+Layout of units (make pnr-unit)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit with the parameters of its instance in ``vtm_top_testchip`` (read from the test chip's
+front end by ``make pnr-unit``), ``syn/config/pnr_unit.mk`` and ``syn/unit.sdc`` (2 ns, port
+budgets of 30%), on the shared machine (load 15 to 30 on 8 cores, ``JOBS=2``, ``nice -n 10``).
+Cells: standard cells without physical-only cells (the timing report's count, clock-tree and
+repair buffers included); the flow's synthesis count (``synth_stat.txt``) is given beside it.
+"After the clock tree" figures are from ``make pnr-unit UNIT=<module> PNR_UNIT_RESUME=1
+PNR_UNIT_STOP=cts``: the clock-tree database (``4_cts.odb``) with propagated clocks and
+parasitics estimated from the placement, not from wires; they are estimates, and only the
+routed figures (``make pnr-unit UNIT=<module>``: ``6_final.odb`` with the extracted
+``6_final.spef``) are the layout's result.
+
+``vtm_job_mgr`` (NUM_RINGS = 2, NUM_QR = 1, K_MAX = 4, 64-QAM (MOD_MAX 2), AXI_DW = 64,
+SLOTS = 14, REC_DEPTH = 8, ORDER_DEPTH = 22; flow files of ``5a068d4``, RTL of ``957e37d``):
+16,925 cells after synthesis (2,872 flops, 2,390.8 um2 of cells), no RAM macro; core 5,942.1
+um2 (77.1 um square, 2,413 um2 of cells, 40.6% at the floorplan).
+
+- After the clock tree (``make pnr-unit UNIT=vtm_job_mgr PNR_UNIT_RESUME=1 PNR_UNIT_STOP=cts``,
+  passes): 17,447 cells, utilisation 42.5%, clock skew 29.2 ps (setup) and 36.9 ps (hold)
+  in the flow's report. WC setup +287.4 ps (ring 1's ``u_ring_ctrl.head_q`` to output
+  ``jm_dbg_evt_o[127]``, depth 12), WC hold +81.3 ps; BC setup +606.0 ps (input
+  ``regs_jm_ring_cmd_i[8]`` to ``jm_dbg_evt_o[127]``, depth 5), BC hold +37.3 ps (ring 1's
+  descriptor check ``state_q[0]`` to ``state_q[2]``, depth 1); no failing setup or hold
+  endpoint at either corner; worst register-to-register setup at WC +716.6 ps.
+- Routed (``make pnr-unit UNIT=vtm_job_mgr``): @@JM_ROUTED@@
+
+``vtm_dbg`` (NUM_QR = 1, NUM_LANES = 1, NUM_RINGS = 2, K_MAX = 4, AXI_DW = 64, TRACE_DEPTH =
+64): 55,489 cells after synthesis (9,136 flops, 7,404.3 um2 of cells) and no RAM macro. At the
+test chip's TRACE_DEPTH of 64 the trace RAM's two halves (64 words of 64 bits and 64 words of
+12 bits, a 76-bit entry) are 4,096 and 768 bits, at or below the RAM wrapper's 4,096-bit limit,
+so both stay in flops: the test chip's ``vtm_dbg`` has no trace macro, and its layout does not
+exercise macro placement, the macro halo or the macro power grids (the 2,048-entry trace of the
+macro-cell configuration has 32 macros, see "Unit runs"). @@DBG@@
+
 Macro-cell top (make synth)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
