@@ -380,13 +380,23 @@ um2 (77.1 um square, 2,413 um2 of cells, 40.6% at the floorplan).
   endpoint at either corner; worst register-to-register setup at WC +716.6 ps.
 - Routed (``make pnr-unit UNIT=vtm_job_mgr``): @@JM_ROUTED@@
 
-``vtm_dbg`` (NUM_QR = 1, NUM_LANES = 1, NUM_RINGS = 2, K_MAX = 4, AXI_DW = 64, TRACE_DEPTH =
-64): 55,489 cells after synthesis (9,136 flops, 7,404.3 um2 of cells) and no RAM macro. At the
-test chip's TRACE_DEPTH of 64 the trace RAM's two halves (64 words of 64 bits and 64 words of
-12 bits, a 76-bit entry) are 4,096 and 768 bits, at or below the RAM wrapper's 4,096-bit limit,
-so both stay in flops: the test chip's ``vtm_dbg`` has no trace macro, and its layout does not
-exercise macro placement, the macro halo or the macro power grids (the 2,048-entry trace of the
-macro-cell configuration has 32 macros, see "Unit runs"). @@DBG@@
+``vtm_dbg`` (NUM_QR = 1, NUM_LANES = 1, NUM_RINGS = 2, K_MAX = 4, AXI_DW = 64, TRACE_DEPTH = 64;
+flow files of ``5a068d4``, RTL of ``957e37d``): 55,489 cells after synthesis (9,136 flops, 7,404.3
+um2 of cells) and no RAM macro. At the test chip's TRACE_DEPTH of 64 the trace RAM's two halves (64
+words of 64 bits and 64 words of 12 bits, a 76-bit entry) are 4,096 and 768 bits, at or below the
+RAM wrapper's 4,096-bit limit, so both stay in flops: the test chip's ``vtm_dbg`` has no trace
+macro, and its layout does not exercise macro placement, the macro halo or the macro power grids
+(the 2,048-entry trace of the macro-cell configuration has 32 macros, see "Unit runs").
+
+- After the clock tree (``make pnr-unit UNIT=vtm_dbg PNR_UNIT_RESUME=1 PNR_UNIT_STOP=cts``,
+  passes): 56,345 cells; core 18,466.4 um2 (about 136 um square), utilisation 40.4% at the
+  floorplan and 42.1% after the clock tree; clock skew 43.7 ps (setup) and 65.8 ps (hold) in
+  the flow's report. WC setup +590.2 ps (the window register ``win_q[0]`` to output
+  ``dbg_regs_rsp_o[8]``, depth 4), WC hold +87.1 ps; BC setup +943.8 ps (same path), BC hold
+  +40.1 ps (``u_cap.done_q`` to itself, depth 1); no failing setup or hold endpoint at either
+  corner; worst register-to-register setup at WC +822.3 ps (the trace queue's
+  ``q_valid_q[0]`` to the write register ``w_entry_q[73]``, depth 12).
+- Routed (``make pnr-unit UNIT=vtm_dbg``): @@DBG_ROUTED@@
 
 Macro-cell top (make synth)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
