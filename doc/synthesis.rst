@@ -56,9 +56,20 @@ Make targets
    ``PNR_UNIT_UTIL`` sets the core utilisation (default 40%); ``PNR_UNIT_RESUME=1`` keeps the
    folder of an interrupted run, and the flow's own make redoes only the steps whose results
    are missing or older than their inputs (a step cut off mid-way runs again from its start);
+   ``PNR_UNIT_STOP=cts`` stops after the clock tree and times ``4_cts.odb`` with propagated
+   clocks and parasitics estimated from the placement (``timing_cts.rpt``; fails on a negative
+   setup or hold slack at either corner), an estimate for a unit whose routing has not run;
    ``PNR_UNIT_SYN_LOCK`` and ``PNR_UNIT_ROUTE_LOCK`` name a lock file that synthesis, and
    routing with finish, run under (``flock``), for a shared machine. Build folder
    ``build/syn/pnr-unit/<module>``. See "Layout of units" under Results.
+
+``make pnr-unit-selftest UNIT=<module>``
+   After ``make pnr-unit``: ``syn/check_timing_selftest.sh`` makes a passing baseline from
+   copies of the unit's routed report and metrics (negative slacks set to +1.0 ps, failure
+   counts to 0) and checks that ``syn/check_timing.sh`` passes it and fails each of 16 broken
+   copies (a missing or unparsed line of each kind it reads, a negative setup or hold slack, an
+   unrouted net, router violations, a crossing section without both clocks). Folder
+   ``build/syn/pnr-unit/<module>/selftest``.
 
 ``make syn-qr``, ``make syn-lane-level``, ``make syn-lane-llr``
    One unit each with a flow configuration of its own (``syn/qr/``, ``syn/lane/``): the QR
@@ -378,6 +389,10 @@ um2 (77.1 um square, 2,413 um2 of cells, 40.6% at the floorplan).
   ``regs_jm_ring_cmd_i[8]`` to ``jm_dbg_evt_o[127]``, depth 5), BC hold +37.3 ps (ring 1's
   descriptor check ``state_q[0]`` to ``state_q[2]``, depth 1); no failing setup or hold
   endpoint at either corner; worst register-to-register setup at WC +716.6 ps.
+- After global routing (``make pnr-unit UNIT=vtm_job_mgr``, the flow's own report of that step,
+  ``logs/asap7/vtm_job_mgr/base/5_1_grt.json``: worst over both corners, parasitics from the
+  global routes): setup +274.8 ps, hold +38.6 ps, no failing endpoint. Global routing took 19
+  minutes, 16 of them in the router's pin-access step (2 threads, machine loaded).
 - Routed (``make pnr-unit UNIT=vtm_job_mgr``): @@JM_ROUTED@@
 
 ``vtm_dbg`` (NUM_QR = 1, NUM_LANES = 1, NUM_RINGS = 2, K_MAX = 4, AXI_DW = 64, TRACE_DEPTH = 64;
@@ -396,7 +411,11 @@ macro, and its layout does not exercise macro placement, the macro halo or the m
   +40.1 ps (``u_cap.done_q`` to itself, depth 1); no failing setup or hold endpoint at either
   corner; worst register-to-register setup at WC +822.3 ps (the trace queue's
   ``q_valid_q[0]`` to the write register ``w_entry_q[73]``, depth 12).
-- Routed (``make pnr-unit UNIT=vtm_dbg``): @@DBG_ROUTED@@
+- Routed (``make pnr-unit UNIT=vtm_dbg``): not run. Its routing waits for the machine's lock of
+  large runs (one at a time), which ``vtm_job_mgr``'s routing held, and 56,000 cells would route
+  in well over an hour on two cores here; the run stops after the clock tree and can be resumed
+  with ``PNR_UNIT_RESUME=1`` (folder ``build/syn/pnr-unit/vtm_dbg``). Setup and hold after
+  routing, the router's violations and the final utilisation are therefore not measured.
 
 Macro-cell top (make synth)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
