@@ -41,6 +41,36 @@ Make targets
    unrouted net, or a violation left by the detailed router. It takes hours and runs outside the
    per-landing CI. Build folder ``build/syn/testchip``.
 
+``make pnr-unit UNIT=<module>``
+   One unit of the test chip laid out alone, with the parameters that ``vtm_top_testchip`` gives
+   its instance: the test chip's front end with the unit as a black box gives them (the same
+   step as in ``make synth``), then the whole stock flow (synthesis, floorplan with macro
+   placement, power grid, placement, clock tree, global and detailed routing, finish) with
+   ``syn/config/pnr_unit.mk`` and ``syn/unit.sdc``, then timing at both corners with the
+   extracted parasitics and propagated clocks. It prints the cells, the worst setup and hold
+   path and the failing endpoints with their total negative slack at each corner, the unrouted
+   nets, the detailed router's violations, the core area and the utilisation, and fails on a
+   negative setup or hold slack at either corner, an unrouted net or a router violation, as
+   ``make pnr`` does, and when a line it reads is missing or does not parse. Three calls of the
+   flow: synthesis; floorplan, placement and clock tree; routing and finish. Options:
+   ``PNR_UNIT_UTIL`` sets the core utilisation (default 40%); ``PNR_UNIT_RESUME=1`` keeps the
+   folder of an interrupted run, and the flow's own make redoes only the steps whose results
+   are missing or older than their inputs (a step cut off mid-way runs again from its start);
+   ``PNR_UNIT_STOP=cts`` stops after the clock tree and times ``4_cts.odb`` with propagated
+   clocks and parasitics estimated from the placement (``timing_cts.rpt``; fails on a negative
+   setup or hold slack at either corner), an estimate for a unit whose routing has not run;
+   ``PNR_UNIT_SYN_LOCK`` and ``PNR_UNIT_ROUTE_LOCK`` name a lock file that synthesis, and
+   routing with finish, run under (``flock``), for a shared machine. Build folder
+   ``build/syn/pnr-unit/<module>``. See "Layout of units" under Results.
+
+``make pnr-unit-selftest UNIT=<module>``
+   After ``make pnr-unit``: ``syn/check_timing_selftest.sh`` makes a passing baseline from
+   copies of the unit's routed report and metrics (negative slacks set to +1.0 ps, failure
+   counts to 0) and checks that ``syn/check_timing.sh`` passes it and fails each of 16 broken
+   copies (a missing or unparsed line of each kind it reads, a negative setup or hold slack, an
+   unrouted net, router violations, a crossing section without both clocks). Folder
+   ``build/syn/pnr-unit/<module>/selftest``.
+
 ``make syn-qr``, ``make syn-lane-level``, ``make syn-lane-llr``
    One unit each with a flow configuration of its own (``syn/qr/``, ``syn/lane/``): the QR
    engine, one lane level stage (``vtm_kb_level``, ST = 6, K_MAX = 16, 256-QAM) and the lane's
@@ -49,7 +79,8 @@ Make targets
    ``build/rtl-lane-dp/syn``. Their results are on the units' pages
    (:doc:`units/vtm_qr_engine`, :doc:`units/lane`, :doc:`units/lane_dp_llr`).
 
-Every target starts from an empty build folder and fails when a tool is missing, the flow or the
+Every target starts from an empty build folder (``make pnr-unit`` too, unless
+``PNR_UNIT_RESUME=1``) and fails when a tool is missing, the flow or the
 timing script exits non-zero, or a section of the timing report is missing or does not parse.
 (``make syn-qr`` empties only its timing report, and fails when that report is incomplete.)
 
@@ -69,6 +100,28 @@ bits behind the output register), over the flow's default of 4,096.
 A unit run (``unit.mk``) reads the block's whole file list ``rtl/vtm.f`` (several units import
 other units' packages or instantiate their cells); the front end elaborates only the unit's
 hierarchy.
+
+Layout of one unit (``pnr_unit.mk``, ``make pnr-unit``). The test chip as a whole is too large
+to route on the project's machines (about 30,000 cells route in an hour, and 60,000 took 18 GB),
+so its units are laid out one at a time, each from this one configuration and
+``syn/unit.sdc``; a unit that the test chip repeats would be laid out once (its instances must
+have the same parameters, or the target stops). The unit's parameters are not copied by hand:
+the test chip's front end runs with the units of ``make synth`` and the unit itself as black
+boxes, and ``syn/macro_units.py params`` reads the parameters of the unit's instance from it
+(``build/syn/pnr-unit/<module>/params/<module>.params``), which the flow gets as
+``VERILOG_TOP_PARAMS``. Settings: flat synthesis (as ``make syn-unit``); a square core at 40%
+utilisation with a 2 um margin for the pins, the platform's placement density (0.60); the
+platform's power grid (M1/M2 rails, M5/M6 stripes), which gives each RAM macro a grid of its
+own with a 2 um halo connecting its M4 power pins to the M5 stripes; the flow's macro placer
+with the halo of ``common.mk`` (2 um each side); and ``GDS_ALLOW_EMPTY`` widened to the
+register-file macros, which like the single-port RAM macros have LEF and Liberty views but no
+layout in the platform (the platform's own pattern covers only ``fakeram*``), so that the final
+GDS merge accepts them. The timing report after routing
+(``syn/vtm_timing.tcl``, stage "routed") reads the flow's extracted parasitics
+(``6_final.spef``), propagates the clocks, checks recovery and removal, and counts the failing
+setup and hold endpoints at each corner and the unrouted nets; ``syn/check_timing.sh`` reads
+the detailed router's violation count from the flow's ``5_2_route.json`` and the core area and
+utilisation from its ``6_report.json``.
 
 ``make synth`` (``macro.mk``) synthesizes hierarchically (``SYNTH_HIERARCHICAL = 1``,
 ``SYNTH_MINIMUM_KEEP_SIZE = 10000``): modules above 10,000 NAND2 equivalents keep their
@@ -193,7 +246,7 @@ macro-cell top the crossing report has not run yet (``make synth`` did not finis
 
 Before placement, reset nets are not buffered, so the timing report of ``make syn-unit`` and
 ``make synth`` times data pins only (recovery and removal checks are left out); ``make pnr``
-times them.
+and ``make pnr-unit`` time them.
 
 Results
 -------
@@ -309,6 +362,69 @@ which the tile generator and the ring controller take about 2,550 each and the d
 about 1,630. The hierarchical run's WC setup slack is -115.6 ps (input regs_jm_ring_cfg_i[430]
 to ring 6's ``ctx_out_q[36]``, depth 33) against +145.3 ps flat; only the flat figure is the
 unit's result.
+
+Layout of units (make pnr-unit)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit with the parameters of its instance in ``vtm_top_testchip`` (read from the test chip's
+front end by ``make pnr-unit``), ``syn/config/pnr_unit.mk`` and ``syn/unit.sdc`` (2 ns, port
+budgets of 30%), on the shared machine (load 15 to 30 on 8 cores, ``JOBS=2``, ``nice -n 10``).
+Cells: standard cells without physical-only cells (the timing report's count, clock-tree and
+repair buffers included); the flow's synthesis count (``synth_stat.txt``) is given beside it.
+"After the clock tree" figures are from ``make pnr-unit UNIT=<module> PNR_UNIT_RESUME=1
+PNR_UNIT_STOP=cts``: the clock-tree database (``4_cts.odb``) with propagated clocks and
+parasitics estimated from the placement, not from wires; they are estimates, and only the
+routed figures (``make pnr-unit UNIT=<module>``: ``6_final.odb`` with the extracted
+``6_final.spef``) are the layout's result.
+
+``vtm_job_mgr`` (NUM_RINGS = 2, NUM_QR = 1, K_MAX = 4, 64-QAM (MOD_MAX 2), AXI_DW = 64,
+SLOTS = 14, REC_DEPTH = 8, ORDER_DEPTH = 22; flow files of ``5a068d4``, RTL of ``957e37d``):
+16,925 cells after synthesis (2,872 flops, 2,390.8 um2 of cells), no RAM macro; core 5,942.1
+um2 (77.1 um square, 2,413 um2 of cells, 40.6% at the floorplan).
+
+- After the clock tree (``make pnr-unit UNIT=vtm_job_mgr PNR_UNIT_RESUME=1 PNR_UNIT_STOP=cts``,
+  passes): 17,447 cells, utilisation 42.5%, clock skew 29.2 ps (setup) and 36.9 ps (hold)
+  in the flow's report. WC setup +287.4 ps (ring 1's ``u_ring_ctrl.head_q`` to output
+  ``jm_dbg_evt_o[127]``, depth 12), WC hold +81.3 ps; BC setup +606.0 ps (input
+  ``regs_jm_ring_cmd_i[8]`` to ``jm_dbg_evt_o[127]``, depth 5), BC hold +37.3 ps (ring 1's
+  descriptor check ``state_q[0]`` to ``state_q[2]``, depth 1); no failing setup or hold
+  endpoint at either corner; worst register-to-register setup at WC +716.6 ps.
+- After global routing (``make pnr-unit UNIT=vtm_job_mgr``, the flow's own report of that step,
+  ``logs/asap7/vtm_job_mgr/base/5_1_grt.json``: worst over both corners, parasitics from the
+  global routes): setup +274.8 ps, hold +38.6 ps, no failing endpoint. Global routing took 19
+  minutes, 16 of them in the router's pin-access step (2 threads, machine loaded).
+- Routed (``make pnr-unit UNIT=vtm_job_mgr``): not finished. The routing call got the
+  machine's lock of large runs at 19:13 UTC (after 55 minutes' wait); global routing ended at
+  19:32, and the detailed router's first pass (iteration 0, 22 minutes, 2 threads, peak 5.7 GB)
+  left 4,205 violations (``route.log``, DRT-0199); the second (iteration 1, 20:08 to 20:30)
+  left 503, the best figure; the third had started. The run was stopped at 20:31
+  to land by the day's deadline, before the router finished, so the routed setup and hold at
+  both corners with the extracted parasitics, the final violation count, and the final core area
+  and utilisation are not measured; the best figures are those after global routing above. The
+  first attempt only: no second attempt was made. ``make pnr-unit UNIT=vtm_job_mgr
+  PNR_UNIT_RESUME=1`` resumes it from the detailed router (about an hour here at this load).
+
+``vtm_dbg`` (NUM_QR = 1, NUM_LANES = 1, NUM_RINGS = 2, K_MAX = 4, AXI_DW = 64, TRACE_DEPTH = 64;
+flow files of ``5a068d4``, RTL of ``957e37d``): 55,489 cells after synthesis (9,136 flops, 7,404.3
+um2 of cells) and no RAM macro. At the test chip's TRACE_DEPTH of 64 the trace RAM's two halves (64
+words of 64 bits and 64 words of 12 bits, a 76-bit entry) are 4,096 and 768 bits, at or below the
+RAM wrapper's 4,096-bit limit, so both stay in flops: the test chip's ``vtm_dbg`` has no trace
+macro, and its layout does not exercise macro placement, the macro halo or the macro power grids
+(the 2,048-entry trace of the macro-cell configuration has 32 macros, see "Unit runs").
+
+- After the clock tree (``make pnr-unit UNIT=vtm_dbg PNR_UNIT_RESUME=1 PNR_UNIT_STOP=cts``,
+  passes): 56,345 cells; core 18,466.4 um2 (about 136 um square), utilisation 40.4% at the
+  floorplan and 42.1% after the clock tree; clock skew 43.7 ps (setup) and 65.8 ps (hold) in
+  the flow's report. WC setup +590.2 ps (the window register ``win_q[0]`` to output
+  ``dbg_regs_rsp_o[8]``, depth 4), WC hold +87.1 ps; BC setup +943.8 ps (same path), BC hold
+  +40.1 ps (``u_cap.done_q`` to itself, depth 1); no failing setup or hold endpoint at either
+  corner; worst register-to-register setup at WC +822.3 ps (the trace queue's
+  ``q_valid_q[0]`` to the write register ``w_entry_q[73]``, depth 12).
+- Routed (``make pnr-unit UNIT=vtm_dbg``): not run. Its routing waits for the machine's lock of
+  large runs (one at a time), which ``vtm_job_mgr``'s routing held, and 56,000 cells would route
+  in well over an hour on two cores here; the run stops after the clock tree and can be resumed
+  with ``PNR_UNIT_RESUME=1`` (folder ``build/syn/pnr-unit/vtm_dbg``). Setup and hold after
+  routing, the router's violations and the final utilisation are therefore not measured.
 
 Macro-cell top (make synth)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

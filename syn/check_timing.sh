@@ -2,8 +2,12 @@
 # Checks a syn/vtm_timing.tcl report and prints its summary line.
 # usage: check_timing.sh TARGET REPORT MODE [ROUTE_METRICS_JSON]
 #   MODE setup:  worst setup slack >= 0 at every corner (synthesis and floorplan results)
+#   MODE placed: setup and hold slack >= 0 at every corner (after the clock tree, parasitics
+#                estimated from the placement)
 #   MODE signoff: setup and hold slack >= 0 at every corner, no unrouted net, and no violation
-#                 left by the detailed router (ROUTE_METRICS_JSON, the flow's 5_2_route.json)
+#                 left by the detailed router (ROUTE_METRICS_JSON, the flow's 5_2_route.json);
+#                 prints the core area and utilisation from the flow's final report
+#                 (6_report.json beside it)
 # Fails (exit 1) when the report or a section of it is missing, a number does not parse, or a
 # limit is missed; the last line says PASSED or FAILED.
 set -uo pipefail
@@ -36,7 +40,7 @@ for c in WC BC; do
       fail "corner $c $check: no constrained path or unparsed slack '$slack'"
     path=$(awk '{ print "from", $7, "to", $9, "logic depth", $11 }' <<<"$line")
     echo "$target: corner $c worst $check slack $slack ps, $path"
-    if [ "$check" = setup ] || [ "$mode" = signoff ]; then
+    if [ "$check" = setup ] || [ "$mode" != setup ]; then
       if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
         echo "$target: negative $check slack at $c"
         bad=1
@@ -45,10 +49,21 @@ for c in WC BC; do
   done
 done
 
-# Failing setup endpoints and their total negative slack per corner (information; the slack
-# checks above decide).
-awk -v t="$target" '$2 == "violations" { print t ": corner", $3, "setup endpoints failing", $5,
-  "total negative slack", $7, "ps" }' "$rpt"
+# Failing endpoints and their total negative slack per corner (information; the slack checks
+# above decide): setup in every mode, hold too in the placed and signoff modes (the report has
+# hold counts only after the clock tree).
+kinds=setup
+[ "$mode" != setup ] && kinds="setup hold"
+for c in WC BC; do
+  for check in $kinds; do
+    line=$(awk -v c="$c" -v k="$check" '$2 == "violations" && $3 == c && $4 == k' "$rpt")
+    n=$(awk '{ print $5 }' <<<"$line")
+    tns=$(awk '{ print $7 }' <<<"$line")
+    [[ "$n" =~ ^[0-9]+$ && "$tns" =~ $num ]] ||
+      fail "no or unparsed $check violation count for corner $c in $rpt"
+    echo "$target: corner $c $check endpoints failing $n, total negative slack $tns ps"
+  done
+done
 
 internal=$(awk '$2 == "internal" && $3 == "WC" && $4 == "setup"' "$rpt")
 if [ -n "$internal" ]; then
@@ -56,9 +71,18 @@ if [ -n "$internal" ]; then
     "ps, from", $7, "to", $9, "logic depth", $11 }' <<<"$internal"
 fi
 
-# Clock domain crossing, where the report has it (the top level): every path between the
-# clocks bounded, bounded paths met at every corner, no hold check on them.
+# Clock domain crossing, where the constraints define both the core and the APB clock (the
+# top level; a unit has the core clock only): every path between the clocks bounded, bounded
+# paths met at every corner, no hold check on them.
+clocks=$(awk '$2 == "clocks" { $1 = ""; $2 = ""; sub(/^ +/, ""); print }' "$rpt")
+[ -n "$clocks" ] || fail "no clock line in $rpt"
+echo "$target: clocks $clocks"
 cdc=$(awk '$2 == "cdc"' "$rpt")
+if grep -qw core_clk <<<"$clocks" && grep -qw apb_clk <<<"$clocks"; then
+  [ -n "$cdc" ] || fail "both clocks defined but no crossing section in $rpt"
+elif [ -n "$cdc" ]; then
+  fail "crossing section in $rpt without both clocks"
+fi
 if [ -n "$cdc" ]; then
   for dir in "apb_clk core_clk" "core_clk apb_clk"; do
     set -- $dir
@@ -100,7 +124,17 @@ if [ "$mode" = signoff ]; then
   [[ "$drc" =~ ^[0-9]+$ ]] || fail "no detailed-route violation count in $metrics"
   echo "$target: detailed-route violations $drc"
   [ "$drc" -eq 0 ] || bad=1
-elif [ "$mode" != setup ]; then
+  # Size of the finished layout (information): the flow's final report beside the route metrics.
+  final="$(dirname "$metrics")/6_report.json"
+  [ -s "$final" ] || fail "final metrics $final missing"
+  area=$(grep -o '"finish__design__core__area": *[0-9.e+-]*' "$final" | grep -o '[0-9.e+-]*$')
+  util=$(grep -o '"finish__design__instance__utilization": *[0-9.e+-]*' "$final" |
+    grep -o '[0-9.e+-]*$')
+  [[ "$area" =~ $num && "$util" =~ $num ]] ||
+    fail "no core area or utilisation in $final"
+  awk -v t="$target" -v a="$area" -v u="$util" 'BEGIN { printf "%s: core area %.1f um^2, " \
+    "utilisation %.1f%%\n", t, a, 100 * u }'
+elif [ "$mode" != setup ] && [ "$mode" != placed ]; then
   fail "unknown mode $mode"
 fi
 

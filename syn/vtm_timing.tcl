@@ -5,6 +5,9 @@
 #   VTM_TIMING_SDC     its constraints (1_synth.sdc, 2_floorplan.sdc, 6_final.sdc)
 #   VTM_TIMING_STAGE   "unplaced": ideal clocks, data pins only (reset nets are not buffered
 #                      before placement, so recovery/removal checks are left out);
+#                      "placed": after the clock tree (4_cts.odb), propagated clocks,
+#                      recovery/removal checked, parasitics estimated from the placement (no
+#                      wires yet: an estimate, not a layout result);
 #                      "routed": propagated clocks, recovery/removal checked, parasitics from
 #                      the flow's extraction (6_final.spef), and a count of unrouted nets
 #   VTM_TIMING_REPORT  output file; each result line starts with "vtm_timing:"
@@ -31,11 +34,25 @@ if { $stage == "unplaced" } {
     error "vtm_timing: routed stage needs $spef"
   }
   read_spef $spef
+} elseif { $stage == "placed" } {
+  sta::set_recovery_removal_checks_enabled 1
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -placement
 } else {
   error "vtm_timing: unknown VTM_TIMING_STAGE $stage"
 }
 
 out "design $::env(DESIGN_NAME) stage $stage database $::env(VTM_TIMING_ODB)"
+# The clocks of the constraints (syn/check_timing.sh requires the crossing section when both
+# the core and the APB clock are defined).
+set clk_names {}
+foreach clk [all_clocks] {
+  lappend clk_names [get_name $clk]
+}
+if { [llength $clk_names] == 0 } {
+  error "vtm_timing: no clock in $::env(VTM_TIMING_SDC)"
+}
+out "clocks [lsort $clk_names]"
 
 # Cells of each separately synthesized unit (make synth): VTM_TIMING_UNITS names a file of
 # "UNIT INSTANCE" lines (syn/macro_units.py); the cells and macros under each instance are
@@ -127,10 +144,11 @@ proc worst_path { kind corner args } {
   return [format "%.1f start %s end %s depth %d" [get_property $pe slack] $start $end $depth]
 }
 
-# Endpoints with a negative setup slack at a corner and the sum of their slacks (at most
-# 100,000 endpoints are counted).
-proc setup_violations { corner } {
-  set pes [find_timing_paths -path_delay max -corner $corner -group_path_count 100000 \
+# Endpoints with a negative setup (kind "setup") or hold ("hold") slack at a corner and the sum
+# of their slacks (at most 100,000 endpoints are counted).
+proc vtm_violations { kind corner } {
+  set min_max [expr { $kind == "setup" ? "max" : "min" }]
+  set pes [find_timing_paths -path_delay $min_max -corner $corner -group_path_count 100000 \
     -endpoint_path_count 1 -slack_max 0]
   set tns 0.0
   foreach pe $pes {
@@ -142,7 +160,11 @@ proc setup_violations { corner } {
 foreach corner $::env(CORNERS) {
   out "corner $corner setup [worst_path setup $corner]"
   out "corner $corner hold [worst_path hold $corner]"
-  out "violations $corner setup [setup_violations $corner]"
+  out "violations $corner setup [vtm_violations setup $corner]"
+  # Hold is checked after the clock tree only (the placed and routed stages).
+  if { $stage != "unplaced" } {
+    out "violations $corner hold [vtm_violations hold $corner]"
+  }
 }
 # For the designers: the worst register-to-register setup path at the slow corner, which the
 # port budgets do not affect (informative; the checks above cover it).
