@@ -92,12 +92,15 @@ python3 and git; the EDA tools are expected on the machine.
 make lint    # Verilator -Wall and slang on every lint top, Verible format check
 make elab    # Yosys read_slang: no latch, combinational loop, undriven or multiply driven net
 make test    # every self-checking test in TESTS, fixed seeds, one summary line
-make formal  # SymbiYosys proofs of the common cells (FIFO, arbiters, credit counter, crossing); in CI
+make formal  # SymbiYosys: proofs of the common cells, the output reorder, the distributor's
+             # credits and the ring controller, a bounded check of the write DMA; in CI
 make run-<test>   # one test, e.g. make run-tb_qr_perf; doc/testplan.rst lists them
 make netlist-qr   # the six QR engine tests on its Yosys netlist (large build; not in make test)
 make netlist-lane # tb_lane_tc_streams on the lane's Yosys netlist (not in make test)
 make synth        # macro-cell top bottom up on asap7, timing at both corners (hours; not in CI)
 make pnr-unit UNIT=<module> # one test-chip unit through the whole layout flow (not in CI)
+make coverage     # make test with line and branch coverage, per-unit table (not in CI)
+make mutants      # 30 planted faults drawn from dv/mutants/vtm_mutants.tsv, killed or not (not in CI)
 ```
 
 The test command is `make test`; `.ci/run` runs `make lint`, `make elab` and `make test` side
