@@ -100,7 +100,7 @@ make netlist-lane # tb_lane_tc_streams on the lane's Yosys netlist (not in make 
 make synth        # macro-cell top bottom up on asap7, timing at both corners (hours; not in CI)
 make pnr-unit UNIT=<module> # one test-chip unit through the whole layout flow (not in CI)
 make coverage     # make test with line and branch coverage, per-unit table (not in CI)
-make mutants      # 30 planted faults drawn from dv/mutants/vtm_mutants.tsv, killed or not (not in CI)
+make mutants      # 30 planted faults drawn from the fault table, killed or not (not in CI)
 ```
 
 The test command is `make test`; `.ci/run` runs `make lint`, `make elab` and `make test` side
