@@ -52,30 +52,30 @@ module vtm_out_reorder
   end
 
   // Lane entries, arbitration and write stage.
-  logic          [NUM_LANES-1:0] ent_valid_q;
-  vtm_wr_vec_t   [NUM_LANES-1:0] ent_q;
-  logic          [NUM_LANES-1:0] ent_load;
-  logic          [NUM_LANES-1:0] arb_grant;
-  logic          [ LaneIdxW-1:0] arb_grant_idx;
-  logic                          arb_take;
-  vtm_wr_vec_t                   arb_data;
-  logic                          wr_valid_q;
-  logic          [    SlotW-1:0] wr_slot_q;
-  vtm_wr_vec_t                   wr_vec_q;
+  logic        [NUM_LANES-1:0] ent_valid_q;
+  vtm_wr_vec_t [NUM_LANES-1:0] ent_q;
+  logic        [NUM_LANES-1:0] ent_load;
+  logic        [NUM_LANES-1:0] arb_grant;
+  logic        [ LaneIdxW-1:0] arb_grant_idx;
+  logic                        arb_take;
+  vtm_wr_vec_t                 arb_data;
+  logic                        wr_valid_q;
+  logic        [    SlotW-1:0] wr_slot_q;
+  vtm_wr_vec_t                 wr_vec_q;
   // Slot state and in-order read.
-  logic          [    DEPTH-1:0] slot_valid_q;
-  logic          [    DEPTH-1:0] slot_valid_d;
-  logic          [    SlotW-1:0] head_q;
-  logic                          rd_credit;
-  logic                          rd_go;
-  logic                          rd_inflight_q;
-  vtm_wr_vec_t                   ram_rdata;
+  logic        [    DEPTH-1:0] slot_valid_q;
+  logic        [    DEPTH-1:0] slot_valid_d;
+  logic        [    SlotW-1:0] head_q;
+  logic                        rd_credit;
+  logic                        rd_go;
+  logic                        rd_inflight_q;
+  vtm_wr_vec_t                 ram_rdata;
   // The read credit keeps the output FIFO from filling: its ready is observed by the checker.
   // verilator lint_off UNUSEDSIGNAL
-  logic                          out_in_ready;
+  logic                        out_in_ready;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [  OutCntW-1:0] out_count;
-  logic                          free_q;
+  logic        [  OutCntW-1:0] out_count;
+  logic                        free_q;
 
   // A lane's entry takes its result when empty or granted in this cycle. The lanes' path
   // statistics are for the performance counters (read at the lane port) and are not stored.

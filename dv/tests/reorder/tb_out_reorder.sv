@@ -288,7 +288,7 @@ module tb_out_reorder #(
       end
       if (lane_ready[l]) begin
         lane_item_t it;
-        lane_acc_seen[l]  = 1'b1;
+        lane_acc_seen[l] = 1'b1;
         lane_acc_cycle[l] = cycle;
         it = lane_q[l].pop_front();
         n_acc++;
