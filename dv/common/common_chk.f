@@ -8,6 +8,7 @@ dv/common/vtm_ram_1r1w_chk.sv
 dv/common/vtm_pipe_reg_chk.sv
 dv/common/vtm_skid_chk.sv
 dv/common/vtm_fifo_chk.sv
+dv/common/vtm_fifo_ram_chk.sv
 dv/common/vtm_credit_cnt_chk.sv
 dv/common/vtm_rr_arb_chk.sv
 dv/common/vtm_wrr_arb_chk.sv
@@ -19,6 +20,7 @@ dv/common/vtm_ram_1r1w_bind.sv
 dv/common/vtm_pipe_reg_bind.sv
 dv/common/vtm_skid_bind.sv
 dv/common/vtm_fifo_bind.sv
+dv/common/vtm_fifo_ram_bind.sv
 dv/common/vtm_credit_cnt_bind.sv
 dv/common/vtm_rr_arb_bind.sv
 dv/common/vtm_wrr_arb_bind.sv

@@ -7,7 +7,7 @@ COMMON_RTL_F ?= $(RTL_F)
 COMMON_CHK_F := dv/common/common_chk.f
 COMMON_TB_DIR := dv/tests/common
 COMMON_CELLS := vtm_sync_2ff vtm_rst_sync vtm_clk_gate vtm_ram_1p vtm_ram_1r1w vtm_pipe_reg \
-  vtm_skid vtm_fifo vtm_credit_cnt vtm_rr_arb vtm_wrr_arb vtm_cdc_handshake
+  vtm_skid vtm_fifo vtm_fifo_ram vtm_credit_cnt vtm_rr_arb vtm_wrr_arb vtm_cdc_handshake
 
 # The cell testbenches are compiled with -Os instead of the suite's -O1: measured on three of them
 # (common_fifo_d5, common_cdc_slow_dst, common_wrr_arb_n4, machine shared, load about 5) build
@@ -69,6 +69,10 @@ endef
 $(eval $(call common_test,common_fifo_d1,tb_vtm_fifo,-GDEPTH=1,11))
 $(eval $(call common_test,common_fifo_d2,tb_vtm_fifo,-GDEPTH=2,12))
 $(eval $(call common_test,common_fifo_d5,tb_vtm_fifo,-GDEPTH=5,13))
+$(eval $(call common_test,common_fifo_ram_d4,tb_vtm_fifo_ram,-GDEPTH=4,14))
+$(eval $(call common_test,common_fifo_ram_d6,tb_vtm_fifo_ram,-GDEPTH=6,15))
+$(eval $(call common_test,common_fifo_ram_d8,tb_vtm_fifo_ram,-GDEPTH=8,16))
+$(eval $(call common_test,common_fifo_ram_d24,tb_vtm_fifo_ram,-GDEPTH=24,17))
 $(eval $(call common_test,common_skid,tb_vtm_skid,,21))
 $(eval $(call common_test,common_pipe_reg,tb_vtm_pipe_reg,,22))
 $(eval $(call common_test,common_rr_arb_n1,tb_vtm_rr_arb,-GN=1,31))

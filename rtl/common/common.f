@@ -6,6 +6,7 @@ rtl/common/vtm_ram_1r1w.sv
 rtl/common/vtm_pipe_reg.sv
 rtl/common/vtm_skid.sv
 rtl/common/vtm_fifo.sv
+rtl/common/vtm_fifo_ram.sv
 rtl/common/vtm_credit_cnt.sv
 rtl/common/vtm_rr_arb.sv
 rtl/common/vtm_wrr_arb.sv
