@@ -91,16 +91,18 @@ module vtm_fifo_ram #(
 
   // Where the push goes and when the RAM reads. The stage holds at most two entries, counting
   // the read on its way (head + next + rd_pend_q <= 2), so the RAM holds at most DEPTH - 2.
+  // No RAM access while rst_ni is low: the control flops are reset only then (a simulation
+  // starts them undefined, and a pointer before its reset may lie outside the RAM).
   always_comb begin
     stage_keep = 2'(head_valid_q) + 2'(next_valid_q) - 2'(pop);
     arr_ram    = rd_pend_q;
     // Into the stage: nothing in the RAM (so nothing older is stored there) and room left after
     // the pop and the read data.
     arr_in     = push & ram_empty & ((stage_keep + 2'(rd_pend_q)) < 2'd2);
-    ram_we     = push & ~arr_in;
+    ram_we     = rst_ni & push & ~arr_in;
     // A read's data enters the stage in the next cycle: start it only if the stage then holds
     // at most one entry before that cycle's pop.
-    ram_re     = ~ram_empty & ((stage_keep + 2'(rd_pend_q)) < 2'd2);
+    ram_re     = rst_ni & ~ram_empty & ((stage_keep + 2'(rd_pend_q)) < 2'd2);
   end
 
   // Flop stage: the entries kept move to the front, the arrivals fill in behind them in order.
