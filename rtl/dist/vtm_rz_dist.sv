@@ -165,6 +165,8 @@ module vtm_rz_dist
   // Six tiles: at the engine's full rate (one tile per 39 cycles) the tiles that follow a
   // group's TILE_H tile arrive while its TILE_Y tiles are still in the replay (about 129 cycles
   // plus 16 per tile); a shallower queue fills and holds the engine past its 40-cycle interval.
+  // The queues here are vtm_fifo_ram (storage in a vtm_ram_1r1w behind a two-entry flop stage):
+  // at their ports the same cycle for cycle as a flop vtm_fifo of the same depth.
   for (genvar e = 0; e < NUM_QR; e++) begin : gen_qr_queue
     vtm_rep_vec_t                                 hq_in;
     vtm_dist_rword_t                              hr_in;
@@ -187,7 +189,7 @@ module vtm_rz_dist
     // A tile's vector 0 needs room for its R as well.
     assign qr_dist_ready_o[e] = hq_in_ready & (~vec0 | hr_in_ready);
 
-    vtm_fifo #(
+    vtm_fifo_ram #(
         .WIDTH($bits(vtm_rep_vec_t)),
         .DEPTH(QrQueueDepth)
     ) u_h_queue (
@@ -202,7 +204,7 @@ module vtm_rz_dist
         .count_o    (hq_count)
     );
 
-    vtm_fifo #(
+    vtm_fifo_ram #(
         .WIDTH($bits(vtm_dist_rword_t)),
         .DEPTH(QrQueueTiles)
     ) u_r_queue (
@@ -228,7 +230,7 @@ module vtm_rz_dist
     // verilator lint_off UNUSEDSIGNAL
     logic [$clog2(RepQueueDepth+1)-1:0] yq_count;
     // verilator lint_on UNUSEDSIGNAL
-    vtm_fifo #(
+    vtm_fifo_ram #(
         .WIDTH($bits(vtm_rep_vec_t)),
         .DEPTH(RepQueueDepth)
     ) u_y_queue (

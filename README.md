@@ -74,8 +74,9 @@ listed in `doc/known-issues.rst`.
 
 ## Repository
 
-- `rtl/` one folder per unit, `rtl/pkg` (shared package), `rtl/common` (FIFOs, arbiters, credit
-  counters, synchronisers, RAM and clock-gate wrappers); `rtl/vtm.f` lists the design.
+- `rtl/` one folder per unit, `rtl/pkg` (shared package), `rtl/common` (flop and RAM-backed
+  FIFOs, arbiters, credit counters, synchronisers, RAM and clock-gate wrappers); `rtl/vtm.f`
+  lists the design.
 - `dv/` reference model (`dv/model`, C++ over DPI-C), bound checkers, unit and top-level tests,
   formal proofs (`dv/formal`), make fragments (`dv/mk`).
 - `syn/` SDC and OpenROAD flow settings (asap7); `lint/` waivers with reasons; `sw/` register
