@@ -37,7 +37,7 @@ Tests that exist
    * - Tests (``make run-<test>``)
      - What they check
      - Status
-   * - ``common_fifo_d1``, ``_d2``, ``_d5``, ``common_fifo_ram_d4``, ``_d6``, ``_d8``,
+   * - ``common_fifo_d1``, ``_d2``, ``_d5``, ``common_fifo_ram_d5``, ``_d6``, ``_d8``,
        ``_d24``, ``common_skid``, ``common_pipe_reg``,
        ``common_rr_arb_n1``, ``_n5``, ``common_wrr_arb_n3``, ``_n4``,
        ``common_credit_cnt_m4``, ``_m5``, ``common_cdc_slow_dst``, ``common_cdc_fast_dst``,

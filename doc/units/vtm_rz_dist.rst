@@ -84,23 +84,25 @@ Input queues
 
 Storage of the queues
    The QR queue (24 x 254 bits), the R-word queue (6 x 512 bits) and the replay queue (8 x 254
-   bits) of each engine are ``vtm_fifo_ram`` cells (``rtl/common``): a ``vtm_ram_1r1w`` of
-   DEPTH - 2 entries (22 x 254, 4 x 512, 6 x 254) behind a two-entry flop stage (the head,
-   which is the output register, and one entry behind it). A push goes into the flop stage when
-   the RAM holds nothing and the stage has room, else into the RAM; a RAM read starts when the
-   stage is sure to have room for its data in the next cycle. out_valid, out_data, in_ready and
-   the fill level come from flops, and at its ports the cell is the same cycle for cycle as the
-   flop ``vtm_fifo`` of the same depth that each queue was before: one cycle from a push to the
-   head, one push and one pop per cycle, ready while fewer than DEPTH entries are held. The
-   distributor's ports, latency, throughput and credits are therefore unchanged (no queue
-   latency grew). The tile-order queue (two entries of engine and kind) stays a ``vtm_fifo``.
-   Shown by ``make run-common_fifo_ram_d4``, ``_d6``, ``_d8`` and ``_d24`` (the cell against a
-   queue model and a ``vtm_fifo`` in lockstep, with its bound checker
-   ``dv/common/vtm_fifo_ram_chk.sv``), the eight ``make run-tb_dist_*`` tests and ``make
-   formal-dist``, all passing on this design. In the layout flow the wrapper maps an array over
-   4,096 bits to register-file macros: the QR queue's RAM (5,588 bits) becomes six
-   fakeregfile_32x46 columns per engine; the R-word queue's (2,048 bits) and the replay queue's
-   (1,524 bits) RAMs stay in flops, so these two queues hold as many flops as before.
+   bits) of each engine are ``vtm_fifo_ram`` cells (``rtl/common``): a two-entry flop stage
+   (the head, which is the output register, and one entry behind it), then the read data of a
+   ``vtm_ram_1r1w`` (which holds until the next read: one entry), then the RAM's DEPTH - 3
+   entries (21 x 254, 3 x 512, 5 x 254). A push goes into the flop stage when nothing is in the
+   RAM or its read data and the stage has room, else into the RAM; the read data moves into the
+   stage when it has room, and the RAM is read whenever its read data is free or moves on.
+   out_valid, out_data, in_ready and the fill level come from flops, and at its ports the cell
+   is the same cycle for cycle as the flop ``vtm_fifo`` of the same depth that each queue was
+   before: one cycle from a push to the head, one push and one pop per cycle, ready while fewer
+   than DEPTH entries are held. The distributor's ports, latency, throughput and credits are
+   therefore unchanged (no queue latency grew). The tile-order queue (two entries of engine and
+   kind) stays a ``vtm_fifo``. Shown by ``make run-common_fifo_ram_d5``, ``_d6``, ``_d8`` and
+   ``_d24`` (the cell against a queue model and a ``vtm_fifo`` in lockstep, with its bound
+   checker ``dv/common/vtm_fifo_ram_chk.sv``), the eight ``make run-tb_dist_*`` tests and
+   ``make formal-dist``, all passing on this design; the top-level tests were not run on it.
+   In the layout flow the wrapper maps an array over 4,096 bits to register-file macros: the
+   QR queue's RAM (5,334 bits) becomes six fakeregfile_32x46 columns per engine; the R-word
+   queue's (1,536 bits) and the replay queue's (1,270 bits) RAMs stay in flops (with the read
+   data register, as many flops as the flop FIFOs had).
 
 Operation
    The head of the tile-order FIFO selects the engine and the queue (QR or replay); that

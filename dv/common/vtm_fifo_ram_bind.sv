@@ -14,7 +14,7 @@ bind vtm_fifo_ram vtm_fifo_ram_chk #(
     .count_o     (count_o),
     .head_valid_q(head_valid_q),
     .next_valid_q(next_valid_q),
-    .rd_pend_q   (rd_pend_q),
+    .rd_valid_q  (rd_valid_q),
     .ram_count_q (ram_count_q),
     .ram_we      (ram_we),
     .ram_re      (ram_re),

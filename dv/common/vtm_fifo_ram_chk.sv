@@ -2,14 +2,15 @@
 // Function: at the ports, as vtm_fifo_chk: no accepted push when full, no pop when empty, count
 //   within 0..DEPTH and tracking pushes and pops, out_valid_o exactly while count_o != 0 and
 //   in_ready_o exactly while count_o != DEPTH, data leaves in push order (against a shadow
-//   queue), both interfaces follow the valid/ready rules (vtm_hs_chk). Inside: the flop stage
-//   (head, next entry and a RAM read on its way) holds at most two entries and is full whenever
-//   the RAM holds one, the RAM is written only below DEPTH-2 entries and read only when it holds
-//   one, never at the address written in the same cycle, and the parts add up to count_o.
+//   queue), both interfaces follow the valid/ready rules (vtm_hs_chk). Inside: the head is
+//   valid whenever the RAM's read data or the RAM holds an entry, and the whole flop stage
+//   whenever the RAM holds one and its read data none (at most one such entry); the RAM is
+//   written only below DEPTH-3 entries and read only when it holds one, never at the address
+//   written in the same cycle; the pointers stay in range; the parts add up to count_o.
 module vtm_fifo_ram_chk #(
     parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
-    localparam int unsigned RamDepth = (DEPTH > 3) ? DEPTH - 2 : 2,
+    parameter int unsigned DEPTH = 5,
+    localparam int unsigned RamDepth = (DEPTH > 4) ? DEPTH - 3 : 2,
     localparam int unsigned PtrW = $clog2(RamDepth),
     localparam int unsigned RamCountW = $clog2(RamDepth + 1)
 ) (
@@ -25,7 +26,7 @@ module vtm_fifo_ram_chk #(
     // Internal state
     input logic                       head_valid_q,
     input logic                       next_valid_q,
-    input logic                       rd_pend_q,
+    input logic                       rd_valid_q,
     input logic [      RamCountW-1:0] ram_count_q,
     input logic                       ram_we,
     input logic                       ram_re,
@@ -60,7 +61,7 @@ module vtm_fifo_ram_chk #(
   always_comb begin
     shadow_size = shadow_q.size();
     shadow_head = (shadow_size != 0) ? shadow_q[0] : '0;
-    stage_size  = int'(head_valid_q) + int'(next_valid_q) + int'(rd_pend_q);
+    stage_size  = int'(head_valid_q) + int'(next_valid_q);
   end
 
   a_count_range :
@@ -105,26 +106,32 @@ module vtm_fifo_ram_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_ready_o, count_o}))
   else $error("%m: in_ready_o or count_o is X out of reset");
 
-  // Inside: the flop stage and the RAM.
-  a_stage_size :
+  // Inside: the flop stage, the RAM's read data and the RAM.
+  a_stage_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_q |-> head_valid_q)
+  else $error("%m: entry behind an empty head");
+
+  a_head_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_size <= 2 && (head_valid_q || !next_valid_q))
-  else
-    $error(
-        "%m: flop stage holds %0d entries (head %b, next %b)",
-        stage_size,
-        head_valid_q,
-        next_valid_q
-    );
+    (rd_valid_q || ram_count_q != 0) |-> head_valid_q)
+  else $error("%m: head empty while read data %b, RAM %0d entries", rd_valid_q, ram_count_q);
 
   a_stage_full_ram :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_count_q != 0 |-> stage_size == 2)
-  else $error("%m: RAM holds %0d entries, flop stage only %0d", ram_count_q, stage_size);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ram_count_q != 0 && !rd_valid_q) |-> stage_size == 2 && ram_count_q == 1)
+  else $error("%m: RAM holds %0d entries, read data none, flop stage %0d", ram_count_q, stage_size);
 
   a_parts_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    int'(count_o) == stage_size + int'(ram_count_q))
-  else $error("%m: count_o %0d, stage %0d + RAM %0d", count_o, stage_size, ram_count_q);
+    int'(count_o) == stage_size + int'(rd_valid_q) + int'(ram_count_q))
+  else
+    $error(
+        "%m: count_o %0d, stage %0d + read data %0d + RAM %0d",
+        count_o,
+        stage_size,
+        rd_valid_q,
+        ram_count_q
+    );
 
   a_ram_write_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_we |-> ram_count_q < RamDepth)

@@ -69,7 +69,7 @@ endef
 $(eval $(call common_test,common_fifo_d1,tb_vtm_fifo,-GDEPTH=1,11))
 $(eval $(call common_test,common_fifo_d2,tb_vtm_fifo,-GDEPTH=2,12))
 $(eval $(call common_test,common_fifo_d5,tb_vtm_fifo,-GDEPTH=5,13))
-$(eval $(call common_test,common_fifo_ram_d4,tb_vtm_fifo_ram,-GDEPTH=4,14))
+$(eval $(call common_test,common_fifo_ram_d5,tb_vtm_fifo_ram,-GDEPTH=5,14))
 $(eval $(call common_test,common_fifo_ram_d6,tb_vtm_fifo_ram,-GDEPTH=6,15))
 $(eval $(call common_test,common_fifo_ram_d8,tb_vtm_fifo_ram,-GDEPTH=8,16))
 $(eval $(call common_test,common_fifo_ram_d24,tb_vtm_fifo_ram,-GDEPTH=24,17))

@@ -1,10 +1,11 @@
 // vtm_fifo_ram: FIFO of DEPTH entries stored in a vtm_ram_1r1w, with a flop output stage.
-// Function: a two-entry flop stage (head, the output register, and one entry behind it) in front
-//   of a vtm_ram_1r1w of DEPTH-2 entries. A push goes into the flop stage when the RAM holds
-//   nothing and the stage has room in that cycle, else into the RAM; a RAM read (read latency
-//   1) starts when the RAM holds an entry and the stage is sure to have room for it in the next
-//   cycle, when its data enters the stage. Every entry of the RAM is read before a later push can
-//   pass it, so the order is kept; the stage is never empty while the FIFO holds an entry.
+// Function: a two-entry flop stage (head, the output register, and one entry behind it), then
+//   the read data of a vtm_ram_1r1w (held until the next read: one entry), then the RAM's
+//   DEPTH-3 entries. A push goes into the flop stage when nothing is in the RAM or its read data
+//   and the stage has room in that cycle, else into the RAM; the read data moves into the stage
+//   when it has room, and a read (latency 1) starts when the RAM holds an entry and its read data
+//   is free or moves on in that cycle. Order is kept; the stage holds the head whenever the FIFO
+//   holds an entry.
 // Latency: one cycle from an accepted push to out_valid_o (through the flop stage), as vtm_fifo.
 // Throughput: one push and one pop per cycle, also while the entries come from the RAM.
 // Handshakes: valid/ready on both sides. out_valid_o, out_data_o, in_ready_o and count_o come
@@ -12,10 +13,10 @@
 //   the number of stored entries, 0..DEPTH. At the ports the cell behaves as vtm_fifo of the
 //   same DEPTH (DEPTH >= 2), cycle for cycle.
 // Reset: pointers, counters and flags reset; the flop stage's data and the RAM have no reset.
-// Parameters: WIDTH >= 1, DEPTH >= 4 (the RAM needs two entries), checked at elaboration.
+// Parameters: WIDTH >= 1, DEPTH >= 5 (the RAM needs two entries), checked at elaboration.
 module vtm_fifo_ram #(
     parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned DEPTH = 5
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -32,8 +33,9 @@ module vtm_fifo_ram #(
 );
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
-  // RAM entries: the FIFO's less the two of the flop stage (at least two, the RAM's minimum).
-  localparam int unsigned RamDepth = (DEPTH > 3) ? DEPTH - 2 : 2;
+  // RAM entries: the FIFO's less the flop stage's two and the read data's one (at least two, the
+  // RAM's minimum).
+  localparam int unsigned RamDepth = (DEPTH > 4) ? DEPTH - 3 : 2;
   localparam int unsigned PtrW = $clog2(RamDepth);
   localparam int unsigned RamCountW = $clog2(RamDepth + 1);
   localparam logic [PtrW-1:0] PtrLast = PtrW'(RamDepth - 1);
@@ -45,8 +47,8 @@ module vtm_fifo_ram #(
   if (WIDTH < 1) begin : gen_width_check
     $error("vtm_fifo_ram: WIDTH must be at least 1");
   end
-  if (DEPTH < 4) begin : gen_depth_check
-    $error("vtm_fifo_ram: DEPTH must be at least 4 (vtm_fifo for fewer entries)");
+  if (DEPTH < 5) begin : gen_depth_check
+    $error("vtm_fifo_ram: DEPTH must be at least 5 (vtm_fifo for fewer entries)");
   end
 
   logic                 push;
@@ -65,14 +67,15 @@ module vtm_fifo_ram #(
   // Entries of the stage left after this cycle's pop (0..2), before the arrivals.
   logic [          1:0] stage_keep;
   // Arrivals into the stage in this cycle: the RAM's read data, then the input.
-  logic                 arr_ram;
+  logic                 arr_ram;  // the read data moves into the stage
   logic                 arr_in;
   logic [    WIDTH-1:0] arr0_data;
   // RAM side.
   logic                 ram_empty;
   logic                 ram_we;
   logic                 ram_re;
-  logic                 rd_pend_q;  // a read started in the last cycle: its data arrives now
+  logic                 rd_valid_q;  // the RAM's read data holds an entry not yet in the stage
+  logic                 rd_valid_d;
   logic [    WIDTH-1:0] ram_rdata;
   logic [     PtrW-1:0] wr_ptr_q;
   logic [     PtrW-1:0] wr_ptr_d;
@@ -89,20 +92,20 @@ module vtm_fifo_ram #(
   assign pop       = head_valid_q & out_ready_i;
   assign ram_empty = (ram_count_q == '0);
 
-  // Where the push goes and when the RAM reads. The stage holds at most two entries, counting
-  // the read on its way (head + next + rd_pend_q <= 2), so the RAM holds at most DEPTH - 2.
+  // Where the push goes, when the read data moves on and when the RAM reads. The RAM is read
+  // whenever its read data is free, so while the RAM holds an entry the read data holds one too
+  // (from the cycle after the first write on) and the RAM never needs more than DEPTH - 3.
   // No RAM access while rst_ni is low: the control flops are reset only then (a simulation
   // starts them undefined, and a pointer before its reset may lie outside the RAM).
   always_comb begin
     stage_keep = 2'(head_valid_q) + 2'(next_valid_q) - 2'(pop);
-    arr_ram    = rd_pend_q;
-    // Into the stage: nothing in the RAM (so nothing older is stored there) and room left after
-    // the pop and the read data.
-    arr_in     = push & ram_empty & ((stage_keep + 2'(rd_pend_q)) < 2'd2);
+    arr_ram    = rd_valid_q & (stage_keep < 2'd2);
+    // Into the stage: nothing older in the RAM or its read data, and room left after the pop
+    // and the read data.
+    arr_in     = push & ram_empty & ((stage_keep + 2'(rd_valid_q)) < 2'd2);
     ram_we     = rst_ni & push & ~arr_in;
-    // A read's data enters the stage in the next cycle: start it only if the stage then holds
-    // at most one entry before that cycle's pop.
-    ram_re     = rst_ni & ~ram_empty & ((stage_keep + 2'(rd_pend_q)) < 2'd2);
+    ram_re     = rst_ni & ~ram_empty & (~rd_valid_q | arr_ram);
+    rd_valid_d = (rd_valid_q & ~arr_ram) | ram_re;
   end
 
   // Flop stage: the entries kept move to the front, the arrivals fill in behind them in order.
@@ -171,7 +174,7 @@ module vtm_fifo_ram #(
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
       next_valid_q <= 1'b0;
-      rd_pend_q    <= 1'b0;
+      rd_valid_q   <= 1'b0;
       wr_ptr_q     <= '0;
       rd_ptr_q     <= '0;
       ram_count_q  <= '0;
@@ -180,7 +183,7 @@ module vtm_fifo_ram #(
     end else begin
       head_valid_q <= head_valid_d;
       next_valid_q <= next_valid_d;
-      rd_pend_q    <= ram_re;
+      rd_valid_q   <= rd_valid_d;
       wr_ptr_q     <= wr_ptr_d;
       rd_ptr_q     <= rd_ptr_d;
       ram_count_q  <= ram_count_d;

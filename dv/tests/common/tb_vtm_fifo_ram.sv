@@ -9,7 +9,7 @@
 // ports). The throughput phase asks one transfer per cycle; the full phase asks that the FIFO
 // reached DEPTH entries and drained them at one pop per cycle.
 module tb_vtm_fifo_ram #(
-    parameter int unsigned DEPTH = 4,
+    parameter int unsigned DEPTH = 5,
     parameter int unsigned SEED  = 1
 );
 
