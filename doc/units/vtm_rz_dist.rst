@@ -104,6 +104,27 @@ Storage of the queues
    queue's (1,536 bits) and the replay queue's (1,270 bits) RAMs stay in flops (with the read
    data register, as many flops as the flop FIFOs had).
 
+Area
+   ``make syn-unit UNIT=vtm_rz_dist`` (synthesis and floorplan, the unit's default parameters:
+   NUM_QR 2, REC_DEPTH 8, NUM_LANES 4, LANE_DEPTH 2 as in the macro cell, but REORDER_DEPTH 64
+   where the macro cell has 128, which changes only the reorder credit counter's width):
+
+   ================================ ======= ====== ================= =========================
+   design                           cells   macros flops (synthesis) WC setup, BC setup (ps)
+   ================================ ======= ====== ================= =========================
+   flop FIFOs (vtm_fifo), 8b79d2c   123,497 12     23,810            +598.6, +736.8
+   RAM-backed queues (vtm_fifo_ram) 64,391  24     12,873            +265.8, +744.1
+   ================================ ======= ====== ================= =========================
+
+   The first row is the run recorded in :doc:`../synthesis` (its distributor RTL has the same
+   logic as the last flop-FIFO design); the second was run on this design. Macros: the R store's
+   12 fakeregfile_32x46 and, new, six fakeregfile_32x46 per engine for the QR queues. The unit's
+   budget of 40,000 cells (plus RAM macros) is still missed by 24,391 cells: most of the flops
+   left are the R-word and replay queues, whose RAMs (1,536 and 1,270 bits per engine) the
+   layout flow keeps in flops (it maps only arrays over 4,096 bits to macros, ``syn/ram``).
+   The worst WC setup path is now a port path, from ``rst_ni`` (it holds the queues' RAM
+   enables low) to a QR queue's RAM fill counter.
+
 Operation
    The head of the tile-order FIFO selects the engine and the queue (QR or replay); that
    queue's vectors are taken in order until the one with ``last``, which pops the FIFO entry, so
