@@ -82,6 +82,49 @@ Input queues
    interval (``make run-top_qr_interval`` with four tiles, :doc:`../known-issues`). Six is the
    estimate of :doc:`../performance`; it has not yet been measured.
 
+Storage of the queues
+   The QR queue (24 x 254 bits), the R-word queue (6 x 512 bits) and the replay queue (8 x 254
+   bits) of each engine are ``vtm_fifo_ram`` cells (``rtl/common``): a two-entry flop stage
+   (the head, which is the output register, and one entry behind it), then the read data of a
+   ``vtm_ram_1r1w`` (which holds until the next read: one entry), then the RAM's DEPTH - 3
+   entries (21 x 254, 3 x 512, 5 x 254). A push goes into the flop stage when nothing is in the
+   RAM or its read data and the stage has room, else into the RAM; the read data moves into the
+   stage when it has room, and the RAM is read whenever its read data is free or moves on.
+   out_valid, out_data, in_ready and the fill level come from flops, and at its ports the cell
+   is the same cycle for cycle as the flop ``vtm_fifo`` of the same depth that each queue was
+   before: one cycle from a push to the head, one push and one pop per cycle, ready while fewer
+   than DEPTH entries are held. The distributor's ports, latency, throughput and credits are
+   therefore unchanged (no queue latency grew). The tile-order queue (two entries of engine and
+   kind) stays a ``vtm_fifo``. Shown by ``make run-common_fifo_ram_d5``, ``_d6``, ``_d8`` and
+   ``_d24`` (the cell against a queue model and a ``vtm_fifo`` in lockstep, with its bound
+   checker ``dv/common/vtm_fifo_ram_chk.sv``), the eight ``make run-tb_dist_*`` tests and
+   ``make formal-dist``, all passing on this design; the top-level tests were not run on it.
+   In the layout flow the wrapper maps an array over 4,096 bits to register-file macros: the
+   QR queue's RAM (5,334 bits) becomes six fakeregfile_32x46 columns per engine; the R-word
+   queue's (1,536 bits) and the replay queue's (1,270 bits) RAMs stay in flops (with the read
+   data register, as many flops as the flop FIFOs had).
+
+Area
+   ``make syn-unit UNIT=vtm_rz_dist`` (synthesis and floorplan, the unit's default parameters:
+   NUM_QR 2, REC_DEPTH 8, NUM_LANES 4, LANE_DEPTH 2 as in the macro cell, but REORDER_DEPTH 64
+   where the macro cell has 128, which changes only the reorder credit counter's width):
+
+   ================================ ======= ====== ================= =========================
+   design                           cells   macros flops (synthesis) WC setup, BC setup (ps)
+   ================================ ======= ====== ================= =========================
+   flop FIFOs (vtm_fifo), 8b79d2c   123,497 12     23,810            +598.6, +736.8
+   RAM-backed queues (vtm_fifo_ram) 64,391  24     12,873            +265.8, +744.1
+   ================================ ======= ====== ================= =========================
+
+   The first row is the run recorded in :doc:`../synthesis` (its distributor RTL has the same
+   logic as the last flop-FIFO design); the second was run on this design. Macros: the R store's
+   12 fakeregfile_32x46 and, new, six fakeregfile_32x46 per engine for the QR queues. The unit's
+   budget of 40,000 cells (plus RAM macros) is still missed by 24,391 cells: most of the flops
+   left are the R-word and replay queues, whose RAMs (1,536 and 1,270 bits per engine) the
+   layout flow keeps in flops (it maps only arrays over 4,096 bits to macros, ``syn/ram``).
+   The worst WC setup path is now a port path, from ``rst_ni`` (it holds the queues' RAM
+   enables low) to a QR queue's RAM fill counter.
+
 Operation
    The head of the tile-order FIFO selects the engine and the queue (QR or replay); that
    queue's vectors are taken in order until the one with ``last``, which pops the FIFO entry, so
