@@ -127,9 +127,13 @@ reports them without failing. Figures from each test's make target (``make run-<
 the design as it is now.
 
 - ``top_throughput`` (seed 111): the specified job (4 x 4 64-QAM K = 10, 4,096 vectors, 12
-  subcarriers per H) completes bit-exact, and the lanes take one vector every 2.516 cycles
-  (target 2.5: 4,096 vectors in 10,304 cycles from the first one a lane took, 10,302 before
-  the QR admission change; four lanes that
+  subcarriers per H) completes bit-exact, and the lanes take one vector every 2.518 cycles
+  (target 2.5: 4,096 vectors in 10,310 cycles from the first one a lane took, in the
+  ``.ci/run`` rehearsal of 3373239; 10,304 before this release's area work and bandwidth
+  regulation, 10,302 before the QR admission change; which change costs the 6 cycles was not
+  traced (the output reorder's lane entries add a cycle to each vector's path, the level
+  stages' context queues have three entries instead of four, the replay's latency is 124
+  cycles instead of 127); four lanes that
   never wait need 10,233, and the target allows 10,237). Read utilisation 53.4 % and write
   60.0 % at the target rate are below their targets (60 %, 75 %). It was 3.242 cycles per
   vector: a per-cycle trace showed the distributor waiting for a reorder slot in 8,987 of the
@@ -146,49 +150,91 @@ the design as it is now.
   first vector a lane takes) would need that wait hidden, which the tile order of the
   distributor does not allow.
 
+- ``top_bw_share`` (seed 131): the regulated rings hold their programmed rates in its three
+  windows of 20,000 and 6,000 cycles (ring 0 at its rate, ring 1 at rate 0 with no beat), and
+  the test-chip run passes; on the macro cell the six unregulated rings' tile shares do not
+  follow their weights (window A, 2,978 tiles: the WEIGHT 3 rings took 589 and 563, the WEIGHT
+  2 rings 618 and 527, the WEIGHT 1 rings 363 and 318, where the test expects the weights'
+  shares within 5 %). Not analysed whether the weighted round-robin or the test's expectation
+  (every ring backlogged, no tile waiting for a record entry; see "Verification not written"
+  on the job manager's shares) is wrong. The test was written with the feature and first run
+  in the ``.ci/run`` rehearsal.
+- ``top_bw_drain_abort`` (seed 132): the drain and abort checks of the throttled ring 0 pass
+  (beats within RATE x cycles / 65,536 plus BURST, STATE, CONS, DONE_COUNT, ERR_CODE, BW_LEVEL
+  at rate 0, no read of the aborted job's data, the two THROTTLE trace entries), but the
+  unregulated ring 1's RING_DONE bit differs from the system model twice in both configurations
+  (seen 0 where the model has 1 after the drain, seen 1 where it has 0 at the end). Not
+  analysed whether the model's bookkeeping of ring 1's completions or the RTL is wrong.
+
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 
 Targets not met and checks not run
 ----------------------------------
 
 - Throughput target: see ``top_throughput`` above.
-- Detection lane timing (not met): inside each lane of the macro-cell configuration the worst
-  register-to-register setup path fails at the slow corner, -337.2 ps with 8,334 failing
-  endpoints (``make synth``, the lane's hierarchical netlist timed alone with its clock,
-  :doc:`synthesis`, "Macro-cell top"), the worst from the LLR unit's ``u_calc/ch_q`` to its
-  sorter's ``list_q``; +868.2 ps at the fast corner. All 8,334 failing endpoints start at that
-  one flop, the LLR calculation's chunk counter (``vtm_llr_calc``), whose last-chunk compare
-  reaches, through the unit's issue and hand-over logic, the enables of the sorter's list (3,712
-  endpoints), the LLR banks' tables (2,683), the fill stage's results (1,343), the sorter's
-  output pairs (464) and the next-child lists (118) (an OpenSTA listing of the failing
-  endpoints of the same netlist, run by hand); a registered last-chunk flag, or copies of the
-  enable per consumer group, would shorten it. The LLR unit synthesized flat (``make
-  syn-lane-llr``) meets 2 ns with +205.6 ps and one level stage (``make syn-lane-level``)
-  +144.5 ps: in the hierarchical netlist (keep size 10,000) the sorter and the other large
-  submodules are kept, and nothing is optimised across their boundaries. Not fixed: a fix (a
-  register at the sorter's input, or flat synthesis of the lane's stages) needs another lane
-  synthesis, about 2 hours and 5.3 GB, which did not fit in the time left. Two attempts at the
-  whole lane before (flat, stopped by the out-of-memory killer at 5.9 and 7.4 GB).
-- Size of the block: 7.76 million cells on asap7 (``make synth``), of which the four lanes 6.28
-  million (1,569,447 each at K = 16, 256-QAM), the two QR engines 0.50 million (247,690 each,
-  against the target of 130,000 per engine, listed above), the two rotation replays 0.52
-  million, the two tile buffers 0.18 million (89,742 each: their 12 slots of four banks are RAM
-  wrappers of less than 4,096 bits each, so flops; one macro per bank across the slots would
-  hold them). No area target exists for the block as a whole; the lanes' size has not been
-  compared with a reference design.
-- Top-level timing margin: with the lanes by their timing models the block meets 2 ns before
-  placement with +8.3 ps at the slow corner, on a path from one lane's ``lane_rob_valid_o``
-  through the output reorder's arbitration to another lane's ``lane_rob_ready_i`` (the ready of
-  a lane depends on the valid of the others in the same cycle); wires and placement are not in
-  that figure.
+- Bandwidth regulation and clock gating, checks not run: the comparison "regulation off gives
+  the same cycle counts as before" was not made on a design that differs only by the
+  regulation (the integrated design also has the area changes): on it ``top_throughput`` takes
+  10,310 cycles (10,304 before) and ``top_latency``'s worst case is 602 cycles (599 before, both
+  on 9b0f9d7). Single-step and errors on a throttled ring are not tested at the top level. The
+  clock gate's mapping to the platform's clock-gating cell and the clock-gating check of the
+  SDC were not run through synthesis or the layout flow. A killed tile or vector that never
+  leaves its unit keeps that unit's clock on (power only). At a low rate a ring's descriptor
+  read needs its own cost plus the largest tile cost in tokens (23 beats on the macro cell, 39
+  on the test chip), so a throttled ring's jobs run one after another.
+- Detection lane area (not met): target at most 500,000 cells per lane (``make syn-unit
+  UNIT=vtm_lane``, flat, K_MAX = 16, 256-QAM). Best figure: 1,569,447 cells (``make synth``,
+  the lane before the redesign). The redesign of this release (key-and-slot lists with payload
+  tables in the sorter and NC loop, packed R/z rows kept only as far as a stage needs them, row
+  constants made once per vector, a slimmer first-child block and DP context, a smaller DP unit,
+  compact LLR tables) is in the RTL and passes every lane test, but the whole lane was not
+  synthesized again: the flat run is several hours and, before, was stopped by the
+  out-of-memory killer at 5.9 and 7.4 GB. Its parts, measured: one level stage (``make
+  syn-lane-level SYN_LANE_HIER=1``, stage 6) 111,723 cells (136,474 before), WC setup +55.9 ps;
+  the DP unit (``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1``) 238,846 cells (406,039
+  before), WC +205.2 ps; the LLR unit: see :doc:`synthesis`. From these, seven stages and the
+  DP and LLR units are still above 1 million cells per lane: the level stages' sorter (34,308)
+  and NC loop (46,236, larger than the 36,206 before: its payload table and head register cost
+  more than the narrower list saves) dominate. Not tried: one list per stage shared by the
+  sorter and NC loop, payload tables in RAM wrappers, fewer DP FIFO entries. One attempt made
+  in this release.
+- Detection lane timing: the failing paths of ``make synth`` (-337.2 ps, 8,334 endpoints, all
+  from the LLR calculation's chunk counter ``u_calc/ch_q`` through the issue and hand-over logic
+  to the enables of the sorter's list, the LLR tables and the fill results) are addressed in the
+  RTL: the loop start, the bank take and the hand-over to the LLR block are each a flop whose
+  input is decided a cycle ahead (``vtm_llr_unit``, lane latency unchanged). Not measured: the
+  redesigned lane was not synthesized as ``make synth`` builds it, nor flat, so whether it meets
+  2 ns inside is open; the level stage alone meets it (+55.9 ps).
+- Size of the block (not met): budget 3,000,000 cells (the architecture's area section); last
+  measured 7.76 million cells on asap7 (``make synth`` run 4), of which the four lanes 6.28
+  million (1,569,447 each), the two QR engines 0.50 million (247,690 each, budget 130,000), the
+  two rotation replays 0.52 million (budget 120,000 each), the two tile buffers 0.18 million
+  (89,742 each, budget 25,000) and the distributor 122,980 (budget 40,000). ``make synth`` was
+  not run again in this release's area work (the lane synthesis alone did not fit the time).
+  Unit figures since: the distributor 64,391 cells with 24 RAM macros (``make syn-unit
+  UNIT=vtm_rz_dist``, was 123,497 with 12; its QR, R-word and replay queues are now
+  ``vtm_fifo_ram`` RAM-backed FIFOs; the R-word and replay queues' RAMs are below the layout
+  flow's 4,096-bit macro threshold and stay flops, which is what keeps it above 40,000: with
+  the threshold at 1,024 bits, on a copy, 36,835 cells and 60 macros); the rotation replay and
+  LLR unit: see :doc:`synthesis`. Not changed: the QR engine's processors and the tile buffer's
+  storage (one RAM wrapper per bank across the slots needs a write port and two read ports, or
+  a schedule of the three accesses, per bank; not designed).
+- Top-level timing margin: with the lanes by their timing models the block met 2 ns before
+  placement with +8.3 ps at the slow corner (``make synth`` run 4), on a path from one lane's
+  ``lane_rob_valid_o`` through the output reorder's arbitration to another lane's
+  ``lane_rob_ready_i``. The reorder now has an entry register per lane, so a lane's ready
+  depends only on flops (:doc:`units/vtm_out_reorder`); ``make synth`` was not run again.
 - Unit synthesis (``make syn-unit``, :doc:`synthesis`, "Results"): the job manager, write DMA,
   tile buffer, distributor, rotation replay, debug unit, register file and APB crossing were
   synthesized again on the RTL of the start of this release's work; the read DMA and the output
   reorder rows are earlier figures. ``vtm_rz_dist`` failed at the slow corner (-78.0 ps, a
   port-to-port path from its tile-order input); with the RTL changed (a two-entry order queue)
   it meets 2 ns (+598.6 ps). The RTL of the QR engine, the distributor, the job manager's
-  dispatcher and the debug unit changed after those runs. The DP unit alone was not
-  synthesized.
+  dispatcher and the debug unit changed after those runs; of this release's changes, the
+  distributor, the DP unit, one level stage, the rotation replay and the LLR unit were
+  synthesized again (:doc:`synthesis`, "Area work"), the job manager (bandwidth regulation), the
+  debug unit (GATED and THROTTLED counters), the output reorder (lane entries), the QR engine
+  (shared micro-rotation module) and the whole lane were not.
 - ``make synth`` (macro-cell top): run 4 (bottom up) finished its top-level timing with no
   failing path at either corner and fails on the lanes' internal paths (above). Its lane netlist
   is that of ``make syn-unit UNIT=vtm_lane SYN_UNIT_HIER=1`` with the same settings on the same

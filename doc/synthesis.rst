@@ -363,6 +363,42 @@ about 1,630. The hierarchical run's WC setup slack is -115.6 ps (input regs_jm_r
 to ring 6's ``ctx_out_q[36]``, depth 33) against +145.3 ps flat; only the flat figure is the
 unit's result.
 
+Area work (unit runs of this release)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each figure with its make target, macro-cell parameters unless said otherwise; "before" is the
+RTL before this release's area work. Cells as in the table above (the flow's synthesis report;
+the hierarchical runs count each kept submodule's cells).
+
+============================= =========== ========== ======= =================================
+unit (make target)            before      after      budget  after: WC setup, notes
+============================= =========== ========== ======= =================================
+``vtm_kb_level`` stage 6      136,474     111,723    (lane)  +55.9 ps; peak 0.8 GB, 21 min
+(``make syn-lane-level
+SYN_LANE_HIER=1``)
+``vtm_dp_unit`` (``make       406,039     238,846    (lane)  +205.2 ps (RTL one commit before
+syn-unit UNIT=vtm_dp_unit                                    the last product recoding)
+SYN_UNIT_HIER=1``)
+``vtm_llr_unit`` (``make      285,560     239,049    (lane)  LLR changes alone (the branch
+syn-unit UNIT=vtm_llr_unit                                   before the key-and-slot lists);
+SYN_UNIT_HIER=1``)                                           timing: see below
+``vtm_rz_dist`` (``make       123,497,    64,391,    40,000  +265.8 ps
+syn-unit UNIT=vtm_rz_dist``)  12 macros   24 macros
+``vtm_rot_replay`` (``make    240,409     139,033,   120,000 timing: see below
+syn-unit UNIT=vtm_rot_replay``)           4 macros
+``vtm_lane`` (whole lane)     1,569,447   not run    500,000 the flat run did not fit the time
+============================= =========== ========== ======= =================================
+
+Level stage 6 by submodule (after): sorter 34,308 (41,604 before), NC loop 46,236 (36,206),
+first-child block 16,567 (25,541), DP store 5,102 (5,102), context queue and the stage's own
+logic about 7,200 (22,769 for the queue before), three small FIFOs 1,869. The NC loop grew: its
+list is narrower (key and slot, 28 bits per entry instead of 232), but its payload table, the
+head register that keeps the table read out of the loop and the 15 parallel reads of DP_l at
+the last announcement cost more than the list saved. LLR unit by submodule (after): sorter
+39,518, the two NC loops 35,154 and 35,083, LLR calculation 39,864, first-child block 24,391,
+fill 19,630, banks 8,657 and 8,889, survivor queue 9,295, tag queue 5,987. DP unit by
+submodule: :doc:`units/lane_dp_llr`. Rotation replay: :doc:`units/vtm_rot_replay`.
+
 Layout of units (make pnr-unit)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -62,6 +62,41 @@ Tests that exist
        ``vtm_sync_2ff`` and ``vtm_rst_sync`` (multiclock: asynchronous reset, two-edge latency and
        release, test-mode bypass). Zero-delay model: metastability is not modelled
      - separate target, not in ``TESTS``
+   * - ``make formal-units`` (also run by ``make formal``, which ``.ci/run`` runs;
+       ``dv/mk/formal_units.mk``, ``dv/formal``)
+     - ``formal-reorder``: ``vtm_out_reorder`` (two lanes, four slots; k-induction with its
+       invariants): in-order retire with data, a killed vector retires with its flag, a freed
+       slot held an accepted vector, bounded wait of the next vector, an empty lane entry
+       accepts, the grant rules over the lane entries. ``formal-dist``: ``vtm_rz_dist`` (one
+       engine, two lanes of two credits, four reorder slots; k-induction): no vector to a lane
+       without a credit, lane and reorder credits conserved, one lane per cycle.
+       ``formal-ring``: ``vtm_ring_ctrl`` (k-induction): every state change a row of the ring
+       state table, ABORTING and DRAINING end once nothing is in flight, no fetch or start
+       outside RUNNING, busy contexts killed while ABORTING; the same module is bound in the job
+       manager's and the top-level simulations. ``formal-wrdma``: ``vtm_wr_dma`` at 64-bit data,
+       a bounded check of 14 cycles from reset (not a proof; :doc:`known-issues`): W after AW,
+       WLAST on the burst's last beat, no AW on an outstanding ID, a vector retired only after
+       the B of the burst with its last byte. Each target has a cover task; an undecided or
+       timed-out task fails the target
+     - in CI through ``make formal``, not in ``TESTS``
+   * - ``make coverage`` (``dv/mk/coverage.mk``, ``dv/scripts/vtm_cov.py``,
+       ``dv/coverage/exclusions.tsv``)
+     - every simulator of ``make test`` built with Verilator's line and branch points
+       (``COVERAGE=1``), the suite run on them, the points summed per unit of ``rtl/`` over all
+       tests and instances (lines: source lines inside procedural blocks that carry a point;
+       continuous assignments carry none in Verilator; branches: each arm of an if, case or
+       conditional operator); fails below 90 % of lines or of branches in a unit, on an
+       unreadable data file or on an exclusion that names no point. Figures below ("Code
+       coverage")
+     - separate target, not in CI
+   * - ``make mutants`` (``dv/mk/mutants.mk``, ``dv/scripts/vtm_mutants.py``,
+       ``dv/mutants/vtm_mutants.tsv``)
+     - 30 faults drawn with ``shuf`` from a fixed seed out of the fault table (deliberate test
+       bugs), each applied to a copy of the tree in its own build folder and run against the
+       tests its row names; killed only by a failing simulation (a check, an assertion or the
+       cycle watchdog), never by a build error or a wall-clock time-out. Results below
+       ("Mutation run")
+     - separate target, not in CI
    * - ``model_qr`` (``dv/mk/model_qr.mk``)
      - the QR reference model against an independent NumPy check (``dv/model/tests/check_qr.py``)
      - in the suite
@@ -446,6 +481,43 @@ A Yosys error, a finding of ``check -assert`` on the netlist, a missing netlist,
 a port checker that is not in the simulator build fails the target. None of these targets is in
 ``make test``: the QR engine's netlist and its simulator are large builds, and the suite is
 already over its time target.
+
+Mutation run
+------------
+
+``make mutants`` (``MUT_COUNT=30``, ``MUT_SEED=20261219``, ``MUT_JOBS=3``), started on a8371cb
+(the fault table then had 49 faults, from every unit folder but the package; the run drew 30).
+Each fault copies the working tree when its turn comes, and during the run the tree gained the
+layout-flow, reorder-format and distributor commits up to 3373239, so the later faults ran on
+that tree. 25 killed, 5 survived. The survivors were run again with further
+unit tests added to their rows (``dv/scripts/vtm_mutants.py run --ids ...``, the same copies
+and rules); results:
+
+- ``qr01`` (the normalisation's rounding constant loses its +1 per negative digit): survived
+  ``tb_qr_directed``, killed by ``tb_qr_random``, now in its row.
+- ``di01`` (the distributor's R store written by every vector of a TILE_H tile, not only vector
+  0): survived ``tb_dist_random``, ``tb_dist_rate`` and ``tb_dist_backpressure``. Equivalent in
+  function: the R words stay at the head of the engine's R-word queue until the tile's last
+  vector (``hr_ready`` pops them with ``sel.last``), so every vector of the tile writes the
+  same R into the same entry, and the group's TILE_Y reads come after the tile (tile order).
+  The extra writes cost power only.
+- ``wr03`` (the write DMA's idle close of an open burst removed): survived ``tb_wrdma_random``,
+  ``tb_wrdma_stream`` and ``tb_wrdma_bp``. Not equivalent: a burst left open while the vector
+  stream pauses mid-job is written only when the stream resumes or the job's last vector
+  closes it, a latency and not a data fault, and no unit test bounds the time from the last
+  vector of a pause to its burst. A test that stalls the stream for more than the idle limit
+  and checks that the burst goes out would kill it; not written.
+- ``jm04`` (a record entry handed out while none is free): survived ``tb_jobmgr_tiles``, which
+  does not exhaust the record entries (listed in :doc:`known-issues`); the top-level
+  ``top_replay_store_full`` fills the record store but was not run on the copy (a top-level
+  build per fault did not fit the time).
+- ``ln02`` (the sorter takes an entry with its list full): see :doc:`known-issues`.
+
+Code coverage
+-------------
+
+See :doc:`known-issues` for what was and was not measured; the figures there come from
+``make coverage-report`` on the data of the runs named.
 
 Planned
 -------
