@@ -511,7 +511,11 @@ and rules); results:
   does not exhaust the record entries (listed in :doc:`known-issues`); the top-level
   ``top_replay_store_full`` fills the record store but was not run on the copy (a top-level
   build per fault did not fit the time).
-- ``ln02`` (the sorter takes an entry with its list full): see :doc:`known-issues`.
+- ``ln02`` (the level sorter takes an entry with its list full): survived ``tb_lane_streams``
+  and ``tb_lane_pressure``. In these tests the list never filled while an entry was offered, so
+  the changed compare never decided; whether a full list with an offered entry can occur (the
+  first-child block's input is paced by the stage's context queue) was not proven. Listed, not
+  killed.
 
 Code coverage
 -------------
