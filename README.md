@@ -129,46 +129,45 @@ another 25 % of the build but ran the lane tests 27 to 30 % slower; `-O0` throug
 and share one `-O0` build of Verilator's run-time objects (about 6 CPU seconds per cell test
 instead of 21).
 
-`.ci/run` figures, with their conditions. Before these build changes (clean clone of d187015,
-empty HOME, 8 cores, one other simulation running): 2,122 s (35 minutes), `make lint` about 2
-minutes, then `make test` (95 tests passed, the 2 listed known failures reported) with
-`make elab` beside it (the Yosys check of `vtm_top_macro` alone 1,296 s in 2.2 GB). With them,
-on 2 cores (clean clone of 8d1ce28, empty HOME, `taskset -c 0,1`; the other six cores and most
-of the memory busy with other builds): 3,007 s (50 minutes) in all, green, `95 passed, 2
-failed` (the 2 listed known failures); `make lint` 354 s wall, 219 CPU seconds; `make elab`
-784 s, 629 CPU s (`vtm_top_macro`: 1,375 instance modules merged into 327, 783 s, 334 CPU s,
-1.4 GB); `make test` 3,006 s, 4,939 CPU s (shared simulators 2,062 s, of which the macro-cell
-top 1,916 s at -j 2, 1,540 CPU s, and the test chip 898 s at -j 1, 488 CPU s; `top_dbg_trace`
-658 s in the suite). On 8 cores (clean clone of a3db43e, empty HOME; two syntheses at low priority
-ran beside it): 1,689 s (28 minutes), green, `99 passed, 1 failed` (the listed known failure);
-the macro-cell simulator built in 855 s (-j 8), then `top_dbg_trace` ran 832 s, which is the
-whole run's critical path; `make elab` 351 s (`vtm_top_macro` 1,371 instance modules merged
-into 329). With the unit tests of the register file, DMAs, output reorder, distributor and job
-manager added (clean clone of e6c27d3, empty HOME, 8 cores; `make synth` and a lane synthesis,
-about 11 GB, ran beside it): 971 s (16 minutes), green, `166 passed, 1 failed` (the listed
-known failure); `make lint` 151 s, `make elab` 240 s; the shared simulators 668 s (the
-macro-cell top 537 s at -j 8); `top_dbg_trace` 303 s in the suite. Again on 606f050 (a lane's
-timing in OpenROAD, 7.8 GB, beside it): 868 s, green, `166 passed, 1 failed`; `make lint`
-107 s, `make elab` 196 s. With this release's work (clean clone of 3373239, empty HOME, 8 cores;
-beside it a mutation rerun, a coverage run of unit tests, a unit synthesis and a unit's detailed
-routing): 1,619 s (27 minutes), `207 passed, 3 failed` (the listed `top_throughput` and
+`.ci/run` figures, with their conditions. Before these build changes (clean clone of d187015, empty
+HOME, 8 cores, one other simulation running): 2,122 s (35 minutes), `make lint` about 2 minutes,
+then `make test` (95 tests passed, the 2 listed known failures reported) with `make elab` beside it
+(the Yosys check of `vtm_top_macro` alone 1,296 s in 2.2 GB). With them, on 2 cores (clean clone of
+8d1ce28, empty HOME, `taskset -c 0,1`; the other six cores and most of the memory busy with other
+builds): 3,007 s (50 minutes) in all, green, `95 passed, 2 failed` (the 2 listed known failures);
+`make lint` 354 s wall, 219 CPU seconds; `make elab` 784 s, 629 CPU s (`vtm_top_macro`: 1,375
+instance modules merged into 327, 783 s, 334 CPU s, 1.4 GB); `make test` 3,006 s, 4,939 CPU s
+(shared simulators 2,062 s, of which the macro-cell top 1,916 s at -j 2, 1,540 CPU s, and the test
+chip 898 s at -j 1, 488 CPU s; `top_dbg_trace` 658 s in the suite). On 8 cores (clean clone of
+a3db43e, empty HOME; two syntheses at low priority ran beside it): 1,689 s (28 minutes), green, `99
+passed, 1 failed` (the listed known failure); the macro-cell simulator built in 855 s (-j 8), then
+`top_dbg_trace` ran 832 s, which is the whole run's critical path; `make elab` 351 s
+(`vtm_top_macro` 1,371 instance modules merged into 329). With the unit tests of the register file,
+DMAs, output reorder, distributor and job manager added (clean clone of e6c27d3, empty HOME, 8
+cores; `make synth` and a lane synthesis, about 11 GB, ran beside it): 971 s (16 minutes), green,
+`166 passed, 1 failed` (the listed known failure); `make lint` 151 s, `make elab` 240 s; the shared
+simulators 668 s (the macro-cell top 537 s at -j 8); `top_dbg_trace` 303 s in the suite. Again on
+606f050 (a lane's timing in OpenROAD, 7.8 GB, beside it): 868 s, green, `166 passed, 1 failed`;
+`make lint` 107 s, `make elab` 196 s. With this release's work (clean clone of 3373239, empty HOME,
+8 cores; beside it a mutation rerun, a coverage run of unit tests, a unit synthesis and a unit's
+detailed routing): 1,619 s (27 minutes), `207 passed, 3 failed` (the listed `top_throughput` and
 `top_bw_drain_abort`, and `top_bw_share`, listed since); `make test` 5,232 CPU s, its shared
-simulators 1,307 s (the macro-cell top 1,049 s at -j 8, the test chip 578 s at -j 4); beside
-it `make lint` 249 s, `make elab` 356 s, `make formal` 173 s. On 2 cores (clean clone of b3971af, empty HOME, `taskset -c 0,1`, the other six
-cores busy with syntheses, a layout run and simulator builds, load 15 to 23): 4,988 s (83
-minutes), not green, `155 passed, 12 failed`: that commit had the register map's new
-definitions without the register file's RTL (the ten register-file unit tests and
-`top_dbg_counters` failed within seconds) and three formal wrappers not in Verible's format;
-`make test` 7,587 CPU s, its shared simulators 2,692 s (the macro-cell top 2,024 s at -j 2, the
-test chip 1,032 s at -j 1); `make lint` 471 s, `make elab` 901 s, `make formal` 276 s. Parts
-measured before on cores 0 and 1 (wall and CPU seconds): `make lint JOBS=2` 100 s, 183 CPU s; `make -j 2
-elab-<top>` for every elaboration top but `vtm_top_macro` 173 s, 272 CPU s; the 73 tests other
-than the top-level ones (`run_suite.py --jobs 2`, as `make test` runs it), with their builds,
-902 s and 1,614 CPU s before, 1,181 CPU s for their simulator builds plus 195 for the suite
-after; the top-level test runs, each alone on one core, 1,430 CPU s (`top_dbg_trace` 527 of
-them). The targets, 12 minutes on 8 cores and 45 on 2, are not met (27 minutes on a loaded
-8-core machine with 3373239; 83 minutes on 2 loaded cores with b3971af, inside the 120-minute
-limit of one CI run, above the aim of 60).
+simulators 1,307 s (the macro-cell top 1,049 s at -j 8, the test chip 578 s at -j 4); beside it
+`make lint` 249 s, `make elab` 356 s, `make formal` 173 s. On 2 cores (clean clone of b3971af, empty
+HOME, `taskset -c 0,1`, the other six cores busy with syntheses, a layout run and simulator builds,
+load 15 to 23): 4,988 s (83 minutes), not green, `155 passed, 12 failed`: that commit had the
+register map's new definitions without the register file's RTL (the ten register-file unit tests and
+`top_dbg_counters` failed within seconds) and three formal wrappers not in Verible's format; `make
+test` 7,587 CPU s, its shared simulators 2,692 s (the macro-cell top 2,024 s at -j 2, the test chip
+1,032 s at -j 1); `make lint` 471 s, `make elab` 901 s, `make formal` 276 s. Parts measured before
+on cores 0 and 1 (wall and CPU seconds): `make lint JOBS=2` 100 s, 183 CPU s; `make -j 2 elab-<top>`
+for every elaboration top but `vtm_top_macro` 173 s, 272 CPU s; the 73 tests other than the
+top-level ones (`run_suite.py --jobs 2`, as `make test` runs it), with their builds, 902 s and 1,614
+CPU s before, 1,181 CPU s for their simulator builds plus 195 for the suite after; the top-level
+test runs, each alone on one core, 1,430 CPU s (`top_dbg_trace` 527 of them). The targets, 12
+minutes on 8 cores and 45 on 2, are not met (27 minutes on a loaded 8-core machine with 3373239; 83
+minutes on 2 loaded cores with b3971af, inside the 120-minute limit of one CI run, above the aim of
+60).
 
 ## Measured results
 
