@@ -256,6 +256,40 @@ Targets not met and checks not run
   as the testbench top is named. The hierarchical references of the tests into ``vtm_top``,
   which hierarchical verilation does not allow either, are replaced by the bound probe
   ``vtm_top_probe``.
+- Code coverage (target 90 % of lines and 90 % of branches in every unit of ``rtl/``): the
+  target ``make coverage`` exists, but the whole suite was not run under it on the final design.
+  Measured instead: the unit tests only (no top-level test: their two coverage builds did not
+  fit the machine's time), on the tree between 739c0a1 and 3dc586b, before this release's lane,
+  rotation replay, distributor, job manager, register file and debug changes were merged
+  (``make coverage-report`` on that run's data; 127 data files; the ten register-file tests
+  failed on that tree, see the CI figures in the README, and wrote no data):
+
+  ========  =========  ========  ===================================================
+  unit      lines      branches  not hit
+  ========  =========  ========  ===================================================
+  common    100.0 %    100.0 %
+  dist      100.0 %    100.0 %
+  jobmgr    99.4 %     100.0 %   two case defaults of fully decoded state machines
+  lane      100.0 %    99.7 %    one else arm in ``vtm_llr_bank``
+  qr        92.5 %     95.2 %    elaboration-time functions of ``vtm_qr_pkg`` and
+                                 ``vtm_qr_global_ctrl`` (constant tables), a bank-read
+                                 mask function
+  rddma     100.0 %    100.0 %
+  reorder   100.0 %    100.0 %
+  replay    93.6 %     95.1 %    elaboration-time functions of ``vtm_rep_pkg``, four
+                                 lines of ``vtm_rep_zout`` and one of ``vtm_rep_msre``
+                                 (both replaced since by the new replay design)
+  tilebuf   100.0 %    100.0 %
+  wrdma     100.0 %    100.0 %
+  ========  =========  ========  ===================================================
+
+  Not in that table: the units exercised only at the top level or by tests added since
+  (``rtl/regs``, ``rtl/cdc``, ``rtl/dbg``, ``rtl/top``). Lines are the lines inside procedural
+  blocks that carry a Verilator line point (continuous assignments carry none), so a fault in
+  an ``assign`` is not measured by this figure. Functions evaluated only at elaboration carry
+  points that never count at run time; the exclusions file (``dv/coverage/exclusions.tsv``)
+  is empty, and these misses are listed here instead. The functional-coverage bins listed below
+  as not hit have no new tests.
 - Formal: ``make formal`` (in ``.ci/run`` beside lint and elab, its exit status counts) proves
   the common cells (FIFO, round-robin and weighted round-robin arbiters, credit counter,
   crossing handshake, skid buffer, pipeline register, synchronisers) and, above them, the output
