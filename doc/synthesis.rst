@@ -379,12 +379,12 @@ SYN_LANE_HIER=1``)
 ``vtm_dp_unit`` (``make       406,039     238,846    (lane)  +205.2 ps (RTL one commit before
 syn-unit UNIT=vtm_dp_unit                                    the last product recoding)
 SYN_UNIT_HIER=1``)
-``vtm_llr_unit`` (``make      285,560     239,049    (lane)  LLR changes alone (the branch
-syn-unit UNIT=vtm_llr_unit                                   before the key-and-slot lists);
-SYN_UNIT_HIER=1``)                                           timing: see below
+``vtm_llr_unit`` (``make      285,560     239,049    (lane)  +291.6 ps (LLR changes alone: the
+syn-unit UNIT=vtm_llr_unit                                   branch before the key-and-slot
+SYN_UNIT_HIER=1``)                                           lists); 1 h 29 min, 1.6 GB
 ``vtm_rz_dist`` (``make       123,497,    64,391,    40,000  +265.8 ps
 syn-unit UNIT=vtm_rz_dist``)  12 macros   24 macros
-``vtm_rot_replay`` (``make    240,409     139,033,   120,000 timing: see below
+``vtm_rot_replay`` (``make    240,409     139,033,   120,000 +425.0 ps; 1 h 3 min, 0.97 GB
 syn-unit UNIT=vtm_rot_replay``)           4 macros
 ``vtm_lane`` (whole lane)     1,569,447   not run    500,000 the flat run did not fit the time
 ============================= =========== ========== ======= =================================

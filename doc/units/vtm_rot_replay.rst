@@ -230,10 +230,13 @@ Assertions
 
 Area
    Target 120,000 cells (``make syn-unit UNIT=vtm_rot_replay``, macro-cell parameters). Before
-   this design: 262,324 cells (``make synth``, the unit's instance). ``make syn-unit
-   UNIT=vtm_rot_replay SYN_UNIT_HIER=1`` of this design (and of the commit before it, for the
-   cells per part before) waited for the shared synthesis slot and did not run: no cell count
-   of this design yet, and whether it meets the target is open.
+   this design: 262,324 cells (``make synth``, the unit's instance) and 240,409 (``make syn-unit
+   UNIT=vtm_rot_replay``, efd8cb0). This design: 139,033 cells and 4 register-file macros (the
+   output buffer) after synthesis, 139,447 after the floorplan, WC setup +425.0 ps (inside the
+   Re-pass processor R's micro-rotation chain, logic depth 31), BC hold -1.9 ps into a macro's
+   write-data pin before the clock tree (``make syn-unit UNIT=vtm_rot_replay``, 1 h 3 min,
+   0.97 GB). The target is missed by about 19,000 cells. A hierarchical run with cells per part
+   was not made.
 
    Register bits at elaboration (Yosys ``read_slang``, ``proc``, ``stat -width``, no synthesis;
    "arrays" are the RAM wrappers' arrays, kept in flops up to 4,096 bits per array):
