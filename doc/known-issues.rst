@@ -192,7 +192,8 @@ Targets not met and checks not run
   out-of-memory killer at 5.9 and 7.4 GB. Its parts, measured: one level stage (``make
   syn-lane-level SYN_LANE_HIER=1``, stage 6) 111,723 cells (136,474 before), WC setup +55.9 ps;
   the DP unit (``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1``) 238,846 cells (406,039
-  before), WC +205.2 ps; the LLR unit: see :doc:`synthesis`. From these, seven stages and the
+  before), WC +205.2 ps; the LLR unit 239,049 cells (``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1``, 285,560
+  before; its branch's RTL without the key-and-slot lists), WC +291.6 ps. From these, seven stages and the
   DP and LLR units are still above 1 million cells per lane: the level stages' sorter (34,308)
   and NC loop (46,236, larger than the 36,206 before: its payload table and head register cost
   more than the narrower list saves) dominate. Not tried: one list per stage shared by the
@@ -215,8 +216,11 @@ Targets not met and checks not run
   UNIT=vtm_rz_dist``, was 123,497 with 12; its QR, R-word and replay queues are now
   ``vtm_fifo_ram`` RAM-backed FIFOs; the R-word and replay queues' RAMs are below the layout
   flow's 4,096-bit macro threshold and stay flops, which is what keeps it above 40,000: with
-  the threshold at 1,024 bits, on a copy, 36,835 cells and 60 macros); the rotation replay and
-  LLR unit: see :doc:`synthesis`. Not changed: the QR engine's processors and the tile buffer's
+  the threshold at 1,024 bits, on a copy, 36,835 cells and 60 macros); the rotation replay
+  139,033 cells and 4 macros (``make syn-unit UNIT=vtm_rot_replay``, budget 120,000: missed;
+  240,409 before; four shared rotation processors built from the QR engine's micro-rotation
+  module; latency 124 cycles from 127); the LLR unit 239,049 (``make syn-unit
+  UNIT=vtm_llr_unit SYN_UNIT_HIER=1``, 285,560 before). Not changed: the QR engine's processors and the tile buffer's
   storage (one RAM wrapper per bank across the slots needs a write port and two read ports, or
   a schedule of the three accesses, per bank; not designed).
 - Top-level timing margin: with the lanes by their timing models the block met 2 ns before
