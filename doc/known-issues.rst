@@ -183,22 +183,21 @@ Targets not met and checks not run
   read needs its own cost plus the largest tile cost in tokens (23 beats on the macro cell, 39
   on the test chip), so a throttled ring's jobs run one after another.
 - Detection lane area (not met): target at most 500,000 cells per lane (``make syn-unit
-  UNIT=vtm_lane``, flat, K_MAX = 16, 256-QAM). Best figure: 1,569,447 cells (``make synth``,
-  the lane before the redesign). The redesign of this release (key-and-slot lists with payload
-  tables in the sorter and NC loop, packed R/z rows kept only as far as a stage needs them, row
-  constants made once per vector, a slimmer first-child block and DP context, a smaller DP unit,
-  compact LLR tables) is in the RTL and passes every lane test, but the whole lane was not
-  synthesized again: the flat run is several hours and, before, was stopped by the
-  out-of-memory killer at 5.9 and 7.4 GB. Its parts, measured: one level stage (``make
-  syn-lane-level SYN_LANE_HIER=1``, stage 6) 111,723 cells (136,474 before), WC setup +55.9 ps;
-  the DP unit (``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1``) 238,846 cells (406,039
-  before), WC +205.2 ps; the LLR unit 239,049 cells (``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1``, 285,560
-  before; its branch's RTL without the key-and-slot lists), WC +291.6 ps. From these, seven stages and the
-  DP and LLR units are still above 1 million cells per lane: the level stages' sorter (34,308)
-  and NC loop (46,236, larger than the 36,206 before: its payload table and head register cost
-  more than the narrower list saves) dominate. Not tried: one list per stage shared by the
-  sorter and NC loop, payload tables in RAM wrappers, fewer DP FIFO entries. One attempt made
-  in this release.
+  UNIT=vtm_lane``, flat, K_MAX = 16, 256-QAM). Best figure: 1,569,447 cells (``make synth``, the
+  lane before the redesign). The redesign of this release (key-and-slot lists with payload tables in
+  the sorter and NC loop, packed R/z rows kept only as far as a stage needs them, row constants made
+  once per vector, a slimmer first-child block and DP context, a smaller DP unit, compact LLR
+  tables) is in the RTL and passes every lane test, but the whole lane was not synthesized again:
+  the flat run is several hours and, before, was stopped by the out-of-memory killer at 5.9 and 7.4
+  GB. Its parts, measured: one level stage (``make syn-lane-level SYN_LANE_HIER=1``, stage 6)
+  111,723 cells (136,474 before), WC setup +55.9 ps; the DP unit (``make syn-unit UNIT=vtm_dp_unit
+  SYN_UNIT_HIER=1``) 238,846 cells (406,039 before), WC +205.2 ps; the LLR unit 239,049 cells
+  (``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1``, 285,560 before; its branch's RTL without the
+  key-and-slot lists), WC +291.6 ps. From these, seven stages and the DP and LLR units are still
+  above 1 million cells per lane: the level stages' sorter (34,308) and NC loop (46,236, larger than
+  the 36,206 before: its payload table and head register cost more than the narrower list saves)
+  dominate. Not tried: one list per stage shared by the sorter and NC loop, payload tables in RAM
+  wrappers, fewer DP FIFO entries. One attempt made in this release.
 - Detection lane timing: the failing paths of ``make synth`` (-337.2 ps, 8,334 endpoints, all
   from the LLR calculation's chunk counter ``u_calc/ch_q`` through the issue and hand-over logic
   to the enables of the sorter's list, the LLR tables and the fill results) are addressed in the
