@@ -429,16 +429,18 @@ um2 (77.1 um square, 2,413 um2 of cells, 40.6% at the floorplan).
   ``logs/asap7/vtm_job_mgr/base/5_1_grt.json``: worst over both corners, parasitics from the
   global routes): setup +274.8 ps, hold +38.6 ps, no failing endpoint. Global routing took 19
   minutes, 16 of them in the router's pin-access step (2 threads, machine loaded).
-- Routed (``make pnr-unit UNIT=vtm_job_mgr``): not finished. The routing call got the
-  machine's lock of large runs at 19:13 UTC (after 55 minutes' wait); global routing ended at
-  19:32, and the detailed router's first pass (iteration 0, 22 minutes, 2 threads, peak 5.7 GB)
-  left 4,205 violations (``route.log``, DRT-0199); the second (iteration 1, 20:08 to 20:30)
-  left 503, the best figure; the third had started. The run was stopped at 20:31
-  to land by the day's deadline, before the router finished, so the routed setup and hold at
-  both corners with the extracted parasitics, the final violation count, and the final core area
-  and utilisation are not measured; the best figures are those after global routing above. The
-  first attempt only: no second attempt was made. ``make pnr-unit UNIT=vtm_job_mgr
-  PNR_UNIT_RESUME=1`` resumes it from the detailed router (about an hour here at this load).
+- Routed (``make pnr-unit UNIT=vtm_job_mgr``, first call stopped during the detailed router's
+  third pass, then ``make pnr-unit UNIT=vtm_job_mgr PNR_UNIT_RESUME=1``, which redid the
+  detailed routing from its start: 58 minutes, peak 7.7 GB, machine loaded): passes. 17,447
+  cells, no RAM macro; core 5,942.1 um2, utilisation 42.5%; the detailed router ended with 0
+  violations (``route.log``, DRT-0199; the flow's router checks, no separate DRC deck was run)
+  and no unrouted net. Timed on ``6_final.odb`` with the extracted parasitics and propagated
+  clocks: WC setup +337.7 ps (ring 1's ``u_ring_ctrl.head_q`` to output ``jm_dbg_evt_o[127]``,
+  depth 12), WC hold +81.9 ps (ring 1's descriptor check ``state_q[0]`` to ``state_q[2]``), BC
+  setup +616.1 ps (input ``regs_jm_ring_cmd_i[8]`` to ``jm_dbg_evt_o[127]``), BC hold +36.3 ps;
+  no failing setup or hold endpoint at either corner; worst register-to-register setup at WC
+  +709.3 ps. This is the job manager's RTL of ``957e37d``, before the bandwidth regulation
+  (the token buckets and the tile costs); the current job manager was not laid out.
 
 ``vtm_dbg`` (NUM_QR = 1, NUM_LANES = 1, NUM_RINGS = 2, K_MAX = 4, AXI_DW = 64, TRACE_DEPTH = 64;
 flow files of ``5a068d4``, RTL of ``957e37d``): 55,489 cells after synthesis (9,136 flops, 7,404.3
