@@ -243,7 +243,11 @@ Targets not met and checks not run
   is that of ``make syn-unit UNIT=vtm_lane SYN_UNIT_HIER=1`` with the same settings on the same
   lane RTL (the run's own lane synthesis was stopped in ABC to land in time); hold is reported,
   not checked, before the clock tree (-1.9 ps at the fast corner into a RAM macro's write-data
-  pin). ``make pnr`` (test-chip top through the layout flow) has not been run.
+  pin). ``make pnr`` (test-chip top through the layout flow) has not been run. Layout of units
+  (``make pnr-unit``, :doc:`synthesis`, "Layout of units"): ``vtm_job_mgr`` routed and passes
+  at both corners, but on its RTL before the bandwidth regulation; ``vtm_dbg`` only to the
+  clock tree (an estimate), and at the test chip's parameters it has no trace macro, so macro
+  placement, halo and macro power grids are not exercised by any routed unit.
 - Gate-level simulation: ``make netlist-qr`` (the QR unit tests on a Yosys gate netlist of the
   engine) and ``make netlist-lane`` (one lane test on a word-level netlist of the test-chip lane)
   pass (:doc:`synthesis`, "Netlist simulation"); the lane's gate netlist does not build in
@@ -286,8 +290,18 @@ Targets not met and checks not run
   wrdma     100.0 %    100.0 %
   ========  =========  ========  ===================================================
 
-  Not in that table: the units exercised only at the top level or by tests added since
-  (``rtl/regs``, ``rtl/cdc``, ``rtl/dbg``, ``rtl/top``). Lines are the lines inside procedural
+  A second run on the final tree (3373239 with its docs; 58 unit tests: the FIFO-RAM cell, the
+  clock-gate controller, the counter bank, trace and token bucket, the distributor and the job
+  manager tests; stopped there to land, the register-file, reorder, replay, QR and lane tests
+  not reached; ``make coverage-report`` on its data): ``rtl/common`` 100.0 % of lines and
+  branches of the files those tests compile (``vtm_fifo_ram`` 74 of 74 lines, 20 of 20
+  branches); ``rtl/dbg`` 97.6 % and 98.1 % of ``vtm_dbg_cnt`` and ``vtm_dbg_trace`` only
+  (missed: the counter map's elaboration-time function, and the trace's saturation of
+  TRACE_DROPPED, which only ``tb_dbg_trace_sat``, not run there, reaches); ``rtl/dist`` 100.0 %
+  and 100.0 %; ``rtl/jobmgr`` 99.5 % and 100.0 % (the same two case defaults);
+  ``rtl/top`` 100.0 % of ``vtm_cg_ctrl``. Not measured on the final tree: the lane, the
+  replay, the QR engine, the register file, the crossing, ``vtm_dbg``'s other files and
+  ``vtm_top``, and every top-level test's contribution. Lines are the lines inside procedural
   blocks that carry a Verilator line point (continuous assignments carry none), so a fault in
   an ``assign`` is not measured by this figure. Functions evaluated only at elaboration carry
   points that never count at run time; the exclusions file (``dv/coverage/exclusions.tsv``)
