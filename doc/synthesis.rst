@@ -464,6 +464,28 @@ macro, and its layout does not exercise macro placement, the macro halo or the m
   with ``PNR_UNIT_RESUME=1`` (folder ``build/syn/pnr-unit/vtm_dbg``). Setup and hold after
   routing, the router's violations and the final utilisation are therefore not measured.
 
+``vtm_rz_dist`` (NUM_QR = 1, NUM_LANES = 1, LANE_DEPTH = 2, REC_DEPTH = 8, REORDER_DEPTH = 16;
+RTL and flow files of ``dc8b713``; its QR queue's H part is a ``vtm_fifo_ram`` above 4,096 bits):
+52,145 cells after synthesis (11,841 flops, 8,478 um2 of cells) and 6 RAM macros
+(``fakeregfile_32x46``, the six columns of the H queue's RAM). It is the one unit laid out with
+RAM macros: the flow's macro placer (``rtl_macro_placer``, halo 2 um) placed the
+6 macros, and the power-grid step inserted one macro grid per macro (``2_4_floorplan_pdn.log``,
+seven grids: the core's and six macro grids).
+
+- After the clock tree (``make pnr-unit UNIT=vtm_rz_dist``, stopped during placement, then
+  ``make pnr-unit UNIT=vtm_rz_dist PNR_UNIT_RESUME=1 PNR_UNIT_STOP=cts``: about 30 minutes in
+  all, the resumed call's peak 1.1 GB, machine loaded; passes): 51,919 cells and 6 macros; core 21,439.1 um2
+  (about 146 um square), utilisation 40.1 % at the floorplan and 42 % after the clock tree. WC
+  setup +478.9 ps (input ``qr_dist_data_i[642]`` to ``qr_dist_ready_o``, depth 5), WC hold
+  +81.3 ps; BC setup +645.8 ps, BC hold +35.6 ps (``data_s1_q[702]`` to ``dist_lane_data_o[702]``,
+  depth 1); no failing setup or hold endpoint at either corner; worst register-to-register setup
+  at WC +664.0 ps (``u_rob_credit.avail_o`` to the R queue's output register, depth 14).
+- Routed: not run. About 52,000 cells would take the detailed router well over an hour and, by
+  the earlier runs (60,000 cells took 18 GB), more memory than the machine had free beside
+  ``make synth``; setup and hold after routing, the router's violations and the final
+  utilisation of this unit are not measured. The distributor's RTL changed after ``dc8b713``
+  (:doc:`units/vtm_rz_dist`); this layout is of the earlier RTL.
+
 Macro-cell top (make synth)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
