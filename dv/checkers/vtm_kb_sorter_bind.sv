@@ -1,8 +1,9 @@
 // Binds vtm_kb_sorter_chk into every vtm_kb_sorter instance.
 bind vtm_kb_sorter vtm_kb_sorter_chk #(
-    .K_MAX(K_MAX),
-    .LEN  (LEN),
-    .CW   (CW)
+    .K_MAX  (K_MAX),
+    .PAIR_PL(PAIR_PL),
+    .LEN    (LEN),
+    .CW     (CW)
 ) u_vtm_kb_sorter_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -12,7 +13,11 @@ bind vtm_kb_sorter vtm_kb_sorter_chk #(
     .pair_valid_o(pair_valid_o),
     .pair_o      (pair_o),
     .pair_two_o  (pair_two_o),
+    .pair_last_o (pair_last_o),
     .pair_take_i (pair_take_i),
+    .pair_slot_o (pair_slot_o),
+    .tab_o       (tab_o),
+    .hd_pl_o     (hd_pl_o),
     .list_q      (list_q),
     .free_q      (free_q),
     .alloc       (alloc),

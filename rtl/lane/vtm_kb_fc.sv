@@ -142,7 +142,8 @@ module vtm_kb_fc
     logic                           nx_ok;
     vtm_sym_t                       nx_sym;
     logic [U_W-1:0]                 nx_u;
-    vtm_kb_se_t                     se;
+    vtm_kb_se_t                     se;      // its |e| fields unused: se_mag holds them
+    logic [1:0][MAG_W-1:0]          se_mag;  // the frontier's |e|, toward [0] and away [1]
   } s4_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -514,8 +515,10 @@ module vtm_kb_fc
     s4_d.se.side_aw = side_aw;
     s4_d.se.sym_tw  = se_sym(s3_q.c1, s3_q.dir_up, jt);
     s4_d.se.sym_aw  = se_sym(s3_q.c1, ~s3_q.dir_up, ja);
-    s4_d.se.mag_tw  = mag_tw[jt];
-    s4_d.se.mag_aw  = mag_aw[ja];
+    s4_d.se.mag_tw  = '0;
+    s4_d.se.mag_aw  = '0;
+    s4_d.se_mag[0]  = mag_tw[jt];
+    s4_d.se_mag[1]  = mag_aw[ja];
     s4_d.se.left_tw = lt;
     s4_d.se.left_aw = la;
   end
@@ -527,7 +530,8 @@ module vtm_kb_fc
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 5: PEDs, rounded and saturating; the entry for the sorter.
+  // Stage 5: PEDs, rounded and saturating; the frontier's |e| kept as min(|e|, 2^15) (kb_mags);
+  // the entry for the sorter.
   // ---------------------------------------------------------------------------------------------
   vtm_kb_ent_t s5_d;
   vtm_kb_ent_t s5_q;
@@ -546,6 +550,8 @@ module vtm_kb_fc
     s5_d.nx_sym             = s4_q.nx_sym;
     s5_d.u_next             = s4_q.nx_u;
     s5_d.se                 = s4_q.se;
+    s5_d.se.mag_tw          = kb_mags(s4_q.se_mag[0]);
+    s5_d.se.mag_aw          = kb_mags(s4_q.se_mag[1]);
     s5_d.ped_par            = s4_q.p.ped_par;
     s5_d.path               = '0;
     s5_d.path[NT_MAX-1:ROW] = s4_q.p.path;

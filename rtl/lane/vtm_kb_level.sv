@@ -70,6 +70,9 @@ module vtm_kb_level
   localparam int unsigned KEEP_BITS = kb_rz_bits(KEEP_ROWS);
   localparam int unsigned ROW_LO = kb_rz_bits(ROW);
   localparam int unsigned ROW_BITS = RZ_BITS - ROW_LO;
+  // Parent symbols not decided at this level (layer ROW's re and, at the imaginary row, its im,
+  // and every layer below ROW): the sorter and the NC loop do not keep them.
+  localparam int unsigned PSYM_LO = 2 * ROW + (IS_IM ? 2 : 1);
   // Levels 2 .. 2NT-1 (DP levels) occur at this stage only from ST = 1 on.
   localparam bit HAS_DP = (ST >= 1);
 
@@ -286,22 +289,28 @@ module vtm_kb_level
   // ---------------------------------------------------------------------------------------------
   // Sorter and NC loop.
   // ---------------------------------------------------------------------------------------------
-  logic        [     1:0] kb_fifo_count;
+  logic        [      1:0]                 kb_fifo_count;
   // Fill levels are observed by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic        [     1:0] dpk_fifo_count;
-  logic        [     0:0] dpc_fifo_count;
-  logic        [KCNT_W:0] sorter_count;
+  logic        [      1:0]                 dpk_fifo_count;
+  logic        [      0:0]                 dpc_fifo_count;
+  logic        [ KCNT_W:0]                 sorter_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                   pair_valid;
-  vtm_kb_ent_t [     1:0] pair;
-  logic                   pair_two;
-  logic                   pair_last;
-  logic                   pair_take;
+  logic                                    pair_valid;
+  vtm_kb_ent_t [      1:0]                 pair;
+  logic                                    pair_two;
+  logic                                    pair_last;
+  logic                                    pair_take;
+
+  logic        [      1:0][SRT_SLOT_W-1:0] pair_slot;
+  vtm_kb_pl_t  [K_MAX+1:0]                 srt_tab;
+  vtm_kb_pl_t                              srt_hd_pl;
 
   vtm_kb_sorter #(
-      .K_MAX(K_MAX)
+      .K_MAX  (K_MAX),
+      .PAIR_PL(1'b0),
+      .PSYM_LO(PSYM_LO)
   ) u_sorter (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -314,24 +323,29 @@ module vtm_kb_level
       .pair_two_o  (pair_two),
       .pair_last_o (pair_last),
       .pair_take_i (pair_take),
+      .pair_slot_o (pair_slot),
+      .tab_o       (srt_tab),
+      .hd_pl_o     (srt_hd_pl),
       .count_o     (sorter_count)
   );
 
-  logic                      loop_can_start;
-  logic                      loop_start;
-  logic                      loop_dp;
-  logic                      adv_ok;
-  logic                      ann_valid;
-  vtm_lane_kb_t              ann;
-  logic                      dp_load;
-  vtm_path_t    [ K_MAX-2:0] dp_path;
-  logic         [RANK_W-1:0] dp_cnt;
-  logic                      kb_fifo_ready;
-  logic                      dpk_fifo_ready;
-  logic                      dpc_fifo_ready;
-  logic                      hd_pass;
-  logic                      hd_dp;
-  logic         [DMUL_W-1:0] hd_d2;
+  logic         loop_can_start;
+  logic         loop_start;
+  logic         loop_dp;
+  logic         adv_ok;
+  logic         ann_valid;
+  vtm_lane_kb_t ann;
+  localparam int unsigned NC_SLOTS = K_MAX + 2;  // vtm_kb_nc's NSL (hand-over by slot)
+  logic                          dp_load;
+  vtm_kb_nc_ent_t [   K_MAX-2:0] dp_ent;
+  vtm_path_sym_t  [NC_SLOTS-1:0] dp_tab;
+  logic           [  RANK_W-1:0] dp_cnt;
+  logic                          kb_fifo_ready;
+  logic                          dpk_fifo_ready;
+  logic                          dpc_fifo_ready;
+  logic                          hd_pass;
+  logic                          hd_dp;
+  logic           [  DMUL_W-1:0] hd_d2;
 
   assign hd_pass = (hd_level < slvl_t'(1));
   assign hd_dp   = HAS_DP & (hd_level >= slvl_t'(2));
@@ -356,9 +370,11 @@ module vtm_kb_level
   assign adv_ok     = kb_fifo_ready & (~loop_dp | dpk_fifo_ready);
 
   vtm_kb_nc #(
-      .K_MAX(K_MAX),
-      .LAYER(ROW),
-      .IS_IM(IS_IM)
+      .K_MAX  (K_MAX),
+      .LAYER  (ROW),
+      .IS_IM  (IS_IM),
+      .SLOT_CP(1'b1),
+      .PSYM_LO(PSYM_LO)
   ) u_nc (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -375,12 +391,16 @@ module vtm_kb_level
       .pair_two_i   (pair_two),
       .pair_last_i  (pair_last),
       .pair_take_o  (pair_take),
+      .pair_slot_i  (pair_slot),
+      .tab_i        (srt_tab),
+      .hd_pl_i      (srt_hd_pl),
       .adv_ok_i     (adv_ok),
       .ann_valid_o  (ann_valid),
       .ann_o        (ann),
       .dp_free_i    (dpq_free),
       .dp_load_o    (dp_load),
-      .dp_path_o    (dp_path),
+      .dp_ent_o     (dp_ent),
+      .dp_tab_o     (dp_tab),
       .dp_cnt_o     (dp_cnt)
   );
 
@@ -486,14 +506,16 @@ module vtm_kb_level
 
   vtm_kb_dpq #(
       .K_MAX   (K_MAX),
-      .LAYER_LO(ROW)
+      .LAYER_LO(ROW),
+      .SLOTS   (NC_SLOTS)
   ) u_dpq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .load_i      (dp_load),
       .load_vid_i  (ann.vid),
       .load_level_i(ann.level),
-      .load_path_i (dp_path),
+      .load_ent_i  (dp_ent),
+      .load_tab_i  (dp_tab),
       .load_cnt_i  (dp_cnt),
       .free_o      (dpq_free),
       .out_valid_o (lvl_dp_dp_valid_o),

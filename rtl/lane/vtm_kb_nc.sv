@@ -1,19 +1,17 @@
 // vtm_kb_nc: next-child (NC) loop of one tree level (PE I of the thesis, Appendix B.4, B.5).
 // Function: a register list of keys {PED, parent rank}, sorted, one entry per parent that still
 //   has children; each entry names the parent's slot in a payload table (its symbols and PED,
-//   the current child's symbol, the next children with their keys, the SE frontier), which holds
-//   them once. Pair q of the sorter's hand-over goes to slots 2q and 2q+1 (pair 0 at the start,
-//   pair q in announcement cycle q-1). Each cycle the head is announced as the next K-Best path,
-//   and the head's next sibling, whose key the head's payload carries, is inserted in the same
-//   cycle together with the pair; the merge moves keys only, so the loop holds compare, insert
-//   and select of keys. The head's payload sits in a register of its own, loaded with list
-//   entry 1's slot read from the table or with the sibling (pair entry 0 at a start), so no
-//   table read is in series with the loop. The sibling after the carried ones is started in
-//   vtm_kb_sib and written back by slot one cycle later; an entry carries LOOKAHEAD = 2 keys
-//   ahead, so the write is always in before it is needed. An exhausted parent's entry leaves
-//   the list. The loop stops after k announcements or when the list is empty; in the cycle of
-//   the last announcement the entries behind the head are DP_l (the last path's sibling is not
-//   inserted, every pair is in) and go to the DP store with their payloads read from the table.
+//   the current child's symbol, the next children with their keys, the SE frontier). The
+//   sorter's pairs come in at the start and one per announcement: with SLOT_CP their payloads
+//   are copied slot by slot from the sorter's table into the same slots here (no read by slot),
+//   else pair q goes to slots 2q and 2q+1. Each cycle the head is announced and its next
+//   sibling (key carried in the head's payload) is merged with the pair; the merge moves keys
+//   only. The head's payload sits in a register of its own, loaded with list entry 1's slot
+//   read from the table or with the sibling (A's head at a start), so no table read is in series
+//   with the loop. The sibling after the carried ones is started in vtm_kb_sib and written back
+//   by slot one cycle later (LOOKAHEAD = 2 keys ahead). The loop stops after k announcements or
+//   when the list is empty; in the cycle of the last announcement the entries behind the head
+//   (keys and slots) and the symbols of every slot go to the DP store as DP_l.
 // Latency: the first path is announced in the cycle after the start.
 // Throughput: one path per cycle; a new vector starts in the cycle of the last announcement.
 // Handshakes: start_i when can_start_o and the sorter offers a pair; adv_ok_i (output room,
@@ -23,41 +21,55 @@ module vtm_kb_nc
   import vtm_lane_pkg::*;
 #(
     parameter int unsigned K_MAX = 16,
-    parameter int unsigned LAYER = 0,    // layer whose symbol this level decides
-    parameter bit          IS_IM = 1'b1  // the imaginary part (odd level) or the real part
+    parameter int unsigned LAYER = 0,  // layer whose symbol this level decides
+    parameter bit IS_IM = 1'b1,  // the imaginary part (odd level) or the real part
+    // Hand-over by slot: the pair brings keys and the sorter's slots, the payloads are copied
+    // slot by slot from the sorter's table (tab_i), the first head's from hd_pl_i; 0: the
+    // pair brings its payloads, pair q goes to slots 2q and 2q+1.
+    parameter bit SLOT_CP = 1'b0,
+    // Parent symbols not decided at this level (the low PSYM_LO of the path): not kept
+    parameter int unsigned PSYM_LO = 0,
+    // Payload table slots: the sorter's K_MAX + 2, or two per hand-over pair
+    localparam int unsigned NSL = SLOT_CP ? (K_MAX + 2) : (2 * ((K_MAX + 1) / 2))
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Start of a vector: its number, level, K, 2 d of the level's row, DP level flag
-    input  logic                      start_i,
-    input  logic         [ VID_W-1:0] start_vid_i,
-    input  logic         [ LVL_W-1:0] start_level_i,
-    input  logic         [   K_W-1:0] start_k_i,
-    input  logic         [DMUL_W-1:0] start_d2_i,
-    input  logic                      start_dp_i,
-    output logic                      can_start_o,
-    output logic                      busy_o,
-    output logic                      dp_o,           // the vector in the loop is at a DP level
+    input logic start_i,
+    input logic [VID_W-1:0] start_vid_i,
+    input logic [LVL_W-1:0] start_level_i,
+    input logic [K_W-1:0] start_k_i,
+    input logic [DMUL_W-1:0] start_d2_i,
+    input logic start_dp_i,
+    output logic can_start_o,
+    output logic busy_o,
+    output logic dp_o,  // the vector in the loop is at a DP level
     // Pairwise hand-over from the sorter
-    input  vtm_kb_ent_t  [       1:0] pair_i,
-    input  logic                      pair_two_i,
-    input  logic                      pair_last_i,
-    output logic                      pair_take_o,
+    input vtm_kb_ent_t [1:0] pair_i,
+    input logic pair_two_i,
+    input logic pair_last_i,
+    output logic pair_take_o,
+    // With SLOT_CP only (else not read): the pair's slots, the sorter's table, A's head payload
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [1:0][NC_SLOT_W-1:0] pair_slot_i,
+    input vtm_kb_pl_t [K_MAX+1:0] tab_i,
+    input vtm_kb_pl_t hd_pl_i,
+    // verilator lint_on UNUSEDSIGNAL
     // Announcements
-    input  logic                      adv_ok_i,
-    output logic                      ann_valid_o,
-    output vtm_lane_kb_t              ann_o,
+    input logic adv_ok_i,
+    output logic ann_valid_o,
+    output vtm_lane_kb_t ann_o,
     // Discarded paths of the level, in key order, at the last announcement
-    input  logic                      dp_free_i,
-    output logic                      dp_load_o,
-    output vtm_path_t    [ K_MAX-2:0] dp_path_o,
-    output logic         [RANK_W-1:0] dp_cnt_o
+    input logic dp_free_i,
+    output logic dp_load_o,
+    output vtm_kb_nc_ent_t [K_MAX-2:0] dp_ent_o,  // list entries 1 .. K_MAX-1 (key, slot)
+    output vtm_path_sym_t [NSL-1:0] dp_tab_o,  // per slot: the symbols of its current child
+    output logic [RANK_W-1:0] dp_cnt_o
 );
 
   localparam int unsigned NIN = K_MAX + 2;  // merge inputs: list entries 1.., sibling, pair
   localparam int unsigned PW = $clog2(NIN + 1);
   localparam int unsigned CW = KCNT_W;
-  localparam int unsigned NSL = 2 * ((K_MAX + 1) / 2);  // table slots, two per pair
   localparam int unsigned SW = NC_SLOT_W;
 
   if ((K_MAX < 2) || (K_MAX > K_LIMIT)) begin : gen_k_check
@@ -66,19 +78,21 @@ module vtm_kb_nc
   if (LAYER >= NT_MAX) begin : gen_layer_check
     $error("vtm_kb_nc: LAYER must be below NT_MAX");
   end
+  if (PSYM_LO > 2 * LAYER + (IS_IM ? 2 : 1)) begin : gen_psym_check
+    $error("vtm_kb_nc: PSYM_LO covers a symbol decided at this level");
+  end
   if (NSL > (1 << SW)) begin : gen_slot_check
     $error("vtm_kb_nc: NC_SLOT_W too small for K_MAX");
   end
 
-  // The path of an entry's current child: the parent's symbols plus this level's symbol.
-  function automatic vtm_path_t ent_path(logic [PED_W-1:0] ped, vtm_sym_t sym, vtm_path_sym_t path);
-    vtm_path_t p;
-    p.ped = ped;
-    p.sym = path;
+  // The symbols of an entry's current child: the parent's symbols plus this level's symbol.
+  function automatic vtm_path_sym_t ent_sym(vtm_sym_t sym, vtm_path_sym_t path);
+    vtm_path_sym_t p;
+    p = path;
     if (IS_IM) begin
-      p.sym[LAYER].im = sym;
+      p[LAYER].im = sym;
     end else begin
-      p.sym[LAYER].re = sym;
+      p[LAYER].re = sym;
     end
     return p;
   endfunction
@@ -191,15 +205,15 @@ module vtm_kb_nc
     r.la[1].sym  = h.nx_sym;
     r.nx_valid   = h.nx_valid & pick[1];
     r.nx_sym     = aw ? h.se.sym_aw : h.se.sym_tw;
-    r.u_next     = kb_sat_u(aw ? h.se.mag_aw : h.se.mag_tw);
+    r.u_next     = kb_sat_u(MAG_W'(aw ? h.se.mag_aw : h.se.mag_tw));
     r.se.side_aw = ~aw;
     if (aw) begin
       r.se.sym_aw  = h.se.tw_up ? (h.se.sym_aw - two) : (h.se.sym_aw + two);
-      r.se.mag_aw  = h.se.mag_aw + MAG_W'(d2_q);
+      r.se.mag_aw  = kb_mags_step(h.se.mag_aw, d2_q);
       r.se.left_aw = h.se.left_aw - LEFT_W'(1'b1);
     end else begin
       r.se.sym_tw  = h.se.tw_up ? (h.se.sym_tw + two) : (h.se.sym_tw - two);
-      r.se.mag_tw  = h.se.mag_tw + MAG_W'(d2_q);
+      r.se.mag_tw  = kb_mags_step(h.se.mag_tw, d2_q);
       r.se.left_tw = h.se.left_tw - LEFT_W'(1'b1);
     end
     repl_srch     = srch_write(r, wr_head, wr_ped);
@@ -234,10 +248,10 @@ module vtm_kb_nc
     mrg_in[XR]       = repl;
     mrg_v[XR]        = repl_valid;
     mrg_in[XP0].key  = kb_ent_key(pair_i[0]);
-    mrg_in[XP0].slot = {take_pair, 1'b0};
+    mrg_in[XP0].slot = SLOT_CP ? pair_slot_i[0] : {take_pair, 1'b0};
     mrg_v[XP0]       = ho_q;
     mrg_in[XP1].key  = kb_ent_key(pair_i[1]);
-    mrg_in[XP1].slot = {take_pair, 1'b1};
+    mrg_in[XP1].slot = SLOT_CP ? pair_slot_i[1] : {take_pair, 1'b1};
     mrg_v[XP1]       = ho_q & pair_two_i;
   end
 
@@ -305,7 +319,7 @@ module vtm_kb_nc
 
   always_comb begin
     if (start_i) begin
-      hd_d = kb_ent_pl(pair_i[0]);
+      hd_d = kb_pl_mask(SLOT_CP ? hd_pl_i : kb_ent_pl(pair_i[0]), PSYM_LO);
     end else if (ann) begin
       hd_d = hd_l1 ? rd1 : repl_pl;
     end else begin
@@ -327,7 +341,10 @@ module vtm_kb_nc
     logic       wr_sib;
     vtm_kb_pl_t pl_d;
 
-    if ((SU % 2) == 0) begin : gen_even
+    if (SLOT_CP) begin : gen_cp
+      assign wr_pair = take & ((pair_slot_i[0] == SW'(SU))
+                     | (pair_two_i & (pair_slot_i[1] == SW'(SU))));
+    end else if ((SU % 2) == 0) begin : gen_even
       assign wr_pair = take & (take_pair == (SW - 1)'(SU / 2));
     end else begin : gen_odd
       assign wr_pair = take & pair_two_i & (take_pair == (SW - 1)'(SU / 2));
@@ -340,7 +357,7 @@ module vtm_kb_nc
     always_comb begin
       pl_d = pl_q[s];
       if (wr_pair) begin
-        pl_d = kb_ent_pl(pair_i[SU%2]);
+        pl_d = kb_pl_mask(SLOT_CP ? tab_i[SU] : kb_ent_pl(pair_i[SU%2]), PSYM_LO);
       end else if (wr_repl) begin
         pl_d.srch = repl_srch;
       end else begin
@@ -432,20 +449,24 @@ module vtm_kb_nc
 
   // ---------------------------------------------------------------------------------------------
   // Outputs. At the last announcement no sibling is inserted and every pair is in, so the merge
-  // is list entries 1 .. n_q-1 in place: DP_l is read from the list and the table.
+  // is list entries 1 .. n_q-1 in place: DP_l is those entries (keys and slots) with the
+  // symbols of every slot, which the DP store copies slot by slot (no read by slot here).
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned j = 0; j < K_MAX - 1; j++) begin
-      dp_path_o[j] = ent_path(list_q[j+1].key.ped, pl_q[list_q[j+1].slot].srch.sym,
-                              pl_q[list_q[j+1].slot].path);
+      dp_ent_o[j] = list_q[j+1];
     end
-    dp_cnt_o     = RANK_W'(n_merged);
-    ann_o.vid    = vid_q;
-    ann_o.level  = level_q;
-    ann_o.rank   = RANK_W'(ann_cnt_q);
-    ann_o.last   = last;
-    ann_o.dp_cnt = last ? RANK_W'(n_merged) : '0;
-    ann_o.path   = ent_path(head.key.ped, hd_q.srch.sym, hd_q.path);
+    for (int unsigned s = 0; s < NSL; s++) begin
+      dp_tab_o[s] = ent_sym(pl_q[s].srch.sym, pl_q[s].path);
+    end
+    dp_cnt_o       = RANK_W'(n_merged);
+    ann_o.vid      = vid_q;
+    ann_o.level    = level_q;
+    ann_o.rank     = RANK_W'(ann_cnt_q);
+    ann_o.last     = last;
+    ann_o.dp_cnt   = last ? RANK_W'(n_merged) : '0;
+    ann_o.path.ped = head.key.ped;
+    ann_o.path.sym = ent_sym(hd_q.srch.sym, hd_q.path);
   end
 
   assign ann_valid_o = ann;

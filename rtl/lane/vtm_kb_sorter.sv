@@ -6,43 +6,57 @@
 //   it. When A is complete it is handed to the NC loop in pairs, the two smallest first (entries
 //   0 and 1 of the list with their payloads read from the table), one pair per take; after A's
 //   last pair the young entries become A. A new entry is compared only with the entries of its
-//   own vector, so the two vectors never mix.
+//   own vector, so the two vectors never mix. With PAIR_PL = 0 the pair carries keys and slots
+//   only: the loop copies the payloads slot by slot from tab_o (no read by slot here), and the
+//   payload of A's head, which the loop needs at its start, is held in a register of its own
+//   (with one for B's head, which becomes A's when A leaves), written from the input only.
 // Latency: an entry is in the list the cycle after it is accepted.
 // Throughput: one insertion and one pair per cycle.
 // Handshakes: in valid/ready (in_ready_o from flops: room in the list and not both vectors
 //   complete); pair_valid_o says A is complete and has entries left; the loop raises
-//   pair_take_i only while pair_valid_o is high.
+//   pair_take_i only while pair_valid_o is high. hd_pl_o is A's head payload until A's first
+//   pair is taken.
 module vtm_kb_sorter
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
 #(
-    parameter int unsigned K_MAX = 16
+    parameter  int unsigned K_MAX   = 16,
+    // The hand-over pair carries the payloads (read by slot); 0: keys and slots only
+    parameter  bit          PAIR_PL = 1'b1,
+    // Parent symbols not decided at this level (the low PSYM_LO of the path): not kept
+    parameter  int unsigned PSYM_LO = 0,
+    localparam int unsigned LEN     = K_MAX + 2
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // First children from the FC block
-    input  logic                   in_valid_i,
-    output logic                   in_ready_o,
-    input  vtm_kb_ent_t            in_ent_i,
-    input  logic                   in_last_i,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input vtm_kb_ent_t in_ent_i,
+    input logic in_last_i,
     // Pairwise hand-over to the NC loop
-    output logic                   pair_valid_o,
-    output vtm_kb_ent_t [     1:0] pair_o,
-    output logic                   pair_two_o,    // pair_o[1] belongs to A as well
-    output logic                   pair_last_o,
-    input  logic                   pair_take_i,
+    output logic pair_valid_o,
+    output vtm_kb_ent_t [1:0] pair_o,
+    output logic pair_two_o,  // pair_o[1] belongs to A as well
+    output logic pair_last_o,
+    input logic pair_take_i,
+    output logic [1:0][SRT_SLOT_W-1:0] pair_slot_o,  // the pair's payload slots
+    output vtm_kb_pl_t [LEN-1:0] tab_o,  // the payload table, slot by slot
+    output vtm_kb_pl_t hd_pl_o,  // payload of A's head (see Handshakes)
     // Fill level, for the stage's empty condition and the checker
-    output logic        [KCNT_W:0] count_o
+    output logic [KCNT_W:0] count_o
 );
 
+  // Two places beyond K_MAX (LEN) let the next vector's first children enter while a full
+  // vector waits for the cycle its hand-over starts (no bubble at K = K_MAX).
   localparam int unsigned CW = KCNT_W + 1;
-  // Two places beyond K_MAX let the next vector's first children enter while a full vector
-  // waits for the cycle its hand-over starts (no bubble at K = K_MAX).
-  localparam int unsigned LEN = K_MAX + 2;
   localparam int unsigned SW = SRT_SLOT_W;
 
   if ((K_MAX < 2) || (K_MAX > K_LIMIT)) begin : gen_k_check
     $error("vtm_kb_sorter: K_MAX must be 2 .. K_LIMIT");
+  end
+  if (PSYM_LO > 2 * NT_MAX) begin : gen_psym_check
+    $error("vtm_kb_sorter: PSYM_LO must be at most 2 NT_MAX");
   end
 
   // Entries 0 .. n_a-1 belong to A, n_a .. n_a+n_b-1 to B (young), the rest are empty. Each
@@ -114,10 +128,14 @@ module vtm_kb_sorter
     end
   end
 
+  vtm_kb_pl_t in_pl;
+
+  assign in_pl = kb_pl_mask(kb_ent_pl(in_ent_i), PSYM_LO);
+
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < LEN; s++) begin
       if (ins && alloc[s]) begin
-        pl_q[s] <= kb_ent_pl(in_ent_i);
+        pl_q[s] <= in_pl;
       end
     end
   end
@@ -201,11 +219,53 @@ module vtm_kb_sorter
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Hand-over: the keys of entries 0 and 1 with their payloads (two table reads). pair_o[1] is
-  // read only when pair_two_o is set.
+  // Hand-over: the keys and slots of entries 0 and 1; with PAIR_PL their payloads too (two table
+  // reads). pair_o[1] is read only when pair_two_o is set.
   // ---------------------------------------------------------------------------------------------
-  assign pair_o[0]    = kb_ent_join(list_q[0].key, pl_q[list_q[0].slot]);
-  assign pair_o[1]    = kb_ent_join(list_q[1].key, pl_q[list_q[1].slot]);
+  assign pair_slot_o[0] = list_q[0].slot;
+  assign pair_slot_o[1] = list_q[1].slot;
+  assign tab_o          = pl_q;
+
+  if (PAIR_PL) begin : gen_pair_pl
+    assign pair_o[0] = kb_ent_join(list_q[0].key, pl_q[list_q[0].slot]);
+    assign pair_o[1] = kb_ent_join(list_q[1].key, pl_q[list_q[1].slot]);
+    assign hd_pl_o   = pl_q[list_q[0].slot];
+  end else begin : gen_pair_key
+    // The head payloads of A and B, from the input only: A's changes when a new entry of A goes
+    // to place 0 and when A leaves (then B's, or the new entry if it is B's head); B's when a
+    // new entry of B goes to B's first place.
+    vtm_kb_pl_t hpa_q;
+    vtm_kb_pl_t hpb_q;
+    logic       new_a_hd;
+    logic       new_b_hd;
+    logic       b_ahead;  // an entry of B is ahead of the new one
+
+    always_comb begin
+      b_ahead = 1'b0;
+      for (int unsigned i = 0; i < LEN; i++) begin
+        if (CW'(i) == n_a_q) begin
+          b_ahead = ahead[i];
+        end
+      end
+    end
+
+    assign new_a_hd = ins & ~ins_young & ~ahead[0];
+    assign new_b_hd = ins & ins_young & ~b_ahead;
+
+    always_ff @(posedge clk_i) begin
+      if (new_a_hd || a_leaves) begin
+        hpa_q <= (new_a_hd || new_b_hd) ? in_pl : hpb_q;
+      end
+      if (new_b_hd) begin
+        hpb_q <= in_pl;
+      end
+    end
+
+    assign pair_o[0] = kb_ent_join(list_q[0].key, '0);
+    assign pair_o[1] = kb_ent_join(list_q[1].key, '0);
+    assign hd_pl_o   = hpa_q;
+  end
+
   assign pair_valid_o = a_done_q & (n_a_q != '0);
   assign pair_two_o   = n_a_q >= CW'(2'd2);
   assign pair_last_o  = n_a_q <= CW'(2'd2);

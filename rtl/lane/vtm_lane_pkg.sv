@@ -270,17 +270,21 @@ package vtm_lane_pkg;
   } vtm_kb_la_t;
 
   localparam int unsigned LEFT_W = 4;  // steps left on one side of the first child, 0 .. 15
+  // |e| of a frontier child as the frontier keeps it: min(|e|, 2^15). Only u = min(|e|, 2^15 - 1)
+  // is read, and |e| only grows (by 2 d per step), so the kept value gives every later u exactly.
+  localparam int unsigned MAGS_W = U_W + 1;
+  localparam logic [MAGS_W-1:0] MAGS_MAX = MAGS_W'(U_MAX + 1);
 
   // Schnorr-Euchner frontier: the children not yet computed lie on the two sides of the first
   // child, "toward" (the direction of e1) and "away". Per side: the next symbol, the |e| of that
-  // symbol and the steps left before the side leaves Omega.
+  // symbol (as kept: min(|e|, 2^15)) and the steps left before the side leaves Omega.
   typedef struct packed {
     logic              tw_up;    // the toward side lies above the first child (e1 >= 0)
     logic              side_aw;  // the next child is taken from the away side if it has one
     vtm_sym_t          sym_tw;
     vtm_sym_t          sym_aw;
-    logic [MAG_W-1:0]  mag_tw;
-    logic [MAG_W-1:0]  mag_aw;
+    logic [MAGS_W-1:0] mag_tw;
+    logic [MAGS_W-1:0] mag_aw;
     logic [LEFT_W-1:0] left_tw;
     logic [LEFT_W-1:0] left_aw;
   } vtm_kb_se_t;
@@ -306,7 +310,8 @@ package vtm_lane_pkg;
   // slot of a payload table that holds the rest of the entry once (rtl/lane/vtm_kb_sorter.sv,
   // rtl/lane/vtm_kb_nc.sv).
   localparam int unsigned SRT_SLOT_W = $clog2(K_LIMIT + 2);  // sorter slot, 0 .. K_MAX+1
-  localparam int unsigned NC_SLOT_W = RANK_W;  // NC loop slot = hand-over position, 0 .. K_MAX-1
+  // NC loop slot: the sorter's slot (hand-over by slot) or the hand-over position
+  localparam int unsigned NC_SLOT_W = SRT_SLOT_W;
 
   typedef struct packed {
     logic [PED_W-1:0]  ped;
@@ -339,6 +344,24 @@ package vtm_lane_pkg;
     logic [PED_W-1:0] ped_par;
     vtm_path_sym_t    path;
   } vtm_kb_pl_t;
+
+  // A payload without the parent's undecided symbols: the low lo 5-bit symbols of the path
+  // (layer 0 re, layer 0 im, layer 1 re, ...) are 0 in every parent of the level and not kept.
+  localparam int unsigned PATH_SYM_W = 2 * NT_MAX * SYM_W;
+
+  function automatic vtm_kb_pl_t kb_pl_mask(vtm_kb_pl_t p, int unsigned lo);
+    vtm_kb_pl_t                  o;
+    logic       [PATH_SYM_W-1:0] f;
+    f = PATH_SYM_W'(p.path);
+    for (int unsigned b = 0; b < PATH_SYM_W; b++) begin
+      if (b < lo * SYM_W) begin
+        f[b] = 1'b0;
+      end
+    end
+    o      = p;
+    o.path = vtm_path_sym_t'(f);
+    return o;
+  endfunction
 
   // Key and payload of an entry: each reads only its part of the entry.
   // verilator lint_off UNUSEDSIGNAL
@@ -406,6 +429,17 @@ package vtm_lane_pkg;
   // u = min(|e|, 2^15 - 1) of a non-negative |e|.
   function automatic logic [U_W-1:0] kb_sat_u(logic [MAG_W-1:0] mag);
     return (mag > MAG_W'(U_MAX)) ? U_W'(U_MAX) : mag[U_W-1:0];
+  endfunction
+
+  // The kept |e| of a frontier child: min(|e|, 2^15); one SE step further on its side: + 2 d.
+  function automatic logic [MAGS_W-1:0] kb_mags(logic [MAG_W-1:0] mag);
+    return (mag > MAG_W'(MAGS_MAX)) ? MAGS_MAX : mag[MAGS_W-1:0];
+  endfunction
+
+  function automatic logic [MAGS_W-1:0] kb_mags_step(logic [MAGS_W-1:0] m, logic [DMUL_W-1:0] d2);
+    logic [DMUL_W:0] sum;
+    sum = (DMUL_W + 1)'(m) + (DMUL_W + 1)'(d2);
+    return (sum > (DMUL_W + 1)'(MAGS_MAX)) ? MAGS_MAX : sum[MAGS_W-1:0];
   endfunction
 
   // Child PED: sat(parent PED + (u * u + 2^9) >> 10, PED_MAX), from the square u * u.

@@ -286,11 +286,15 @@ module vtm_llr_unit
       .out_last_o (fc_out_last)
   );
 
-  logic              pair_valid;
-  vtm_kb_ent_t [1:0] pair;
-  logic              pair_two;
-  logic              pair_last;
-  logic              pair_take;
+  logic                                    pair_valid;
+  vtm_kb_ent_t [      1:0]                 pair;
+  logic                                    pair_two;
+  logic                                    pair_last;
+  logic                                    pair_take;
+  // The hand-over by slot is not used here (the pair carries its payloads).
+  logic        [      1:0][SRT_SLOT_W-1:0] pair_slot;
+  vtm_kb_pl_t  [K_MAX+1:0]                 srt_tab;
+  vtm_kb_pl_t                              srt_hd_pl;
 
   vtm_kb_sorter #(
       .K_MAX(K_MAX)
@@ -306,6 +310,9 @@ module vtm_llr_unit
       .pair_two_o  (pair_two),
       .pair_last_o (pair_last),
       .pair_take_i (pair_take),
+      .pair_slot_o (pair_slot),
+      .tab_o       (srt_tab),
+      .hd_pl_o     (srt_hd_pl),
       .count_o     (sorter_count)
   );
 
@@ -382,10 +389,11 @@ module vtm_llr_unit
   end
 
   // The loops' DP outputs are not used at the last level.
-  logic      [1:0]             loop_dp;
-  logic      [1:0]             loop_dp_load;
-  vtm_path_t [1:0][ K_MAX-2:0] loop_dp_path;
-  logic      [1:0][RANK_W-1:0] loop_dp_cnt;
+  logic           [1:0]                    loop_dp;
+  logic           [1:0]                    loop_dp_load;
+  vtm_kb_nc_ent_t [1:0][        K_MAX-2:0] loop_dp_ent;
+  vtm_path_sym_t  [1:0][K_MAX+K_MAX%2-1:0] loop_dp_tab;  // vtm_kb_nc's NSL slots
+  logic           [1:0][       RANK_W-1:0] loop_dp_cnt;
 
   for (genvar b = 0; b < 2; b++) begin : gen_loop
 
@@ -409,12 +417,16 @@ module vtm_llr_unit
         .pair_two_i   (pair_two),
         .pair_last_i  (pair_last),
         .pair_take_o  (take[b]),
+        .pair_slot_i  (pair_slot),
+        .tab_i        (srt_tab),
+        .hd_pl_i      (srt_hd_pl),
         .adv_ok_i     (1'b1),
         .ann_valid_o  (ann_valid[b]),
         .ann_o        (ann[b]),
         .dp_free_i    (1'b1),
         .dp_load_o    (loop_dp_load[b]),
-        .dp_path_o    (loop_dp_path[b]),
+        .dp_ent_o     (loop_dp_ent[b]),
+        .dp_tab_o     (loop_dp_tab[b]),
         .dp_cnt_o     (loop_dp_cnt[b])
     );
 
@@ -553,7 +565,7 @@ module vtm_llr_unit
   assign _ = ^{
       row_count, vec_count, tag_count, dpm_count, sorter_count, kbr_count, surv_valid,
       row.vid, tag.vid, row.level, loop_busy, surv_in_ready, bank_free, bank_done, loop_dp,
-      loop_dp_load, loop_dp_path, loop_dp_cnt
+      loop_dp_load, loop_dp_ent, loop_dp_tab, loop_dp_cnt
   };
 
 endmodule
