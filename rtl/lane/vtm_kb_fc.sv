@@ -546,12 +546,22 @@ module vtm_kb_fc
       s5_d.la[n].ped = kb_ped_add(s4_q.p.ped_par, s4_q.la_sq[n]);
       s5_d.la[n].sym = s4_q.la_sym[n];
     end
-    s5_d.nx_valid           = s4_q.nx_ok;
-    s5_d.nx_sym             = s4_q.nx_sym;
-    s5_d.u_next             = s4_q.nx_u;
-    s5_d.se                 = s4_q.se;
-    s5_d.se.mag_tw          = kb_mags(s4_q.se_mag[0]);
-    s5_d.se.mag_aw          = kb_mags(s4_q.se_mag[1]);
+    s5_d.nx_valid  = s4_q.nx_ok;
+    // The frontier with nx on its side (the side not preferred next): nx's symbol, its u as
+    // the kept |e| (u < 2^15 - 1 is |e|; u = 2^15 - 1 gives the same u at every later step,
+    // since |e| grows by 2 d per step) and the steps left with nx.
+    s5_d.se        = s4_q.se;
+    s5_d.se.mag_tw = kb_mags(s4_q.se_mag[0]);
+    s5_d.se.mag_aw = kb_mags(s4_q.se_mag[1]);
+    if (s4_q.se.side_aw) begin
+      s5_d.se.sym_tw  = s4_q.nx_sym;
+      s5_d.se.mag_tw  = MAGS_W'(s4_q.nx_u);
+      s5_d.se.left_tw = s4_q.se.left_tw + LEFT_W'(1'b1);
+    end else begin
+      s5_d.se.sym_aw  = s4_q.nx_sym;
+      s5_d.se.mag_aw  = MAGS_W'(s4_q.nx_u);
+      s5_d.se.left_aw = s4_q.se.left_aw + LEFT_W'(1'b1);
+    end
     s5_d.ped_par            = s4_q.p.ped_par;
     s5_d.path               = '0;
     s5_d.path[NT_MAX-1:ROW] = s4_q.p.path;

@@ -164,6 +164,13 @@ module vtm_kb_nc
     ann         = run_q & head_valid & adv_ok_i & ~(last & dp_q & ~dp_free_i);
   end
 
+  // nx (the child after the carried ones) is on the side not preferred next: its u for the
+  // sibling unit comes from the frontier.
+  logic           nx_aw;
+  logic [U_W-1:0] nx_u;
+
+  assign nx_aw       = ~hd_q.srch.se.side_aw;
+  assign nx_u        = kb_mags_u(nx_aw ? hd_q.srch.se.mag_aw : hd_q.srch.se.mag_tw);
   assign take        = start_i | (ann & ho_q);
   assign take_pair   = start_i ? '0 : ho_pair_q;
   assign pair_take_o = take;
@@ -176,38 +183,29 @@ module vtm_kb_nc
       .start_i        (sib_start),
       .start_slot_i   (head.slot),
       .start_ped_par_i(hd_q.ped_par),
-      .start_u_i      (hd_q.srch.u_next),
+      .start_u_i      (nx_u),
       .wr_valid_o     (wr_valid),
       .wr_slot_o      (wr_slot),
       .wr_ped_o       (wr_ped)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // The head's next sibling: its carried child moves up, the child at the frontier becomes
-  // pending (started in vtm_kb_sib this cycle) and the frontier moves one SE step. Its key is
-  // the head's la[0] key, from the head register.
+  // The head's next sibling: its carried child moves up, the child after them (nx) becomes
+  // pending (started in vtm_kb_sib this cycle) and the frontier moves one SE step. The frontier
+  // holds nx itself on nx's side (the side not preferred next, ~side_aw) and the next symbol on
+  // the other, so nx's symbol and u are read from it, and the step advances nx's side; the side
+  // of the new nx is picked on the advanced frontier. Its key is the head's la[0] key, from the
+  // head register.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     vtm_kb_srch_t       h;
     vtm_kb_srch_t       r;
     logic         [1:0] pick;
-    logic               aw;
     vtm_sym_t           two;
-    h            = hd_q.srch;
-    pick         = kb_se_pick(h.se.side_aw, h.se.left_tw, h.se.left_aw);
-    aw           = pick[0];
-    two          = vtm_sym_t'(2);
-    r            = h;
-    r.sym        = h.la[0].sym;
-    r.la[0]      = h.la[1];
-    r.la[1].st   = h.nx_valid ? LA_PEND : LA_NONE;
-    r.la[1].ped  = '0;
-    r.la[1].sym  = h.nx_sym;
-    r.nx_valid   = h.nx_valid & pick[1];
-    r.nx_sym     = aw ? h.se.sym_aw : h.se.sym_tw;
-    r.u_next     = kb_sat_u(MAG_W'(aw ? h.se.mag_aw : h.se.mag_tw));
-    r.se.side_aw = ~aw;
-    if (aw) begin
+    h   = hd_q.srch;
+    two = vtm_sym_t'(2);
+    r   = h;
+    if (nx_aw) begin
       r.se.sym_aw  = h.se.tw_up ? (h.se.sym_aw - two) : (h.se.sym_aw + two);
       r.se.mag_aw  = kb_mags_step(h.se.mag_aw, d2_q);
       r.se.left_aw = h.se.left_aw - LEFT_W'(1'b1);
@@ -216,6 +214,14 @@ module vtm_kb_nc
       r.se.mag_tw  = kb_mags_step(h.se.mag_tw, d2_q);
       r.se.left_tw = h.se.left_tw - LEFT_W'(1'b1);
     end
+    pick          = kb_se_pick(h.se.side_aw, r.se.left_tw, r.se.left_aw);
+    r.sym         = h.la[0].sym;
+    r.la[0]       = h.la[1];
+    r.la[1].st    = h.nx_valid ? LA_PEND : LA_NONE;
+    r.la[1].ped   = '0;
+    r.la[1].sym   = nx_aw ? h.se.sym_aw : h.se.sym_tw;
+    r.nx_valid    = h.nx_valid & pick[1];
+    r.se.side_aw  = ~pick[0];
     repl_srch     = srch_write(r, wr_head, wr_ped);
     repl.key.ped  = h.la[0].ped;
     repl.key.rank = head.key.rank;
@@ -376,8 +382,6 @@ module vtm_kb_nc
         pl_q[s].srch.la[0]     <= pl_d.srch.la[0];
         pl_q[s].srch.la[1].sym <= pl_d.srch.la[1].sym;
         pl_q[s].srch.nx_valid  <= pl_d.srch.nx_valid;
-        pl_q[s].srch.nx_sym    <= pl_d.srch.nx_sym;
-        pl_q[s].srch.u_next    <= pl_d.srch.u_next;
         pl_q[s].srch.se        <= pl_d.srch.se;
       end
       if (wr_pair || wr_repl || wr_sib) begin

@@ -158,19 +158,46 @@ module vtm_kb_sorter
 
   // Position j takes entry j + drop while that one stays ahead of the new entry, the new entry
   // at the boundary, else the entry one place further up. ahead[] is a thermometer (ones
-  // first), and the entries that leave at the head are all ahead.
+  // first), and the entries that leave at the head are all ahead. The list and ahead[] are
+  // extended by one place below (ahead, empty) and two above (not ahead, empty), so that every
+  // index is a constant for each value of drop.
+  logic            [LEN+2:0] a_x;
+  vtm_kb_srt_ent_t [LEN+2:0] e_x;
+
+  always_comb begin
+    a_x = {2'b00, ahead, 1'b1};
+    e_x = '0;
+    for (int unsigned i = 0; i < LEN; i++) begin
+      e_x[i+1] = list_q[i];
+    end
+  end
+
   always_comb begin
     for (int unsigned j = 0; j < LEN; j++) begin
-      int unsigned     q;
       logic            q_ahead;
       logic            prev_ahead;
       vtm_kb_srt_ent_t q_ent;
       vtm_kb_srt_ent_t prev_ent;
-      q          = j + 32'(drop);
-      q_ahead    = (q < LEN) ? ahead[q] : 1'b0;
-      prev_ahead = (q == 0) ? 1'b1 : ahead[q-1];
-      q_ent      = (q < LEN) ? list_q[q] : '0;
-      prev_ent   = (q == 0) ? '0 : list_q[q-1];
+      case (drop)
+        2'd1: begin
+          q_ahead    = a_x[j+2];
+          prev_ahead = a_x[j+1];
+          q_ent      = e_x[j+2];
+          prev_ent   = e_x[j+1];
+        end
+        2'd2: begin
+          q_ahead    = a_x[j+3];
+          prev_ahead = a_x[j+2];
+          q_ent      = e_x[j+3];
+          prev_ent   = e_x[j+2];
+        end
+        default: begin
+          q_ahead    = a_x[j+1];
+          prev_ahead = a_x[j];
+          q_ent      = e_x[j+1];
+          prev_ent   = e_x[j];
+        end
+      endcase
       if (!ins || q_ahead) begin
         list_d[j] = q_ent;
       end else if (prev_ahead) begin

@@ -277,7 +277,9 @@ package vtm_lane_pkg;
 
   // Schnorr-Euchner frontier: the children not yet computed lie on the two sides of the first
   // child, "toward" (the direction of e1) and "away". Per side: the next symbol, the |e| of that
-  // symbol (as kept: min(|e|, 2^15)) and the steps left before the side leaves Omega.
+  // symbol (as kept: min(|e|, 2^15)) and the steps left before the side leaves Omega, that
+  // symbol included. The child after the lookahead ones (nx) is the next symbol of its side,
+  // ~side_aw (side_aw is the side preferred for the child after nx).
   typedef struct packed {
     logic              tw_up;    // the toward side lies above the first child (e1 >= 0)
     logic              side_aw;  // the next child is taken from the away side if it has one
@@ -291,17 +293,15 @@ package vtm_lane_pkg;
 
   // A first child with everything the loop needs of its parent, as the FC block produces it and
   // as the sorter hands it over: a parent's current child, the next LOOKAHEAD children with
-  // their keys, the child after those (nx, PED not computed: u_next is its saturated |e|) and
-  // the frontier behind it.
+  // their keys, whether a child after those (nx, PED not computed) exists, and the frontier
+  // (which holds nx).
   typedef struct packed {
     logic [RANK_W-1:0]          rank;      // parent rank
     logic [PED_W-1:0]           ped;       // current child's PED (key {ped, rank})
     vtm_sym_t                   sym;       // current child's symbol
     vtm_kb_la_t [LOOKAHEAD-1:0] la;        // next children, la[0] first
     logic                       nx_valid;
-    vtm_sym_t                   nx_sym;
-    logic [U_W-1:0]             u_next;
-    vtm_kb_se_t                 se;        // frontier behind nx
+    vtm_kb_se_t                 se;        // frontier, nx included
     logic [PED_W-1:0]           ped_par;   // parent PED
     vtm_path_sym_t              path;      // parent's symbols
   } vtm_kb_ent_t;
@@ -333,8 +333,6 @@ package vtm_lane_pkg;
     vtm_sym_t                   sym;
     vtm_kb_la_t [LOOKAHEAD-1:0] la;
     logic                       nx_valid;
-    vtm_sym_t                   nx_sym;
-    logic [U_W-1:0]             u_next;
     vtm_kb_se_t                 se;
   } vtm_kb_srch_t;
 
@@ -374,8 +372,6 @@ package vtm_lane_pkg;
     p.srch.sym      = e.sym;
     p.srch.la       = e.la;
     p.srch.nx_valid = e.nx_valid;
-    p.srch.nx_sym   = e.nx_sym;
-    p.srch.u_next   = e.u_next;
     p.srch.se       = e.se;
     p.ped_par       = e.ped_par;
     p.path          = e.path;
@@ -390,8 +386,6 @@ package vtm_lane_pkg;
     e.sym      = p.srch.sym;
     e.la       = p.srch.la;
     e.nx_valid = p.srch.nx_valid;
-    e.nx_sym   = p.srch.nx_sym;
-    e.u_next   = p.srch.u_next;
     e.se       = p.srch.se;
     e.ped_par  = p.ped_par;
     e.path     = p.path;
@@ -434,6 +428,11 @@ package vtm_lane_pkg;
   // The kept |e| of a frontier child: min(|e|, 2^15); one SE step further on its side: + 2 d.
   function automatic logic [MAGS_W-1:0] kb_mags(logic [MAG_W-1:0] mag);
     return (mag > MAG_W'(MAGS_MAX)) ? MAGS_MAX : mag[MAGS_W-1:0];
+  endfunction
+
+  // u of a kept |e|: min(m, 2^15 - 1); m <= 2^15, so m = 2^15 has its low bits 0.
+  function automatic logic [U_W-1:0] kb_mags_u(logic [MAGS_W-1:0] m);
+    return m[U_W-1:0] | {U_W{m[U_W]}};
   endfunction
 
   function automatic logic [MAGS_W-1:0] kb_mags_step(logic [MAGS_W-1:0] m, logic [DMUL_W-1:0] d2);
