@@ -123,7 +123,10 @@ FC block (vtm_kb_fc), 5 pipeline stages, one parent per cycle
       side is that of step 1 or 2 plus ``4 d`` (``|L - c d|`` grows by ``2 d`` per step away
       from c1); a step outside Omega gets a value too, which nothing reads (its side has no
       steps left).
-   5. PEDs ``sat(parent PED + (u^2 + 2^9) >> 10, 2^20 - 1)``; the sorter entry.
+   5. PEDs ``sat(parent PED + (u^2 + 2^9) >> 10, 2^20 - 1)``; the frontier as the entry keeps
+      it: each side's ``|e|`` as ``min(|e|, 2^15)``, and child 4 (nx) in place of the next
+      symbol of its side (its symbol, its u as the kept ``|e|``, the steps left plus one); the
+      sorter entry.
 
    Each pipeline stage passes on the parent's rank, PED and the symbols of layers
    i .. NT_MAX - 1 only (the lower layers are not decided at this level; the entry gets them
@@ -134,10 +137,24 @@ Keys, not payloads
    entry of either list is the sort key ``{PED, parent rank}`` (24 bits) and the number of a
    slot in a payload table; the payload (``vtm_kb_pl_t``: the current child's symbol, the next
    two children with their keys, the child after those, the SE frontier, the parent's PED and
-   symbols, 208 bits) is written once into its slot and read only where an entry leaves: the
-   sorter's hand-over pair, the NC loop's next head and, at the last announcement, DP_l. The
-   compare, insert and select of the lists move 29-bit (sorter) and 28-bit (NC loop) entries;
-   no list entry holds arithmetic.
+   symbols) is written once into its slot. The compare, insert and select of the lists move
+   29-bit entries; no list entry holds arithmetic. In the level stage no payload is read by a
+   slot number on its way from the sorter to the NC loop or to the DP store: the NC loop's
+   table has the sorter's K_MAX + 2 slots and copies a handed-over entry's payload from the
+   same slot of the sorter's table (a copy per slot, no multiplexer over the slots), the first
+   head's payload comes from a register of the sorter, and DP_l goes to the DP store as list
+   entries (key and slot) with a copy of every slot's symbols. What is still read by a slot
+   number: list entry 1's payload for the NC loop's head register and, one path per cycle, the
+   DP store's symbols. The payload keeps only what the level can read: the frontier's ``|e|``
+   as ``min(|e|, 2^15)`` (16 bits instead of 24: only ``u = min(|e|, 2^15 - 1)`` is read and
+   ``|e|`` only grows, by 2 d per step, so every later u is the same), and of the parent's
+   symbols only those decided above this level (``PSYM_LO``: at stage 7 the 10 bits of layer 0
+   are not kept). The child after the two carried ones (nx) has no symbol and u of its own: the
+   frontier holds it as the next symbol of its side (the side not preferred next), so its
+   symbol and ``u = min(m, 2^15 - 1)`` are read from the frontier, and an SE step advances nx's
+   side before the side of the next nx is picked (the FC block delivers the frontier in that
+   form: nx's symbol, u and steps left on its side). At stage 7 a payload is 162 bits (208
+   before).
 
 Insertion sorter (vtm_kb_sorter), PE II of the thesis
    One key list of K_MAX + 2 entries sorted by ``{PED, parent rank}``, and a payload table of
@@ -149,27 +166,36 @@ Insertion sorter (vtm_kb_sorter), PE II of the thesis
    encoder over a free mask, from flops); the slots of the entries leaving at the head are
    freed in the cycle they leave. The list never holds more than K_MAX + 2 entries, so a slot is
    free whenever an entry is accepted, and the input's ready is unchanged. When A is complete
-   the NC loop takes it in pairs from the head (entries 0 and 1 per take, their payloads read
-   from the table by slot and joined with the keys, so the hand-over port carries the same
-   entries as before). The two entries beyond K_MAX let the next vector's first children enter
-   in the cycle a full vector starts its hand-over, so there is no bubble at K = K_MAX. The
+   the NC loop takes it in pairs from the head (entries 0 and 1 per take). In the level stage
+   (``PAIR_PL = 0``) a pair is its keys and slot numbers, and the table is an output, slot by
+   slot; the payload of A's head, which the NC loop loads at its start, is a register written
+   from the input only: when a new entry of A goes to place 0, and when A leaves (then B's head,
+   a second register written when a new entry of B goes to B's first place). The last-level
+   unit's sorter (``PAIR_PL = 1``, its banks read the pair's symbols) reads the two payloads by
+   slot as before. The two entries beyond K_MAX let the next vector's first children enter in
+   the cycle a full vector starts its hand-over, so there is no bubble at K = K_MAX. The
    specification's reference uses two ping-pong lists; one list with two vectors gives the same
    order with fewer registers.
 
 NC loop (vtm_kb_nc), PE I of the thesis
    A key list of K_MAX entries, one per parent that still has children, sorted by
-   ``{PED, parent rank}``; valid entries form a prefix counted by a register. Pair q of the
-   hand-over goes into payload slots 2q and 2q + 1 (so each slot has one pair source); a list
-   entry carries its slot number. The head's payload is also held in a head register, equal to
-   its slot (the checker compares them). It holds the current child's symbol, the next two
-   children with their keys (``la[0]``, ``la[1]``: known, pending or none), the child after
-   those (symbol and u) and the SE frontier behind it. In every cycle with room at the outputs:
+   ``{PED, parent rank}``; valid entries form a prefix counted by a register. In the level stage
+   (``SLOT_CP = 1``) a handed-over entry keeps its sorter slot: its payload is copied from that
+   slot of the sorter's table into the same slot of the loop's (K_MAX + 2 slots; the sorter
+   frees the slot at the take and reuses it at the earliest in the next cycle, and the slots of
+   one vector are distinct). In the last-level unit (``SLOT_CP = 0``) pair q goes into slots
+   2q and 2q + 1 as before. A list entry carries its slot number. The head's payload is also
+   held in a head register, equal to its slot (the checker compares them). It holds the current
+   child's symbol, the next two children with their keys (``la[0]``, ``la[1]``: known, pending
+   or none), whether a child after those (nx) exists, and the SE frontier, which holds nx. In
+   every cycle with room at the outputs:
 
    - the head is announced (path = parent's symbols plus this level's symbol, from the head
      register and the head key, both flops);
    - its replacement is the head's ``la[0]`` (key already known, from the head register), with
-     ``la[1]`` moved up, the next child pending and the frontier moved one SE step (one add of
-     2d): computed once, on the head register, and written back into the head's slot;
+     ``la[1]`` moved up, nx pending (its symbol and u from the frontier) and the frontier moved
+     one SE step on nx's side (one add of 2d, saturating at 2^15), then the side of the next nx
+     picked: computed once, on the head register, and written back into the head's slot;
    - the merge places, in one cycle, the keys of list entries 1 .. K_MAX-1, of the replacement
      and of the hand-over pair (pair 0 at the start, pair q in announcement cycle q - 1). The
      list part is sorted and the pair is sorted, so each position needs only the comparisons
@@ -182,8 +208,9 @@ NC loop (vtm_kb_nc), PE I of the thesis
      q >= 1) has the 2q first children of pairs 0 .. q - 1 ahead of it, of which at most q are
      announced by the end of that cycle. So the head register loads one of two payloads: list
      entry 1's slot (read from the table by a slot number that is a flop, in parallel with the
-     compares) or the replacement's (pair entry 0's only at the start); only the choice, one
-     compare, waits for the keys, so no table read is in series with the loop.
+     compares) or the replacement's (at the start the sorter's register of A's head, or pair
+     entry 0's in the last-level unit); only the choice, one compare, waits for the keys, so no
+     table read is in series with the loop.
    - the pending child is started in the sibling unit (``vtm_kb_sib``): the square in the cycle
      of the announcement, the rounding and saturating add in the next cycle, whose result is
      written into the slot the unit was started with (``la[1]`` of that entry, whose ``la[0]``
@@ -205,9 +232,11 @@ NC loop (vtm_kb_nc), PE I of the thesis
    and exhausted parents leave the list. In the cycle of the last announcement no replacement
    is inserted and every pair is in (a vector has n <= k parents, and its last pair, number
    ceil(n/2) - 1, is taken in announcement ceil(n/2) - 2 < k - 1), so the merge is list
-   entries 1 .. n-1 in place: DP_l (sorted, at most K - 1) is read from the list and the table
-   (the parents' symbols and the current symbols of up to K - 1 slots) and copied into the DP
-   store, and pair 0 of the next vector is loaded in the same cycle.
+   entries 1 .. n-1 in place: DP_l (sorted, at most K - 1) is list entries 1 .. K - 1 (keys and
+   slots), copied into the DP store together with the symbols of every slot (the parent's
+   symbols with the current child's), and pair 0 of the next vector is loaded in the same
+   cycle. Before, the loop read the symbols of K - 1 entries by their slots in that cycle
+   (K - 1 read ports over the table).
 
    Pair loading is correct because in announcement cycle q the list holds pairs 0 .. q (2q + 2
    first children) after q announcements, so at least q + 2 of them are unannounced, and their
@@ -215,21 +244,23 @@ NC loop (vtm_kb_nc), PE I of the thesis
    specification, section "Reference microarchitecture of a level stage").
 
 DP store (vtm_kb_dpq) and outputs
-   The DP store sends DP_l one path per cycle to the DP unit (``lvl_dp_dp``), with the index and
-   a last flag; it stores a path's PED and the symbols of layers i .. NT_MAX - 1 only (the lower
-   layers are not decided at this level), 30 to 60 bits instead of 60; the last announcement of
-   a DP level waits while the store still sends the previous list. The announced paths leave
-   through two 2-entry FIFOs (to the next stage and, at DP levels, the copy to the DP unit), the
-   DP context through a 1-entry FIFO that holds what the DP unit reads: the level, the vector
-   number, NT, the constellation and the stage's row (159 bits at stage 7, instead of the 779 of
-   a whole context; stage 1 has no DP level). An announcement bypasses the FIFO to the next
-   stage while that FIFO is empty, so the next stage's FC block takes the path in the cycle it
-   is announced (the path comes from the loop's head register through one multiplexer). The loop
-   advances only when the path FIFOs have room (their registered ready), so no ready input
-   reaches the loop's list enables except ``dn_ctx_ready_i`` and ``lvl_dp_ctx_ready_i``, which
-   start a vector: the one-entry DP context FIFO takes the next context in the cycle the DP unit
-   takes the previous one, so its ready is ``lvl_dp_ctx_ready_i`` through one gate (the DP
-   stage's context ready, an AND of registered FIFO readies).
+   The DP store sends DP_l one path per cycle to the DP unit (``lvl_dp_dp``), with the index and a
+   last flag. It keeps DP_l as a shift register of PEDs and slot numbers and a table of the symbols
+   of each slot of the NC loop (layers i .. NT_MAX - 1 only: the lower layers are not decided at
+   this level), loaded slot by slot at the last announcement; the path leaving is the head entry's
+   PED with the symbols read by its slot (one read port, the slot a flop). The last announcement of
+   a DP level waits while the store still sends the previous list. The announced paths leave through
+   two 2-entry FIFOs (to the next stage and, at DP levels, the copy to the DP unit), the DP context
+   through a 1-entry FIFO that holds what the DP unit reads: the level, the vector number, NT, the
+   constellation and the stage's row (159 bits at stage 7, instead of the 779 of a whole context;
+   stage 1 has no DP level). An announcement bypasses the FIFO to the next stage while that FIFO is
+   empty, so the next stage's FC block takes the path in the cycle it is announced (the path comes
+   from the loop's head register through one multiplexer). The loop advances only when the path
+   FIFOs have room (their registered ready), so no ready input reaches the loop's list enables
+   except ``dn_ctx_ready_i`` and ``lvl_dp_ctx_ready_i``, which start a vector: the one-entry DP
+   context FIFO takes the next context in the cycle the DP unit takes the previous one, so its ready
+   is ``lvl_dp_ctx_ready_i`` through one gate (the DP stage's context ready, an AND of registered
+   FIFO readies).
 
 Throughput and latency
 ----------------------
@@ -271,17 +302,19 @@ BC setup +686.4 ps; hold +44.6 ps (BC) and +96.7 ps (WC). No path fails at eithe
 no stage needed more pipelining; every NC loop path has at least the +435.1 ps of the worst
 register-to-register path.
 
-Run of ``make syn-lane-level`` on the level stage as it is now (with the pass condition above):
-121,160 cells, no RAM macro; worst setup slack at WC +144.5 ps, from ``up_kb_i`` into the FC
-block's first register (``u_fc.s1_q``, logic depth 28, input delay 600 ps); worst
-register-to-register setup slack at WC +535.6 ps (the queue's FC pointer ``q_fc_q`` through the
-row multiplexer into ``u_fc.s1_q``, depth 30); BC setup +689.7 ps (``up_ctx_i`` to
-``up_ctx_ready_o``, the size comparison); hold +96.7 ps (WC) and +44.6 ps (BC). The stage meets
-2 ns at both corners; no RTL change was needed. The whole lane is on :doc:`vtm_lane`, section
-"Synthesis of the whole lane".
+Run of ``make syn-lane-level`` on the level stage with payload lists (before the key and slot lists;
+with the pass condition above): 121,160 cells, no RAM macro; worst setup slack at WC +144.5 ps, from
+``up_kb_i`` into the FC block's first register (``u_fc.s1_q``, logic depth 28, input delay 600 ps);
+worst register-to-register setup slack at WC +535.6 ps (the queue's FC pointer ``q_fc_q`` through
+the row multiplexer into ``u_fc.s1_q``, depth 30); BC setup +689.7 ps (``up_ctx_i`` to
+``up_ctx_ready_o``, the size comparison); hold +96.7 ps (WC) and +44.6 ps (BC). The stage meets 2 ns
+at both corners; no RTL change was needed. The whole lane is on :doc:`vtm_lane`, section "Synthesis
+of the whole lane". The runs of the key and slot lists are in section "Area breakdown" (79,499 cells
+with ``SYN_LANE_HIER=1``; the flat run was not repeated).
 
 Area breakdown
 --------------
+
 
 Where the lane's flip-flops and logic are, before (the RTL of the commit that added the
 breakdown targets, ``44cccc0``) and after the changes of this page, at the macro-cell
@@ -391,6 +424,59 @@ What changed, by kind:
 The lists are in section "Keys, not payloads"; the DP unit and the LLR unit were not changed
 here (:doc:`lane_dp_llr`).
 
+Key and slot lists, second pass (sections "Keys, not payloads", "Insertion sorter", "NC loop"
+and "DP store"). Runs of ``make syn-lane-level SYN_LANE_HIER=1`` (hierarchical, keep size 100;
+cells per submodule from the flow's ``synth_stat.txt``, sib counted apart from its NC loop) on
+three trees:
+the key and slot lists (commit ``dc8b713``), the hand-over and DP store by slot with the kept
+``|e|`` and parent symbols (``5b2010f``), and nx in the frontier with the sorter's constant
+indices (``7225f08``, the RTL of this page; the ``5b2010f`` run was made on that tree before
+two casts in ``kb_pl_mask`` and its source formatting, the same logic):
+
+=========================================  ==========  ==========  ==========
+submodule                                  ``dc8b713`` ``5b2010f`` ``7225f08``
+=========================================  ==========  ==========  ==========
+``vtm_kb_level`` itself (queue)            5,721       5,721       5,721
+``u_fc``                                   16,567      16,410      17,587
+``u_row``                                  464         464         464
+``u_sorter``                               34,308      19,743      17,759
+``u_nc`` (without ``u_sib``)               46,236      31,591      28,821
+``u_sib``                                  1,456       1,566       1,566
+``u_dpq``                                  5,102       5,712       5,712
+``u_dpc_fifo``, ``u_kb_fifo``,             1,869       1,869       1,869
+``u_dpk_fifo``
+total                                      111,723     83,076      79,499
+flip-flops                                 11,720      11,817      11,018
+=========================================  ==========  ==========  ==========
+
+Timing of the same netlists (ideal clock, before placement): WC setup +55.9 / +42.0 / +70.6 ps
+(``up_kb_i`` into ``u_fc.s1_q`` in all three), WC register to register +234.4 ps (``u_fc``
+stage 3 to 4, depth 37) / +210.0 ps (``u_nc.k_q`` to ``u_sorter.list_q``, the take into the
+sorter's list enables, depth 37) / +241.2 ps (``q_fc_q`` into ``u_fc.s1_q``, depth 36); BC setup
++679.4 ps (``lvl_dp_ctx_ready_i`` to ``dn_ctx_valid_o``) and hold +82.0 ps (WC) and +38.6 ps
+(BC) in all three. 8, 16 and 16 minutes, at most 0.4 GB. Every stage meets 2 ns at both
+corners.
+
+The target is one level stage of about 45,000 cells (the lane's 500,000 cells at the
+macro-cell parameters over its seven stages, the DP unit and the last-level unit): missed, at
+79,499. What is left: two payload tables of K_MAX + 2 slots (the sorter's and the NC loop's,
+162 bits a slot at stage 7, 2,916 flip-flops each), which the throughput needs (the NC loop
+works on one vector while the next one's first children come in), their write ports (the NC
+loop's slots have three sources: the copy, the replacement and the sibling's PED), the NC loop's
+one read port for the head register (162 bits over 18 slots), the merge (16 positions, up to
+seven 29-bit sources each) and the FC block (17,587). A payload that keeps a parent's first
+child and its error instead of the SE frontier (the later children's symbols and ``|e|`` made
+by the one sibling unit from the number of children taken) would save about 40 more bits a
+slot; it puts a product ``s * 2 d`` in series with the replacement and was not tried.
+
+Flip-flops of the flat lane (``make lane-regs LANE_REGS_FLAT=1``, by instance path summed over
+the seven stages; in the flat netlist the sorter's table is named after the NC loop's input
+``tab_i``): sorters 27,590 -> 24,052 (list 3,472, head registers 2,058, table 18,522), NC loops
+with the sibling unit 28,923 -> 24,065, DP stores 3,808 -> 4,588; the whole lane 140,570 ->
+130,405 (``dc8b713`` -> ``7225f08``). One stage (``make lane-level-regs LANE_LEVEL_ST=6``):
+sorter 4,298 -> 3,794 flop bits (multiplexer bits 5,467 -> 2,571), NC loop 4,029 -> 3,594
+(16,305 -> 12,300), DP store 918 -> 1,113, FC block 1,298 -> 1,262; the stage 11,949 -> 11,170.
+
 Checkers
 --------
 
@@ -403,8 +489,10 @@ loaded only when free.
 ``vtm_kb_sorter_bind.sv``, so also to the LLR unit's): valid/ready rules of the first-child
 input, the key list strictly sorted within each of its two vectors and never over-full, the
 listed entries' slots in range, distinct and exactly the taken ones, a new entry takes one free
-slot, a pair taken only while offered, and every entry handed over equal to the entry accepted
-with its key (the checker keeps its own copy of each accepted entry by slot).
+slot, a pair taken only while offered, the pair's slots those of list entries 0 and 1, and every
+entry handed over equal to the entry accepted with its key (the checker keeps its own copy of
+each accepted entry by slot): the pair's payloads with ``PAIR_PL = 1``, else the table slots the
+pair names and, at A's first take, the register of A's head payload.
 ``dv/checkers/vtm_kb_nc_chk.sv`` (bound to every ``vtm_kb_nc`` by ``vtm_kb_nc_bind.sv``, the
 LLR unit's two loops included): the key list strictly sorted, its slots in range and distinct,
 the head register equal to the head's slot, no entry with two siblings in flight or a pending
