@@ -508,6 +508,14 @@ on the sorter checker's slot property; with the sorter checker left out of the b
 survivor list and the LLRs; ``tb_lane_sizes`` and ``tb_lane_ties`` pass with that break). An
 NC loop that gives hand-over pair entry 1 the slot of pair entry 0 fails ``make
 run-tb_lane_sizes`` and ``make run-tb_lane_streams`` on the NC checker's slot property.
+Planted slips in copies of the RTL of the hand-over and DP store by slot (``7225f08``; copies in
+the build folder, test-chip set, ``TB_LANE_RTL_F`` and ``TB_LANE_BUILD`` pointing at them): an
+NC loop that copies a handed-over payload from the next slot of the sorter's table fails
+``tb_lane_tc_sizes`` on the NC checker's ``a_head_reg``; a DP store that reads the symbols of
+the next entry's slot fails ``tb_lane_tc_sizes`` and ``tb_lane_tc_streams`` on the path
+scoreboard (1,252 and 895 path mismatches; no checker covers the DP store's table). The
+mutation row ``ln01`` (the pair's second slot taken from list entry 0) is killed by
+``tb_lane_sizes`` on the sorter checker's ``a_pair_slot``.
 ``dv/checkers/vtm_lane_chk.sv`` (bound by ``vtm_lane_bind.sv``): no send into a full input
 FIFO, one credit per pop in the following cycle, the credits held by the distributor within
 IN_DEPTH, the output's valid/ready rules, every accepted vector leaves exactly once and in
