@@ -270,34 +270,38 @@ package vtm_lane_pkg;
   } vtm_kb_la_t;
 
   localparam int unsigned LEFT_W = 4;  // steps left on one side of the first child, 0 .. 15
+  // |e| of a frontier child as the frontier keeps it: min(|e|, 2^15). Only u = min(|e|, 2^15 - 1)
+  // is read, and |e| only grows (by 2 d per step), so the kept value gives every later u exactly.
+  localparam int unsigned MAGS_W = U_W + 1;
+  localparam logic [MAGS_W-1:0] MAGS_MAX = MAGS_W'(U_MAX + 1);
 
   // Schnorr-Euchner frontier: the children not yet computed lie on the two sides of the first
   // child, "toward" (the direction of e1) and "away". Per side: the next symbol, the |e| of that
-  // symbol and the steps left before the side leaves Omega.
+  // symbol (as kept: min(|e|, 2^15)) and the steps left before the side leaves Omega, that
+  // symbol included. The child after the lookahead ones (nx) is the next symbol of its side,
+  // ~side_aw (side_aw is the side preferred for the child after nx).
   typedef struct packed {
     logic              tw_up;    // the toward side lies above the first child (e1 >= 0)
     logic              side_aw;  // the next child is taken from the away side if it has one
     vtm_sym_t          sym_tw;
     vtm_sym_t          sym_aw;
-    logic [MAG_W-1:0]  mag_tw;
-    logic [MAG_W-1:0]  mag_aw;
+    logic [MAGS_W-1:0] mag_tw;
+    logic [MAGS_W-1:0] mag_aw;
     logic [LEFT_W-1:0] left_tw;
     logic [LEFT_W-1:0] left_aw;
   } vtm_kb_se_t;
 
   // A first child with everything the loop needs of its parent, as the FC block produces it and
   // as the sorter hands it over: a parent's current child, the next LOOKAHEAD children with
-  // their keys, the child after those (nx, PED not computed: u_next is its saturated |e|) and
-  // the frontier behind it.
+  // their keys, whether a child after those (nx, PED not computed) exists, and the frontier
+  // (which holds nx).
   typedef struct packed {
     logic [RANK_W-1:0]          rank;      // parent rank
     logic [PED_W-1:0]           ped;       // current child's PED (key {ped, rank})
     vtm_sym_t                   sym;       // current child's symbol
     vtm_kb_la_t [LOOKAHEAD-1:0] la;        // next children, la[0] first
     logic                       nx_valid;
-    vtm_sym_t                   nx_sym;
-    logic [U_W-1:0]             u_next;
-    vtm_kb_se_t                 se;        // frontier behind nx
+    vtm_kb_se_t                 se;        // frontier, nx included
     logic [PED_W-1:0]           ped_par;   // parent PED
     vtm_path_sym_t              path;      // parent's symbols
   } vtm_kb_ent_t;
@@ -306,7 +310,8 @@ package vtm_lane_pkg;
   // slot of a payload table that holds the rest of the entry once (rtl/lane/vtm_kb_sorter.sv,
   // rtl/lane/vtm_kb_nc.sv).
   localparam int unsigned SRT_SLOT_W = $clog2(K_LIMIT + 2);  // sorter slot, 0 .. K_MAX+1
-  localparam int unsigned NC_SLOT_W = RANK_W;  // NC loop slot = hand-over position, 0 .. K_MAX-1
+  // NC loop slot: the sorter's slot (hand-over by slot) or the hand-over position
+  localparam int unsigned NC_SLOT_W = SRT_SLOT_W;
 
   typedef struct packed {
     logic [PED_W-1:0]  ped;
@@ -328,8 +333,6 @@ package vtm_lane_pkg;
     vtm_sym_t                   sym;
     vtm_kb_la_t [LOOKAHEAD-1:0] la;
     logic                       nx_valid;
-    vtm_sym_t                   nx_sym;
-    logic [U_W-1:0]             u_next;
     vtm_kb_se_t                 se;
   } vtm_kb_srch_t;
 
@@ -339,6 +342,24 @@ package vtm_lane_pkg;
     logic [PED_W-1:0] ped_par;
     vtm_path_sym_t    path;
   } vtm_kb_pl_t;
+
+  // A payload without the parent's undecided symbols: the low lo 5-bit symbols of the path
+  // (layer 0 re, layer 0 im, layer 1 re, ...) are 0 in every parent of the level and not kept.
+  localparam int unsigned PATH_SYM_W = 2 * NT_MAX * SYM_W;
+
+  function automatic vtm_kb_pl_t kb_pl_mask(vtm_kb_pl_t p, int unsigned lo);
+    vtm_kb_pl_t                  o;
+    logic       [PATH_SYM_W-1:0] f;
+    f = PATH_SYM_W'(p.path);
+    for (int unsigned b = 0; b < PATH_SYM_W; b++) begin
+      if (b < lo * SYM_W) begin
+        f[b] = 1'b0;
+      end
+    end
+    o      = p;
+    o.path = vtm_path_sym_t'(f);
+    return o;
+  endfunction
 
   // Key and payload of an entry: each reads only its part of the entry.
   // verilator lint_off UNUSEDSIGNAL
@@ -351,8 +372,6 @@ package vtm_lane_pkg;
     p.srch.sym      = e.sym;
     p.srch.la       = e.la;
     p.srch.nx_valid = e.nx_valid;
-    p.srch.nx_sym   = e.nx_sym;
-    p.srch.u_next   = e.u_next;
     p.srch.se       = e.se;
     p.ped_par       = e.ped_par;
     p.path          = e.path;
@@ -367,8 +386,6 @@ package vtm_lane_pkg;
     e.sym      = p.srch.sym;
     e.la       = p.srch.la;
     e.nx_valid = p.srch.nx_valid;
-    e.nx_sym   = p.srch.nx_sym;
-    e.u_next   = p.srch.u_next;
     e.se       = p.srch.se;
     e.ped_par  = p.ped_par;
     e.path     = p.path;
@@ -406,6 +423,22 @@ package vtm_lane_pkg;
   // u = min(|e|, 2^15 - 1) of a non-negative |e|.
   function automatic logic [U_W-1:0] kb_sat_u(logic [MAG_W-1:0] mag);
     return (mag > MAG_W'(U_MAX)) ? U_W'(U_MAX) : mag[U_W-1:0];
+  endfunction
+
+  // The kept |e| of a frontier child: min(|e|, 2^15); one SE step further on its side: + 2 d.
+  function automatic logic [MAGS_W-1:0] kb_mags(logic [MAG_W-1:0] mag);
+    return (mag > MAG_W'(MAGS_MAX)) ? MAGS_MAX : mag[MAGS_W-1:0];
+  endfunction
+
+  // u of a kept |e|: min(m, 2^15 - 1); m <= 2^15, so m = 2^15 has its low bits 0.
+  function automatic logic [U_W-1:0] kb_mags_u(logic [MAGS_W-1:0] m);
+    return m[U_W-1:0] | {U_W{m[U_W]}};
+  endfunction
+
+  function automatic logic [MAGS_W-1:0] kb_mags_step(logic [MAGS_W-1:0] m, logic [DMUL_W-1:0] d2);
+    logic [DMUL_W:0] sum;
+    sum = (DMUL_W + 1)'(m) + (DMUL_W + 1)'(d2);
+    return (sum > (DMUL_W + 1)'(MAGS_MAX)) ? MAGS_MAX : sum[MAGS_W-1:0];
   endfunction
 
   // Child PED: sat(parent PED + (u * u + 2^9) >> 10, PED_MAX), from the square u * u.
