@@ -71,6 +71,32 @@ if [ -n "$internal" ]; then
     "ps, from", $7, "to", $9, "logic depth", $11 }' <<<"$internal"
 fi
 
+# Clock gates (the platform's integrated clock gate cells): their count, and where there are
+# any, the worst clock-gating check of their enables at each corner: setup must be met in every
+# mode, hold from the clock tree on (placed and signoff modes), as for the other checks.
+line=$(awk '$2 == "clock_gates"' "$rpt")
+n_icg=$(awk '{ print $3 }' <<<"$line")
+[[ "$n_icg" =~ ^[0-9]+$ ]] || fail "no or unparsed clock gate count in $rpt"
+echo "$target: clock gate cells $n_icg"
+if [ "$n_icg" -gt 0 ]; then
+  for c in WC BC; do
+    for check in setup hold; do
+      line=$(awk -v c="$c" -v k="$check" '$2 == "clock_gating" && $3 == c && $4 == k' "$rpt")
+      [ -n "$line" ] || fail "no clock-gating $check line for corner $c"
+      slack=$(awk '{ print $5 }' <<<"$line")
+      [[ "$slack" =~ $num ]] || fail "clock gating $c $check: unparsed slack '$slack'"
+      awk -v t="$target" -v c="$c" -v k="$check" '{ print t ": corner " c " worst clock-gating " \
+        k " slack", $5, "ps, from", $7, "to", $9 }' <<<"$line"
+      if [ "$check" = setup ] || [ "$mode" != setup ]; then
+        if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+          echo "$target: negative clock-gating $check slack at $c"
+          bad=1
+        fi
+      fi
+    done
+  done
+fi
+
 # Clock domain crossing, where the constraints define both the core and the APB clock (the
 # top level; a unit has the core clock only): every path between the clocks bounded, bounded
 # paths met at every corner, no hold check on them.

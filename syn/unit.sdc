@@ -31,3 +31,10 @@ set_load 3.898 [all_outputs]
 # checks recovery and removal too.
 set_input_delay $io_delay -clock core_clk [all_inputs -no_clocks]
 set_output_delay $io_delay -clock core_clk [all_outputs]
+
+# Clock gates (a unit that holds a vtm_clk_gate, such as vtm_cg_ctrl): the flow maps the gate to
+# the platform's integrated clock gate cell (syn/cg/vtm_clk_gate.sv, syn/config/common.mk),
+# whose Liberty view times its enable against the rising clock edge (clock-gating setup and
+# hold, the cell's own arcs). As in syn/vtm.sdc, the setup and hold below add no margin to them
+# and apply the same check to a gate that is not an integrated cell.
+set_clock_gating_check -setup 0.0 -hold 0.0

@@ -166,6 +166,32 @@ foreach corner $::env(CORNERS) {
     out "violations $corner hold [vtm_violations hold $corner]"
   }
 }
+# Clock gates: the platform's integrated clock gate cells (ICG*, mapped from vtm_clk_gate by the
+# flow's OPENROAD_CLKGATE) and, when there are any, the worst clock-gating check of their enable
+# pins (ENA against the rising edge of CLK: setup, and hold) at each corner.
+set icg_cells [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
+set n_icg [llength $icg_cells]
+set icg_ena {}
+foreach pin [get_pins -quiet -of_objects $icg_cells] {
+  if { [string match "*/ENA" [get_full_name $pin]] } {
+    lappend icg_ena $pin
+  }
+}
+out "clock_gates $n_icg enable_pins [llength $icg_ena]"
+if { $n_icg > 0 } {
+  if { [llength $icg_ena] != $n_icg } {
+    error "vtm_timing: $n_icg clock gate cells but [llength $icg_ena] enable pins found"
+  }
+  foreach corner $::env(CORNERS) {
+    out "clock_gating $corner setup [worst_path setup $corner -to $icg_ena]"
+    out "clock_gating $corner hold [worst_path hold $corner -to $icg_ena]"
+  }
+  puts "vtm_timing: report_checks of the clock gates' enables, worst setup path at WC"
+  report_checks -path_delay max -corner WC -to $icg_ena
+  puts "vtm_timing: report_checks of the clock gates' enables, worst hold path at BC"
+  report_checks -path_delay min -corner BC -to $icg_ena
+}
+
 # For the designers: the worst register-to-register setup path at the slow corner, which the
 # port budgets do not affect (informative; the checks above cover it).
 set regs [all_registers]

@@ -3,9 +3,12 @@
 # the rule below.
 #   make run-top_bw_share         regulated ring's rate, rate 0, rate change, weights of the rest
 #   make run-top_bw_drain_abort   DRAIN and ABORT of a throttled ring, BW_LEVEL after charges
+#   make run-top_bw_step_err      single-step, a bad descriptor and a read error on a throttled
+#                                 ring (test chip: two rings, one throttled and one not)
 #   make run-top_cg_compare       gating on against gating off: same signature, both passing
 $(eval $(call dv_top_test,top_bw_share,macro testchip,131))
 $(eval $(call dv_top_test,top_bw_drain_abort,macro testchip,132))
+$(eval $(call dv_top_test,top_bw_step_err,testchip,134))
 
 # top_cg_compare: each configuration runs the test twice with the same seed, with clock gating
 # on (reset value) and with +CG_OFF (CTRL.CG_DIS 1); both runs must pass and print the same
@@ -36,4 +39,4 @@ run-top_cg_compare:
 	done; \
 	if [ $$fail -eq 0 ]; then echo "TEST PASSED"; else echo "TEST FAILED"; exit 1; fi
 
-TESTS += top_bw_share top_bw_drain_abort top_cg_compare
+TESTS += top_bw_share top_bw_drain_abort top_bw_step_err top_cg_compare

@@ -341,6 +341,20 @@ class vtm_reg_driver;
     bit [31:0] en;
     bit [31:0] rdone;
     bit [31:0] rerr;
+    bit [RINGS_LIMIT-1:0] quiet;
+    int m_cnt;
+    int m_state;
+    // A ring outside mask is quiet when it has completed what the model predicts; one that is
+    // still running keeps its interrupt events for a later checkpoint (the model completes a
+    // job at its doorbell, the block later).
+    quiet = mask;
+    for (int r = 0; r < int'(cfg.num_rings); r++) begin
+      if (mask[r]) continue;
+      model_ring(r, m_cnt, m_state);
+      rd(rreg(r, RR_DONE_COUNT), v[5]);
+      rd(rreg(r, RR_STATE), v[1]);
+      quiet[r] = (v[5] == 32'(m_cnt)) && (v[1] == 32'(m_state));
+    end
     for (int r = 0; r < int'(cfg.num_rings); r++) begin
       if (!mask[r]) continue;
       rd(rreg(r, RR_CONS), v[0]);
@@ -369,7 +383,7 @@ class vtm_reg_driver;
         irqmon.err_q == (st[IRQ_JOB_ERR] & en[IRQ_JOB_ERR]), $sformatf(
         "irq_error_o %0d with IRQ_STATUS 0x%0h and IRQ_ENABLE 0x%0h", irqmon.err_q, st, en));
     sb.observe_irq_regs(st, rdone, rerr);
-    sb.checkpoint_irq();
+    sb.checkpoint_irq(quiet);
     if (st != 0) wr(REG_IRQ_STATUS, st);
     if (rdone != 0) wr(REG_RING_DONE, rdone);
     if (rerr != 0) wr(REG_RING_ERR, rerr);

@@ -28,6 +28,16 @@ class vtm_scoreboard;
   bit [31:0] obs_ring_done;
   bit [31:0] obs_ring_err;
   bit [31:0] obs_irq_all;  // IRQ_STATUS bits seen since the start (never cleared)
+  // Interrupt events of a ring that was still running at a checkpoint: the model's events (its
+  // completions are untimed: a job completes in the model at its doorbell) and the bits seen
+  // are kept for the first checkpoint at which the ring is quiet; the IRQ_STATUS bit that such
+  // a ring may raise is checked then too, against every event since its last check.
+  int carry_done[RINGS_LIMIT];
+  int carry_err[RINGS_LIMIT];
+  bit carried[RINGS_LIMIT];  // the ring's events wait for a checkpoint at which it is quiet
+  bit acc_done_yes;
+  bit acc_done_either;
+  bit acc_err;
   bit [3:2] dbg_irq_allow;  // CNT_OVF, TRACE_FULL: a test that makes them happen sets these
   bit llr_inv;
   bit [3:0] irq_enable;
@@ -127,6 +137,14 @@ class vtm_scoreboard;
     obs_irq = '0;
     obs_ring_done = '0;
     obs_ring_err = '0;
+    foreach (carry_done[r]) begin
+      carry_done[r] = SYS_EVT_NO;
+      carry_err[r]  = SYS_EVT_NO;
+      carried[r]    = 1'b0;
+    end
+    acc_done_yes = 1'b0;
+    acc_done_either = 1'b0;
+    acc_err = 1'b0;
     llr_inv = 1'b0;
     irq_enable = '0;
     axmon.set_attr(32'h0000_0303);
@@ -403,21 +421,44 @@ class vtm_scoreboard;
     obs_ring_err |= rerr;
   endfunction
 
-  // Events seen since the last checkpoint against the model's; then both start afresh.
-  function void checkpoint_irq();
+  // Model events of one ring: the carried ones and the new ones together.
+  static function int evt_join(int a, int b);
+    if (a == SYS_EVT_YES || b == SYS_EVT_YES) return SYS_EVT_YES;
+    if (a == SYS_EVT_EITHER || b == SYS_EVT_EITHER) return SYS_EVT_EITHER;
+    return SYS_EVT_NO;
+  endfunction
+
+  // Events seen since the last checkpoint against the model's; then both start afresh. quiet:
+  // the rings that have completed what the model predicts (the rings waited for, and every
+  // other ring whose DONE_COUNT and STATE already equal the model's). A ring that is not quiet
+  // may still raise the events the model has for it: its events and the bits seen of it are
+  // carried to the next checkpoint, and so is the check of the IRQ_STATUS bit it may raise.
+  function void checkpoint_irq(bit [RINGS_LIMIT-1:0] quiet = '1);
     int d;
     int e;
-    bit any_done_yes;
-    bit any_done_either;
-    bit any_err;
-    any_done_yes = 1'b0;
-    any_done_either = 1'b0;
-    any_err = 1'b0;
+    bit defer_done;
+    bit defer_err;
+    defer_done = 1'b0;
+    defer_err  = 1'b0;
     for (int r = 0; r < int'(cfg.num_rings); r++) begin
       vtm_sys_ring_evt(r, d, e);
-      if (d == SYS_EVT_YES) any_done_yes = 1'b1;
-      if (d == SYS_EVT_EITHER) any_done_either = 1'b1;
-      if (e == SYS_EVT_YES) any_err = 1'b1;
+      d = evt_join(carry_done[r], d);
+      e = evt_join(carry_err[r], e);
+      if (!quiet[r]) begin
+        carry_done[r] = d;
+        carry_err[r]  = e;
+        if (d != SYS_EVT_NO || obs_ring_done[r]) defer_done = 1'b1;
+        if (e != SYS_EVT_NO || obs_ring_err[r]) defer_err = 1'b1;
+        if (d != SYS_EVT_NO || e != SYS_EVT_NO || obs_ring_done[r] || obs_ring_err[r])
+          carried[r] = 1'b1;
+        continue;
+      end
+      carry_done[r] = SYS_EVT_NO;
+      carry_err[r]  = SYS_EVT_NO;
+      carried[r]    = 1'b0;
+      if (d == SYS_EVT_YES) acc_done_yes = 1'b1;
+      if (d == SYS_EVT_EITHER) acc_done_either = 1'b1;
+      if (e == SYS_EVT_YES) acc_err = 1'b1;
       if (d != SYS_EVT_EITHER)
         vtm_tb_report::check(
             obs_ring_done[r] == (d == SYS_EVT_YES), $sformatf(
@@ -425,13 +466,25 @@ class vtm_scoreboard;
       vtm_tb_report::check(
           obs_ring_err[r] == (e == SYS_EVT_YES), $sformatf(
           "ring %0d: RING_ERR bit seen %0d, model %0d", r, obs_ring_err[r], e == SYS_EVT_YES));
+      obs_ring_done[r] = 1'b0;
+      obs_ring_err[r]  = 1'b0;
     end
-    if (!any_done_either || any_done_yes)
-      vtm_tb_report::check(
-          obs_irq[IRQ_JOB_DONE] == any_done_yes, $sformatf(
-          "IRQ_STATUS.JOB_DONE seen %0d, model %0d", obs_irq[IRQ_JOB_DONE], any_done_yes));
-    vtm_tb_report::check(obs_irq[IRQ_JOB_ERR] == any_err, $sformatf(
-                         "IRQ_STATUS.JOB_ERR seen %0d, model %0d", obs_irq[IRQ_JOB_ERR], any_err));
+    if (!defer_done) begin
+      if (!acc_done_either || acc_done_yes)
+        vtm_tb_report::check(
+            obs_irq[IRQ_JOB_DONE] == acc_done_yes, $sformatf(
+            "IRQ_STATUS.JOB_DONE seen %0d, model %0d", obs_irq[IRQ_JOB_DONE], acc_done_yes));
+      acc_done_yes = 1'b0;
+      acc_done_either = 1'b0;
+      obs_irq[IRQ_JOB_DONE] = 1'b0;
+    end
+    if (!defer_err) begin
+      vtm_tb_report::check(obs_irq[IRQ_JOB_ERR] == acc_err, $sformatf(
+                           "IRQ_STATUS.JOB_ERR seen %0d, model %0d", obs_irq[IRQ_JOB_ERR], acc_err
+                           ));
+      acc_err = 1'b0;
+      obs_irq[IRQ_JOB_ERR] = 1'b0;
+    end
     vtm_tb_report::check(
         obs_irq[31:4] == 0 && (obs_irq[3:2] & ~dbg_irq_allow) == 0, $sformatf(
         "IRQ_STATUS bits 31:2 seen 0x%08h, the test allows 0x%0h", obs_irq, {dbg_irq_allow, 2'b00}
@@ -441,9 +494,9 @@ class vtm_scoreboard;
         "RING_DONE/RING_ERR bits at or above NUM_RINGS: 0x%08h 0x%08h", obs_ring_done, obs_ring_err
         ));
     vtm_sys_evt_clear();
-    obs_irq = '0;
-    obs_ring_done = '0;
-    obs_ring_err = '0;
+    obs_irq[31:2] = '0;
+    obs_ring_done &= 32'((1 << cfg.num_rings) - 1);
+    obs_ring_err &= 32'((1 << cfg.num_rings) - 1);
   endfunction
 
   // irq_done_o after the answered status write of an "interrupt on done" job.
@@ -510,6 +563,20 @@ class vtm_scoreboard;
     int unsigned n_extra;
     vtm_addr_t first_extra;
     vtm_addr_t first_missing;
+    // Interrupt events carried from a checkpoint at which the ring was still running and never
+    // checked afterwards: the check could not run, so it fails.
+    for (int r = 0; r < int'(cfg.num_rings); r++)
+    vtm_tb_report::check(!carried[r], $sformatf(
+                         {
+                           "ring %0d: interrupt events (model %0d/%0d, seen %0d/%0d) not ",
+                           "checked: the ring was still running at the last checkpoint"
+                         },
+                         r,
+                         carry_done[r],
+                         carry_err[r],
+                         obs_ring_done[r],
+                         obs_ring_err[r]
+                         ));
     for (int r = 0; r < int'(cfg.num_rings); r++)
     vtm_tb_report::check(checked[r] == vtm_sys_ring_counted(r), $sformatf(
                          "ring %0d: the model completes %0d jobs, software saw %0d",

@@ -16,6 +16,12 @@ class top_bw_base extends vtm_test_base;
   longint unsigned beats[RINGS_LIMIT];  // beats since the start, per ring
   longint unsigned tiles[RINGS_LIMIT];  // tile commands since the start, per ring
   longint unsigned stray_beats;  // beats of bursts that fall in no ring's memory
+  // Turns: runs of consecutive tile commands of one ring, and the runs shorter than the ring's
+  // WEIGHT (a turn the ring left early), per ring since the start.
+  longint unsigned runs[RINGS_LIMIT];
+  longint unsigned short_runs[RINGS_LIMIT];
+  int run_ring;
+  int unsigned run_len;
   bit mon_on;
   vtm_dbg_regs dbg;  // debug register access (trace read-out)
 
@@ -71,15 +77,35 @@ class top_bw_base extends vtm_test_base;
         else beats[r] += env.axi_vif.awlen + 1;
       end
       hs = vtm_probe_pkg::top_vif.jm_tb_cmd_valid & vtm_probe_pkg::top_vif.jm_tb_cmd_ready;
-      if (hs != '0) tiles[vtm_probe_pkg::top_vif.jm_tb_cmd.hdr.ring]++;
+      if (hs != '0) begin
+        r = int'(vtm_probe_pkg::top_vif.jm_tb_cmd.hdr.ring);
+        tiles[r]++;
+        if (r != run_ring) begin
+          if (run_ring >= 0) end_run();
+          run_ring = r;
+          run_len  = 0;
+        end
+        run_len++;
+      end
     end
   endtask
+
+  function void end_run();
+    int unsigned w;
+    w = env.regs.ring_weight[run_ring];
+    runs[run_ring]++;
+    if (run_len < ((w == 0) ? 1 : w)) short_runs[run_ring]++;
+  endfunction
 
   task start_monitor();
     foreach (beats[r]) begin
       beats[r] = 0;
       tiles[r] = 0;
+      runs[r] = 0;
+      short_runs[r] = 0;
     end
+    run_ring = -1;
+    run_len = 0;
     stray_beats = 0;
     mon_on = 1'b1;
     fork

@@ -1,24 +1,33 @@
 // top_bw_share: per-ring bandwidth regulation with every ring backlogged (register chapter,
-// "Bandwidth regulation"), on every configuration. Every ring gets one long job of 2 x 2 QPSK,
-// G = 12 (a TILE_H tile and two TILE_Y tiles per H), and a distinct WEIGHT; against a memory
-// without back-pressure. Ring 0 is regulated (BURST 64); on the macro cell ring 1 is regulated
-// at RATE 0 from the start; the other rings are not regulated. Beats are counted per ring at the
-// AXI address handshakes (top_bw_base: the ring's descriptor, H, y and LLR areas), tiles at the
-// tile-command port. Windows of 20,000 cycles:
+// "Bandwidth regulation"), on every configuration. Every ring gets one long job of 2 x 2 QPSK and a
+// WEIGHT; against a memory without back-pressure. The regulated rings' jobs have G = 12 (a TILE_H
+// tile and two TILE_Y tiles per H: both kinds charged), the unregulated rings' jobs G = 4 (one
+// TILE_H tile per group, no record entry): the weighted round-robin ("Weighted round-robin" of the
+// descriptor chapter, and the job manager's contract) gives a ring WEIGHT tiles per turn only while
+// its offered tile can go, and a ring whose tile cannot go (a TILE_H tile waiting for a record
+// entry, a TILE_Y tile for a slot of its group's engine) while another ring's can leaves its turn;
+// no share is specified then. Tiles of single-tile groups need only a free slot of either engine,
+// the same for every unregulated ring, so none of them leaves a turn early and their shares are
+// those of the weights. Ring 0 is regulated (BURST 64); on the macro cell ring 1 is regulated at
+// RATE 0 from the start; the other rings are not regulated. Beats are counted per ring at the AXI
+// address handshakes (top_bw_base: the ring's descriptor, H, y and LLR areas), tiles at the tile-
+// command port. Windows of 20,000 cycles:
 // - A: ring 0 at 1 % of the bus, after a settling time of 3,000 cycles;
 // - B: ring 0's rate written at run time to 2.5 %, the window starting at the write;
-// - C: ring 0's rate written to 0, the window starting 1,000 cycles after the write
-//   (6,000 cycles long).
-// Checked: in A and B ring 0's beats are within 2 % of RATE x 20,000 / 65536 plus BURST; in C,
-// and on the macro cell ring 1 in every window, a ring at rate 0 has no beat and no tile; in
-// every window the unregulated rings' tiles are shared by their weights (each within 5 % of its
-// share of their sum plus the sum of their weights); with ring 0 at rate 0 (C) the unregulated
-// rings take at least 95 % of the tiles per cycle they took in A (no ring waits for a throttled
-// one). Then regulation is turned off on every ring; each ring still has tiles left (it was
-// backlogged), every job completes and is compared bit for bit with the model. The THROTTLED
-// counters (running from the start, frozen after window C) read 0 for every unregulated ring,
-// more than 0 for ring 0, and on the macro cell at least the cycles since the settling time for
-// ring 1. Fixed seed.
+// - C: ring 0's rate written to 0, the window starting 1,000 cycles after the write (6,000 cycles
+//   long).
+// Checked: in A and B ring 0's beats are within 2 % of RATE x 20,000 / 65536 plus BURST; in C, and
+// on the macro cell ring 1 in every window, a ring at rate 0 has no beat and no tile; in every
+// window the unregulated rings' tiles are shared by their weights (each within 5 % of its share of
+// their sum plus the sum of their weights), and every turn of an unregulated ring (a run of its
+// tile commands) that ended in the window has WEIGHT tiles or more (a regulated ring that leaves
+// its turn, or one throttled, shortens no other ring's turn); with ring 0 at rate 0 (C) the
+// unregulated rings take at least 95 % of the tiles per cycle they took in A (no ring waits for a
+// throttled one). Then regulation is turned off on every ring; each ring still has tiles left (it
+// was backlogged), every job completes and is compared bit for bit with the model. The THROTTLED
+// counters (running from the start, frozen after window C) read 0 for every unregulated ring, more
+// than 0 for ring 0, and on the macro cell at least the cycles since the settling time for ring 1.
+// Fixed seed.
 class top_bw_share extends top_bw_base;
   localparam longint unsigned Win = 20_000;
   localparam longint unsigned WinC = 6_000;
@@ -28,6 +37,8 @@ class top_bw_share extends top_bw_base;
   bit regulated[RINGS_LIMIT];
   longint unsigned b0[RINGS_LIMIT];
   longint unsigned t0[RINGS_LIMIT];
+  longint unsigned n0[RINGS_LIMIT];
+  longint unsigned s0[RINGS_LIMIT];
   real unreg_tpc_a;  // unregulated rings' tiles per cycle in window A
   longint unsigned t_settled;
 
@@ -46,6 +57,8 @@ class top_bw_share extends top_bw_base;
     for (int r = 0; r < RINGS_LIMIT; r++) begin
       b0[r] = beats[r];
       t0[r] = tiles[r];
+      n0[r] = runs[r];
+      s0[r] = short_runs[r];
     end
   endfunction
 
@@ -55,6 +68,7 @@ class top_bw_share extends top_bw_base;
     longint unsigned dt[RINGS_LIMIT];
     longint unsigned ut;
     int unsigned uw;
+    int unsigned nu;
     real expb;
     real tol;
     real share;
@@ -62,14 +76,19 @@ class top_bw_share extends top_bw_base;
       db[r] = beats[r] - b0[r];
       dt[r] = tiles[r] - t0[r];
       vtm_tb_report::info($sformatf(
-                          "bw %s: ring %0d%s WEIGHT %0d: %0d beats, %0d tiles in %0d cycles",
+                          {
+                            "bw %s: ring %0d%s WEIGHT %0d: %0d beats, %0d tiles in %0d cycles, ",
+                            "%0d turns, %0d of them shorter than WEIGHT"
+                          },
                           what,
                           r,
                           regulated[r] ? " (regulated)" : "",
                           weight[r],
                           db[r],
                           dt[r],
-                          len
+                          len,
+                          runs[r] - n0[r],
+                          short_runs[r] - s0[r]
                           ));
     end
     if (rate0 > 0) begin
@@ -113,6 +132,21 @@ class top_bw_share extends top_bw_base;
           dt[r],
           ut,
           share
+          ));
+    end
+    // Turns (with one unregulated ring its turns may merge into one run over the window).
+    nu = 0;
+    for (int r = 0; r < int'(cfg.num_rings); r++) if (!regulated[r]) nu++;
+    for (int r = 0; r < int'(cfg.num_rings); r++) begin
+      if (regulated[r]) continue;
+      vtm_tb_report::check(
+          short_runs[r] == s0[r] && (nu < 2 || runs[r] > n0[r]), $sformatf(
+          "bw %s: unregulated ring %0d (WEIGHT %0d): %0d of its %0d turns shorter than WEIGHT",
+          what,
+          r,
+          weight[r],
+          short_runs[r] - s0[r],
+          runs[r] - n0[r]
           ));
     end
     vtm_tb_report::check(ut > 0, $sformatf("bw %s: the unregulated rings took no tile", what));
@@ -178,7 +212,7 @@ class top_bw_share extends top_bw_base;
       else if (regulated[r]) count = 600;
       else count = cfg.testchip ? 16000 : 4000 * weight[r];
       q.delete();
-      q.push_back(bw_job(int'(r), count, 12));
+      q.push_back(bw_job(int'(r), count, regulated[r] ? 12 : 4));
       env.seq.submit(int'(r), q);
     end
     min_jobs = nr;

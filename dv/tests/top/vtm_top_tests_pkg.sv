@@ -35,6 +35,7 @@ package vtm_top_tests_pkg;
   `include "top_bw_base.svh"
   `include "top_bw_share.svh"
   `include "top_bw_drain_abort.svh"
+  `include "top_bw_step_err.svh"
   `include "top_cg_compare.svh"
 
   function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
@@ -93,6 +94,10 @@ package vtm_top_tests_pkg;
       end
       "top_bw_drain_abort": begin
         top_bw_drain_abort t = new(env);
+        return t;
+      end
+      "top_bw_step_err": begin
+        top_bw_step_err t = new(env);
         return t;
       end
       "top_cg_compare": begin
