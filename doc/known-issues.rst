@@ -150,21 +150,31 @@ the design as it is now.
   first vector a lane takes) would need that wait hidden, which the tile order of the
   distributor does not allow.
 
-- ``top_bw_share`` (seed 131): the regulated rings hold their programmed rates in its three
-  windows of 20,000 and 6,000 cycles (ring 0 at its rate, ring 1 at rate 0 with no beat), and
-  the test-chip run passes; on the macro cell the six unregulated rings' tile shares do not
-  follow their weights (window A, 2,978 tiles: the WEIGHT 3 rings took 589 and 563, the WEIGHT
-  2 rings 618 and 527, the WEIGHT 1 rings 363 and 318, where the test expects the weights'
-  shares within 5 %). Not analysed whether the weighted round-robin or the test's expectation
-  (every ring backlogged, no tile waiting for a record entry; see "Verification not written"
-  on the job manager's shares) is wrong. The test was written with the feature and first run
-  in the ``.ci/run`` rehearsal.
-- ``top_bw_drain_abort`` (seed 132): the drain and abort checks of the throttled ring 0 pass
-  (beats within RATE x cycles / 65,536 plus BURST, STATE, CONS, DONE_COUNT, ERR_CODE, BW_LEVEL
-  at rate 0, no read of the aborted job's data, the two THROTTLE trace entries), but the
-  unregulated ring 1's RING_DONE bit differs from the system model twice in both configurations
-  (seen 0 where the model has 1 after the drain, seen 1 where it has 0 at the end). Not
-  analysed whether the model's bookkeeping of ring 1's completions or the RTL is wrong.
+- ``top_bw_share`` (seed 131): fails on the macro cell because the regulated ring 0 gets no
+  tile at all in windows A and B (0 beats where 1 % and 2.5 % of the bus are expected), although
+  it holds its tokens (its THROTTLED counter reads 533 cycles from the start to the end of
+  window C, about 53,000 cycles). The six unregulated rings' shares follow their weights exactly (window A: 401, 399
+  tiles for WEIGHT 3, 267, 266 for WEIGHT 2, 134, 133 for WEIGHT 1; no turn shorter than
+  WEIGHT), ring 1 at rate 0 has no beat, and every job completes bit-exact (``make
+  run-top_bw_share``, the macro cell run on this design; the test-chip run passes). Ring 0's
+  job has G = 12; the unregulated rings' jobs have single-tile groups, so every tile of theirs
+  goes to whichever engine has a free slot. Ring 0's waiting tile is taken to be a TILE_Y tile,
+  which can go only to its group's engine: if at each of ring 0's turns the free slot is on the
+  other engine (the other rings' identical tiles make the traffic periodic), ring 0 drops out
+  at every turn. That its waiting tile was a TILE_Y tile was inferred and not traced. The
+  dispatch rule itself is the specified one (a ring whose tile cannot go does not hold the turn
+  while another ring's tile can go), but the job manager's deadlock-freedom argument ("the group
+  completes and its entry returns") assumes that such a tile eventually goes, and here it did
+  not while the other rings had work: this is a liveness defect of the dispatch, not fixed.
+  Before this release's change to the test, every ring had G = 12 and the test failed on the
+  unregulated rings' shares (window A, 2,978 tiles: WEIGHT 3 rings 589 and 563, WEIGHT 2 rings
+  618 and 527, WEIGHT 1 rings 363 and 318). That expectation was not the specification's: the
+  weighted round-robin (:doc:`descriptor`, "Weighted round-robin", and the job manager's
+  contract) gives a ring WEIGHT tiles per turn only while it keeps requesting, and a ring whose
+  tile waits for a record entry or for a slot of its group's engine leaves its turn, so no share
+  is specified for such rings. The test now gives its unregulated rings single-tile groups,
+  whose tiles all have the same eligibility, so the weights decide the shares, and it also
+  checks that none of their turns ends short.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 
@@ -172,16 +182,33 @@ Targets not met and checks not run
 ----------------------------------
 
 - Throughput target: see ``top_throughput`` above.
-- Bandwidth regulation and clock gating, checks not run: the comparison "regulation off gives
-  the same cycle counts as before" was not made on a design that differs only by the
-  regulation (the integrated design also has the area changes): on it ``top_throughput`` takes
-  10,310 cycles (10,304 before) and ``top_latency``'s worst case is 602 cycles (599 before, both
-  on 9b0f9d7). Single-step and errors on a throttled ring are not tested at the top level. The
-  clock gate's mapping to the platform's clock-gating cell and the clock-gating check of the
-  SDC were not run through synthesis or the layout flow. A killed tile or vector that never
-  leaves its unit keeps that unit's clock on (power only). At a low rate a ring's descriptor
-  read needs its own cost plus the largest tile cost in tokens (23 beats on the macro cell, 39
-  on the test chip), so a throttled ring's jobs run one after another.
+- Bandwidth regulation and clock gating. Regulation off changes no cycle: a copy of the design whose
+  buckets are always eligible, never wait and never charge (``vtm_jm_bw_bucket``'s outputs tied, in
+  the build folder) and the product with regulation off, built from one tree with this release's
+  test environment, give identical logs line for line in ``make run-top_throughput`` (4,096 vectors
+  in 10,310 cycles at the lanes, 2.518 cycles per vector; doorbell to interrupt 10,944 cycles;
+  12,876 core cycles), ``make run-top_latency`` (every size's latency equal, worst 602 cycles at
+  4x4, mod 3, K = 16; 97,554 core cycles) and ``make run-top_qr_interval`` (6,193 core cycles, 180
+  tiles, none kept past the 40-cycle interval); macro cell. Single-step, a bad descriptor and a read
+  error on a throttled ring are tested by ``top_bw_step_err`` (test chip, passes).
+  ``top_bw_drain_abort`` passes on both configurations since the test environment's checkpoint was
+  corrected (it compared a still running ring's interrupt events with the untimed model's,
+  :doc:`units/vtm_job_mgr`, "What was run (bandwidth regulation)"); the RTL's RING_DONE was right.
+  The clock gate's mapping and the clock-gating check were run through synthesis and floorplan for
+  one unit with a gate, not through routing: ``make syn-unit UNIT=vtm_cg_ctrl`` maps vtm_clk_gate to
+  one ICGx1_ASAP7_75t_R cell (84 cells in all, synth_stat.txt and the timing report), and the timing
+  report times the cell's enable as a clock-gating check (OpenSTA: "rising clock gating-check
+  end-point clocked by core_clk"): worst clock-gating setup slack +1,283.1 ps at WC and +1,346.5 ps
+  at BC (from the test_mode_i input with its 600 ps input budget), hold +169.1 ps at WC and +80.6 ps
+  at BC (from the hang-over counter). The report's check (``syn/check_timing.sh``) fails when a
+  gate's clock-gating setup slack is negative (hold too from the clock tree on) or the section is
+  missing; it was run on broken copies of that report. Not checked: that the number of gate cells
+  equals the number of vtm_clk_gate instances (a flow without the OPENROAD_CLKGATE define would map
+  the gate to a wire and report 0 gate cells without failing). The whole block's gates (``make
+  synth``) and the layout flow's clock tree through them were not run. A killed tile or vector that
+  never leaves its unit keeps that unit's clock on (power only). At a low rate a ring's descriptor
+  read needs its own cost plus the largest tile cost in tokens (23 beats on the macro cell, 39 on
+  the test chip), so a throttled ring's jobs run one after another.
 - Detection lane area (not met): target at most 500,000 cells per lane (``make syn-unit
   UNIT=vtm_lane``, flat, K_MAX = 16, 256-QAM). Best figure: 1,569,447 cells (``make synth``, the
   lane before the redesign). The redesign of this release (key-and-slot lists with payload tables in

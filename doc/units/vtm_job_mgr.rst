@@ -39,6 +39,11 @@ Contract
      has a free entry; a TILE_Y tile waits for a slot of its engine.
    - Weighted round-robin between rings at tile granularity, WEIGHT tiles per turn (0 as 1); a
      ring whose offered tile cannot go does not hold the turn while another ring's tile can go.
+     So the rings' tile shares are those of their weights while no ring leaves its turn early:
+     when every ring's offered tile has the same eligibility (single-tile groups, which need a
+     free slot of either engine), or slots and record entries are to spare. A ring whose tile
+     waits for a record entry or for a slot of its group's engine leaves its turn, and no share
+     is specified for it.
    - Bandwidth regulation per ring (register map, "Bandwidth regulation"): a token bucket in AXI
      data beats; a regulated ring's tile or descriptor read goes only with its tokens, a
      throttled ring takes no turn and never holds another ring; regulation off changes nothing,
@@ -286,9 +291,23 @@ What was run (bandwidth regulation)
    A copy of the design whose bucket never charges a tile (``pend_tile_q`` held at 0) fails
    ``jm_bw``: the bound checker's ``a_no_token_created`` stops it, and with the checker left out
    the test's own bound fails it (69 beats dispatched, 65 allowed, at cycle 424).
-   The top-level tests of the regulation (``make run-top_bw_share``,
-   ``run-top_bw_drain_abort``, ``dv/mk/dv_top_bw.mk``) and the existing top-level tests with the
-   token buckets in place have not been run yet (no top-level simulator of this design was
-   built); nor has the comparison of ``run-top_throughput`` and ``run-top_latency`` with the
-   design before the regulation (there: 2.516 cycles per vector at the lanes, 10,945 cycles
-   doorbell to interrupt; worst single-vector latency 599 cycles).
+   Top-level tests of the regulation (``dv/mk/dv_top_bw.mk``), on this design:
+   ``run-top_bw_drain_abort`` passes on both configurations (it failed before on the
+   unregulated ring 1's RING_DONE bit: the test environment compared the interrupt events of
+   every ring at a checkpoint that waited for ring 0 only, while ring 1's job, complete in the
+   untimed system model since its doorbell, was still running in the design; the RTL's
+   RING_DONE is the register map's. A checkpoint now compares a ring's events only once the ring
+   has completed what the model predicts, and carries them until then; events still carried at
+   the end of a test fail it). ``run-top_bw_step_err`` (test chip) tests single-step, a bad
+   descriptor and a read error on a throttled ring. ``run-top_bw_share`` fails on the macro cell:
+   ring 0, regulated, G = 12, gets no tile in 40,000 cycles beside six backlogged unregulated
+   rings with single-tile groups although it holds its tokens (:doc:`../known-issues`, "Tests
+   that fail"); the unregulated rings' shares follow their weights with no turn shorter than
+   WEIGHT. This is against the deadlock-freedom argument of "Record entries" above, which
+   assumes that a group's TILE_Y tile eventually goes: a TILE_Y tile can go only to its group's
+   engine, and a ring whose turn always comes when only the other engine has a free slot drops
+   out at every turn. Not fixed.
+   Regulation off against no regulation: a copy whose buckets are always eligible and never
+   charge, and the product with regulation off, give identical logs in ``make
+   run-top_throughput`` (10,310 cycles for 4,096 vectors at the lanes), ``run-top_latency``
+   (worst 602 cycles) and ``run-top_qr_interval`` (:doc:`../known-issues`).
