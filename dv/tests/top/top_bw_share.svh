@@ -139,15 +139,17 @@ class top_bw_share extends top_bw_base;
     for (int r = 0; r < int'(cfg.num_rings); r++) if (!regulated[r]) nu++;
     for (int r = 0; r < int'(cfg.num_rings); r++) begin
       if (regulated[r]) continue;
-      vtm_tb_report::check(
-          short_runs[r] == s0[r] && (nu < 2 || runs[r] > n0[r]), $sformatf(
-          "bw %s: unregulated ring %0d (WEIGHT %0d): %0d of its %0d turns shorter than WEIGHT",
-          what,
-          r,
-          weight[r],
-          short_runs[r] - s0[r],
-          runs[r] - n0[r]
-          ));
+      vtm_tb_report::check(short_runs[r] == s0[r] && (nu < 2 || runs[r] > n0[r]), $sformatf(
+                           {
+                             "bw %s: unregulated ring %0d (WEIGHT %0d): %0d of its %0d turns ",
+                             "shorter than WEIGHT"
+                           },
+                           what,
+                           r,
+                           weight[r],
+                           short_runs[r] - s0[r],
+                           runs[r] - n0[r]
+                           ));
     end
     vtm_tb_report::check(ut > 0, $sformatf("bw %s: the unregulated rings took no tile", what));
     if (what == "A") unreg_tpc_a = real'(ut) / real'(len);

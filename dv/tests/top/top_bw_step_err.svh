@@ -128,7 +128,7 @@ class top_bw_step_err extends top_bw_base;
     bit throttled_seen;
     bw_set(0, 1'b1, 0, Burst);
     set_ctrl(8'h09);
-    j = bw_job(0, 64, 4);
+    j   = bw_job(0, 64, 4);
     ntl = (j.count + 3) / 4;
     q.push_back(j);
     tb = tiles[0];
@@ -138,9 +138,9 @@ class top_bw_step_err extends top_bw_base;
                          "bw step: %0d tiles of ring 0 without a STEP", tiles[0] - tb));
     exp_lvl = Burst - 64 / cfg.beat_bytes();
     rd_level(lvl, raw);
-    vtm_tb_report::check(raw == exp_lvl << 16, $sformatf(
-                         "bw step: BW_LEVEL 0x%08h after the descriptor read, expected 0x%08h",
-                         raw, exp_lvl << 16));
+    vtm_tb_report::check(
+        raw == exp_lvl << 16, $sformatf(
+        "bw step: BW_LEVEL 0x%08h after the descriptor read, expected 0x%08h", raw, exp_lvl << 16));
     throttled_seen = 1'b0;
     for (t = 0; t < ntl && !throttled_seen; t++) begin
       c  = tile_cost(j, t);
@@ -152,19 +152,27 @@ class top_bw_step_err extends top_bw_base;
         wait_cycles(500);
         vtm_tb_report::check(tiles[0] == tb + 1, $sformatf(
                              "bw step: tile %0d (cost %0d, level %0d): %0d tiles after one STEP",
-                             t, c, exp_lvl, tiles[0] - tb));
+                             t,
+                             c,
+                             exp_lvl,
+                             tiles[0] - tb
+                             ));
         exp_lvl -= c;
         rd_level(lvl, raw);
         vtm_tb_report::check(raw == exp_lvl << 16, $sformatf(
                              "bw step: BW_LEVEL 0x%08h after tile %0d (cost %0d), expected 0x%08h",
-                             raw, t, c, exp_lvl << 16));
+                             raw,
+                             t,
+                             c,
+                             exp_lvl << 16
+                             ));
         vtm_tb_report::check(beats[0] - bb <= c, $sformatf(
                              "bw step: tile %0d (cost %0d) moved %0d beats", t, c, beats[0] - bb));
       end else begin
         throttled_seen = 1'b1;
-        vtm_tb_report::info($sformatf(
-                            "bw step: tile %0d costs %0d beats, the level is %0d: throttled",
-                            t, c, exp_lvl));
+        vtm_tb_report::info(
+            $sformatf(
+            "bw step: tile %0d costs %0d beats, the level is %0d: throttled", t, c, exp_lvl));
         rd_throttled(th0);
         t1 = tiles[1];
         step();
@@ -173,26 +181,29 @@ class top_bw_step_err extends top_bw_base;
         rd_throttled(th1);
         vtm_tb_report::check(tiles[0] == tb, $sformatf(
                              "bw step: tile %0d (cost %0d) went at level %0d", t, c, exp_lvl));
-        vtm_tb_report::check(th1 - th0 >= 2900 && th1 - th0 <= 3400, $sformatf(
-                             "bw step: THROTTLED counted %0d cycles over a 3,000-cycle wait",
-                             th1 - th0));
+        vtm_tb_report::check(
+            th1 - th0 >= 2900 && th1 - th0 <= 3400, $sformatf(
+            "bw step: THROTTLED counted %0d cycles over a 3,000-cycle wait", th1 - th0));
         vtm_tb_report::check(tiles[1] > t1, "bw step: ring 1 dispatched no tile meanwhile");
         // Tokens at 1/256 beat per cycle: the held credit's tile goes when they pay for it.
         need = longint'(c - exp_lvl) * 65536 / SlowRate;
         env.regs.wr(env.regs.rreg(0, RR_BW_RATE), {1'b1, 14'b0, 17'(SlowRate)});
         tw = env.ctl.cycle;
         wait_tile(tb, need + 3000, at);
-        vtm_tb_report::info($sformatf(
-                            "bw step: tile %0d went %0d cycles after the rate write, refill %0d",
-                            t, at - tw, need));
-        vtm_tb_report::check(at != 0 && at + 100 >= tw + need && at <= tw + need + 100,
-                             $sformatf(
+        vtm_tb_report::info(
+            $sformatf(
+            "bw step: tile %0d went %0d cycles after the rate write, refill %0d", t, at - tw, need
+            ));
+        vtm_tb_report::check(at != 0 && at + 100 >= tw + need && at <= tw + need + 100, $sformatf(
                              "bw step: tile %0d went %0d cycles after the rate write (%0d needed)",
-                             t, (at == 0) ? -1 : longint'(at - tw), need));
+                             t,
+                             (at == 0) ? -1 : longint'(at - tw),
+                             need
+                             ));
         wait_cycles(3000);
-        vtm_tb_report::check(tiles[0] == tb + 1, $sformatf(
-                             "bw step: %0d tiles on one held credit (two STEPs while throttled)",
-                             tiles[0] - tb));
+        vtm_tb_report::check(
+            tiles[0] == tb + 1, $sformatf(
+            "bw step: %0d tiles on one held credit (two STEPs while throttled)", tiles[0] - tb));
       end
     end
     vtm_tb_report::check(throttled_seen, "bw step: the bucket paid for every tile (test error)");
@@ -218,13 +229,13 @@ class top_bw_step_err extends top_bw_base;
     finish_rings(RINGS_LIMIT'(1), 1'b1, 200_000);
     repeat (200) @(env.ctl.cb);
     rd_level(lvl, raw);
-    vtm_tb_report::check(longint'(raw) == (longint'(Burst) - longint'(beats[0] - b_on)) << 16,
-                         $sformatf(
-                         "bw %s: BW_LEVEL 0x%08h, BURST %0d minus %0d beats moved", what, raw,
-                         Burst, beats[0] - b_on));
-    vtm_tb_report::check(lvl < thr, $sformatf(
-                         "bw %s: level %0d not below the descriptor threshold %0d (test error)",
-                         what, lvl, thr));
+    vtm_tb_report::check(
+        longint'(raw) == (longint'(Burst) - longint'(beats[0] - b_on)) << 16, $sformatf(
+        "bw %s: BW_LEVEL 0x%08h, BURST %0d minus %0d beats moved", what, raw, Burst, beats[0] - b_on
+        ));
+    vtm_tb_report::check(
+        lvl < thr, $sformatf(
+        "bw %s: level %0d not below the descriptor threshold %0d (test error)", what, lvl, thr));
   endtask
 
   task desc_err_phase();
@@ -265,7 +276,9 @@ class top_bw_step_err extends top_bw_base;
     finish_rings(RINGS_LIMIT'(1), 1'b1, 400_000);
     vtm_tb_report::check(beats[0] - bw0 == 64 / cfg.beat_bytes(), $sformatf(
                          "bw desc: ring 0 moved %0d beats for the bad descriptor, expected %0d",
-                         beats[0] - bw0, 64 / cfg.beat_bytes()));
+                         beats[0] - bw0,
+                         64 / cfg.beat_bytes()
+                         ));
     // Repaired, enabled again without regulation: the job completes.
     bw_set(0, 1'b0, 0, Burst);
     j.clear_overrides();
@@ -290,22 +303,23 @@ class top_bw_step_err extends top_bw_base;
     bw_set(0, 1'b1, rate_permille(20), Burst);
     j = bw_job(0, 40, 4);
     // The first tile whose cost the full bucket (less the descriptor read) no longer covers.
-    acc  = 64 / cfg.beat_bytes();
+    acc = 64 / cfg.beat_bytes();
     paid = 0;
     for (t = 0; t < (j.count + 3) / 4; t++) begin
       acc += tile_cost(j, t);
       if (acc > Burst) break;
       paid++;
     end
-    vtm_tb_report::check(paid + 2 < (j.count + 3) / 4, $sformatf(
-                         "bw rd: the bucket pays for %0d of %0d tiles (test error)", paid,
-                         (j.count + 3) / 4));
+    vtm_tb_report::check(
+        paid + 2 < (j.count + 3) / 4, $sformatf(
+        "bw rd: the bucket pays for %0d of %0d tiles (test error)", paid, (j.count + 3) / 4));
     vec = 4 * (paid + 1) + 1;
     a   = j.y_base + vtm_addr_t'(vec) * vtm_addr_t'(j.y_stride);
     env.sb.add_window(a, 1, 1'b0, AXI_RESP_SLVERR);
-    vtm_tb_report::info($sformatf(
-                        "bw rd: y read error at vector %0d (tile %0d; the bucket pays for %0d)",
-                        vec, vec / 4, paid));
+    vtm_tb_report::info(
+        $sformatf(
+        "bw rd: y read error at vector %0d (tile %0d; the bucket pays for %0d)", vec, vec / 4, paid
+        ));
     rd_throttled(th0);
     q.push_back(j);
     env.seq.submit(0, q);
