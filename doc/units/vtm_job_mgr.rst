@@ -311,3 +311,11 @@ What was run (bandwidth regulation)
    charge, and the product with regulation off, give identical logs in ``make
    run-top_throughput`` (10,310 cycles for 4,096 vectors at the lanes), ``run-top_latency``
    (worst 602 cycles) and ``run-top_qr_interval`` (:doc:`../known-issues`).
+   Broken copies in the build folder: ring 1's RING_DONE bit never set (``vtm_regs``) fails
+   ``top_bw_drain_abort`` and ``top_bw_step_err`` on the test chip ("ring 1: RING_DONE bit seen
+   0, model 1"); a STEP written while the credit is held giving a second credit
+   (``vtm_tile_gen``, with the job manager's bound checker left out, since it catches this too)
+   fails ``top_bw_step_err`` ("2 tiles on one held credit"); WEIGHT ignored in
+   ``vtm_wrr_arb`` fails ``top_bw_share`` on the macro cell on the shares of the WEIGHT 3 and
+   WEIGHT 1 rings and, for every ring of WEIGHT 2 or 3, on its turns (all 267 shorter than
+   WEIGHT in window A; the WEIGHT 2 rings' shares pass).
