@@ -318,4 +318,6 @@ What was run (bandwidth regulation)
    fails ``top_bw_step_err`` ("2 tiles on one held credit"); WEIGHT ignored in
    ``vtm_wrr_arb`` fails ``top_bw_share`` on the macro cell on the shares of the WEIGHT 3 and
    WEIGHT 1 rings and, for every ring of WEIGHT 2 or 3, on its turns (all 267 shorter than
-   WEIGHT in window A; the WEIGHT 2 rings' shares pass).
+   WEIGHT in window A; the WEIGHT 2 rings' shares pass). A copy of ``top_bw_drain_abort`` that
+   waits for ring 1 at the end without a checkpoint fails on the carried events ("ring 1:
+   interrupt events (model 1/0, seen 0/0) not checked").
