@@ -76,7 +76,8 @@ module vtm_rep_pipe
   );
 
   vtm_rep_rot2d #(
-      .TAG_W(TagW)
+      .TAG_W(TagW),
+      .IDLE (1'b0)
   ) u_pa (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -358,7 +359,8 @@ module vtm_rep_pipe
   end
 
   vtm_rep_rot2d #(
-      .TAG_W(TagW)
+      .TAG_W(TagW),
+      .IDLE (1'b0)
   ) u_pb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -622,8 +624,8 @@ module vtm_rep_pipe
       .rec_we_i    (rec_we_i),
       .rec_waddr_i (rec_waddr_i),
       .rec_i       (rec_i),
-      .nt_pre_i    (re0_valid && (pr_tag.beat == REP_PART_RE)),
-      .nt_pre_rec_i(pr_tag.rec),
+      .nt_pre_i    (fin3_valid),
+      .nt_pre_rec_i(pb_tag.rec),
       .fin0_valid_i(fin0_valid),
       .fin0_row_i  (fin0_row),
       .fin1_valid_i(fin1_valid),

@@ -61,6 +61,10 @@ package vtm_rep_pkg;
     REP_RE_4D   = 2'd3   // m = 3: 4D CORDIC on all four
   } vtm_rep_re_mode_e;
 
+  // Word of the 2D rotation processor: the 2D operation never exceeds 79.6 (specification,
+  // "Number formats and word lengths"), so Q7.15 holds it; the result is that of the C word.
+  localparam int unsigned REP_C2D = QR_C - 1;
+
   // Unity constant: csd(x, 1) = x exactly, so a word that a pass does not touch goes through the
   // same compensation tree unchanged.
   localparam vtm_qr_csd_t REP_CSD_ONE = '{

@@ -1,21 +1,25 @@
 // vtm_rep_rot2d: pipelined 2D CORDIC rotation processor of the rotation replay (Im passes, and
 //   the Re pass whose vectoring is 2D).
-// Function: one beat per cycle on (x, y) W words: the 16 micro-rotations with the beat's
-//   direction bits, two per register stage (vtm_qr_mrot, shift 2k and 2k + 1 in stage k), gain
-//   compensation by K2 (vtm_qr_csd, two stages), then, combinational from the compensation's
-//   register, the output inverse coarse rotation (negate both words when the beat's coarse flag
-//   is set) and saturation to W; the consumer registers the result. A beat with in_act_i low
-//   passes through unchanged: no micro-rotation, the unity constant in place of K2, no
-//   negation. No vectoring, no input coarse rotation, no direction registers: each beat brings
-//   its bits, and each stage passes on only the bits of the stages after it. in_tag_i travels
-//   beside the beat.
+// Function: one beat per cycle on (x, y) W words, inside on REP_C2D-bit words (the 2D operation
+//   never exceeds Q7.15: specification, "Number formats"): the 16 micro-rotations with the
+//   beat's direction bits, two per register stage (vtm_rep_mrot, shift 2k and 2k + 1 in stage
+//   k), gain compensation by K2 (vtm_rep_csd, two stages), then, combinational from the
+//   compensation's register, the output inverse coarse rotation (negate both words when the
+//   beat's coarse flag is set) and saturation to W; the consumer registers the result. With
+//   IDLE, a beat with in_act_i low passes through unchanged: no micro-rotation, the unity
+//   constant in place of K2, no negation. Without IDLE every beat is rotated (for passes whose
+//   untouched rows are never used: rows at and above nr, and the rows of a pass the size lacks,
+//   which are all at and above nt); in_act_i is then unused. No vectoring, no input coarse
+//   rotation, no direction registers: each beat brings its bits, and each stage passes on only
+//   the bits of the stages after it. in_tag_i travels beside the beat.
 // Latency: REP_ROT2D_LAT (10) cycles from the input to the result; one beat per cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the beat.
 module vtm_rep_rot2d
   import vtm_qr_pkg::*;
   import vtm_rep_pkg::*;
 #(
-    parameter int unsigned TAG_W = 1
+    parameter int unsigned TAG_W = 1,
+    parameter bit          IDLE  = 1'b1
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -35,9 +39,14 @@ module vtm_rep_rot2d
 );
 
   localparam int unsigned Stages = CORDIC_2D_ITER / 2;
-  localparam int unsigned CsdOutW = QR_ACC_W - QR_CSD_K2_P;
-  // Constant 1 of the compensation trees: K2 (active beat), 0: unity (pass-through).
+  localparam int unsigned Cw = REP_C2D;
+  localparam int unsigned NSel = IDLE ? 2 : 1;
+  // Constant 1 of the compensation trees: K2 (active beat), 0: unity (pass-through); K2 alone
+  // without IDLE.
   localparam vtm_qr_csd_t [1:0] Consts = {QR_CSD_K2, REP_CSD_ONE};
+  localparam vtm_qr_csd_t [NSel-1:0] CsdConsts = Consts[1-:NSel];
+
+  typedef logic signed [Cw-1:0] word_t;
 
   // Stage registers; index 0 is the input. Stage k keeps the direction bits of the stages from
   // k on (bit 0 the next micro-rotation's).
@@ -45,24 +54,26 @@ module vtm_rep_rot2d
   logic      [Stages:0]                     ms_act;
   logic      [Stages:0]                     ms_coarse;
   logic      [Stages:0][CORDIC_2D_ITER-1:0] ms_dir;
-  vtm_qr_c_t [Stages:0][               1:0] ms_v;
+  word_t     [Stages:0][               1:0] ms_v;
   logic      [Stages:0][         TAG_W-1:0] ms_tag;
 
   assign ms_valid[0]  = in_valid_i;
-  assign ms_act[0]    = in_act_i;
+  assign ms_act[0]    = IDLE ? in_act_i : 1'b1;
   assign ms_coarse[0] = in_coarse_i;
   assign ms_dir[0]    = in_dir_i;
-  assign ms_v[0][0]   = vtm_qr_c_t'(in_x_i);
-  assign ms_v[0][1]   = vtm_qr_c_t'(in_y_i);
+  assign ms_v[0][0]   = word_t'(in_x_i);
+  assign ms_v[0][1]   = word_t'(in_y_i);
   assign ms_tag[0]    = in_tag_i;
 
   for (genvar k = 0; k < Stages; k++) begin : gen_ms
-    vtm_qr_c_t [1:0] mid;
-    vtm_qr_c_t [1:0] nxt;
+    word_t [1:0] mid;
+    word_t [1:0] nxt;
 
-    vtm_qr_mrot #(
-        .LANES(2),
-        .SHIFT(2 * k)
+    vtm_rep_mrot #(
+        .LANES  (2),
+        .SHIFT  (2 * k),
+        .CW     (Cw),
+        .GATE_2D(IDLE)
     ) u_mr0 (
         .op_2d_i(ms_act[k]),
         .op_h3_i(1'b0),
@@ -72,9 +83,11 @@ module vtm_rep_rot2d
         .x_o    (mid)
     );
 
-    vtm_qr_mrot #(
-        .LANES(2),
-        .SHIFT(2 * k + 1)
+    vtm_rep_mrot #(
+        .LANES  (2),
+        .SHIFT  (2 * k + 1),
+        .CW     (Cw),
+        .GATE_2D(IDLE)
     ) u_mr1 (
         .op_2d_i(ms_act[k]),
         .op_h3_i(1'b0),
@@ -106,18 +119,17 @@ module vtm_rep_rot2d
   // Gain compensation of both words; the beat's negation flag and tag travel beside it.
   logic                                 cx_valid;
   logic                                 cy_valid;
-  logic signed [CsdOutW-1:0]            cx;
-  logic signed [CsdOutW-1:0]            cy;
+  word_t                                cx;
+  word_t                                cy;
   logic        [        1:0]            cd_valid_q;
   logic        [        1:0]            cd_neg_q;
   logic        [        1:0][TAG_W-1:0] cd_tag_q;
 
-  vtm_qr_csd #(
-      .IN_W  (QR_C),
-      .NSEL  (2),
-      .CONSTS(Consts),
-      .PC    (QR_CSD_K2_P),
-      .SHIFT (QR_CSD_K2_P)
+  vtm_rep_csd #(
+      .IN_W  (Cw),
+      .NSEL  (NSel),
+      .CONSTS(CsdConsts),
+      .PC    (QR_CSD_K2_P)
   ) u_csd_x (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -128,12 +140,11 @@ module vtm_rep_rot2d
       .out_y_o    (cx)
   );
 
-  vtm_qr_csd #(
-      .IN_W  (QR_C),
-      .NSEL  (2),
-      .CONSTS(Consts),
-      .PC    (QR_CSD_K2_P),
-      .SHIFT (QR_CSD_K2_P)
+  vtm_rep_csd #(
+      .IN_W  (Cw),
+      .NSEL  (NSel),
+      .CONSTS(CsdConsts),
+      .PC    (QR_CSD_K2_P)
   ) u_csd_y (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -163,14 +174,14 @@ module vtm_rep_rot2d
     end
   end
 
-  // Result: inverse coarse rotation (exact negation in the C word), saturation to W. The
-  // compensated words fit C; the wider bits of the csd result are its sign extension.
-  vtm_qr_c_t fin_x;
-  vtm_qr_c_t fin_y;
+  // Result: inverse coarse rotation (exact negation: the compensated words are below 2^6 in
+  // magnitude), saturation to W.
+  word_t fin_x;
+  word_t fin_y;
 
   always_comb begin
-    fin_x = vtm_qr_c_t'(cx);
-    fin_y = vtm_qr_c_t'(cy);
+    fin_x = cx;
+    fin_y = cy;
     if (cd_neg_q[1]) begin
       fin_x = -fin_x;
       fin_y = -fin_y;
@@ -178,14 +189,13 @@ module vtm_rep_rot2d
   end
 
   assign out_valid_o = cx_valid;
-  assign out_x_o     = qr_sat_w(fin_x);
-  assign out_y_o     = qr_sat_w(fin_y);
+  assign out_x_o     = qr_sat_w(vtm_qr_c_t'(fin_x));
+  assign out_y_o     = qr_sat_w(vtm_qr_c_t'(fin_y));
   assign out_tag_o   = cd_tag_q[1];
 
   // cy_valid and cd_valid_q[1] equal cx_valid (both trees take every beat); the last stage's
-  // direction bits are all consumed.
+  // direction bits are all consumed; in_act_i is unused without IDLE.
   logic unused_rot2d;
-  assign unused_rot2d = ^{cy_valid, cd_valid_q[1], ms_dir[Stages], cx[CsdOutW-1:QR_C],
-                          cy[CsdOutW-1:QR_C]};
+  assign unused_rot2d = ^{cy_valid, cd_valid_q[1], ms_dir[Stages], in_act_i};
 
 endmodule

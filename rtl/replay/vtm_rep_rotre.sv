@@ -2,11 +2,14 @@
 //   or 2D, chosen per beat).
 // Function: one part beat per cycle on the real vector (x1 .. x4) of up to four rows: the
 //   micro-rotations of the beat's mode with its direction bits, one per register stage
-//   (vtm_qr_mrot; stage n: 4D micro-rotation n, or the Householder 3D / 2D micro-rotation
-//   rep_re_step(n) where that is not -1, else pass-through), gain compensation of every word by
-//   the mode's constant (K4, K3, K2; the unity constant for the words beyond the mode's m + 1
-//   rows and for REP_RE_NONE, which so pass unchanged), then, combinational from the
-//   compensation's register, saturation to W. No vectoring and no direction registers: the bits
+//   (vtm_rep_mrot; stage n: 4D micro-rotation n, or the Householder 3D / 2D micro-rotation
+//   rep_re_step(n) where that is not -1, else pass-through), gain compensation of the mode's
+//   m + 1 words by its constant (K4, K3, K2; lane 0 by unity for REP_RE_NONE, so it passes
+//   unchanged), then, combinational from the compensation's register, saturation to W. The
+//   words beyond the mode's m + 1 lanes are don't-care (they hold rows at and above nr, which
+//   no pass and no z reads): lane k's compensation holds only the constants of the modes with
+//   m >= k (lane 3 K4 alone), and its micro-rotations gate no term that only those modes use
+//   (vtm_rep_mrot). No vectoring and no direction registers: the bits
 //   come with the beat in stage order, and each stage passes on only those of the stages after
 //   it. in_tag_i travels beside.
 // Latency: REP_ROTRE_LAT (25) cycles from the input to the result; one beat per cycle, no stall.
@@ -34,12 +37,12 @@ module vtm_rep_rotre
 );
 
   localparam int unsigned Pc = QR_CSD_K4_P;
-  localparam int unsigned CsdOutW = QR_ACC_W - Pc;
   localparam int unsigned SelW = 2;
-  // Compensation constants indexed by the mode value (= m): unity, K2, K3, K4.
+  // Compensation constants of lane k: those of the modes m >= k, indexed by m - k (lane 0:
+  // unity, K2, K3, K4; lane 3: K4).
   localparam vtm_qr_csd_t [3:0] Consts = {QR_CSD_K4, QR_CSD_K3, QR_CSD_K2, REP_CSD_ONE};
 
-  typedef logic signed [CsdOutW-1:0] csd_out_t;
+  typedef vtm_qr_c_t csd_out_t;
 
   // Stage registers; index 0 is the input.
   logic             [Stages:0]            ms_valid;
@@ -65,9 +68,10 @@ module vtm_rep_rotre
 
     vtm_qr_c_t [Lanes-1:0] nxt;
 
-    vtm_qr_mrot #(
+    vtm_rep_mrot #(
         .LANES (Lanes),
         .SHIFT (QR_4D_SHIFT[n]),
+        .CW    (QR_C),
         .HAS_2D(Has2d),
         .HAS_H3(HasH3),
         .HAS_4D(1'b1)
@@ -98,21 +102,31 @@ module vtm_rep_rotre
     end
   end
 
-  // Gain compensation: lane k takes the mode's constant when k <= m, else unity.
+  // Gain compensation: lane k takes the mode's constant, of the modes m >= k (others: don't
+  // care; lane 0 has them all).
   logic     [Lanes-1:0]            c_valid;
   csd_out_t [Lanes-1:0]            c_y;
   logic     [      1:0]            cd_valid_q;
   logic     [      1:0][TAG_W-1:0] cd_tag_q;
 
   for (genvar k = 0; k < Lanes; k++) begin : gen_csd
-    logic [SelW-1:0] sel;
-    assign sel = (k <= int'(ms_mode[Stages])) ? SelW'(ms_mode[Stages]) : '0;
-    vtm_qr_csd #(
+    localparam int unsigned NSel = Lanes - k;
+    localparam int unsigned LSelW = (NSel > 1) ? $clog2(NSel) : 1;
+    localparam vtm_qr_csd_t [NSel-1:0] LaneConsts = Consts[Lanes-1-:NSel];
+    localparam logic [SelW-1:0] LaneK = SelW'(unsigned'(k));
+    logic [ SelW-1:0] m_rel;
+    logic [LSelW-1:0] sel;
+    assign m_rel = SelW'(ms_mode[Stages]) - LaneK;
+    assign sel   = m_rel[LSelW-1:0];
+    if (LSelW < SelW) begin : gen_unused_sel
+      logic unused_sel;
+      assign unused_sel = ^m_rel[SelW-1:LSelW];
+    end
+    vtm_rep_csd #(
         .IN_W  (QR_C),
-        .NSEL  (Lanes),
-        .CONSTS(Consts),
-        .PC    (Pc),
-        .SHIFT (Pc)
+        .NSEL  (NSel),
+        .CONSTS(LaneConsts),
+        .PC    (Pc)
     ) u_csd (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -153,8 +167,8 @@ module vtm_rep_rotre
   assign out_tag_o   = cd_tag_q[1];
 
   // Every lane's tree takes every beat, so c_valid[k] equals c_valid[0] and cd_valid_q[1]; the
-  // last stage's direction bits are all consumed; the csd results' wide bits are sign copies.
+  // last stage's direction bits are all consumed.
   logic unused_rotre;
-  assign unused_rotre = ^{c_valid, cd_valid_q[1], ms_dir[Stages], c_y};
+  assign unused_rotre = ^{c_valid, cd_valid_q[1], ms_dir[Stages]};
 
 endmodule

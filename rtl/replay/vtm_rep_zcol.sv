@@ -1,11 +1,12 @@
 // vtm_rep_zcol: z stage of the rotation replay.
 // Function: each row of a vector leaves the pipeline when it is final (row j after RE j, row 3
 //   after IM 3), as a complex W word, and is converted to Q5.10 there, z[i] = sat(rs(w, 5), 16)
-//   on both parts. Rows 0 .. 2 wait in in-order stores (vtm_rep_zfifo, sized by the schedule)
-//   until row 3 is final; one cycle later the vector's z (vtm_zvec_t, every entry at and above
-//   the record's nt set to 0) is presented with done_o. The record's nt is kept per entry in a
-//   vtm_ram_1r1w written when a record arrives and read in the cycle before row 0 is final
-//   (nt_pre_i); it waits with row 0.
+//   on both parts. Rows 0 .. 2 wait in in-order stores (vtm_rep_zfifo, as many entries as the
+//   schedule puts vectors between the row's end and row 3's, plus one) until row 3 is final;
+//   one cycle later the vector's z (vtm_zvec_t, every entry at and above the record's nt set
+//   to 0) is presented with done_o. The record's nt is kept per entry in a vtm_ram_1r1w
+//   written when a record arrives and read in the cycle row 3 is final (nt_pre_i; the entry is
+//   not rewritten while a vector of its group is inside).
 // Latency: done_o one cycle after row 3 is final (fin3_valid_i).
 // Handshakes: none (the pipeline never stalls); done_o is a single-cycle pulse per vector.
 module vtm_rep_zcol
@@ -22,7 +23,7 @@ module vtm_rep_zcol
     input  logic                    rec_we_i,
     input  logic        [RecAW-1:0] rec_waddr_i,
     input  vtm_dirrec_t             rec_i,
-    // Read of the vector's nt, the cycle before row 0 is final
+    // Read of the vector's nt, in the cycle row 3 is final
     input  logic                    nt_pre_i,
     input  logic        [REC_W-1:0] nt_pre_rec_i,
     // Final rows
@@ -39,21 +40,15 @@ module vtm_rep_zcol
     output vtm_zvec_t               done_z_o
 );
 
-  // Vectors between a row's write and its read (at row 3's final cycle), plus one (21, 11, 4),
-  // rounded up to a power of two so that every pointer value addresses an entry (also the
-  // random state a simulation starts from before its reset).
-  localparam int unsigned Depth0 = 2 ** $clog2((REP_T_Z3 - REP_T_Z0) / REP_BEATS + 1);
-  localparam int unsigned Depth1 = 2 ** $clog2((REP_T_Z3 - REP_T_Z1) / REP_BEATS + 1);
-  localparam int unsigned Depth2 = 2 ** $clog2((REP_T_Z3 - REP_T_Z2) / REP_BEATS + 1);
+  // Vectors between a row's write and its read (at row 3's final cycle), plus one (20, 10, 3:
+  // vectors issue at least REP_BEATS cycles apart).
+  localparam int unsigned Depth0 = (REP_T_Z3 - REP_T_Z0) / REP_BEATS + 1;
+  localparam int unsigned Depth1 = (REP_T_Z3 - REP_T_Z1) / REP_BEATS + 1;
+  localparam int unsigned Depth2 = (REP_T_Z3 - REP_T_Z2) / REP_BEATS + 1;
 
   if (NT_MAX != 4) begin : gen_size_check
     $error("vtm_rep_zcol: the z stage has the four rows of NT_MAX = 4");
   end
-
-  typedef struct packed {
-    logic [NT_W-1:0] nt;
-    vtm_rz_cplx_t    z;
-  } row0_t;
 
   function automatic vtm_rz_cplx_t conv(input vtm_qr_cw_t w);
     vtm_rz_cplx_t c;
@@ -63,8 +58,7 @@ module vtm_rep_zcol
   endfunction
 
   logic         [NT_W-1:0] nt_rd;
-  row0_t                   w0;
-  row0_t                   r0;
+  vtm_rz_cplx_t            r0;
   vtm_rz_cplx_t            r1;
   vtm_rz_cplx_t            r2;
   vtm_rz_cplx_t            z3_q;
@@ -83,17 +77,14 @@ module vtm_rep_zcol
       .rdata_o(nt_rd)
   );
 
-  assign w0.nt = nt_rd;
-  assign w0.z  = conv(fin0_row_i);
-
   vtm_rep_zfifo #(
       .DEPTH(Depth0),
-      .WIDTH(unsigned'($bits(row0_t)))
+      .WIDTH(unsigned'($bits(vtm_rz_cplx_t)))
   ) u_z0 (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .wr_i   (fin0_valid_i),
-      .wdata_i(w0),
+      .wdata_i(conv(fin0_row_i)),
       .rd_i   (fin3_valid_i),
       .rdata_o(r0)
   );
@@ -137,12 +128,12 @@ module vtm_rep_zcol
   end
 
   always_comb begin
-    done_z_o[0] = r0.z;
+    done_z_o[0] = r0;
     done_z_o[1] = r1;
     done_z_o[2] = r2;
     done_z_o[3] = z3_q;
     for (int unsigned i = 0; i < NT_MAX; i++) begin
-      if (NT_W'(i) >= r0.nt) begin
+      if (NT_W'(i) >= nt_rd) begin
         done_z_o[i] = '0;
       end
     end

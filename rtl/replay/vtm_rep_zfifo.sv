@@ -3,9 +3,9 @@
 // Function: DEPTH entries in a vtm_ram_1r1w; wr_i writes wdata_i at the write pointer, rd_i
 //   reads the entry at the read pointer into rdata_o (held until the next read); each pointer
 //   advances with its operation. Rows are written and read in vector order, at most one every
-//   REP_BEATS cycles each and a fixed time apart, so DEPTH (at least the vectors in between,
-//   plus one; a power of two) entries never overflow and a read always finds its row; no full
-//   or empty flags.
+//   REP_BEATS cycles each and a fixed time apart, so DEPTH (the vectors in between, plus one)
+//   entries never overflow and a read always finds its row; no full or empty flags. The
+//   pointers wrap from DEPTH - 1 to 0, so DEPTH need not be a power of two.
 // Latency: one cycle from rd_i to rdata_o. Handshakes: none.
 module vtm_rep_zfifo #(
     parameter  int unsigned DEPTH = 2,
@@ -23,10 +23,15 @@ module vtm_rep_zfifo #(
 );
 
   localparam logic [PtrW-1:0] PtrOne = PtrW'(1);
+  localparam logic [PtrW-1:0] PtrLast = PtrW'(DEPTH - 1);
 
-  if ((DEPTH < 2) || ((DEPTH & (DEPTH - 1)) != 0)) begin : gen_depth_check
-    $error("vtm_rep_zfifo: DEPTH must be a power of two, at least 2");
+  if (DEPTH < 2) begin : gen_depth_check
+    $error("vtm_rep_zfifo: DEPTH must be at least 2");
   end
+
+  function automatic logic [PtrW-1:0] ptr_inc(input logic [PtrW-1:0] p);
+    return (p == PtrLast) ? '0 : p + PtrOne;
+  endfunction
 
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
@@ -37,10 +42,10 @@ module vtm_rep_zfifo #(
       rd_ptr_q <= '0;
     end else begin
       if (wr_i) begin
-        wr_ptr_q <= wr_ptr_q + PtrOne;
+        wr_ptr_q <= ptr_inc(wr_ptr_q);
       end
       if (rd_i) begin
-        rd_ptr_q <= rd_ptr_q + PtrOne;
+        rd_ptr_q <= ptr_inc(rd_ptr_q);
       end
     end
   end
