@@ -102,6 +102,7 @@ module vtm_rep_pipe
   logic             [ REC_W-1:0] ta_pre_rec;
   vtm_rep_re_mode_e              mode_re0;
   logic             [ReDirW-1:0] dir_re0;
+  vtm_rep_re_dir_t  [REC_DEPTH-1:0] tab_re0;
 
   vtm_rep_turn_rp #(
       .FIRST(0)
@@ -130,7 +131,8 @@ module vtm_rep_pipe
       .pre_i      (ta_pre),
       .pre_rec_i  (ta_pre_rec),
       .mode_o     (mode_re0),
-      .dir_o      (dir_re0)
+      .dir_o      (dir_re0),
+      .tab_o      (tab_re0)
   );
 
   // RE 1's part beats (rows 1 .. 3, from processor B through a turn and a delay) and its store.
@@ -141,6 +143,7 @@ module vtm_rep_pipe
   logic             [ REC_W-1:0] db_pre_rec;
   vtm_rep_re_mode_e              mode_re1;
   logic             [ReDirW-1:0] dir_re1;
+  vtm_rep_re_dir_t  [REC_DEPTH-1:0] tab_re1;
 
   vtm_rep_redir #(
       .J        (1),
@@ -154,14 +157,14 @@ module vtm_rep_pipe
       .pre_i      (db_pre),
       .pre_rec_i  (db_pre_rec),
       .mode_o     (mode_re1),
-      .dir_o      (dir_re1)
+      .dir_o      (dir_re1),
+      .tab_o      (tab_re1)
   );
 
   // Processor R: RE 0 (sel 0, rows 0 .. 3 on lanes 0 .. 3) and RE 1 (sel 1, rows 1 .. 3 on
   // lanes 0 .. 2; lane 3 idle, unchanged by a Householder 3D or 2D operation).
   logic                          pr_in_valid;
   vtm_rep_re_mode_e              pr_in_mode;
-  vtm_rep_re_dir_t               pr_in_dir;
   vtm_qr_w_t        [NR_MAX-1:0] pr_in_x;
   vtm_rep_tag_t                  pr_in_tag;
   logic                          pr_valid;
@@ -173,13 +176,11 @@ module vtm_rep_pipe
     pr_in_tag     = ta_tag;
     pr_in_tag.sel = 1'b0;
     pr_in_mode    = mode_re0;
-    pr_in_dir     = vtm_rep_re_dir_t'(dir_re0);
     pr_in_x       = ta_part;
     if (db_valid) begin
       pr_in_tag     = db_tag;
       pr_in_tag.sel = 1'b1;
       pr_in_mode    = mode_re1;
-      pr_in_dir     = vtm_rep_re_dir_t'(dir_re1);
       pr_in_x       = '0;
       for (int unsigned k = 0; k < NR_MAX - 1; k++) begin
         pr_in_x[k] = db_part[k+1];
@@ -188,15 +189,18 @@ module vtm_rep_pipe
   end
 
   vtm_rep_rotre #(
-      .TAG_W(TagW)
+      .TAG_W    (TagW),
+      .REC_DEPTH(REC_DEPTH)
   ) u_pr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (pr_in_valid),
       .in_mode_i  (pr_in_mode),
-      .in_dir_i   (pr_in_dir),
+      .in_sel_i   (pr_in_tag.sel),
+      .in_rec_i   (pr_in_tag.rec[RecAW-1:0]),
       .in_x_i     (pr_in_x),
       .in_tag_i   (pr_in_tag),
+      .in_tab_i   ({tab_re1, tab_re0}),
       .out_valid_o(pr_valid),
       .out_x_o    (pr_x),
       .out_tag_o  (pr_tag)
@@ -434,6 +438,7 @@ module vtm_rep_pipe
   logic                                  dc_pre;
   logic             [         REC_W-1:0] dc_pre_rec;
   vtm_rep_re_mode_e                      mode_re2;
+  vtm_rep_re_dir_t  [     REC_DEPTH-1:0] tab_re2;
   logic             [CORDIC_2D_ITER-1:0] dir_re2;
 
   vtm_rep_imdir #(
@@ -462,7 +467,8 @@ module vtm_rep_pipe
       .pre_i      (dc_pre),
       .pre_rec_i  (dc_pre_rec),
       .mode_o     (mode_re2),
-      .dir_o      (dir_re2)
+      .dir_o      (dir_re2),
+      .tab_o      (tab_re2)
   );
 
   // Processor C: IM 2 (sel 0, rows 2, 3) and RE 2 (sel 1, the pair (row 2, row 3) of each part).
@@ -642,6 +648,6 @@ module vtm_rep_pipe
   // The finished rows' entries are not needed (nt waits with row 0); RE 2's parts hold rows 2
   // and 3 only.
   logic unused_pipe;
-  assign unused_pipe = ^{fin0_rec, fin1_rec, fin2_rec, dc_part[1:0]};
+  assign unused_pipe = ^{fin0_rec, fin1_rec, fin2_rec, dc_part[1:0], dir_re0, dir_re1, tab_re2};
 
 endmodule

@@ -1,13 +1,18 @@
 // vtm_rep_redir: direction store slice of Re pass J of the rotation replay.
-// Function: a vtm_ram_1r1w of REC_DEPTH entries written in the cycle a record arrives: the mode
-//   (the pass's m = nr-1-J for the record's size, REP_RE_NONE when the size has no RE J) and
-//   re[J]'s direction bits in the stage order of the processor that runs the pass. TWO_D = 0:
-//   the Re-pass processor vtm_rep_rotre (4D: dir[n] on stage n; Householder 3D and 2D:
-//   dir[rep_re_step(n)] on stage n, the bits they do not have zero). TWO_D = 1 (the pass of
-//   NR_MAX-1-J = 1 components, on a 2D rotation processor): dir[n][0] for micro-rotation n. The
-//   entry of a vector is read once (pre_i), in the cycle before the vector's real part beat
-//   enters the processor; the read data holds for both part beats.
-// Latency: one cycle from pre_i to mode_o and dir_o. Handshakes: none.
+// Function: REC_DEPTH entries written in the cycle a record arrives: the mode (the pass's
+//   m = nr-1-J for the record's size, REP_RE_NONE when the size has no RE J) and re[J]'s
+//   direction bits in the stage order of the processor that runs the pass. TWO_D = 0: the
+//   Re-pass processor vtm_rep_rotre (4D: dir[n] on stage n; Householder 3D and 2D:
+//   dir[rep_re_step(n)] on stage n, the bits they do not have zero), held in flops (at most
+//   REC_DEPTH_MAX x 71 bits) whose every entry is on tab_o: each stage of the processor selects
+//   its own bits by the entry its beat carries, so no direction bits travel with the beats; the
+//   mode is read once per vector. TWO_D = 1 (the pass of NR_MAX-1-J = 1 components, on a 2D
+//   rotation processor): dir[n][0] for micro-rotation n in a vtm_ram_1r1w, read once per vector
+//   with the mode on dir_o (tab_o unused, zero). The entry of a vector is read (pre_i) in the
+//   cycle before the vector's real part beat enters the processor; the read data holds for
+//   both part beats.
+// Latency: one cycle from pre_i to mode_o (and dir_o); tab_o follows the writes one cycle
+//   later. Handshakes: none.
 module vtm_rep_redir
   import vtm_pkg::*;
   import vtm_qr_pkg::*;
@@ -28,7 +33,9 @@ module vtm_rep_redir
     input  logic                         pre_i,
     input  logic             [REC_W-1:0] pre_rec_i,
     output vtm_rep_re_mode_e             mode_o,
-    output logic             [ DirW-1:0] dir_o
+    output logic             [ DirW-1:0] dir_o,
+    // Every entry's direction bits in the Re-pass processor's stage order (TWO_D = 0)
+    output vtm_rep_re_dir_t  [REC_DEPTH-1:0] tab_o
 );
 
   localparam int unsigned MaxM = NR_MAX - 1 - J;
@@ -97,18 +104,50 @@ module vtm_rep_redir
     end
   end
 
-  vtm_ram_1r1w #(
-      .WIDTH(unsigned'($bits(ent_t))),
-      .DEPTH(REC_DEPTH)
-  ) u_store (
-      .clk_i  (clk_i),
-      .we_i   (rec_we_i),
-      .waddr_i(rec_waddr_i),
-      .wdata_i(wr_ent),
-      .re_i   (pre_i),
-      .raddr_i(pre_rec_i[RecAW-1:0]),
-      .rdata_o(rd_ent)
-  );
+  if (TWO_D) begin : gen_ram
+    vtm_ram_1r1w #(
+        .WIDTH(unsigned'($bits(ent_t))),
+        .DEPTH(REC_DEPTH)
+    ) u_store (
+        .clk_i  (clk_i),
+        .we_i   (rec_we_i),
+        .waddr_i(rec_waddr_i),
+        .wdata_i(wr_ent),
+        .re_i   (pre_i),
+        .raddr_i(pre_rec_i[RecAW-1:0]),
+        .rdata_o(rd_ent)
+    );
+    assign tab_o = '0;
+  end else begin : gen_flops
+    // The entries (datapath flops, written with a record) and the registered read of the mode.
+    ent_t [REC_DEPTH-1:0] ent_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned e = 0; e < REC_DEPTH; e++) begin
+        if (rec_we_i && (rec_waddr_i == RecAW'(e))) begin
+          ent_q[e] <= wr_ent;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (pre_i) begin
+        rd_ent.mode <= ent_q[pre_rec_i[RecAW-1:0]].mode;
+      end
+    end
+    assign rd_ent.dir = '0;
+
+    always_comb begin
+      tab_o = '0;
+      for (int unsigned e = 0; e < REC_DEPTH; e++) begin
+        for (int unsigned n = 0; n < REP_RE_STAGES; n++) begin
+          for (int unsigned b = 0; b < StageDirs; b++) begin
+            tab_o[e][n][b] = ent_q[e].dir[StageDirs*n+b];
+          end
+        end
+      end
+    end
+  end
 
   assign mode_o = rd_ent.mode;
 

@@ -9,27 +9,33 @@
 //   words beyond the mode's m + 1 lanes are don't-care (they hold rows at and above nr, which
 //   no pass and no z reads): lane k's compensation holds only the constants of the modes with
 //   m >= k (lane 3 K4 alone), and its micro-rotations gate no term that only those modes use
-//   (vtm_rep_mrot). No vectoring and no direction registers: the bits
-//   come with the beat in stage order, and each stage passes on only those of the stages after
-//   it. in_tag_i travels beside.
+//   (vtm_rep_mrot). No vectoring and no direction registers: each stage takes its own bits
+//   from the direction store's entries of the two passes it serves (in_tab_i, stage order),
+//   selected by the pass (in_sel_i) and entry (in_rec_i) that travel with the beat; an entry
+//   does not change while a vector of its group is inside. in_tag_i travels beside.
 // Latency: REP_ROTRE_LAT (25) cycles from the input to the result; one beat per cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the beat.
 module vtm_rep_rotre
   import vtm_qr_pkg::*;
   import vtm_rep_pkg::*;
 #(
-    parameter  int unsigned TAG_W  = 1,
-    localparam int unsigned Lanes  = 4,
-    localparam int unsigned Stages = REP_RE_STAGES
+    parameter  int unsigned TAG_W     = 1,
+    parameter  int unsigned REC_DEPTH = 8,
+    localparam int unsigned RecAW     = $clog2(REC_DEPTH),
+    localparam int unsigned Lanes     = 4,
+    localparam int unsigned Stages    = REP_RE_STAGES
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     // Beat in
     input  logic                         in_valid_i,
     input  vtm_rep_re_mode_e             in_mode_i,
-    input  vtm_rep_re_dir_t              in_dir_i,
+    input  logic                         in_sel_i,
+    input  logic             [RecAW-1:0] in_rec_i,
     input  vtm_qr_w_t        [Lanes-1:0] in_x_i,
     input  logic             [TAG_W-1:0] in_tag_i,
+    // Direction store entries of the two passes (pass, entry)
+    input  vtm_rep_re_dir_t  [1:0][REC_DEPTH-1:0] in_tab_i,
     // Result, combinational from the last register
     output logic                         out_valid_o,
     output vtm_qr_w_t        [Lanes-1:0] out_x_o,
@@ -47,13 +53,15 @@ module vtm_rep_rotre
   // Stage registers; index 0 is the input.
   logic             [Stages:0]            ms_valid;
   vtm_rep_re_mode_e [Stages:0]            ms_mode;
-  vtm_rep_re_dir_t  [Stages:0]            ms_dir;
+  logic             [Stages:0]            ms_sel;
+  logic             [Stages:0][RecAW-1:0] ms_rec;
   vtm_qr_c_t        [Stages:0][Lanes-1:0] ms_x;
   logic             [Stages:0][TAG_W-1:0] ms_tag;
 
   assign ms_valid[0] = in_valid_i;
   assign ms_mode[0]  = in_mode_i;
-  assign ms_dir[0]   = in_dir_i;
+  assign ms_sel[0]   = in_sel_i;
+  assign ms_rec[0]   = in_rec_i;
   assign ms_tag[0]   = in_tag_i;
   for (genvar k = 0; k < Lanes; k++) begin : gen_in
     assign ms_x[0][k] = vtm_qr_c_t'(in_x_i[k]);
@@ -67,6 +75,9 @@ module vtm_rep_rotre
     localparam bit Has2d = (Step >= 0) && (Step < int'(CORDIC_2D_ITER));
 
     vtm_qr_c_t [Lanes-1:0] nxt;
+    logic      [      2:0] dir;
+
+    assign dir = in_tab_i[ms_sel[n]][ms_rec[n]][n];
 
     vtm_rep_mrot #(
         .LANES (Lanes),
@@ -79,7 +90,7 @@ module vtm_rep_rotre
         .op_2d_i(ms_mode[n] == REP_RE_2D),
         .op_h3_i(ms_mode[n] == REP_RE_H3),
         .op_4d_i(ms_mode[n] == REP_RE_4D),
-        .dir_i  (ms_dir[n][0]),
+        .dir_i  (dir),
         .x_i    (ms_x[n]),
         .x_o    (nxt)
     );
@@ -95,7 +106,8 @@ module vtm_rep_rotre
     always_ff @(posedge clk_i) begin
       if (ms_valid[n]) begin
         ms_mode[n+1] <= ms_mode[n];
-        ms_dir[n+1]  <= ms_dir[n] >> QR_RE_DIRS;
+        ms_sel[n+1]  <= ms_sel[n];
+        ms_rec[n+1]  <= ms_rec[n];
         ms_x[n+1]    <= nxt;
         ms_tag[n+1]  <= ms_tag[n];
       end
@@ -167,8 +179,8 @@ module vtm_rep_rotre
   assign out_tag_o   = cd_tag_q[1];
 
   // Every lane's tree takes every beat, so c_valid[k] equals c_valid[0] and cd_valid_q[1]; the
-  // last stage's direction bits are all consumed.
+  // last stage selects no bits.
   logic unused_rotre;
-  assign unused_rotre = ^{c_valid, cd_valid_q[1], ms_dir[Stages]};
+  assign unused_rotre = ^{c_valid, cd_valid_q[1], ms_sel[Stages], ms_rec[Stages]};
 
 endmodule

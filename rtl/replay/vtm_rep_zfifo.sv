@@ -50,15 +50,23 @@ module vtm_rep_zfifo #(
     end
   end
 
+  // A pointer at or above DEPTH (only the state before the first reset, when DEPTH is not a
+  // power of two) never reaches the RAM: the access is dropped.
+  logic wr_ok;
+  logic rd_ok;
+
+  assign wr_ok = wr_i && (wr_ptr_q <= PtrLast);
+  assign rd_ok = rd_i && (rd_ptr_q <= PtrLast);
+
   vtm_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_ram (
       .clk_i  (clk_i),
-      .we_i   (wr_i),
+      .we_i   (wr_ok),
       .waddr_i(wr_ptr_q),
       .wdata_i(wdata_i),
-      .re_i   (rd_i),
+      .re_i   (rd_ok),
       .raddr_i(rd_ptr_q),
       .rdata_o(rdata_o)
   );
