@@ -7,7 +7,7 @@
 //   NSEL constants, chosen per operation by sel_i, aligned to the common fraction PC (aligning
 //   changes no result). A negative digit enters as the inverted term; its +1 joins the rounding
 //   constant. Register stage A reduces the terms and the constant to two carry-save vectors;
-//   stage B adds them and shifts.
+//   stage B adds them (vtm_rep_add) and shifts.
 // Latency: 2 cycles. Handshakes: none (in_valid_i only enables the registers).
 module vtm_rep_csd
   import vtm_qr_pkg::*;
@@ -131,7 +131,17 @@ module vtm_rep_csd
     end
   end
 
-  assign total = sum_q + carry_q;
+  logic unused_co;
+
+  vtm_rep_add #(
+      .W(AccW)
+  ) u_add (
+      .a_i  (sum_q),
+      .b_i  (carry_q),
+      .cin_i(1'b0),
+      .s_o  (total),
+      .co_o (unused_co)
+  );
 
   always_ff @(posedge clk_i) begin
     if (valid_a_q) begin
@@ -144,6 +154,6 @@ module vtm_rep_csd
   // The low PC bits of the sum only carry the rounding into the result; sel_i is unused with
   // one constant.
   logic unused_csd;
-  assign unused_csd = ^{total[PC-1:0], sel_i};
+  assign unused_csd = ^{total[PC-1:0], sel_i, unused_co};
 
 endmodule

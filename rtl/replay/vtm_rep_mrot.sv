@@ -13,7 +13,9 @@
 //   from 2D, lane 2 from Householder 3D, lane 3 in 4D only) and holds unchanged in a live kind
 //   the stage does not run; a term is gated only where a live kind must not see it, so the
 //   words of lanes that are not live are don't-care (no live lane reads them: every term of a
-//   lane above a kind's lanes is gated off for that kind).
+//   lane above a kind's lanes is gated off for that kind). Each lane's result is one
+//   carry-propagate add (vtm_rep_add) after up to two carry-save levels; the rounding bits are
+//   carry-ins.
 // Latency: combinational. Handshakes: none.
 module vtm_rep_mrot #(
     parameter int unsigned LANES   = 2,
@@ -79,25 +81,17 @@ module vtm_rep_mrot #(
     return g;
   endfunction
 
-  function automatic word_t add(input word_t a, input word_t b, input logic cin);
-    logic [CW:0] s;
-    s = {a, 1'b1} + {b, cin};
-    return signed'(CW'(s >> 1));
-  endfunction
+  // Carry-save step: a + b + c = sum + carry; cin fills the free bit 0 of the carry.
+  typedef struct packed {
+    word_t sum;
+    word_t carry;
+  } cs_t;
 
-  // x + t1 + t2 + t3: two carry-save levels and one add; the carry-ins fill the free bit 0 of
-  // each carry vector and the adder's carry-in.
-  function automatic word_t sum4(input word_t x, input term_t t1, input term_t t2,
-                                 input term_t t3);
-    word_t s1;
-    word_t c1;
-    word_t s2;
-    word_t c2;
-    s1 = x ^ t1.val ^ t2.val;
-    c1 = (((x & t1.val) | (x & t2.val) | (t1.val & t2.val)) << 1) | word_t'(t1.cin);
-    s2 = s1 ^ c1 ^ t3.val;
-    c2 = (((s1 & c1) | (s1 & t3.val) | (c1 & t3.val)) << 1) | word_t'(t2.cin);
-    return add(s2, c2, t3.cin);
+  function automatic cs_t csa(input word_t a, input word_t b, input word_t c, input logic cin);
+    cs_t r;
+    r.sum   = a ^ b ^ c;
+    r.carry = (((a & b) | (a & c) | (b & c)) << 1) | word_t'(cin);
+    return r;
   endfunction
 
   // Operands and results as signed words.
@@ -110,14 +104,31 @@ module vtm_rep_mrot #(
   assign x_o = ys;
 
   if (LANES == 2) begin : gen_2d
-    logic en;
-    assign en = GATE_2D ? op_2d_i : 1'b1;
-    assign ys[0] = add(xs[0], gate(term(xs[1], SHIFT, dir_i[0]), en).val,
-                        gate(term(xs[1], SHIFT, dir_i[0]), en).cin);
-    assign ys[1] = add(xs[1], gate(term(xs[0], SHIFT, ~dir_i[0]), en).val,
-                        gate(term(xs[0], SHIFT, ~dir_i[0]), en).cin);
+    logic        en;
+    term_t [1:0]         t;
+    logic  [1:0]         unused_co;
+    logic  [1:0][CW-1:0] sum_u;
+
+    assign en   = GATE_2D ? op_2d_i : 1'b1;
+    assign t[0] = gate(term(xs[1], SHIFT, dir_i[0]), en);
+    assign t[1] = gate(term(xs[0], SHIFT, ~dir_i[0]), en);
+
+    // One adder per lane: x + term, the term's rounding bit as carry-in.
+    for (genvar k = 0; k < 2; k++) begin : gen_lane
+      vtm_rep_add #(
+          .W(CW)
+      ) u_add (
+          .a_i  (unsigned'(xs[k])),
+          .b_i  (unsigned'(t[k].val)),
+          .cin_i(t[k].cin),
+          .s_o  (sum_u[k]),
+          .co_o (unused_co[k])
+      );
+      assign ys[k] = signed'(sum_u[k]);
+    end
+
     logic unused_2d;
-    assign unused_2d = ^{op_h3_i, op_4d_i, dir_i[2:1]};
+    assign unused_2d = ^{op_h3_i, op_4d_i, dir_i[2:1], unused_co};
   end else begin : gen_4l
     logic        d12;
     logic        en_2d;
@@ -166,8 +177,27 @@ module vtm_rep_mrot #(
       t[3][2] = term(xs[2], SHIFT, dir_i[0]);
     end
 
+    // x + t1 + t2 + t3 per lane: two carry-save levels and one adder; the terms' rounding bits
+    // fill the free bit 0 of each carry vector and the adder's carry-in.
     for (genvar k = 0; k < 4; k++) begin : gen_lane
-      assign ys[k] = sum4(xs[k], t[k][0], t[k][1], t[k][2]);
+      cs_t           l1;
+      cs_t           l2;
+      logic          unused_co;
+      logic [CW-1:0] sum_u;
+
+      assign l1 = csa(xs[k], t[k][0].val, t[k][1].val, t[k][0].cin);
+      assign l2 = csa(l1.sum, l1.carry, t[k][2].val, t[k][1].cin);
+
+      vtm_rep_add #(
+          .W(CW)
+      ) u_add (
+          .a_i  (unsigned'(l2.sum)),
+          .b_i  (unsigned'(l2.carry)),
+          .cin_i(t[k][2].cin),
+          .s_o  (sum_u),
+          .co_o (unused_co)
+      );
+      assign ys[k] = signed'(sum_u);
     end
   end
 

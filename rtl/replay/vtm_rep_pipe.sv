@@ -165,6 +165,7 @@ module vtm_rep_pipe
   // lanes 0 .. 2; lane 3 idle, unchanged by a Householder 3D or 2D operation).
   logic                          pr_in_valid;
   vtm_rep_re_mode_e              pr_in_mode;
+  logic             [       2:0] pr_in_dir0;
   vtm_qr_w_t        [NR_MAX-1:0] pr_in_x;
   vtm_rep_tag_t                  pr_in_tag;
   logic                          pr_valid;
@@ -176,11 +177,13 @@ module vtm_rep_pipe
     pr_in_tag     = ta_tag;
     pr_in_tag.sel = 1'b0;
     pr_in_mode    = mode_re0;
+    pr_in_dir0    = dir_re0[2:0];
     pr_in_x       = ta_part;
     if (db_valid) begin
       pr_in_tag     = db_tag;
       pr_in_tag.sel = 1'b1;
       pr_in_mode    = mode_re1;
+      pr_in_dir0    = dir_re1[2:0];
       pr_in_x       = '0;
       for (int unsigned k = 0; k < NR_MAX - 1; k++) begin
         pr_in_x[k] = db_part[k+1];
@@ -196,6 +199,7 @@ module vtm_rep_pipe
       .rst_ni     (rst_ni),
       .in_valid_i (pr_in_valid),
       .in_mode_i  (pr_in_mode),
+      .in_dir0_i  (pr_in_dir0),
       .in_sel_i   (pr_in_tag.sel),
       .in_rec_i   (pr_in_tag.rec[RecAW-1:0]),
       .in_x_i     (pr_in_x),

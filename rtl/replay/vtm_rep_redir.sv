@@ -5,8 +5,8 @@
 //   Re-pass processor vtm_rep_rotre (4D: dir[n] on stage n; Householder 3D and 2D:
 //   dir[rep_re_step(n)] on stage n, the bits they do not have zero), held in flops (at most
 //   REC_DEPTH_MAX x 71 bits) whose every entry is on tab_o: each stage of the processor selects
-//   its own bits by the entry its beat carries, so no direction bits travel with the beats; the
-//   mode is read once per vector. TWO_D = 1 (the pass of NR_MAX-1-J = 1 components, on a 2D
+//   the next stage's bits by the entry its beat carries, so no direction bits travel with the
+//   beats; the mode and the first stage's bits (dir_o, the rest 0) are read once per vector. TWO_D = 1 (the pass of NR_MAX-1-J = 1 components, on a 2D
 //   rotation processor): dir[n][0] for micro-rotation n in a vtm_ram_1r1w, read once per vector
 //   with the mode on dir_o (tab_o unused, zero). The entry of a vector is read (pre_i) in the
 //   cycle before the vector's real part beat enters the processor; the read data holds for
@@ -130,12 +130,16 @@ module vtm_rep_redir
       end
     end
 
+    // Registered read: the mode and the first stage's bits (dir_o, the other stages' bits 0).
+    logic [StageDirs-1:0] rd_dir0_q;
+
     always_ff @(posedge clk_i) begin
       if (pre_i) begin
         rd_ent.mode <= ent_q[pre_rec_i[RecAW-1:0]].mode;
+        rd_dir0_q   <= ent_q[pre_rec_i[RecAW-1:0]].dir[StageDirs-1:0];
       end
     end
-    assign rd_ent.dir = '0;
+    assign rd_ent.dir = StoreW'(rd_dir0_q);
 
     always_comb begin
       tab_o = '0;

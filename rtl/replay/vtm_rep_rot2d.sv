@@ -176,19 +176,40 @@ module vtm_rep_rot2d
 
   // Result: inverse coarse rotation (exact negation: the compensated words are below 2^6 in
   // magnitude), saturation to W.
-  word_t fin_x;
-  word_t fin_y;
+  logic  [Cw-1:0] neg_mask;
+  logic  [Cw-1:0] fin_xu;
+  logic  [Cw-1:0] fin_yu;
+  word_t          fin_x;
+  word_t          fin_y;
+  logic  [   1:0] unused_neg_co;
 
-  always_comb begin
-    fin_x = cx;
-    fin_y = cy;
-    if (cd_neg_q[1]) begin
-      fin_x = -fin_x;
-      fin_y = -fin_y;
-    end
-  end
+  assign neg_mask = {Cw{cd_neg_q[1]}};
+
+  // -v = ~v + 1: the words inverted by the flag, the flag as carry-in.
+  vtm_rep_add #(
+      .W(Cw)
+  ) u_neg_x (
+      .a_i  (unsigned'(cx) ^ neg_mask),
+      .b_i  ('0),
+      .cin_i(cd_neg_q[1]),
+      .s_o  (fin_xu),
+      .co_o (unused_neg_co[0])
+  );
+
+  vtm_rep_add #(
+      .W(Cw)
+  ) u_neg_y (
+      .a_i  (unsigned'(cy) ^ neg_mask),
+      .b_i  ('0),
+      .cin_i(cd_neg_q[1]),
+      .s_o  (fin_yu),
+      .co_o (unused_neg_co[1])
+  );
 
   assign out_valid_o = cx_valid;
+  assign fin_x = signed'(fin_xu);
+  assign fin_y = signed'(fin_yu);
+
   assign out_x_o     = qr_sat_w(vtm_qr_c_t'(fin_x));
   assign out_y_o     = qr_sat_w(vtm_qr_c_t'(fin_y));
   assign out_tag_o   = cd_tag_q[1];
@@ -196,6 +217,6 @@ module vtm_rep_rot2d
   // cy_valid and cd_valid_q[1] equal cx_valid (both trees take every beat); the last stage's
   // direction bits are all consumed; in_act_i is unused without IDLE.
   logic unused_rot2d;
-  assign unused_rot2d = ^{cy_valid, cd_valid_q[1], ms_dir[Stages], in_act_i};
+  assign unused_rot2d = ^{cy_valid, cd_valid_q[1], ms_dir[Stages], in_act_i, unused_neg_co};
 
 endmodule

@@ -9,10 +9,11 @@
 //   words beyond the mode's m + 1 lanes are don't-care (they hold rows at and above nr, which
 //   no pass and no z reads): lane k's compensation holds only the constants of the modes with
 //   m >= k (lane 3 K4 alone), and its micro-rotations gate no term that only those modes use
-//   (vtm_rep_mrot). No vectoring and no direction registers: each stage takes its own bits
-//   from the direction store's entries of the two passes it serves (in_tab_i, stage order),
-//   selected by the pass (in_sel_i) and entry (in_rec_i) that travel with the beat; an entry
-//   does not change while a vector of its group is inside. in_tag_i travels beside.
+//   (vtm_rep_mrot). No vectoring, and only the current stage's direction bits travel with a
+//   beat: stage 0's come with it (in_dir0_i), and each stage registers the next stage's three
+//   bits from the direction store's entries of the two passes it serves (in_tab_i, stage
+//   order), selected by the pass (in_sel_i) and entry (in_rec_i) that travel with the beat; an
+//   entry does not change while a vector of its group is inside. in_tag_i travels beside.
 // Latency: REP_ROTRE_LAT (25) cycles from the input to the result; one beat per cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the beat.
 module vtm_rep_rotre
@@ -30,6 +31,7 @@ module vtm_rep_rotre
     // Beat in
     input  logic                         in_valid_i,
     input  vtm_rep_re_mode_e             in_mode_i,
+    input  logic             [      2:0] in_dir0_i,
     input  logic                         in_sel_i,
     input  logic             [RecAW-1:0] in_rec_i,
     input  vtm_qr_w_t        [Lanes-1:0] in_x_i,
@@ -53,6 +55,7 @@ module vtm_rep_rotre
   // Stage registers; index 0 is the input.
   logic             [Stages:0]            ms_valid;
   vtm_rep_re_mode_e [Stages:0]            ms_mode;
+  logic             [Stages:0][      2:0] ms_dir;
   logic             [Stages:0]            ms_sel;
   logic             [Stages:0][RecAW-1:0] ms_rec;
   vtm_qr_c_t        [Stages:0][Lanes-1:0] ms_x;
@@ -60,6 +63,7 @@ module vtm_rep_rotre
 
   assign ms_valid[0] = in_valid_i;
   assign ms_mode[0]  = in_mode_i;
+  assign ms_dir[0]   = in_dir0_i;
   assign ms_sel[0]   = in_sel_i;
   assign ms_rec[0]   = in_rec_i;
   assign ms_tag[0]   = in_tag_i;
@@ -75,9 +79,14 @@ module vtm_rep_rotre
     localparam bit Has2d = (Step >= 0) && (Step < int'(CORDIC_2D_ITER));
 
     vtm_qr_c_t [Lanes-1:0] nxt;
-    logic      [      2:0] dir;
+    logic      [      2:0] dir_next;
 
-    assign dir = in_tab_i[ms_sel[n]][ms_rec[n]][n];
+    // The next stage's bits (none after the last stage).
+    if (n < int'(Stages) - 1) begin : gen_next
+      assign dir_next = in_tab_i[ms_sel[n]][ms_rec[n]][n+1];
+    end else begin : gen_last
+      assign dir_next = '0;
+    end
 
     vtm_rep_mrot #(
         .LANES (Lanes),
@@ -90,7 +99,7 @@ module vtm_rep_rotre
         .op_2d_i(ms_mode[n] == REP_RE_2D),
         .op_h3_i(ms_mode[n] == REP_RE_H3),
         .op_4d_i(ms_mode[n] == REP_RE_4D),
-        .dir_i  (dir),
+        .dir_i  (ms_dir[n]),
         .x_i    (ms_x[n]),
         .x_o    (nxt)
     );
@@ -106,6 +115,7 @@ module vtm_rep_rotre
     always_ff @(posedge clk_i) begin
       if (ms_valid[n]) begin
         ms_mode[n+1] <= ms_mode[n];
+        ms_dir[n+1]  <= dir_next;
         ms_sel[n+1]  <= ms_sel[n];
         ms_rec[n+1]  <= ms_rec[n];
         ms_x[n+1]    <= nxt;
@@ -181,6 +191,7 @@ module vtm_rep_rotre
   // Every lane's tree takes every beat, so c_valid[k] equals c_valid[0] and cd_valid_q[1]; the
   // last stage selects no bits.
   logic unused_rotre;
-  assign unused_rotre = ^{c_valid, cd_valid_q[1], ms_sel[Stages], ms_rec[Stages]};
+  assign unused_rotre = ^{c_valid, cd_valid_q[1], ms_dir[Stages], ms_sel[Stages],
+                          ms_rec[Stages]};
 
 endmodule
