@@ -12,11 +12,11 @@
 module vtm_rep_csd
   import vtm_qr_pkg::*;
 #(
-    parameter  int unsigned                   IN_W   = QR_C,
-    parameter  int unsigned                   NSEL   = 1,
-    parameter  vtm_qr_csd_t    [NSEL-1:0]     CONSTS = QR_CSD_K2,
-    parameter  int unsigned                   PC     = 16,
-    localparam int unsigned                   SelW   = (NSEL > 1) ? $clog2(NSEL) : 1
+    parameter  int unsigned            IN_W   = QR_C,
+    parameter  int unsigned            NSEL   = 1,
+    parameter  vtm_qr_csd_t [NSEL-1:0] CONSTS = QR_CSD_K2,
+    parameter  int unsigned            PC     = 16,
+    localparam int unsigned            SelW   = (NSEL > 1) ? $clog2(NSEL) : 1
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,

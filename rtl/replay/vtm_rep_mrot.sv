@@ -27,11 +27,11 @@ module vtm_rep_mrot #(
     parameter bit          GATE_2D = 1'b1
 ) (
     // Operation kind, at most one set
-    input  logic                     op_2d_i,
-    input  logic                     op_h3_i,
-    input  logic                     op_4d_i,
+    input  logic                            op_2d_i,
+    input  logic                            op_h3_i,
+    input  logic                            op_4d_i,
     // Direction bits: dir_i[k] of operand k + 1
-    input  logic [            2:0] dir_i,
+    input  logic        [      2:0]         dir_i,
     // Operands and results
     input  logic signed [LANES-1:0][CW-1:0] x_i,
     output logic signed [LANES-1:0][CW-1:0] x_o
@@ -104,7 +104,7 @@ module vtm_rep_mrot #(
   assign x_o = ys;
 
   if (LANES == 2) begin : gen_2d
-    logic        en;
+    logic                en;
     term_t [1:0]         t;
     logic  [1:0]         unused_co;
     logic  [1:0][CW-1:0] sum_u;
@@ -130,12 +130,12 @@ module vtm_rep_mrot #(
     logic unused_2d;
     assign unused_2d = ^{op_h3_i, op_4d_i, dir_i[2:1], unused_co};
   end else begin : gen_4l
-    logic        d12;
-    logic        en_2d;
-    logic        en_h3;
-    logic        en_4d;
-    logic        en_any;
-    logic        en_hd;
+    logic             d12;
+    logic             en_2d;
+    logic             en_h3;
+    logic             en_4d;
+    logic             en_any;
+    logic             en_hd;
     term_t [3:0][2:0] t;
 
     assign d12    = dir_i[0] ^ dir_i[1];

@@ -95,13 +95,13 @@ module vtm_rep_pipe
   );
 
   // Turn to parts for RE 0, its store slice.
-  logic                          ta_valid;
-  vtm_rep_tag_t                  ta_tag;
-  vtm_rep_part_t                 ta_part;
-  logic                          ta_pre;
-  logic             [ REC_W-1:0] ta_pre_rec;
-  vtm_rep_re_mode_e              mode_re0;
-  logic             [ReDirW-1:0] dir_re0;
+  logic                             ta_valid;
+  vtm_rep_tag_t                     ta_tag;
+  vtm_rep_part_t                    ta_part;
+  logic                             ta_pre;
+  logic             [    REC_W-1:0] ta_pre_rec;
+  vtm_rep_re_mode_e                 mode_re0;
+  logic             [   ReDirW-1:0] dir_re0;
   vtm_rep_re_dir_t  [REC_DEPTH-1:0] tab_re0;
 
   vtm_rep_turn_rp #(
@@ -136,13 +136,13 @@ module vtm_rep_pipe
   );
 
   // RE 1's part beats (rows 1 .. 3, from processor B through a turn and a delay) and its store.
-  logic                          db_valid;
-  vtm_rep_tag_t                  db_tag;
-  vtm_rep_part_t                 db_part;
-  logic                          db_pre;
-  logic             [ REC_W-1:0] db_pre_rec;
-  vtm_rep_re_mode_e              mode_re1;
-  logic             [ReDirW-1:0] dir_re1;
+  logic                             db_valid;
+  vtm_rep_tag_t                     db_tag;
+  vtm_rep_part_t                    db_part;
+  logic                             db_pre;
+  logic             [    REC_W-1:0] db_pre_rec;
+  vtm_rep_re_mode_e                 mode_re1;
+  logic             [   ReDirW-1:0] dir_re1;
   vtm_rep_re_dir_t  [REC_DEPTH-1:0] tab_re1;
 
   vtm_rep_redir #(

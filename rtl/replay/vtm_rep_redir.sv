@@ -6,9 +6,10 @@
 //   dir[rep_re_step(n)] on stage n, the bits they do not have zero), held in flops (at most
 //   REC_DEPTH_MAX x 71 bits) whose every entry is on tab_o: each stage of the processor selects
 //   the next stage's bits by the entry its beat carries, so no direction bits travel with the
-//   beats; the mode and the first stage's bits (dir_o, the rest 0) are read once per vector. TWO_D = 1 (the pass of NR_MAX-1-J = 1 components, on a 2D
-//   rotation processor): dir[n][0] for micro-rotation n in a vtm_ram_1r1w, read once per vector
-//   with the mode on dir_o (tab_o unused, zero). The entry of a vector is read (pre_i) in the
+//   beats; the mode and the first stage's bits (dir_o, the rest 0) are read once per vector.
+//   TWO_D = 1 (the pass of NR_MAX-1-J = 1 components, on a 2D rotation processor): dir[n][0]
+//   for micro-rotation n in a vtm_ram_1r1w, read once per vector with the mode on dir_o (tab_o
+//   unused, zero). The entry of a vector is read (pre_i) in the
 //   cycle before the vector's real part beat enters the processor; the read data holds for
 //   both part beats.
 // Latency: one cycle from pre_i to mode_o (and dir_o); tab_o follows the writes one cycle
@@ -24,16 +25,16 @@ module vtm_rep_redir
     localparam int unsigned RecAW     = $clog2(REC_DEPTH),
     localparam int unsigned DirW      = TWO_D ? CORDIC_2D_ITER : REP_RE_STAGES * QR_RE_DIRS
 ) (
-    input  logic                         clk_i,
+    input  logic                             clk_i,
     // Record write
-    input  logic                         rec_we_i,
-    input  logic             [RecAW-1:0] rec_waddr_i,
-    input  vtm_dirrec_t                  rec_i,
+    input  logic                             rec_we_i,
+    input  logic             [    RecAW-1:0] rec_waddr_i,
+    input  vtm_dirrec_t                      rec_i,
     // Read of a vector's entry
-    input  logic                         pre_i,
-    input  logic             [REC_W-1:0] pre_rec_i,
-    output vtm_rep_re_mode_e             mode_o,
-    output logic             [ DirW-1:0] dir_o,
+    input  logic                             pre_i,
+    input  logic             [    REC_W-1:0] pre_rec_i,
+    output vtm_rep_re_mode_e                 mode_o,
+    output logic             [     DirW-1:0] dir_o,
     // Every entry's direction bits in the Re-pass processor's stage order (TWO_D = 0)
     output vtm_rep_re_dir_t  [REC_DEPTH-1:0] tab_o
 );

@@ -50,12 +50,12 @@ module vtm_rep_rot2d
 
   // Stage registers; index 0 is the input. Stage k keeps the direction bits of the stages from
   // k on (bit 0 the next micro-rotation's).
-  logic      [Stages:0]                     ms_valid;
-  logic      [Stages:0]                     ms_act;
-  logic      [Stages:0]                     ms_coarse;
-  logic      [Stages:0][CORDIC_2D_ITER-1:0] ms_dir;
-  word_t     [Stages:0][               1:0] ms_v;
-  logic      [Stages:0][         TAG_W-1:0] ms_tag;
+  logic  [Stages:0]                     ms_valid;
+  logic  [Stages:0]                     ms_act;
+  logic  [Stages:0]                     ms_coarse;
+  logic  [Stages:0][CORDIC_2D_ITER-1:0] ms_dir;
+  word_t [Stages:0][               1:0] ms_v;
+  logic  [Stages:0][         TAG_W-1:0] ms_tag;
 
   assign ms_valid[0]  = in_valid_i;
   assign ms_act[0]    = IDLE ? in_act_i : 1'b1;
@@ -117,13 +117,13 @@ module vtm_rep_rot2d
   end
 
   // Gain compensation of both words; the beat's negation flag and tag travel beside it.
-  logic                                 cx_valid;
-  logic                                 cy_valid;
-  word_t                                cx;
-  word_t                                cy;
-  logic        [        1:0]            cd_valid_q;
-  logic        [        1:0]            cd_neg_q;
-  logic        [        1:0][TAG_W-1:0] cd_tag_q;
+  logic                   cx_valid;
+  logic                   cy_valid;
+  word_t                  cx;
+  word_t                  cy;
+  logic  [1:0]            cd_valid_q;
+  logic  [1:0]            cd_neg_q;
+  logic  [1:0][TAG_W-1:0] cd_tag_q;
 
   vtm_rep_csd #(
       .IN_W  (Cw),
@@ -207,8 +207,8 @@ module vtm_rep_rot2d
   );
 
   assign out_valid_o = cx_valid;
-  assign fin_x = signed'(fin_xu);
-  assign fin_y = signed'(fin_yu);
+  assign fin_x       = signed'(fin_xu);
+  assign fin_y       = signed'(fin_yu);
 
   assign out_x_o     = qr_sat_w(vtm_qr_c_t'(fin_x));
   assign out_y_o     = qr_sat_w(vtm_qr_c_t'(fin_y));

@@ -26,22 +26,22 @@ module vtm_rep_rotre
     localparam int unsigned Lanes     = 4,
     localparam int unsigned Stages    = REP_RE_STAGES
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Beat in
-    input  logic                         in_valid_i,
-    input  vtm_rep_re_mode_e             in_mode_i,
-    input  logic             [      2:0] in_dir0_i,
-    input  logic                         in_sel_i,
-    input  logic             [RecAW-1:0] in_rec_i,
-    input  vtm_qr_w_t        [Lanes-1:0] in_x_i,
-    input  logic             [TAG_W-1:0] in_tag_i,
+    input  logic                                        in_valid_i,
+    input  vtm_rep_re_mode_e                            in_mode_i,
+    input  logic             [      2:0]                in_dir0_i,
+    input  logic                                        in_sel_i,
+    input  logic             [RecAW-1:0]                in_rec_i,
+    input  vtm_qr_w_t        [Lanes-1:0]                in_x_i,
+    input  logic             [TAG_W-1:0]                in_tag_i,
     // Direction store entries of the two passes (pass, entry)
-    input  vtm_rep_re_dir_t  [1:0][REC_DEPTH-1:0] in_tab_i,
+    input  vtm_rep_re_dir_t  [      1:0][REC_DEPTH-1:0] in_tab_i,
     // Result, combinational from the last register
-    output logic                         out_valid_o,
-    output vtm_qr_w_t        [Lanes-1:0] out_x_o,
-    output logic             [TAG_W-1:0] out_tag_o
+    output logic                                        out_valid_o,
+    output vtm_qr_w_t        [Lanes-1:0]                out_x_o,
+    output logic             [TAG_W-1:0]                out_tag_o
 );
 
   localparam int unsigned Pc = QR_CSD_K4_P;
@@ -191,7 +191,6 @@ module vtm_rep_rotre
   // Every lane's tree takes every beat, so c_valid[k] equals c_valid[0] and cd_valid_q[1]; the
   // last stage selects no bits.
   logic unused_rotre;
-  assign unused_rotre = ^{c_valid, cd_valid_q[1], ms_dir[Stages], ms_sel[Stages],
-                          ms_rec[Stages]};
+  assign unused_rotre = ^{c_valid, cd_valid_q[1], ms_dir[Stages], ms_sel[Stages], ms_rec[Stages]};
 
 endmodule
