@@ -6,9 +6,10 @@
 //   IN_W + PC bits hold it and the two's-complement sums below wrap nowhere in the result.
 //   NSEL constants, chosen per operation by sel_i, aligned to the common fraction PC (aligning
 //   changes no result). A negative digit enters as the inverted term; its +1 joins the rounding
-//   constant. Register stage A reduces the terms and the constant to two carry-save vectors;
-//   stage B adds them (vtm_rep_add) and shifts.
-// Latency: 2 cycles. Handshakes: none (in_valid_i only enables the registers).
+//   constant. The unity constant (one digit +0: csd(x, 1) = x exactly) is no tree input: the
+//   result register takes x itself for it. One register stage: the carry-save tree, one add
+//   (vtm_rep_add) and the shift, registered.
+// Latency: 1 cycle. Handshakes: none (in_valid_i only enables the register).
 module vtm_rep_csd
   import vtm_qr_pkg::*;
 #(
@@ -43,6 +44,23 @@ module vtm_rep_csd
 
   typedef logic [AccW-1:0] acc_t;
 
+  // Constant a is the unity constant: a single used digit, positive, at position 0.
+  function automatic bit is_one(input vtm_qr_csd_t k_csd);
+    int unsigned n;
+    bit          ok;
+    n  = 0;
+    ok = 1'b1;
+    for (int unsigned k = 0; k < CSD_DIGITS; k++) begin
+      if (k_csd[k].used) begin
+        n++;
+        if (k_csd[k].neg || (k_csd[k].pos != '0)) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    return ok && (n == 1);
+  endfunction
+
   function automatic acc_t csa_sum(input acc_t a, input acc_t b, input acc_t c);
     return a ^ b ^ c;
   endfunction
@@ -70,10 +88,8 @@ module vtm_rep_csd
   acc_t [    2:0] l3;
   acc_t           sum_d;
   acc_t           carry_d;
-  acc_t           sum_q;
-  acc_t           carry_q;
-  logic           valid_a_q;
-  logic           valid_b_q;
+  logic           valid_q;
+  logic           one;
   acc_t           total;
 
   assign xa = acc_t'(in_x_i);
@@ -81,7 +97,7 @@ module vtm_rep_csd
   always_comb begin
     op = '0;
     for (int unsigned a = 0; a < NSEL; a++) begin
-      if ((NSEL == 1) || (sel_i == SelW'(a))) begin
+      if (!is_one(CONSTS[a]) && ((NSEL == 1) || (sel_i == SelW'(a)))) begin
         for (int unsigned k = 0; k < CSD_DIGITS; k++) begin
           if (CONSTS[a][k].used) begin
             op[k] = xa << (PC - 32'(CONSTS[a][k].pos));
@@ -114,20 +130,13 @@ module vtm_rep_csd
     carry_d = csa_carry(l3[0], l3[1], l3[2]);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_a_q <= 1'b0;
-      valid_b_q <= 1'b0;
-    end else begin
-      valid_a_q <= in_valid_i;
-      valid_b_q <= valid_a_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      sum_q   <= sum_d;
-      carry_q <= carry_d;
+  // The selected constant is the unity constant.
+  always_comb begin
+    one = 1'b0;
+    for (int unsigned a = 0; a < NSEL; a++) begin
+      if (is_one(CONSTS[a]) && ((NSEL == 1) || (sel_i == SelW'(a)))) begin
+        one = 1'b1;
+      end
     end
   end
 
@@ -136,20 +145,28 @@ module vtm_rep_csd
   vtm_rep_add #(
       .W(AccW)
   ) u_add (
-      .a_i  (sum_q),
-      .b_i  (carry_q),
+      .a_i  (sum_d),
+      .b_i  (carry_d),
       .cin_i(1'b0),
       .s_o  (total),
       .co_o (unused_co)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (valid_a_q) begin
-      out_y_o <= signed'(total[AccW-1:PC]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= in_valid_i;
     end
   end
 
-  assign out_valid_o = valid_b_q;
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      out_y_o <= one ? in_x_i : signed'(total[AccW-1:PC]);
+    end
+  end
+
+  assign out_valid_o = valid_q;
 
   // The low PC bits of the sum only carry the rounding into the result; sel_i is unused with
   // one constant.

@@ -117,10 +117,10 @@ package vtm_rep_pkg;
   // Latencies in cycles. A processor's result is combinational from its last register (the
   // compensation's adder) and is registered by its consumer.
   // ---------------------------------------------------------------------------------------------
-  // 2D rotation processor: 8 micro-rotation stages, 2 compensation stages.
-  localparam int unsigned REP_ROT2D_LAT = CORDIC_2D_ITER / 2 + 2;
-  // Re-pass processor: 23 micro-rotation stages, 2 compensation stages.
-  localparam int unsigned REP_ROTRE_LAT = REP_RE_STAGES + 2;
+  // 2D rotation processor: 8 micro-rotation stages, 1 compensation stage.
+  localparam int unsigned REP_ROT2D_LAT = CORDIC_2D_ITER / 2 + 1;
+  // Re-pass processor: 23 micro-rotation stages, 1 compensation stage.
+  localparam int unsigned REP_ROTRE_LAT = REP_RE_STAGES + 1;
   // Corner turn in: the real part beat one cycle after the last row, the imaginary one after it.
   // Corner turn out: the first row two cycles after the real part beat.
   localparam int unsigned REP_TURN_IN_LAT = 1;

@@ -3,7 +3,7 @@
 // Function: one beat per cycle on (x, y) W words, inside on REP_C2D-bit words (the 2D operation
 //   never exceeds Q7.15: specification, "Number formats"): the 16 micro-rotations with the
 //   beat's direction bits, two per register stage (vtm_rep_mrot, shift 2k and 2k + 1 in stage
-//   k), gain compensation by K2 (vtm_rep_csd, two stages), then, combinational from the
+//   k), gain compensation by K2 (vtm_rep_csd, one stage), then, combinational from the
 //   compensation's register, the output inverse coarse rotation (negate both words when the
 //   beat's coarse flag is set) and saturation to W; the consumer registers the result. With
 //   IDLE, a beat with in_act_i low passes through unchanged: no micro-rotation, the unity
@@ -12,7 +12,7 @@
 //   which are all at and above nt); in_act_i is then unused. No vectoring, no input coarse
 //   rotation, no direction registers: each beat brings its bits, and each stage passes on only
 //   the bits of the stages after it. in_tag_i travels beside the beat.
-// Latency: REP_ROT2D_LAT (10) cycles from the input to the result; one beat per cycle, no stall.
+// Latency: REP_ROT2D_LAT (9) cycles from the input to the result; one beat per cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the beat.
 module vtm_rep_rot2d
   import vtm_qr_pkg::*;
@@ -117,13 +117,12 @@ module vtm_rep_rot2d
   end
 
   // Gain compensation of both words; the beat's negation flag and tag travel beside it.
-  logic                   cx_valid;
-  logic                   cy_valid;
-  word_t                  cx;
-  word_t                  cy;
-  logic  [1:0]            cd_valid_q;
-  logic  [1:0]            cd_neg_q;
-  logic  [1:0][TAG_W-1:0] cd_tag_q;
+  logic              cx_valid;
+  logic              cy_valid;
+  word_t             cx;
+  word_t             cy;
+  logic              cd_neg_q;
+  logic  [TAG_W-1:0] cd_tag_q;
 
   vtm_rep_csd #(
       .IN_W  (Cw),
@@ -155,22 +154,10 @@ module vtm_rep_rot2d
       .out_y_o    (cy)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cd_valid_q <= '0;
-    end else begin
-      cd_valid_q <= {cd_valid_q[0], ms_valid[Stages]};
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (ms_valid[Stages]) begin
-      cd_neg_q[0] <= ms_act[Stages] & ms_coarse[Stages];
-      cd_tag_q[0] <= ms_tag[Stages];
-    end
-    if (cd_valid_q[0]) begin
-      cd_neg_q[1] <= cd_neg_q[0];
-      cd_tag_q[1] <= cd_tag_q[0];
+      cd_neg_q <= ms_act[Stages] & ms_coarse[Stages];
+      cd_tag_q <= ms_tag[Stages];
     end
   end
 
@@ -183,7 +170,7 @@ module vtm_rep_rot2d
   word_t          fin_y;
   logic  [   1:0] unused_neg_co;
 
-  assign neg_mask = {Cw{cd_neg_q[1]}};
+  assign neg_mask = {Cw{cd_neg_q}};
 
   // -v = ~v + 1: the words inverted by the flag, the flag as carry-in.
   vtm_rep_add #(
@@ -191,7 +178,7 @@ module vtm_rep_rot2d
   ) u_neg_x (
       .a_i  (unsigned'(cx) ^ neg_mask),
       .b_i  ('0),
-      .cin_i(cd_neg_q[1]),
+      .cin_i(cd_neg_q),
       .s_o  (fin_xu),
       .co_o (unused_neg_co[0])
   );
@@ -201,7 +188,7 @@ module vtm_rep_rot2d
   ) u_neg_y (
       .a_i  (unsigned'(cy) ^ neg_mask),
       .b_i  ('0),
-      .cin_i(cd_neg_q[1]),
+      .cin_i(cd_neg_q),
       .s_o  (fin_yu),
       .co_o (unused_neg_co[1])
   );
@@ -212,11 +199,11 @@ module vtm_rep_rot2d
 
   assign out_x_o     = qr_sat_w(vtm_qr_c_t'(fin_x));
   assign out_y_o     = qr_sat_w(vtm_qr_c_t'(fin_y));
-  assign out_tag_o   = cd_tag_q[1];
+  assign out_tag_o   = cd_tag_q;
 
-  // cy_valid and cd_valid_q[1] equal cx_valid (both trees take every beat); the last stage's
+  // cy_valid equals cx_valid (both trees take every beat); the last stage's
   // direction bits are all consumed; in_act_i is unused without IDLE.
   logic unused_rot2d;
-  assign unused_rot2d = ^{cy_valid, cd_valid_q[1], ms_dir[Stages], in_act_i, unused_neg_co};
+  assign unused_rot2d = ^{cy_valid, ms_dir[Stages], in_act_i, unused_neg_co};
 
 endmodule

@@ -14,7 +14,7 @@
 //   bits from the direction store's entries of the two passes it serves (in_tab_i, stage
 //   order), selected by the pass (in_sel_i) and entry (in_rec_i) that travel with the beat; an
 //   entry does not change while a vector of its group is inside. in_tag_i travels beside.
-// Latency: REP_ROTRE_LAT (25) cycles from the input to the result; one beat per cycle, no stall.
+// Latency: REP_ROTRE_LAT (24) cycles from the input to the result; one beat per cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the beat.
 module vtm_rep_rotre
   import vtm_qr_pkg::*;
@@ -126,10 +126,9 @@ module vtm_rep_rotre
 
   // Gain compensation: lane k takes the mode's constant, of the modes m >= k (others: don't
   // care; lane 0 has them all).
-  logic     [Lanes-1:0]            c_valid;
-  csd_out_t [Lanes-1:0]            c_y;
-  logic     [      1:0]            cd_valid_q;
-  logic     [      1:0][TAG_W-1:0] cd_tag_q;
+  logic     [Lanes-1:0] c_valid;
+  csd_out_t [Lanes-1:0] c_y;
+  logic     [TAG_W-1:0] cd_tag_q;
 
   for (genvar k = 0; k < Lanes; k++) begin : gen_csd
     localparam int unsigned NSel = Lanes - k;
@@ -160,20 +159,9 @@ module vtm_rep_rotre
     );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cd_valid_q <= '0;
-    end else begin
-      cd_valid_q <= {cd_valid_q[0], ms_valid[Stages]};
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (ms_valid[Stages]) begin
-      cd_tag_q[0] <= ms_tag[Stages];
-    end
-    if (cd_valid_q[0]) begin
-      cd_tag_q[1] <= cd_tag_q[0];
+      cd_tag_q <= ms_tag[Stages];
     end
   end
 
@@ -186,11 +174,11 @@ module vtm_rep_rotre
   end
 
   assign out_valid_o = c_valid[0];
-  assign out_tag_o   = cd_tag_q[1];
+  assign out_tag_o   = cd_tag_q;
 
-  // Every lane's tree takes every beat, so c_valid[k] equals c_valid[0] and cd_valid_q[1]; the
+  // Every lane's tree takes every beat, so c_valid[k] equals c_valid[0]; the
   // last stage selects no bits.
   logic unused_rotre;
-  assign unused_rotre = ^{c_valid, cd_valid_q[1], ms_dir[Stages], ms_sel[Stages], ms_rec[Stages]};
+  assign unused_rotre = ^{c_valid, ms_dir[Stages], ms_sel[Stages], ms_rec[Stages]};
 
 endmodule

@@ -26,7 +26,9 @@ module vtm_rep_ser
 
   localparam logic [REP_BEAT_W-1:0] BeatOne = REP_BEAT_W'(1);
 
-  vtm_sample_t [    NR_MAX-1:0] y_q;
+  // Rows 1 .. NR_MAX-1 of the vector (row 0 leaves in the cycle of issue_i).
+  vtm_sample_t [    NR_MAX-1:1] y_q;
+  vtm_sample_t                  y_next;
   logic        [REP_BEAT_W-1:0] next_q;
   logic                         busy_q;
 
@@ -37,7 +39,16 @@ module vtm_rep_ser
 
   always_ff @(posedge clk_i) begin
     if (issue_i) begin
-      y_q <= issue_y_i;
+      y_q <= issue_y_i[NR_MAX-1:1];
+    end
+  end
+
+  always_comb begin
+    y_next = y_q[1];
+    for (int unsigned r = 2; r < NR_MAX; r++) begin
+      if (next_q == REP_BEAT_W'(r)) begin
+        y_next = y_q[r];
+      end
     end
   end
 
@@ -67,8 +78,8 @@ module vtm_rep_ser
       out_row_o.im   <= to_w(issue_y_i[0].im);
     end else if (busy_q) begin
       out_tag_o.beat <= next_q;
-      out_row_o.re   <= to_w(y_q[next_q].re);
-      out_row_o.im   <= to_w(y_q[next_q].im);
+      out_row_o.re   <= to_w(y_next.re);
+      out_row_o.im   <= to_w(y_next.im);
     end
   end
 
