@@ -4,14 +4,14 @@
 //   (vtm_rep_rotre: RE 0); turn back, where row 0 is final; processor B (vtm_rep_rot2d: IM 1);
 //   turn, delay; processor R (RE 1); turn back, row 1 final; processor C (vtm_rep_rot2d: IM 2);
 //   turn, delay; processor C (RE 2); turn back, row 2 final; delay; processor B (IM 3), row 3
-//   final; the z stage (vtm_rep_zcol). A delay in front of IM 1 (1 cycle) shortens the
-//   schedule (vtm_rep_pkg). Each pass reads its slice of the direction store
-//   (vtm_rep_imdir, vtm_rep_redir) once per vector and passes words unchanged where the
-//   record's size has no such pass. A shared processor takes the beat of whichever of its two
+//   final; the z stage (vtm_rep_zcol). The delays are those of the schedule (vtm_rep_pkg; 0 to
+//   3 cycles). Each pass reads its slice of the direction store (vtm_rep_imdir,
+//   vtm_rep_redir) once per vector and passes words unchanged where the record's size has no
+//   such pass and the words reach z. A shared processor takes the beat of whichever of its two
 //   inputs is valid and marks it in the tag's sel, by which its result goes on; the schedule
 //   of vtm_rep_pkg puts the two passes on disjoint cycles of the 4-cycle grid on which the
 //   issue places every vector inside.
-// Latency: REP_LATENCY (121) cycles from issue_i to done_o. One vector per REP_BEATS cycles.
+// Latency: REP_LATENCY (113) cycles from issue_i to done_o. One vector per REP_BEATS cycles.
 // Handshakes: issue_i only with ready_o high, on the grid (vtm_rot_replay); no stall.
 module vtm_rep_pipe
   import vtm_pkg::*;

@@ -40,7 +40,7 @@ module vtm_rep_zcol
     output vtm_zvec_t               done_z_o
 );
 
-  // Vectors between a row's write and its read (at row 3's final cycle), plus one (20, 10, 3:
+  // Vectors between a row's write and its read (at row 3's final cycle), plus one (19, 9, 3:
   // vectors issue at least REP_BEATS cycles apart).
   localparam int unsigned Depth0 = (REP_T_Z3 - REP_T_Z0) / REP_BEATS + 1;
   localparam int unsigned Depth1 = (REP_T_Z3 - REP_T_Z1) / REP_BEATS + 1;

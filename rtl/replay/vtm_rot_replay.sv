@@ -12,7 +12,7 @@
 //   pass with the record's bits, passing its words unchanged where the record's size has no
 //   such pass; each row leaves for the z stage when its last pass ends; the output buffer, in
 //   arrival order.
-// Latency: REP_LATENCY + 2 cycles from issue to rep_dist_valid_o, every size (123 for
+// Latency: REP_LATENCY + 2 cycles from issue to rep_dist_valid_o, every size (115 for
 //   NR_MAX = NT_MAX = 4); issue is the cycle after the input transfer when the record is there,
 //   up to 3 cycles later while another vector is inside (its grid).
 // Throughput: one vector every REP_BEATS (4) cycles, every size, while rep_dist_ready_i is high.
@@ -44,9 +44,9 @@ module vtm_rot_replay
 
   localparam int unsigned RecAW = $clog2(REC_DEPTH);
   // A slot is taken at issue and free again 3 cycles after the vector's z is written (counted,
-  // read, taken); one slot per REP_BEATS cycles of that time keeps the input at full rate (31).
+  // read, taken); one slot per REP_BEATS cycles of that time keeps the input at full rate (29).
   // The buffer has the 64 words of the register-file macro the RAM wrapper maps its arrays to:
-  // 31 or 32 slots would be arrays of at most 4,096 bits, which the wrapper keeps in flops.
+  // 29 to 32 slots would be arrays of at most 4,096 bits, which the wrapper keeps in flops.
   localparam int unsigned ObufMin = (REP_LATENCY + 3 + REP_BEATS - 1) / REP_BEATS;
   localparam int unsigned ObufDepth = (ObufMin > 64) ? ObufMin : 64;
 
