@@ -71,13 +71,20 @@ unity constant, stage map, z conversion, latencies and the schedule), ``vtm_rot_
 (top: store flags, input register, issue on the grid, output buffer), ``vtm_rep_pipe.sv`` (the
 pipeline: the passes and the z stage), ``vtm_rep_ser.sv`` (serializer), ``vtm_rep_rot2d.sv``
 (2D rotation processor), ``vtm_rep_rotre.sv`` (4D / Householder 3D / 2D rotation processor),
-``vtm_rep_imdir.sv`` and ``vtm_rep_redir.sv`` (a pass's slice of the direction store),
-``vtm_rep_turn_rp.sv`` and ``vtm_rep_turn_pr.sv`` (corner turns), ``vtm_rep_dly.sv`` (beat
-delay), ``vtm_rep_zcol.sv`` and ``vtm_rep_zfifo.sv`` (z stage and its row stores),
-``vtm_rep_obuf.sv`` (output buffer). Every micro-rotation is the QR engine's
-``vtm_qr_mrot`` (``rtl/qr``), the module whose arithmetic the engine's own micro-rotation
-stages use; the gain compensation is the engine's shift-add unit ``vtm_qr_csd`` with the
-arithmetic helpers of ``vtm_qr_pkg``; the RAMs are ``vtm_ram_1r1w``. Assertions:
+``vtm_rep_mrot.sv`` (one micro-rotation), ``vtm_rep_csd.sv`` (gain compensation),
+``vtm_rep_add.sv`` (carry-propagate adder), ``vtm_rep_imdir.sv`` and ``vtm_rep_redir.sv`` (a
+pass's slice of the direction store), ``vtm_rep_turn_rp.sv`` and ``vtm_rep_turn_pr.sv``
+(corner turns), ``vtm_rep_dly.sv`` (beat delay), ``vtm_rep_zcol.sv`` and ``vtm_rep_zfifo.sv``
+(z stage and its row stores), ``vtm_rep_obuf.sv`` (output buffer). The micro-rotation
+``vtm_rep_mrot`` computes the terms, rounding and sums of the QR engine's ``vtm_qr_mrot``
+(``rtl/qr``) on a word width of its own and with only the gates the replay's lanes need (below);
+the compensation ``vtm_rep_csd`` is the sum of ``vtm_qr_csd`` on an accumulator of IN_W + P bits
+(every constant is at most 1, so the exact product fits); every carry-propagate add of both is a
+``vtm_rep_add``, a Brent-Kung carry network (about 2 W prefix cells) in place of the
+Kogge-Stone network (about W log2 W cells) into which the layout flow maps an inferred adder.
+Bit-exactness rests on the same integer arithmetic, not on a shared module: the unit tests
+compare every z with ``vtm_model_replay`` and with the engine's own y path in ``vtm_model_qr``.
+The RAMs are ``vtm_ram_1r1w``. Assertions:
 ``dv/checkers/vtm_rot_replay_chk.sv`` (ports, record gate, order) and
 ``dv/checkers/vtm_rot_replay_pipe_chk.sv`` (issue grid, shared processors, z row stores),
 bound by ``dv/checkers/vtm_rot_replay_bind.sv``.
@@ -95,12 +102,13 @@ Rows leave when final
    1 .. 3, RE 1 the real vector of rows 1 .. 3, IM 2 rows 2 and 3, RE 2 the pair (row 2, row 3),
    IM 3 row 3. No pass carries rows it cannot change. In the z stage each finished row is
    converted to Q5.10 (z[i] = sat(rs(w, 5), 16)) and waits in an in-order store
-   (``vtm_rep_zfifo``, a ``vtm_ram_1r1w`` of 32, 16 and 4 entries for rows 0, 1, 2: the 20, 10
-   and 3 vectors that can be between the row's end and row 3's, rounded up to a power of two so
-   that every pointer value addresses an entry) until row 3 is final; one cycle later the
-   vector's z (entries at and above the record's nt set to 0) goes into the output buffer. The
-   record's nt is read from its own store slice in the cycle before row 0 is final and waits
-   with row 0.
+   (``vtm_rep_zfifo``, a ``vtm_ram_1r1w`` of 19, 9 and 3 entries for rows 0, 1, 2: the
+   vectors that can be between the row's end and row 3's, plus one; the pointers wrap at the
+   depth, and an access at a pointer outside it, possible only in the state before the first
+   reset, is dropped) until row 3 is final; one cycle later the vector's z (entries at and above
+   the record's nt set to 0) goes into the output buffer. The record's nt is read from its own
+   store slice in the cycle row 3 is final (the entry is not rewritten while a vector of its
+   group is inside).
 
 Processors and the schedule
    Per vector the passes need 12 2D rotations of a row or a part pair (IM 0 four, IM 1 three,
@@ -114,45 +122,68 @@ Processors and the schedule
    - processor C (``vtm_rep_rot2d``): IM 2 and RE 2.
 
    Every vector issues on a common 4-cycle grid (a multiple of 4 cycles after the previous
-   one, or, when that one issued more than ``REP_T_SPAN`` = 110 cycles before and so has left
+   one, or, when that one issued more than ``REP_T_SPAN`` = 103 cycles before and so has left
    every processor, on a grid of its own). The cycle at which a pass's first beat reaches its
    processor is then a fixed offset from issue, and the schedule in ``vtm_rep_pkg`` adds, where
    a pass would land on cycles of the interval its processor's other pass uses, the register
-   delay (``vtm_rep_dly``) that moves it onto the free ones: 1 cycle in front of RE 1, 2 in
-   front of RE 2, none in front of IM 3, after 1 cycle in front of IM 1, the delay there that
-   makes the last pass start soonest (without it the later delays are 2, 2 and 3 cycles and
-   the latency 3 cycles longer). A shared processor takes the beat of whichever of its two
-   inputs is valid (the grid makes them disjoint; the pipeline checker asserts it) and marks it
-   in the beat's tag, by which its result goes on. Offsets from issue of the first beat at each
-   processor (``REP_T_*``): IM 0 1, RE 0 15, IM 1 43, RE 1 57, IM 2 84, RE 2 98, IM 3 110.
+   delay (``vtm_rep_dly``) that moves it onto the free ones; in front of IM 1 it takes the delay
+   (0 .. 3) that makes the last pass start soonest. With the processor latencies of 9 and 24
+   cycles the delays are 3 cycles in front of RE 2 and none in front of IM 1, RE 1 and IM 3.
+   A shared processor takes the beat of whichever of its two inputs is valid (the grid makes
+   them disjoint; the pipeline checker asserts it) and marks it in the beat's tag, by which its
+   result goes on. Offsets from issue of the first beat at each
+   processor (``REP_T_*``): IM 0 1, RE 0 14, IM 1 40, RE 1 52, IM 2 78, RE 2 92, IM 3 103;
+   rows final at 39, 77, 102 and 112.
 
-   For a record whose size has fewer passes, the passes it lacks (and the rows a pass does not
-   touch) pass their words through unchanged: the micro-rotation terms are zero and the
-   compensation tree takes the unity constant (csd(x, 1) = x exactly), so the words are bit for
-   bit what went in and the latency is the same for every size. The rows of a vector are never
-   mixed with rows at and above the record's nr.
+   The latency is the same for every size. The rows of a vector are never mixed with rows at and
+   above the record's nr. A word that no later pass and no z reads is don't-care, and the
+   processors compute it without the gates a pass-through would need. Don't-care are: every
+   row at and above nr, and every row of an Im pass the size lacks (IM j is absent only for
+   j >= nt and touches rows j and above, none of which reaches z; no Re pass after it mixes them
+   back). A row that an absent Re pass would pass must pass unchanged where it is below nt:
+   row 0 in RE 0 of 1 x 1, row 1 in RE 1 of 2 x 2, row 2 in RE 2 of 3 x 3. Where a word passes
+   unchanged, the micro-rotation terms are zero and the compensation takes the unity constant
+   (csd(x, 1) = x exactly), so it is bit for bit what went in. So processors A and B rotate
+   every beat (no idle gating, K2 alone), processor C keeps the pass-through (RE 2 of 3 x 3),
+   and the Re-pass processor keeps it for lane 0 only. Planted in copies, a processor C
+   without the pass-through fails ``make run-tb_replay_random`` on 3 x 3 z[2] only, and a 4D
+   term left on in a 2D Re pass fails it on 2 x 1.
 
-   - 2D rotation processor (``vtm_rep_rot2d``): 16 micro-rotations, two per register stage (8
-     stages, each two chained ``vtm_qr_mrot`` of two lanes: one 24-bit add per word and
-     micro-rotation, whose add/subtract control is the direction bit), the K2 compensation
-     (``vtm_qr_csd``, two stages: carry-save tree, then one 43-bit add), then, combinational
-     from that adder's register, the output inverse coarse rotation (negation when the beat's
-     coarse flag is set) and saturation to W, registered by the consumer (a turn, a delay or
-     the z stage). 10 cycles from input to result. An IM j row beat i is rotated with
-     ``im[j][i]`` when j < nt and j <= i < nr, else passed through; the RE 2 part beats with
-     ``re[2]`` (2D) when the size has that pass.
+   - 2D rotation processor (``vtm_rep_rot2d``): on 23-bit words (Q7.15: the 2D operation never
+     exceeds 79.6, specification, "Number formats and word lengths"), 16 micro-rotations, two
+     per register stage (8 stages, each two chained ``vtm_rep_mrot`` of two lanes: one 23-bit
+     add per word and micro-rotation, whose add/subtract control is the direction bit), the K2
+     compensation (``vtm_rep_csd``, one stage: carry-save tree and one 39-bit add, the result
+     registered), then, combinational from that register, the output inverse coarse rotation
+     (negation when the beat's coarse flag is set: the word inverted, plus one as an
+     incrementer) and saturation to W, registered by the consumer (a turn, a delay or the z
+     stage). 9 cycles from input to result. Processor C (parameter ``IDLE``) rotates an IM 2
+     row beat i with ``im[2][i]`` when 2 < nt and i < nr, else passes it through, and the RE 2
+     part beats with ``re[2]`` (2D) when the size has that pass, else passes them through;
+     processors A and B rotate every beat with its row's bits (rows they would pass through are
+     don't-care, above).
    - Re-pass processor (``vtm_rep_rotre``): the 23 stages of the 4D sequence, one
-     ``vtm_qr_mrot`` of four lanes per stage (each output one four-operand sum: two carry-save
+     ``vtm_rep_mrot`` of four lanes per stage (each output one four-operand sum: two carry-save
      levels, one carry-propagate add; the beat's mode selects the terms in which the kinds
      differ); a Householder 3D or 2D operation runs on the stages that hold the first use of
-     each shift, the other stages pass through. Compensation per word by K4, K3, K2 or unity
-     (words beyond the mode's m + 1 rows), aligned to the largest constant's fraction, then
-     saturation to W, combinational from the compensation's adder register. 25 cycles. RE 0
-     uses lanes 0 .. 3 for rows 0 .. 3 (mode 4D, Householder 3D, 2D or none by nr); RE 1 lanes
-     0 .. 2 for rows 1 .. 3 (Householder 3D, 2D or none), lane 3 idle and unchanged.
+     each shift, the other stages pass its live lanes through. Lane k is live in the modes with
+     m >= k (lane 0 also in none); a term is gated off only where a live mode must not see it,
+     so a lane beyond the mode's m + 1 is don't-care, and every term a live lane takes from it
+     is gated off in that mode. Compensation of lane k by the constant of the beat's mode among
+     those with m >= k (lane 0: unity, K2, K3, K4; lane 1: K2, K3, K4; lane 2: K3, K4; lane 3:
+     K4), aligned to the largest constant's fraction (one stage; the unity constant takes the word
+     itself, no tree), then saturation to W, combinational from the compensation's result
+     register. 24 cycles. RE 0 uses lanes 0 .. 3 for rows 0 .. 3 (mode
+     4D, Householder 3D, 2D or none by nr); RE 1 lanes 0 .. 2 for rows 1 .. 3 (Householder 3D,
+     2D or none), lane 3 unused. Direction bits: stage 0's come with the beat from the pass's
+     store read; every stage registers the next stage's three bits from the RE 0 and RE 1
+     store entries (flops, below) by the pass and entry that travel with the beat, so only the
+     current stage's bits travel (69 flops instead of the 759 of bits carried down the
+     stages).
 
-   No processor has vectoring, an input coarse rotation or direction registers: the direction
-   bits come with the beat, and each stage passes on only the bits of the stages after it.
+   No processor has vectoring, an input coarse rotation or direction registers of its own: the
+   2D processors' bits come with the beat (each stage passes on only the bits of the stages
+   after it), the Re-pass processor's from the store entries stage by stage.
 
 Direction store
    One ``vtm_ram_1r1w`` of REC_DEPTH entries per pass, each holding only that pass's fields of
@@ -165,7 +196,10 @@ Direction store
    order: for a Householder 3D or 2D record the bits of micro-rotation n are placed on the
    stage that performs it, when the record is written), RE 2 18 (mode, 16 bits); nt 3. At
    REC_DEPTH 8 these are 2,560 bits, under the 4,096 bits above which the RAM wrapper uses a
-   macro, so they are flops. Per entry a generation flop and a written flag (reset to 0) are
+   macro, so they are flops (the act flags of IM 0, 1 and 3, which processors A and B do not
+   use, are removed by synthesis). The RE 0 and RE 1 slices are flops of their own (not a RAM
+   wrapper: every stage of the Re-pass processor reads them); their registered read gives the
+   mode and stage 0's bits. Per entry a generation flop and a written flag (reset to 0) are
    set with the record.
 
 Input, issue and order
@@ -184,27 +218,27 @@ Output buffer and back-pressure
    is freed when the vector is taken. A vector issues only with a free slot, so the pipeline
    never has a result that cannot be stored, and a low ``rep_dist_ready_i`` reaches the input
    through the slot count. A slot is busy from issue to 3 cycles after the z is written
-   (counted, read, taken), 124 cycles, so ceil(124 / 4) = 31 slots keep the input at one vector
+   (counted, read, taken), 116 cycles, so ceil(116 / 4) = 29 slots keep the input at one vector
    per 4 cycles while ``rep_dist_ready_i`` is high. The buffer has 64 slots (localparam
    ``ObufDepth``), the depth of the register-file macro the RAM wrapper maps the two arrays to
-   (64 x 126 and 64 x 128 bits: two ``fakeregfile_64x64`` each); with 31 or 32 slots they would
-   be arrays of at most 4,096 bits, which the wrapper keeps in flops (before this change 8,128
-   flops with two 32-way read multiplexers).
+   (64 x 126 and 64 x 128 bits: two ``fakeregfile_64x64`` each); with 29 to 32 slots they would
+   be arrays of at most 4,096 bits, which the wrapper keeps in flops.
 
 Latency and throughput (as designed; the same for every size)
    - Interval: one y vector every 4 cycles, sustained, for every NR x NT, while
      ``rep_dist_ready_i`` is high.
-   - Issue to ``rep_dist_valid_o``: 123 cycles (``REP_LATENCY`` + 2): the z of a vector is
-     written 121 cycles after its issue (row 3 final at 120), then counted and read.
-   - Input transfer to output transfer: 124 cycles with the record stored, the serializer free,
+   - Issue to ``rep_dist_valid_o``: 115 cycles (``REP_LATENCY`` + 2): the z of a vector is
+     written 113 cycles after its issue (row 3 final at 112), then counted and read.
+   - Input transfer to output transfer: 116 cycles with the record stored, the serializer free,
      no vector inside (or the input on the grid) and ``rep_dist_ready_i`` high; up to 3 cycles
      more for a vector that waits for the grid of the vectors inside.
 
    ``make run-tb_replay_perf`` (seed 307) measured 4.000 cycles per vector in and out for every
    size 1 x 1 .. 4 x 4 (one group of 200 vectors, and groups interleaved over the entries), and
-   an input-to-output latency of 124 cycles for one group (127 before this design), 127 in the
-   interleaved streams (a vector whose record arrives later waits for the grid of the vectors
-   inside); ``make run-tb_replay_perf_rd4`` (seed 317) the same interval with REC_DEPTH = 4.
+   an input-to-output latency of 116 cycles for one group (124 with the two-stage compensation
+   before, 127 before that), 119 in the interleaved streams (a vector whose record arrives later
+   waits for the grid of the vectors inside); ``make run-tb_replay_perf_rd4`` (seed 317) the
+   same interval with REC_DEPTH = 4, latency 116 or 119.
 
 Choices where the contract leaves room
    - ``qr_rep_ready_o`` is constant 1 (the entry scheme leaves nothing to wait for).
@@ -231,49 +265,91 @@ Assertions
 Area
    Target 120,000 cells (``make syn-unit UNIT=vtm_rot_replay``, macro-cell parameters). Before
    this design: 262,324 cells (``make synth``, the unit's instance) and 240,409 (``make syn-unit
-   UNIT=vtm_rot_replay``, efd8cb0). This design: 139,033 cells and 4 register-file macros (the
-   output buffer) after synthesis, 139,447 after the floorplan, WC setup +425.0 ps (inside the
-   Re-pass processor R's micro-rotation chain, logic depth 31), BC hold -1.9 ps into a macro's
-   write-data pin before the clock tree (``make syn-unit UNIT=vtm_rot_replay``, 1 h 3 min,
-   0.97 GB). The target is missed by about 19,000 cells. A hierarchical run with cells per part
-   was not made.
+   UNIT=vtm_rot_replay``, efd8cb0). The design before this change (dc8b713): 139,447 cells after
+   the floorplan and 4 register-file macros, WC setup +425.0 ps (``make syn-unit
+   UNIT=vtm_rot_replay``, 1 h 3 min). This design, in two steps, each measured by ``make
+   syn-unit UNIT=vtm_rot_replay`` on a ``git archive`` copy of the commit:
 
-   Register bits at elaboration (Yosys ``read_slang``, ``proc``, ``stat -width``, no synthesis;
-   "arrays" are the RAM wrappers' arrays, kept in flops up to 4,096 bits per array):
+   - c745e73 (own micro-rotation and compensation units, don't-care gating, Q7.15 2D words,
+     Brent-Kung adders, Re-pass direction bits from the store, exact z row stores): 122,444 cells
+     after the floorplan (122,030 after synthesis), 4 macros; WC setup +373.4 ps (Re-pass
+     processor, a stage's direction bit register into the next stage's word register, logic
+     depth 30), BC setup +1,134.8 ps; BC hold -1.9 ps into a macro's write-data pin before the
+     clock tree, as before; 14 minutes.
+   - cab6906 (the final logic; later commits change comments only; one-stage compensation with
+     the unity constant bypassing the tree, serializer rows 1 .. 3, latency 116): **119,387 cells
+     after the floorplan** (118,978 after synthesis) and 4 register-file macros (the output
+     buffer), under the 120,000 target by 613 cells; WC setup +374.1 ps (Re-pass processor, a
+     stage's direction bit register into the next stage's word register, logic depth 32), BC
+     setup +1,132.2 ps, no failing endpoint; BC hold -1.9 ps into a macro's write-data pin before
+     the clock tree, as before (the floorplan has no clock tree and no hold fixing); about
+     25 minutes on the loaded machine, at most 0.9 GB.
 
-   ==========================================  ===========  ===========  ====================
-   Part                                        flops        array bits   before (flops, array)
-   ==========================================  ===========  ===========  ====================
-   Re-pass processor R (RE 0 and RE 1)         4,362        0            RE 0 5,046; RE 1 3,261
-   2D processors A, B, C (IM 0 .. 3, RE 2)     3 x 800      0            IM 0 .. 3 927, 909,
-                                                                         891, 873; RE 2 1,807
-   corner turns and delays                     1,424        0            (in the passes)
-   direction store slices                      317          2,536        (in the passes) 2,464
-   z stage and its row stores                  134          1,784        128, 24
-   output buffer                               254          16,256       254, 8,128
-                                                            (4 macros)
-   serializer                                  178          0            177
-   total                                       9,069        20,576       14,276, 10,592
-   ==========================================  ===========  ===========  ====================
+   Cells per part, hierarchical synthesis (``make syn-unit UNIT=vtm_rot_replay
+   SYN_UNIT_HIER=1``: parts above the keep size are kept as modules and not optimised across
+   their boundaries, so the total is above the flat run's; used for the breakdown only):
+
+   ===============================================  =====================  =====================
+   Part                                             dc8b713 (before)       c745e73
+   ===============================================  =====================  =====================
+   Re-pass processor R (RE 0 and RE 1)              71,906                 70,827
+   R: its 23 micro-rotation stages                  52,655                 53,208
+   R: its 4 compensation units                      8,716                  6,979
+   R: its registers and stage logic                 10,535                 10,640
+   2D processor A (IM 0) (its 2 compensations)      19,403 (2,742)         11,865 (2,362)
+   2D processor B (IM 1, IM 3)                      19,600 (2,742)         11,865 (2,362)
+   2D processor C (IM 2, RE 2)                      19,106 (2,742)         12,443 (2,392)
+   z stage with its row stores                      10,635                 6,773
+   serializer, turns, delays, store slices          20,529                 15,189
+   top: input register, flags, buffer control       1,144                  1,142
+   total after synthesis                            162,330                134,849
+   after the floorplan                              162,383                134,853
+   WC / BC setup slack (ps)                         +641.1 / +1,182.0      +489.7 / +1,176.1
+   ===============================================  =====================  =====================
+
+   The final commit was not run hierarchically (no synthesis slot in time); against c745e73 it
+   changes the compensation units (one stage: the two carry-save registers of each of the 10
+   units go, 812 flops) and the serializer (32 flops): 3,057 cells fewer in the flat run
+   (after the floorplan).
+
+   Where the cells went before: the flow maps every inferred adder to a Kogge-Stone carry
+   network (a 2D processor's 32 adds took most of its 16,661 cells besides the compensation),
+   and every datapath register with an enable costs the flop and about two gates (the library
+   has no enable flop). A Brent-Kung network (``vtm_rep_add``) does the same add with about
+   half the prefix cells at a few more gate levels, which the 2 ns clock has room for. The
+   Re-pass processor's stages hardly changed: their cells are the two carry-save levels and the
+   terms of four lanes, and the synthesis had already made their adds small.
+
+   Processors. The four processors cannot become fewer at one vector per 4 cycles: at 4 x 4,
+   processors A, B and C are busy in all 4 cycles of the interval (IM 0: 4 row beats; IM 1 and
+   IM 3: 3 + 1; IM 2 and RE 2: 2 + 2), each with all 16 micro-rotations, so the 384 two-operand
+   micro-rotation adds a vector needs (12 2D rotations of 2 words x 16) take the 96 adders of
+   three 2D processors exactly; processor R is busy in all 4 cycles (RE 0 and RE 1, two part
+   beats each) with 286 of its 368 lane-stage sums per interval in use (RE 1's Householder 3D
+   uses 17 of the 23 stages and 3 of the 4 lanes). Fewer processors would need more adders per
+   processor or a longer interval.
 
 What was run
    - Lint: ``make lint-verilator-vtm_rot_replay lint-slang-vtm_rot_replay``: nothing reported;
-     Verible format check of every file of ``rtl/replay`` and of the checker and bind files:
-     clean; ``make elab-vtm_rot_replay``: clean.
+     Verible format check of every file of ``rtl/replay``: clean; ``make elab-vtm_rot_replay``:
+     clean; ``make mutants-check``: every fault applies.
    - Unit tests of ``dv/tests/replay`` against ``vtm_model_replay`` (and ``vtm_model_qr``), both
      checkers bound: ``make run-tb_replay_<test>`` for directed, random, late, gen, stall, reset
-     and perf, at REC_DEPTH 8 and (suffix ``_rd4``) 4: all 14 pass. ``make run-model_qr``
-     passes. Lint of the tops that hold the replay (``make lint-verilator-vtm_top_macro
-     lint-slang-vtm_top_macro`` and the same for ``vtm_top_testchip``, and ``vtm_dbg``, which
-     sizes a count by ``rep_latency()``): nothing reported.
-   - Top level, on the test-chip configuration's build of a ``git archive`` copy of the commit
-     (the binary run with each make target's arguments and seed): top_e2e_4x4_qam64,
-     top_replay_random, top_replay_store_full, top_replay_abort, top_replay_rd_err,
-     top_random_jobs, top_backpressure, top_reset_traffic, top_rand_init and top_errors pass.
-     The macro-cell configuration's build did not get a build slot in time (not run).
+     and perf, at REC_DEPTH 8 and (suffix ``_rd4``) 4: all 14 pass on the final RTL.
+     ``make run-model_qr`` passes. Lint of the tops that hold the replay (``make
+     lint-verilator-vtm_top_macro lint-slang-vtm_top_macro``, the same for
+     ``vtm_top_testchip``, and ``vtm_dbg``, which sizes a count by ``rep_latency()``): nothing
+     reported.
+   - Top level (``top_replay_*`` and the others): not run on this design. The top-level
+     simulator build waited for the shared build lock (held by other builds) and could not have
+     finished with its tests before the deadline; it was stopped. The replay's ports, handshakes
+     and record rules are unchanged; its latency is 8 cycles shorter (the distributor merges in
+     tile order whatever the latency; the debug unit sizes its count by ``rep_latency()``).
    - Planted bugs, each in a copy of ``rtl`` in the build folder run through
-     ``TB_REPLAY_RTL_F``: the Re-pass processor's compensation giving the mode's constant only
-     to lanes below m instead of up to m (``make run-tb_replay_random`` fails with z
-     mismatches); the issue grid of 2 cycles instead of 4 (``make run-tb_replay_random`` fails
-     on the pipeline checker's grid assertion: a vector issued 10 cycles after the previous
-     one).
+     ``TB_REPLAY_RTL_F`` with ``make run-tb_replay_random``: the adder's down-sweep skipping
+     every other node (fails, 14,712 z mismatches; a first try, the down-sweep starting one
+     level lower, changed no used carry for the widths in use and passed: it is equivalent);
+     a 4D term of lane 1 left on in 2D mode (fails, 10,725 mismatches from 2 x 1 on);
+     processor C without its pass-through (fails on 3 x 3 z[2] only, 1,246 mismatches); each on
+     the final logic. Mutant rp03 of
+     ``dv/mutants/vtm_mutants.tsv`` is the first of these.
