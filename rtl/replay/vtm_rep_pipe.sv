@@ -4,14 +4,14 @@
 //   (vtm_rep_rotre: RE 0); turn back, where row 0 is final; processor B (vtm_rep_rot2d: IM 1);
 //   turn, delay; processor R (RE 1); turn back, row 1 final; processor C (vtm_rep_rot2d: IM 2);
 //   turn, delay; processor C (RE 2); turn back, row 2 final; delay; processor B (IM 3), row 3
-//   final; the z stage (vtm_rep_zcol). A delay in front of IM 1 (1 cycle) shortens the
-//   schedule (vtm_rep_pkg). Each pass reads its slice of the direction store
-//   (vtm_rep_imdir, vtm_rep_redir) once per vector and passes words unchanged where the
-//   record's size has no such pass. A shared processor takes the beat of whichever of its two
+//   final; the z stage (vtm_rep_zcol). The delays are those of the schedule (vtm_rep_pkg; 0 to
+//   3 cycles). Each pass reads its slice of the direction store (vtm_rep_imdir,
+//   vtm_rep_redir) once per vector and passes words unchanged where the record's size has no
+//   such pass and the words reach z. A shared processor takes the beat of whichever of its two
 //   inputs is valid and marks it in the tag's sel, by which its result goes on; the schedule
 //   of vtm_rep_pkg puts the two passes on disjoint cycles of the 4-cycle grid on which the
 //   issue places every vector inside.
-// Latency: REP_LATENCY (121) cycles from issue_i to done_o. One vector per REP_BEATS cycles.
+// Latency: REP_LATENCY (113) cycles from issue_i to done_o. One vector per REP_BEATS cycles.
 // Handshakes: issue_i only with ready_o high, on the grid (vtm_rot_replay); no stall.
 module vtm_rep_pipe
   import vtm_pkg::*;
@@ -76,7 +76,8 @@ module vtm_rep_pipe
   );
 
   vtm_rep_rot2d #(
-      .TAG_W(TagW)
+      .TAG_W(TagW),
+      .IDLE (1'b0)
   ) u_pa (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -94,13 +95,14 @@ module vtm_rep_pipe
   );
 
   // Turn to parts for RE 0, its store slice.
-  logic                          ta_valid;
-  vtm_rep_tag_t                  ta_tag;
-  vtm_rep_part_t                 ta_part;
-  logic                          ta_pre;
-  logic             [ REC_W-1:0] ta_pre_rec;
-  vtm_rep_re_mode_e              mode_re0;
-  logic             [ReDirW-1:0] dir_re0;
+  logic                             ta_valid;
+  vtm_rep_tag_t                     ta_tag;
+  vtm_rep_part_t                    ta_part;
+  logic                             ta_pre;
+  logic             [    REC_W-1:0] ta_pre_rec;
+  vtm_rep_re_mode_e                 mode_re0;
+  logic             [   ReDirW-1:0] dir_re0;
+  vtm_rep_re_dir_t  [REC_DEPTH-1:0] tab_re0;
 
   vtm_rep_turn_rp #(
       .FIRST(0)
@@ -129,17 +131,19 @@ module vtm_rep_pipe
       .pre_i      (ta_pre),
       .pre_rec_i  (ta_pre_rec),
       .mode_o     (mode_re0),
-      .dir_o      (dir_re0)
+      .dir_o      (dir_re0),
+      .tab_o      (tab_re0)
   );
 
   // RE 1's part beats (rows 1 .. 3, from processor B through a turn and a delay) and its store.
-  logic                          db_valid;
-  vtm_rep_tag_t                  db_tag;
-  vtm_rep_part_t                 db_part;
-  logic                          db_pre;
-  logic             [ REC_W-1:0] db_pre_rec;
-  vtm_rep_re_mode_e              mode_re1;
-  logic             [ReDirW-1:0] dir_re1;
+  logic                             db_valid;
+  vtm_rep_tag_t                     db_tag;
+  vtm_rep_part_t                    db_part;
+  logic                             db_pre;
+  logic             [    REC_W-1:0] db_pre_rec;
+  vtm_rep_re_mode_e                 mode_re1;
+  logic             [   ReDirW-1:0] dir_re1;
+  vtm_rep_re_dir_t  [REC_DEPTH-1:0] tab_re1;
 
   vtm_rep_redir #(
       .J        (1),
@@ -153,14 +157,15 @@ module vtm_rep_pipe
       .pre_i      (db_pre),
       .pre_rec_i  (db_pre_rec),
       .mode_o     (mode_re1),
-      .dir_o      (dir_re1)
+      .dir_o      (dir_re1),
+      .tab_o      (tab_re1)
   );
 
   // Processor R: RE 0 (sel 0, rows 0 .. 3 on lanes 0 .. 3) and RE 1 (sel 1, rows 1 .. 3 on
   // lanes 0 .. 2; lane 3 idle, unchanged by a Householder 3D or 2D operation).
   logic                          pr_in_valid;
   vtm_rep_re_mode_e              pr_in_mode;
-  vtm_rep_re_dir_t               pr_in_dir;
+  logic             [       2:0] pr_in_dir0;
   vtm_qr_w_t        [NR_MAX-1:0] pr_in_x;
   vtm_rep_tag_t                  pr_in_tag;
   logic                          pr_valid;
@@ -172,13 +177,13 @@ module vtm_rep_pipe
     pr_in_tag     = ta_tag;
     pr_in_tag.sel = 1'b0;
     pr_in_mode    = mode_re0;
-    pr_in_dir     = vtm_rep_re_dir_t'(dir_re0);
+    pr_in_dir0    = dir_re0[2:0];
     pr_in_x       = ta_part;
     if (db_valid) begin
       pr_in_tag     = db_tag;
       pr_in_tag.sel = 1'b1;
       pr_in_mode    = mode_re1;
-      pr_in_dir     = vtm_rep_re_dir_t'(dir_re1);
+      pr_in_dir0    = dir_re1[2:0];
       pr_in_x       = '0;
       for (int unsigned k = 0; k < NR_MAX - 1; k++) begin
         pr_in_x[k] = db_part[k+1];
@@ -187,15 +192,19 @@ module vtm_rep_pipe
   end
 
   vtm_rep_rotre #(
-      .TAG_W(TagW)
+      .TAG_W    (TagW),
+      .REC_DEPTH(REC_DEPTH)
   ) u_pr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (pr_in_valid),
       .in_mode_i  (pr_in_mode),
-      .in_dir_i   (pr_in_dir),
+      .in_dir0_i  (pr_in_dir0),
+      .in_sel_i   (pr_in_tag.sel),
+      .in_rec_i   (pr_in_tag.rec[RecAW-1:0]),
       .in_x_i     (pr_in_x),
       .in_tag_i   (pr_in_tag),
+      .in_tab_i   ({tab_re1, tab_re0}),
       .out_valid_o(pr_valid),
       .out_x_o    (pr_x),
       .out_tag_o  (pr_tag)
@@ -358,7 +367,8 @@ module vtm_rep_pipe
   end
 
   vtm_rep_rot2d #(
-      .TAG_W(TagW)
+      .TAG_W(TagW),
+      .IDLE (1'b0)
   ) u_pb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -432,6 +442,7 @@ module vtm_rep_pipe
   logic                                  dc_pre;
   logic             [         REC_W-1:0] dc_pre_rec;
   vtm_rep_re_mode_e                      mode_re2;
+  vtm_rep_re_dir_t  [     REC_DEPTH-1:0] tab_re2;
   logic             [CORDIC_2D_ITER-1:0] dir_re2;
 
   vtm_rep_imdir #(
@@ -460,7 +471,8 @@ module vtm_rep_pipe
       .pre_i      (dc_pre),
       .pre_rec_i  (dc_pre_rec),
       .mode_o     (mode_re2),
-      .dir_o      (dir_re2)
+      .dir_o      (dir_re2),
+      .tab_o      (tab_re2)
   );
 
   // Processor C: IM 2 (sel 0, rows 2, 3) and RE 2 (sel 1, the pair (row 2, row 3) of each part).
@@ -622,8 +634,8 @@ module vtm_rep_pipe
       .rec_we_i    (rec_we_i),
       .rec_waddr_i (rec_waddr_i),
       .rec_i       (rec_i),
-      .nt_pre_i    (re0_valid && (pr_tag.beat == REP_PART_RE)),
-      .nt_pre_rec_i(pr_tag.rec),
+      .nt_pre_i    (fin3_valid),
+      .nt_pre_rec_i(pb_tag.rec),
       .fin0_valid_i(fin0_valid),
       .fin0_row_i  (fin0_row),
       .fin1_valid_i(fin1_valid),
@@ -640,6 +652,6 @@ module vtm_rep_pipe
   // The finished rows' entries are not needed (nt waits with row 0); RE 2's parts hold rows 2
   // and 3 only.
   logic unused_pipe;
-  assign unused_pipe = ^{fin0_rec, fin1_rec, fin2_rec, dc_part[1:0]};
+  assign unused_pipe = ^{fin0_rec, fin1_rec, fin2_rec, dc_part[1:0], dir_re0, dir_re1, tab_re2};
 
 endmodule
