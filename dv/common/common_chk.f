@@ -5,6 +5,7 @@ dv/common/vtm_sync_2ff_chk.sv
 dv/common/vtm_rst_sync_chk.sv
 dv/common/vtm_ram_1p_chk.sv
 dv/common/vtm_ram_1r1w_chk.sv
+dv/common/vtm_ram_1r1w_wm_chk.sv
 dv/common/vtm_pipe_reg_chk.sv
 dv/common/vtm_skid_chk.sv
 dv/common/vtm_fifo_chk.sv
@@ -17,6 +18,7 @@ dv/common/vtm_sync_2ff_bind.sv
 dv/common/vtm_rst_sync_bind.sv
 dv/common/vtm_ram_1p_bind.sv
 dv/common/vtm_ram_1r1w_bind.sv
+dv/common/vtm_ram_1r1w_wm_bind.sv
 dv/common/vtm_pipe_reg_bind.sv
 dv/common/vtm_skid_bind.sv
 dv/common/vtm_fifo_bind.sv

@@ -6,8 +6,9 @@ COMMON_BUILD := $(BUILD)/common
 COMMON_RTL_F ?= $(RTL_F)
 COMMON_CHK_F := dv/common/common_chk.f
 COMMON_TB_DIR := dv/tests/common
-COMMON_CELLS := vtm_sync_2ff vtm_rst_sync vtm_clk_gate vtm_ram_1p vtm_ram_1r1w vtm_pipe_reg \
-  vtm_skid vtm_fifo vtm_fifo_ram vtm_credit_cnt vtm_rr_arb vtm_wrr_arb vtm_cdc_handshake
+COMMON_CELLS := vtm_sync_2ff vtm_rst_sync vtm_clk_gate vtm_ram_1p vtm_ram_1r1w vtm_ram_1r1w_wm \
+  vtm_pipe_reg vtm_skid vtm_fifo vtm_fifo_ram vtm_credit_cnt vtm_rr_arb vtm_wrr_arb \
+  vtm_cdc_handshake
 
 # The cell testbenches are compiled with -Os instead of the suite's -O1: measured on three of them
 # (common_fifo_d5, common_cdc_slow_dst, common_wrr_arb_n4, machine shared, load about 5) build
@@ -87,6 +88,8 @@ $(eval $(call common_test,common_sync_2ff,tb_vtm_sync_2ff,,71))
 $(eval $(call common_test,common_rst_sync,tb_vtm_rst_sync,--timescale 1ns/10ps,72))
 $(eval $(call common_test,common_ram_1p,tb_vtm_ram_1p,,81))
 $(eval $(call common_test,common_ram_1r1w,tb_vtm_ram_1r1w,,82))
+$(eval $(call common_test,common_ram_1r1w_wm_d48,tb_vtm_ram_1r1w_wm,-GDEPTH=48,84))
+$(eval $(call common_test,common_ram_1r1w_wm_d7,tb_vtm_ram_1r1w_wm,-GDEPTH=7,85))
 $(eval $(call common_test,common_clk_gate,tb_vtm_clk_gate,,83))
 
 # Formal proofs (SymbiYosys, prove mode, smtbmc). common_formal: $(1) target suffix, $(2) sby file

@@ -30,7 +30,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 # RAM wrappers kept behavioural: black boxes in synthesis, their RTL compiled beside the netlist.
-RAM_WRAPPERS = ["vtm_ram_1p", "vtm_ram_1r1w"]
+RAM_WRAPPERS = ["vtm_ram_1p", "vtm_ram_1r1w", "vtm_ram_1r1w_wm"]
 
 
 def fail(msg):

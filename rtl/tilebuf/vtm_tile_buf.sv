@@ -1,13 +1,14 @@
 // vtm_tile_buf: tile store in front of one QR engine and its rotation replay.
-// Function: SLOTS tile slots, each in AXI_DW/32 single-port RAM banks of one complex element.
-//   Read-data beats (any order, interleaved across slots, any lane alignment) are written into
-//   their slot; each slot counts its elements against its tile command and ORs the beats' error
-//   flags. Complete slots start in command order per kind: TILE_H tiles into the QR engine, one
-//   complex element per cycle in the QR input schedule (H row i, then element i of each y
-//   vector); TILE_Y tiles to the rotation replay, one whole y vector per transfer, each after
-//   every older TILE_H tile has started. The paths read different slots (banks per slot), so a
-//   TILE_Y tile drains while an older TILE_H tile streams, and a TILE_H tile starts while older
-//   TILE_Y tiles wait for their record. Each released slot is reported with its index.
+// Function: SLOTS tile slots in rows of AXI_DW/32 complex elements, kept in masked 1R1W RAMs
+//   (even and odd rows of all slots; one copy per read path). Read-data beats (any order,
+//   interleaved across slots, any lane alignment) are written into their slot; each slot counts
+//   its elements against its tile command and ORs the beats' error flags. Complete slots start
+//   in command order per kind: TILE_H tiles into the QR engine, one complex element per cycle in
+//   the QR input schedule (H row i, then element i of each y vector); TILE_Y tiles to the
+//   rotation replay, one whole y vector per transfer, each after every older TILE_H tile has
+//   started. The paths read different slots (own RAM copies), so a TILE_Y tile drains while an
+//   older TILE_H tile streams, and a TILE_H tile starts while older TILE_Y tiles wait for their
+//   record. Each released slot is reported with its index.
 // Latency: from the cycle a slot's last beat is presented to tb_qr_valid_o of its first element,
 //   5 cycles when the QR path is idle; elements then flow at one per cycle. To tb_rep_valid_o of
 //   a TILE_Y tile's first vector, 5 cycles when the replay path is idle; then one per cycle.
@@ -18,7 +19,7 @@ module vtm_tile_buf
   import vtm_pkg::*;
 #(
     parameter int unsigned AXI_DW = 128,
-    parameter int unsigned SLOTS  = 2
+    parameter int unsigned SLOTS  = 12
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -53,6 +54,11 @@ module vtm_tile_buf
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned SlotIdxW = $clog2(SLOTS);
+  // Row RAMs: one word per row pair position of every slot, one element per lane.
+  localparam int unsigned SampleW = $bits(vtm_sample_t);
+  localparam int unsigned RowW = Lanes * SampleW;
+  localparam int unsigned RowDepth = SLOTS * (BankDepth / 2);
+  localparam int unsigned RowAw = SlotIdxW + BankAw - 1;
 
   if ((AXI_DW != 64) && (AXI_DW != 128)) begin : gen_dw_check
     $error("vtm_tile_buf: AXI_DW must be 64 or 128");
@@ -60,9 +66,14 @@ module vtm_tile_buf
   if ((SLOTS < 2) || (SLOTS > TB_SLOTS_MAX)) begin : gen_slots_check
     $error("vtm_tile_buf: SLOTS must be 2..TB_SLOTS_MAX");
   end
-  if ((BankDepth < 2) || ((BankDepth & (BankDepth - 1)) != 0)) begin : gen_bank_check
-    $error("vtm_tile_buf: the bank depth must be a power of two, at least 2");
+  if ((BankDepth < 4) || ((BankDepth & (BankDepth - 1)) != 0)) begin : gen_bank_check
+    $error("vtm_tile_buf: the rows per slot must be a power of two, at least 4");
   end
+  if (RowAw != unsigned'($clog2(RowDepth))) begin : gen_row_check
+    $error("vtm_tile_buf: the row RAM address must be {slot, row / 2}");
+  end
+
+  typedef vtm_sample_t [Lanes-1:0] vtm_tb_row_t;
 
   typedef struct packed {
     logic [TB_SLOT_W-1:0] slot;
@@ -99,15 +110,17 @@ module vtm_tile_buf
   // RAM read stage.
   logic                                      rd_valid_q;
   logic          [TB_SLOT_W-1:0]             rd_slot_q;
+  logic                                      rd_par_q;
   logic          [    LaneW-1:0]             rd_bank_q;
   logic                                      rd_first_q;
   logic                                      rd_last_q;
-  vtm_sample_t   [    SLOTS-1:0][ Lanes-1:0] bank_rdata;
+  vtm_sample_t   [          1:0][ Lanes-1:0] qr_row_rdata;
+  vtm_sample_t   [          1:0][ Lanes-1:0] rep_row_rdata;
   // Replay read path.
   logic          [TB_SLOT_W-1:0]             rep_rd_slot;
   logic          [    Lanes-1:0]             rep_rd_re;
   logic          [    Lanes-1:0][BankAw-1:0] rep_rd_addr;
-  logic          [ SlotIdxW-1:0]             rep_rd_slot_q;
+  logic          [    Lanes-1:0]             rep_rd_par_q;
   vtm_sample_t   [    Lanes-1:0]             rep_rd_data;
   logic          [     YT_W-1:0]             rep_out_vec;
   logic                                      rep_out_last;
@@ -212,50 +225,100 @@ module vtm_tile_buf
       .rep_release_slot_o (rep_release_slot)
   );
 
-  // Element banks. A slot is never written while it drains (its command and credit are still
-  // held), and the two read paths never read the same slot (a slot is started by one path
-  // only), so at most one of the write, the QR read and the replay read meets a bank in a
-  // cycle; the checker asserts it.
-  for (genvar s = 0; s < SLOTS; s++) begin : gen_slot
-    for (genvar b = 0; b < Lanes; b++) begin : gen_bank
-      logic              bank_qr_re;
-      logic              bank_rep_re;
-      logic [BankAw-1:0] bank_addr;
-      assign bank_qr_re = rd_req_valid && (int'(rd_req_slot) == s)
-                          && (int'(rd_req_elem[LaneW-1:0]) == b);
-      assign bank_rep_re = rep_rd_re[b] && (int'(rep_rd_slot) == s);
-      always_comb begin
-        if (wr_bank_we[s][b]) begin
-          bank_addr = wr_bank_addr[b];
-        end else if (bank_rep_re) begin
-          bank_addr = rep_rd_addr[b];
-        end else begin
-          bank_addr = rd_req_elem[LaneW+:BankAw];
+  // Element store: row r of a slot holds its elements r*Lanes .. r*Lanes+Lanes-1, lane b the
+  // element of bank b. The even rows of all slots are one RAM, the odd rows another, word
+  // {slot, r / 2}, each lane its own bits of the write mask. A beat's lanes fall into two
+  // consecutive rows (one of each parity, or one row when aligned), so each RAM takes one
+  // masked write per beat. The QR read path and the replay read path each have their own copy
+  // of the two RAMs, written together, so the three accesses never meet at a port. A slot is
+  // never written while it drains (its command and credit are still held), so no read meets
+  // the write of its own word (the checker asserts it). No RAM access while rst_ni is low: the
+  // control flops are reset only then (a simulation starts them undefined, and a slot index
+  // before its reset may lie outside the RAM).
+  for (genvar p = 0; p < 2; p++) begin : gen_par
+    localparam logic Par = (p == 1);  // the parity of this RAM's rows
+    logic [ Lanes-1:0]              par_lane_we;
+    logic [BankAw-2:0]              par_wr_pair;
+    logic [BankAw-1:0]              par_rep_row;
+    logic                           par_qr_re;
+    logic                           par_rep_re;
+    logic [ RowAw-1:0]              par_waddr;
+    logic [ RowAw-1:0]              par_qr_raddr;
+    logic [ RowAw-1:0]              par_rep_raddr;
+    logic [ Lanes-1:0][SampleW-1:0] par_wmask;
+    logic [  RowW-1:0]              par_qr_rdata;
+    logic [  RowW-1:0]              par_rep_rdata;
+    // Lane b is written into this RAM when its row has this parity.
+    always_comb begin
+      for (int unsigned b = 0; b < Lanes; b++) begin
+        logic lane_we;
+        lane_we = 1'b0;
+        for (int unsigned s = 0; s < SLOTS; s++) begin
+          lane_we = lane_we | wr_bank_we[s][b];
         end
+        par_lane_we[b] = rst_ni && lane_we && (wr_bank_addr[b][0] == Par);
+        par_wmask[b]   = {SampleW{par_lane_we[b]}};
       end
-      vtm_ram_1p #(
-          .WIDTH($bits(vtm_sample_t)),
-          .DEPTH(BankDepth)
-      ) u_bank (
-          .clk_i  (clk_i),
-          .req_i  (wr_bank_we[s][b] | bank_qr_re | bank_rep_re),
-          .we_i   (wr_bank_we[s][b]),
-          .addr_i (bank_addr),
-          .wdata_i(wr_bank_data[b]),
-          .rdata_o(bank_rdata[s][b])
-      );
     end
+    // The last lane is always at the beat's first row, lane 0 at that row or the next: the row
+    // of this parity is one of the two (the same for the replay read's lanes).
+    assign par_wr_pair = (wr_bank_addr[Lanes-1][0] == Par) ? wr_bank_addr[Lanes-1][BankAw-1:1]
+                                                             : wr_bank_addr[0][BankAw-1:1];
+    assign par_rep_row = (rep_rd_addr[Lanes-1][0] == Par) ? rep_rd_addr[Lanes-1] : rep_rd_addr[0];
+    assign par_waddr = {wr_fill_slot[SlotIdxW-1:0], par_wr_pair};
+    assign par_qr_re = rst_ni && rd_req_valid && (rd_req_elem[LaneW] == Par);
+    assign par_qr_raddr = {rd_req_slot[SlotIdxW-1:0], rd_req_elem[LaneW+1+:BankAw-1]};
+    assign par_rep_re = rst_ni && (rep_rd_re != '0) && (par_rep_row[0] == Par);
+    assign par_rep_raddr = {rep_rd_slot[SlotIdxW-1:0], par_rep_row[BankAw-1:1]};
+
+    vtm_ram_1r1w_wm #(
+        .WIDTH(RowW),
+        .DEPTH(RowDepth)
+    ) u_qr_row (
+        .clk_i  (clk_i),
+        .we_i   (par_lane_we != '0),
+        .waddr_i(par_waddr),
+        .wmask_i(RowW'(par_wmask)),
+        .wdata_i(RowW'(wr_bank_data)),
+        .re_i   (par_qr_re),
+        .raddr_i(par_qr_raddr),
+        .rdata_o(par_qr_rdata)
+    );
+
+    vtm_ram_1r1w_wm #(
+        .WIDTH(RowW),
+        .DEPTH(RowDepth)
+    ) u_rep_row (
+        .clk_i  (clk_i),
+        .we_i   (par_lane_we != '0),
+        .waddr_i(par_waddr),
+        .wmask_i(RowW'(par_wmask)),
+        .wdata_i(RowW'(wr_bank_data)),
+        .re_i   (par_rep_re),
+        .raddr_i(par_rep_raddr),
+        .rdata_o(par_rep_rdata)
+    );
+
+    assign qr_row_rdata[p]  = vtm_tb_row_t'(par_qr_rdata);
+    assign rep_row_rdata[p] = vtm_tb_row_t'(par_rep_rdata);
   end
 
-  // Replay read data: the banks of the slot read in the previous cycle. The header and error
-  // flag of the vector at the replay output come from its slot (rep_release_slot names it).
+  // Replay read data: lane b from the RAM of its row's parity, read in the previous cycle. The
+  // header and error flag of the vector at the replay output come from its slot
+  // (rep_release_slot names it).
   always_ff @(posedge clk_i) begin
     if (rep_rd_re != '0) begin
-      rep_rd_slot_q <= rep_rd_slot[SlotIdxW-1:0];
+      for (int unsigned b = 0; b < Lanes; b++) begin
+        rep_rd_par_q[b] <= rep_rd_addr[b][0];
+      end
     end
   end
 
-  assign rep_rd_data = bank_rdata[rep_rd_slot_q];
+  always_comb begin
+    for (int unsigned b = 0; b < Lanes; b++) begin
+      rep_rd_data[b] = rep_row_rdata[rep_rd_par_q[b]][b];
+    end
+  end
 
   // RAM read stage: which bank answers, and the element's schedule flags.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -269,6 +332,7 @@ module vtm_tile_buf
   always_ff @(posedge clk_i) begin
     if (rd_req_valid) begin
       rd_slot_q  <= rd_req_slot;
+      rd_par_q   <= rd_req_elem[LaneW];
       rd_bank_q  <= rd_req_elem[LaneW-1:0];
       rd_first_q <= rd_req_first;
       rd_last_q  <= rd_req_last;
@@ -277,7 +341,7 @@ module vtm_tile_buf
 
   always_comb begin
     out_push_data.slot   = rd_slot_q;
-    out_push_data.sample = bank_rdata[rd_slot_q[SlotIdxW-1:0]][rd_bank_q];
+    out_push_data.sample = qr_row_rdata[rd_par_q][rd_bank_q];
     out_push_data.first  = rd_first_q;
     out_push_data.last   = rd_last_q;
   end

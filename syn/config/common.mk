@@ -45,7 +45,8 @@ VTM_FLIST := $(shell $(VTM_ROOT)/syn/flist.sh $(VTM_LISTS) || echo VTM_FLIST_FAI
 ifneq ($(filter VTM_FLIST_FAILED,$(VTM_FLIST)),)
   $(error layout flow: cannot expand the file lists $(VTM_LISTS))
 endif
-VTM_BEHAVIOURAL_RAMS = $(VTM_ROOT)/rtl/common/vtm_ram_1p.sv $(VTM_ROOT)/rtl/common/vtm_ram_1r1w.sv
+VTM_BEHAVIOURAL_RAMS = $(VTM_ROOT)/rtl/common/vtm_ram_1p.sv $(VTM_ROOT)/rtl/common/vtm_ram_1r1w.sv \
+  $(VTM_ROOT)/rtl/common/vtm_ram_1r1w_wm.sv
 # Clock gates: the behavioural vtm_clk_gate is swapped for its flow view (syn/cg), which is the
 # platform's integrated clock gate cell through the flow's OPENROAD_CLKGATE map (the define
 # selects the cell in the map file); the cell's enable is then timed as a clock-gating check.
