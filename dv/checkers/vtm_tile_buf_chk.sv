@@ -6,7 +6,9 @@
 //   tile's last element releases the oldest TILE_H slot, a replay tile's last vector the oldest
 //   TILE_Y slot) checks that no beat lands in a complete or draining slot, that no slot is
 //   overfilled, and that every free report names a released, not yet reported slot; the bank
-//   write and read selects are one-hot or zero and never meet in one bank; the output queues
+//   write and read selects (bank: a slot's lane) are one-hot or zero and never meet in one
+//   bank; each beat's lanes go to the two row RAMs (even, odd rows) without overlap, and no row
+//   RAM reads the word it writes in the same cycle; the output queues
 //   and the slot order queue always take what they are given; output elements are framed (first
 //   after last) and never X; replay vectors come in order 0..nvec-1 with last on the final one
 //   and zero above NR.
@@ -15,7 +17,8 @@ module vtm_tile_buf_chk
 #(
     parameter  int unsigned AXI_DW = 128,
     parameter  int unsigned SLOTS  = 2,
-    localparam int unsigned Lanes  = AXI_DW / 32
+    localparam int unsigned Lanes  = AXI_DW / 32,
+    localparam int unsigned RowAw  = $clog2(SLOTS) + $clog2(TB_SLOT_ELEMS / Lanes) - 1
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
@@ -41,7 +44,14 @@ module vtm_tile_buf_chk
     input logic          [TB_ELEM_W-1:0]            rd_req_elem,
     input logic                                     rd_valid_q,
     input logic                                     out_fifo_in_ready,
-    input logic                                     order_fifo_in_ready
+    input logic                                     order_fifo_in_ready,
+    // Row RAMs (index: row parity): lanes written, write address, QR and replay copies' reads
+    input logic          [          1:0][Lanes-1:0] row_lane_we,
+    input logic          [          1:0][RowAw-1:0] row_waddr,
+    input logic          [          1:0]            row_qr_re,
+    input logic          [          1:0][RowAw-1:0] row_qr_raddr,
+    input logic          [          1:0]            row_rep_re,
+    input logic          [          1:0][RowAw-1:0] row_rep_raddr
 );
 
   localparam int unsigned LaneW = $clog2(Lanes);
@@ -271,6 +281,38 @@ module vtm_tile_buf_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_we_flat & bank_re_flat) == '0)
   else $error("%m: bank written and read in the same cycle");
 
+  // Row RAMs: the lanes of the beat being written (any slot) split between the two RAMs.
+  logic [Lanes-1:0] beat_lanes;
+  always_comb begin
+    beat_lanes = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      beat_lanes = beat_lanes | wr_bank_we[s];
+    end
+  end
+
+  a_row_lanes_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (row_lane_we[0] & row_lane_we[1]) == '0 && (row_lane_we[0] | row_lane_we[1]) == beat_lanes)
+  else
+    $error(
+        "%m: beat lanes %b not split between the row RAMs (%b, %b)",
+        beat_lanes,
+        row_lane_we[0],
+        row_lane_we[1]
+    );
+
+  for (genvar p = 0; p < 2; p++) begin : gen_row_chk
+    a_row_qr_rdw :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_lane_we[p] != '0 && row_qr_re[p] |-> row_waddr[p] != row_qr_raddr[p])
+    else $error("%m: row RAM %0d (QR copy) reads the word it writes", p);
+
+    a_row_rep_rdw :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_lane_we[p] != '0 && row_rep_re[p] |-> row_waddr[p] != row_rep_raddr[p])
+    else $error("%m: row RAM %0d (replay copy) reads the word it writes", p);
+  end
+
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_q |-> out_fifo_in_ready)
   else $error("%m: read data with no room in the output queue");
@@ -315,5 +357,11 @@ bind vtm_tile_buf vtm_tile_buf_chk #(
     .rd_req_elem           (rd_req_elem),
     .rd_valid_q            (rd_valid_q),
     .out_fifo_in_ready     (unused_out_in_ready),
-    .order_fifo_in_ready   (u_slot_ctrl.h_order_in_ready & u_slot_ctrl.y_order_in_ready)
+    .order_fifo_in_ready   (u_slot_ctrl.h_order_in_ready & u_slot_ctrl.y_order_in_ready),
+    .row_lane_we           ({gen_par[1].par_lane_we, gen_par[0].par_lane_we}),
+    .row_waddr             ({gen_par[1].par_waddr, gen_par[0].par_waddr}),
+    .row_qr_re             ({gen_par[1].par_qr_re, gen_par[0].par_qr_re}),
+    .row_qr_raddr          ({gen_par[1].par_qr_raddr, gen_par[0].par_qr_raddr}),
+    .row_rep_re            ({gen_par[1].par_rep_re, gen_par[0].par_rep_re}),
+    .row_rep_raddr         ({gen_par[1].par_rep_raddr, gen_par[0].par_rep_raddr})
 );
