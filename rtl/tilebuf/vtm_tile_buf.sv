@@ -54,11 +54,11 @@ module vtm_tile_buf
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned SlotIdxW = $clog2(SLOTS);
-  // Row RAMs: one word per row pair position of every slot, one element per lane.
+  // Row RAMs: word {slot index, row / 2}, one element per lane.
   localparam int unsigned SampleW = $bits(vtm_sample_t);
   localparam int unsigned RowW = Lanes * SampleW;
-  localparam int unsigned RowDepth = SLOTS * (BankDepth / 2);
   localparam int unsigned RowAw = SlotIdxW + BankAw - 1;
+  localparam int unsigned RowDepth = 1 << RowAw;
 
   if ((AXI_DW != 64) && (AXI_DW != 128)) begin : gen_dw_check
     $error("vtm_tile_buf: AXI_DW must be 64 or 128");
@@ -68,9 +68,6 @@ module vtm_tile_buf
   end
   if ((BankDepth < 4) || ((BankDepth & (BankDepth - 1)) != 0)) begin : gen_bank_check
     $error("vtm_tile_buf: the rows per slot must be a power of two, at least 4");
-  end
-  if (RowAw != unsigned'($clog2(RowDepth))) begin : gen_row_check
-    $error("vtm_tile_buf: the row RAM address must be {slot, row / 2}");
   end
 
   typedef vtm_sample_t [Lanes-1:0] vtm_tb_row_t;
@@ -232,9 +229,10 @@ module vtm_tile_buf
   // masked write per beat. The QR read path and the replay read path each have their own copy
   // of the two RAMs, written together, so the three accesses never meet at a port. A slot is
   // never written while it drains (its command and credit are still held), so no read meets
-  // the write of its own word (the checker asserts it). No RAM access while rst_ni is low: the
-  // control flops are reset only then (a simulation starts them undefined, and a slot index
-  // before its reset may lie outside the RAM).
+  // the write of its own word (the checker asserts it). Each RAM has a word for every value of
+  // {slot index, r / 2}, also for slot indices at and above SLOTS, which no command names: an
+  // access before reset (control flops undefined) stays inside the RAM, and the macro is the
+  // same (64 words at SLOTS = 12).
   for (genvar p = 0; p < 2; p++) begin : gen_par
     localparam logic Par = (p == 1);  // the parity of this RAM's rows
     logic [ Lanes-1:0]              par_lane_we;
@@ -256,7 +254,7 @@ module vtm_tile_buf
         for (int unsigned s = 0; s < SLOTS; s++) begin
           lane_we = lane_we | wr_bank_we[s][b];
         end
-        par_lane_we[b] = rst_ni && lane_we && (wr_bank_addr[b][0] == Par);
+        par_lane_we[b] = lane_we && (wr_bank_addr[b][0] == Par);
         par_wmask[b]   = {SampleW{par_lane_we[b]}};
       end
     end
@@ -266,9 +264,9 @@ module vtm_tile_buf
                                                              : wr_bank_addr[0][BankAw-1:1];
     assign par_rep_row = (rep_rd_addr[Lanes-1][0] == Par) ? rep_rd_addr[Lanes-1] : rep_rd_addr[0];
     assign par_waddr = {wr_fill_slot[SlotIdxW-1:0], par_wr_pair};
-    assign par_qr_re = rst_ni && rd_req_valid && (rd_req_elem[LaneW] == Par);
+    assign par_qr_re = rd_req_valid && (rd_req_elem[LaneW] == Par);
     assign par_qr_raddr = {rd_req_slot[SlotIdxW-1:0], rd_req_elem[LaneW+1+:BankAw-1]};
-    assign par_rep_re = rst_ni && (rep_rd_re != '0) && (par_rep_row[0] == Par);
+    assign par_rep_re = (rep_rd_re != '0) && (par_rep_row[0] == Par);
     assign par_rep_raddr = {rep_rd_slot[SlotIdxW-1:0], par_rep_row[BankAw-1:1]};
 
     vtm_ram_1r1w_wm #(
