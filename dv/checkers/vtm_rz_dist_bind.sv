@@ -30,5 +30,12 @@ bind vtm_rz_dist vtm_rz_dist_chk #(
     .sent_is_y               (sel_is_y),
     .sent_engine             (sel_engine),
     .sent_last               (sel.last),
-    .sent_hdr                (sel.hdr)
+    .sent_hdr                (sel.hdr),
+    .rq_tile_cnt             (rq_tile_cnt),
+    .rq_wr_ptr               (rq_wr_ptr),
+    .rq_rd_ptr               (hr_rd_ptr),
+    .rr_we                   (rr_we),
+    .rr_waddr                (rr_waddr_eng),
+    .rr_re                   (rr_re),
+    .rr_raddr                (rr_raddr)
 );

@@ -7,7 +7,11 @@
 //   one cycle, naming its entry; the lane valid is one-hot or zero; an independent model of
 //   every lane's credits (LANE_DEPTH after reset, one per send, one back per credit pulse) never
 //   goes below zero or above LANE_DEPTH; at most REORDER_DEPTH vectors are sent and not yet
-//   freed by the reorder; sequence numbers count up by one from 0.
+//   freed by the reorder; sequence numbers count up by one from 0. R RAM of each engine: a
+//   shadow count of the queued TILE_H tiles (vector 0 taken at the input, last vector sent)
+//   never goes above the six tiles of the queue nor below zero, a vector 0 is refused while six
+//   are queued, the unit's tile count equals the shadow, the FIFO region's pointers are apart by
+//   the queued groups of one tile (shadow), and the RAM never reads the word it writes.
 module vtm_rz_dist_chk
   import vtm_pkg::*;
 #(
@@ -15,36 +19,50 @@ module vtm_rz_dist_chk
     parameter int unsigned REC_DEPTH = 8,
     parameter int unsigned NUM_LANES = 4,
     parameter int unsigned LANE_DEPTH = 2,
-    parameter int unsigned REORDER_DEPTH = 64
+    parameter int unsigned REORDER_DEPTH = 64,
+    // The unit's QR queue holds six tiles (its page); the R RAM's FIFO region has eight entries.
+    localparam int unsigned RqTiles = 6,
+    localparam int unsigned RqCntW = $clog2(RqTiles + 1),
+    localparam int unsigned RqPtrW = 3,
+    localparam int unsigned RrAw = $clog2(REC_DEPTH + 8)
 ) (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            jm_dist_order_valid_i,
-    input logic                            jm_dist_order_ready_o,
-    input vtm_dist_order_t                 jm_dist_order_i,
-    input logic            [   NUM_QR-1:0] qr_dist_valid_i,
-    input logic            [   NUM_QR-1:0] qr_dist_ready_o,
-    input vtm_qr_vec_t     [   NUM_QR-1:0] qr_dist_data_i,
-    input logic            [   NUM_QR-1:0] rep_dist_valid_i,
-    input logic            [   NUM_QR-1:0] rep_dist_ready_o,
-    input vtm_rep_vec_t    [   NUM_QR-1:0] rep_dist_data_i,
-    input logic                            dist_jm_rec_free_valid_o,
-    input vtm_rec_free_t                   dist_jm_rec_free_o,
-    input logic                            rob_dist_free_i,
-    input logic            [NUM_LANES-1:0] dist_lane_valid_o,
-    input vtm_lane_in_t                    dist_lane_data_o,
-    input logic            [NUM_LANES-1:0] lane_dist_credit_i,
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        jm_dist_order_valid_i,
+    input logic                                        jm_dist_order_ready_o,
+    input vtm_dist_order_t                             jm_dist_order_i,
+    input logic            [   NUM_QR-1:0]             qr_dist_valid_i,
+    input logic            [   NUM_QR-1:0]             qr_dist_ready_o,
+    input vtm_qr_vec_t     [   NUM_QR-1:0]             qr_dist_data_i,
+    input logic            [   NUM_QR-1:0]             rep_dist_valid_i,
+    input logic            [   NUM_QR-1:0]             rep_dist_ready_o,
+    input vtm_rep_vec_t    [   NUM_QR-1:0]             rep_dist_data_i,
+    input logic                                        dist_jm_rec_free_valid_o,
+    input vtm_rec_free_t                               dist_jm_rec_free_o,
+    input logic                                        rob_dist_free_i,
+    input logic            [NUM_LANES-1:0]             dist_lane_valid_o,
+    input vtm_lane_in_t                                dist_lane_data_o,
+    input logic            [NUM_LANES-1:0]             lane_dist_credit_i,
     // Internal: the order queue's head and its pop
-    input logic                            ord_valid,
-    input vtm_dist_order_t                 ord,
-    input logic                            ord_pop,
+    input logic                                        ord_valid,
+    input vtm_dist_order_t                             ord,
+    input logic                                        ord_pop,
     // Internal: a vector is sent in this cycle (it reaches the lanes two cycles later), with its
     // source kind, engine and header
-    input logic                            sent_now,
-    input logic                            sent_is_y,
-    input logic            [ QR_IDX_W-1:0] sent_engine,
-    input logic                            sent_last,
-    input vtm_tile_hdr_t                   sent_hdr
+    input logic                                        sent_now,
+    input logic                                        sent_is_y,
+    input logic            [ QR_IDX_W-1:0]             sent_engine,
+    input logic                                        sent_last,
+    input vtm_tile_hdr_t                               sent_hdr,
+    // Internal: the R RAM of each engine (queued TILE_H tiles, FIFO region pointers, write and
+    // read ports)
+    input logic            [   NUM_QR-1:0][RqCntW-1:0] rq_tile_cnt,
+    input logic            [   NUM_QR-1:0][RqPtrW-1:0] rq_wr_ptr,
+    input logic            [   NUM_QR-1:0][RqPtrW-1:0] rq_rd_ptr,
+    input logic            [   NUM_QR-1:0]             rr_we,
+    input logic            [   NUM_QR-1:0][  RrAw-1:0] rr_waddr,
+    input logic            [   NUM_QR-1:0]             rr_re,
+    input logic            [     RrAw-1:0]             rr_raddr
 );
 
   localparam int unsigned LaneCntW = unsigned'($clog2(LANE_DEPTH + 2));
@@ -187,5 +205,61 @@ module vtm_rz_dist_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) sent |->
       (dist_lane_data_o.tag.seq == seq_q))
   else $error("%m: sequence numbers not consecutive");
+
+  // R RAM of each engine: shadow counts from the ports and the sent vectors.
+  for (genvar e = 0; e < NUM_QR; e++) begin : gen_rq_chk
+    logic              vec0_in;
+    logic              h_last_sent;
+    logic [RqCntW-1:0] sh_tiles_q;
+    logic [RqPtrW-1:0] sh_single_q;
+    assign vec0_in = qr_dist_valid_i[e] & qr_dist_ready_o[e] & (qr_dist_data_i[e].vec == '0);
+    assign h_last_sent = sent_now & !sent_is_y & sent_last & (sent_engine == QR_IDX_W'(e));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sh_tiles_q  <= '0;
+        sh_single_q <= '0;
+      end else begin
+        sh_tiles_q <= sh_tiles_q + RqCntW'(vec0_in) - RqCntW'(h_last_sent);
+        sh_single_q <= sh_single_q + RqPtrW'(vec0_in & qr_dist_data_i[e].hdr.group_last)
+            - RqPtrW'(h_last_sent & sent_hdr.group_last);
+      end
+    end
+
+    a_rq_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sh_tiles_q <= RqCntW'(RqTiles))
+    else $error("%m: engine %0d: more than %0d TILE_H tiles queued", e, RqTiles);
+
+    a_rq_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) h_last_sent |-> sh_tiles_q != '0)
+    else $error("%m: engine %0d: a TILE_H tile sent with none queued", e);
+
+    a_rq_full_refuses :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      qr_dist_valid_i[e] && qr_dist_data_i[e].vec == '0 && sh_tiles_q == RqCntW'(RqTiles)
+      |-> !qr_dist_ready_o[e])
+    else $error("%m: engine %0d: vector 0 taken with the R queue full", e);
+
+    a_rq_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rq_tile_cnt[e] == sh_tiles_q)
+    else $error("%m: engine %0d: tile count %0d, shadow %0d", e, rq_tile_cnt[e], sh_tiles_q);
+
+    a_rq_fifo_ptrs :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      RqPtrW'(rq_wr_ptr[e] - rq_rd_ptr[e]) == sh_single_q)
+    else
+      $error(
+          "%m: engine %0d: R FIFO pointers %0d/%0d, %0d groups of one tile queued",
+          e,
+          rq_wr_ptr[e],
+          rq_rd_ptr[e],
+          sh_single_q
+      );
+
+    a_rr_no_rdw :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rr_we[e] && rr_re[e] |-> rr_waddr[e] != rr_raddr)
+    else $error("%m: engine %0d: R RAM reads the word it writes", e);
+  end
 
 endmodule

@@ -2,15 +2,16 @@
 // Function: the head of the tile-order FIFO (engine and kind per tile, dispatch order) names the
 //   source of the next tile: the engine's QR output (TILE_H, through a queue of six tiles) or its
 //   replay (TILE_Y, a queue of two tiles), queues filled at the sources' pace; vectors in order,
-//   the last pops the entry, so tiles follow each other with no gap. R is kept per (engine,
-//   record entry) in a vtm_ram_1r1w, written by vector 0 of a TILE_H tile that opens a group and
-//   read for each TILE_Y vector; a group's last vector pulses the entry's free report. Each
+//   the last pops the entry, so tiles follow each other with no gap. R is kept per engine in a
+//   vtm_ram_1r1w, written when vector 0 of a TILE_H tile arrives: at the group's record entry
+//   for a tile that opens a group, else in a FIFO region; read when each vector is sent (the
+//   group's entry for TILE_Y vectors). A group's last vector pulses the entry's free report. Each
 //   vector takes the next sequence number, a reorder credit (REORDER_DEPTH) and a lane credit
 //   (credits = lane FIFO depth; round robin among the lanes holding all their credits, else
 //   among the lanes holding one); its tag: LLR address from the tile header then accumulated,
 //   vec_index = vec_first + vec, job_last on the job's last vector, killed from the kill mask or
 //   the tile's read error.
-// Latency: three cycles (input queue, R store read stage, output register); the tile order
+// Latency: three cycles (input queue, R RAM read stage, output register); the tile order
 //   passes a two-entry queue first. Throughput: one vector per cycle, also across tiles.
 // Handshakes: jm_dist_order valid/ready into the order queue (its head popped with the tile's
 //   last vector); qr_dist and rep_dist valid/ready into the queues (ready while there is room);
@@ -60,13 +61,19 @@ module vtm_rz_dist
   localparam int unsigned LaneCntW = unsigned'($clog2(LANE_DEPTH + 1));
   localparam int unsigned LaneIdxW = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
   localparam int unsigned RobCntW = unsigned'($clog2(REORDER_DEPTH + 1));
-  localparam int unsigned EngIdxW = (NUM_QR > 1) ? $clog2(NUM_QR) : 1;
   localparam int unsigned RecIdxW = $clog2(REC_DEPTH);
-  localparam int unsigned RStoreDepth = NUM_QR * REC_DEPTH;
-  localparam int unsigned RStoreAw = $clog2(RStoreDepth);
+  // R RAM of each engine: REC_DEPTH group entries, then a FIFO region for the R of the queued
+  // TILE_H tiles that are groups of one tile (at most QrQueueTiles of them are queued).
+  localparam int unsigned RFifoDepth = 8;
+  localparam int unsigned RFifoW = $clog2(RFifoDepth);
+  localparam int unsigned RRamDepth = REC_DEPTH + RFifoDepth;
+  localparam int unsigned RRamAw = $clog2(RRamDepth);
   localparam int unsigned RepQueueDepth = 2 * Y_PER_TILE;
   localparam int unsigned QrQueueTiles = 6;
   localparam int unsigned QrQueueDepth = QrQueueTiles * Y_PER_TILE;
+  localparam int unsigned TileCntW = $clog2(QrQueueTiles + 1);
+  localparam logic [TileCntW-1:0] TileCntOne = 1;
+  localparam logic [RFifoW-1:0] RFifoOne = 1;
 
   // The vector taken from either source, in one format.
   typedef struct packed {
@@ -77,8 +84,16 @@ module vtm_rz_dist
     vtm_zvec_t       z;
   } vtm_dist_src_t;
 
-  // R as the store's word (a struct, so that it converts to and from the RAM's vector).
+  // R as the RAM's word (a struct, so that it converts to and from the RAM's vector).
   typedef struct packed {vtm_rmat_t r;} vtm_dist_rword_t;
+
+  // The lane payload without R, which the output register takes from the R RAM a cycle after
+  // the send.
+  typedef struct packed {
+    vtm_vec_tag_t    tag;
+    vtm_det_params_t params;
+    vtm_zvec_t       z;
+  } vtm_dist_s1_t;
 
   if ((NUM_QR < 1) || (NUM_QR > QR_LIMIT)) begin : gen_qr_check
     $error("vtm_rz_dist: NUM_QR must be 1..QR_LIMIT");
@@ -89,6 +104,9 @@ module vtm_rz_dist
   end
   if ((NUM_LANES < 1) || (NUM_LANES > LANES_LIMIT)) begin : gen_lanes_check
     $error("vtm_rz_dist: NUM_LANES must be 1..LANES_LIMIT");
+  end
+  if (QrQueueTiles > RFifoDepth) begin : gen_rfifo_check
+    $error("vtm_rz_dist: the R FIFO region must hold every queued TILE_H tile");
   end
   if (LANE_DEPTH < 1) begin : gen_lane_depth_check
     $error("vtm_rz_dist: LANE_DEPTH must be at least 1");
@@ -102,9 +120,16 @@ module vtm_rz_dist
   logic            [   NUM_QR-1:0]               hq_valid;
   logic            [   NUM_QR-1:0]               hq_ready;
   vtm_rep_vec_t    [   NUM_QR-1:0]               hq_data;
-  logic            [   NUM_QR-1:0]               hr_valid;
-  logic            [   NUM_QR-1:0]               hr_ready;
-  vtm_dist_rword_t [   NUM_QR-1:0]               hr_data;
+  logic            [   NUM_QR-1:0]               hr_pop;
+  logic            [   NUM_QR-1:0][  RFifoW-1:0] hr_rd_ptr;
+  // R RAM state of each engine, observed by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic            [   NUM_QR-1:0][TileCntW-1:0] rq_tile_cnt;
+  logic            [   NUM_QR-1:0][  RFifoW-1:0] rq_wr_ptr;
+  logic            [   NUM_QR-1:0]               rr_we;
+  logic            [   NUM_QR-1:0][  RRamAw-1:0] rr_waddr_eng;
+  // verilator lint_on UNUSEDSIGNAL
+  vtm_dist_rword_t [   NUM_QR-1:0]               rr_rdata;
   // Replay vectors queued per engine (see below).
   logic            [   NUM_QR-1:0]               yq_valid;
   logic            [   NUM_QR-1:0]               yq_ready;
@@ -121,7 +146,6 @@ module vtm_rz_dist
   logic                                          sel_is_y;
   logic                                          sel_valid;
   vtm_dist_src_t                                 sel;
-  vtm_rmat_t                                     sel_r;
   // Credits.
   logic            [NUM_LANES-1:0]               lane_avail;
   logic            [NUM_LANES-1:0]               lane_empty;
@@ -136,47 +160,56 @@ module vtm_rz_dist
   // verilator lint_on UNUSEDSIGNAL
   logic                                          rob_avail;
   logic                                          send;
-  // R store.
-  logic                                          rs_we;
-  logic                                          rs_re;
-  logic            [ RStoreAw-1:0]               rs_addr;
-  vtm_dist_rword_t                               rs_wdata;
-  vtm_dist_rword_t                               rs_rdata;
+  // R RAM read at the send.
+  logic            [   NUM_QR-1:0]               rr_re;
+  logic            [   RRamAw-1:0]               rr_raddr;
   // Tag state.
   logic            [    SEQ_W-1:0]               seq_q;
   logic            [   AXI_AW-1:0]               llr_acc_q;
   logic            [   AXI_AW-1:0]               llr_addr;
-  vtm_lane_in_t                                  lane_in;
+  vtm_dist_s1_t                                  lane_in;
   // Read stage of the R store, then the output register.
   logic            [NUM_LANES-1:0]               valid_s1_q;
-  vtm_lane_in_t                                  data_s1_q;
-  logic                                          use_rs_s1_q;
+  vtm_dist_s1_t                                  data_s1_q;
+  logic            [ QR_IDX_W-1:0]               eng_s1_q;
   logic            [NUM_LANES-1:0]               valid_q;
   vtm_lane_in_t                                  data_q;
   logic                                          rec_free_valid_q;
   vtm_rec_free_t                                 rec_free_q;
 
   // Each QR engine's vectors are taken into a queue of QrQueueTiles tiles as they come, its R
-  // once per tile (with vector 0) into a queue of as many R entries. The engine's output stage
-  // is then free for its next tile, so the next record reaches the replay at the engine's pace:
-  // a group's TILE_Y vectors come out of the replay about its latency (129 cycles) after the
-  // record, and without the queue the engine would hold its next tile (and record) until the
-  // distributor has sent the group, one group per engine every record-to-replay-output time.
-  // Six tiles: at the engine's full rate (one tile per 39 cycles) the tiles that follow a
-  // group's TILE_H tile arrive while its TILE_Y tiles are still in the replay (about 129 cycles
-  // plus 16 per tile); a shallower queue fills and holds the engine past its 40-cycle interval.
-  // The queues here are vtm_fifo_ram (storage in a vtm_ram_1r1w behind a two-entry flop stage):
-  // at their ports the same cycle for cycle as a flop vtm_fifo of the same depth.
+  // once per tile (with vector 0) into the engine's R RAM, at most QrQueueTiles tiles at a time.
+  // The engine's output stage is then free for its next tile, so the next record reaches the
+  // replay at the engine's pace: a group's TILE_Y vectors come out of the replay about its
+  // latency (129 cycles) after the record, and without the queue the engine would hold its next
+  // tile (and record) until the distributor has sent the group, one group per engine every
+  // record-to-replay-output time. Six tiles: at the engine's full rate (one tile per 39 cycles)
+  // the tiles that follow a group's TILE_H tile arrive while its TILE_Y tiles are still in the
+  // replay (about 129 cycles plus 16 per tile); a shallower queue fills and holds the engine past
+  // its 40-cycle interval. The vector queue is a vtm_fifo_ram (storage in a vtm_ram_1r1w behind
+  // a two-entry flop stage): at its ports the same cycle for cycle as a flop vtm_fifo.
+  // R RAM of the engine (vtm_ram_1r1w, one write port: only this engine's vector 0 writes it):
+  // the R of a tile that opens a group goes to the group's record entry hdr.rec, where the
+  // group's TILE_Y vectors read it too; the entry's previous group has sent its last vector
+  // before the entry was freed and given to this group, so the write never meets a read still
+  // due. The R of a group of one tile goes to the FIFO region, popped with the tile's last
+  // vector. Every vector reads its R when it is sent; the output register takes it a cycle later.
   for (genvar e = 0; e < NUM_QR; e++) begin : gen_qr_queue
     vtm_rep_vec_t                                 hq_in;
-    vtm_dist_rword_t                              hr_in;
     logic                                         hq_in_ready;
-    logic                                         hr_in_ready;
     logic                                         vec0;
-    // The fill levels are not needed.
+    logic                                         r_push;
+    logic                                         r_push_fifo;
+    logic            [              TileCntW-1:0] tile_cnt_q;
+    logic            [              TileCntW-1:0] tile_cnt_d;
+    logic                                         tile_room_q;
+    logic            [                RFifoW-1:0] fifo_wr_ptr_q;
+    logic            [                RFifoW-1:0] fifo_rd_ptr_q;
+    logic            [                RRamAw-1:0] rr_waddr;
+    vtm_dist_rword_t                              rr_wdata;
+    // The fill level is not needed.
     // verilator lint_off UNUSEDSIGNAL
     logic            [$clog2(QrQueueDepth+1)-1:0] hq_count;
-    logic            [$clog2(QrQueueTiles+1)-1:0] hr_count;
     // verilator lint_on UNUSEDSIGNAL
 
     assign vec0               = (qr_dist_data_i[e].vec == '0);
@@ -185,9 +218,11 @@ module vtm_rz_dist
     assign hq_in.last         = qr_dist_data_i[e].last;
     assign hq_in.err          = qr_dist_data_i[e].err;
     assign hq_in.z            = qr_dist_data_i[e].z;
-    assign hr_in.r            = qr_dist_data_i[e].r;
-    // A tile's vector 0 needs room for its R as well.
-    assign qr_dist_ready_o[e] = hq_in_ready & (~vec0 | hr_in_ready);
+    assign rr_wdata.r         = qr_dist_data_i[e].r;
+    // A tile's vector 0 needs room for its R as well (at most QrQueueTiles tiles queued).
+    assign qr_dist_ready_o[e] = hq_in_ready & (~vec0 | tile_room_q);
+    assign r_push             = qr_dist_valid_i[e] & vec0 & hq_in_ready & tile_room_q;
+    assign r_push_fifo        = r_push & qr_dist_data_i[e].hdr.group_last;
 
     vtm_fifo_ram #(
         .WIDTH($bits(vtm_rep_vec_t)),
@@ -195,7 +230,7 @@ module vtm_rz_dist
     ) u_h_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (qr_dist_valid_i[e] & (~vec0 | hr_in_ready)),
+        .in_valid_i (qr_dist_valid_i[e] & (~vec0 | tile_room_q)),
         .in_ready_o (hq_in_ready),
         .in_data_i  (hq_in),
         .out_valid_o(hq_valid[e]),
@@ -204,19 +239,56 @@ module vtm_rz_dist
         .count_o    (hq_count)
     );
 
-    vtm_fifo_ram #(
+    // Queued TILE_H tiles: one more with each vector 0 taken, one less with each tile's last
+    // vector sent; the input takes a vector 0 while fewer than QrQueueTiles are queued.
+    always_comb begin
+      tile_cnt_d = tile_cnt_q;
+      if (r_push && !hr_pop[e]) begin
+        tile_cnt_d = tile_cnt_q + TileCntOne;
+      end else if (!r_push && hr_pop[e]) begin
+        tile_cnt_d = tile_cnt_q - TileCntOne;
+      end
+    end
+
+    // FIFO region pointers: written with the R of a group of one tile, read (popped) with its
+    // last vector; RFifoDepth >= QrQueueTiles, so a queued entry is never overwritten.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tile_cnt_q    <= '0;
+        tile_room_q   <= 1'b1;
+        fifo_wr_ptr_q <= '0;
+        fifo_rd_ptr_q <= '0;
+      end else begin
+        tile_cnt_q  <= tile_cnt_d;
+        tile_room_q <= (tile_cnt_d != TileCntW'(QrQueueTiles));
+        if (r_push_fifo) begin
+          fifo_wr_ptr_q <= fifo_wr_ptr_q + RFifoOne;
+        end
+        if (hr_pop[e] && hq_data[e].hdr.group_last) begin
+          fifo_rd_ptr_q <= fifo_rd_ptr_q + RFifoOne;
+        end
+      end
+    end
+
+    assign hr_rd_ptr[e] = fifo_rd_ptr_q;
+    assign rq_tile_cnt[e] = tile_cnt_q;
+    assign rq_wr_ptr[e] = fifo_wr_ptr_q;
+    assign rr_we[e] = r_push;
+    assign rr_waddr_eng[e] = rr_waddr;
+    assign rr_waddr = r_push_fifo ? RRamAw'(REC_DEPTH) + RRamAw'(fifo_wr_ptr_q)
+                                  : RRamAw'(qr_dist_data_i[e].hdr.rec[RecIdxW-1:0]);
+
+    vtm_ram_1r1w #(
         .WIDTH($bits(vtm_dist_rword_t)),
-        .DEPTH(QrQueueTiles)
-    ) u_r_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (qr_dist_valid_i[e] & vec0 & hq_in_ready),
-        .in_ready_o (hr_in_ready),
-        .in_data_i  (hr_in),
-        .out_valid_o(hr_valid[e]),
-        .out_ready_i(hr_ready[e]),
-        .out_data_o (hr_data[e]),
-        .count_o    (hr_count)
+        .DEPTH(RRamDepth)
+    ) u_r_ram (
+        .clk_i  (clk_i),
+        .we_i   (r_push),
+        .waddr_i(rr_waddr),
+        .wdata_i(rr_wdata),
+        .re_i   (rr_re[e]),
+        .raddr_i(rr_raddr),
+        .rdata_o(rr_rdata[e])
     );
   end
 
@@ -278,15 +350,14 @@ module vtm_rz_dist
       sel.err   = yq_data[sel_engine].err;
       sel.z     = yq_data[sel_engine].z;
     end else begin
-      // A queued vector's R entry was pushed with the tile's vector 0, so it is there.
-      sel_valid = ord_valid & hq_valid[sel_engine] & hr_valid[sel_engine];
+      // A queued vector's R was written with the tile's vector 0, so it is there.
+      sel_valid = ord_valid & hq_valid[sel_engine];
       sel.hdr   = hq_data[sel_engine].hdr;
       sel.vec   = hq_data[sel_engine].vec;
       sel.last  = hq_data[sel_engine].last;
       sel.err   = hq_data[sel_engine].err;
       sel.z     = hq_data[sel_engine].z;
     end
-    sel_r = hr_data[sel_engine].r;
   end
 
   // Lane choice: round robin among the lanes that hold all their credits (nothing queued or on
@@ -318,37 +389,24 @@ module vtm_rz_dist
   always_comb begin
     for (int unsigned e = 0; e < NUM_QR; e++) begin
       hq_ready[e] = send && !sel_is_y && (sel_engine == QR_IDX_W'(e));
-      hr_ready[e] = send && !sel_is_y && sel.last && (sel_engine == QR_IDX_W'(e));
+      hr_pop[e]   = send && !sel_is_y && sel.last && (sel_engine == QR_IDX_W'(e));
+      rr_re[e]    = send && (sel_engine == QR_IDX_W'(e));
       yq_ready[e] = send && sel_is_y && (sel_engine == QR_IDX_W'(e));
     end
     ord_pop = send & sel.last;
   end
 
-  // R store: entry (engine, rec). A group's R is written with vector 0 of its TILE_H tile and
-  // read for each of its TILE_Y vectors, which come in later cycles (tile order), so a read
-  // never meets the write of its own group's R.
-  assign rs_we = send && !sel_is_y && (sel.vec == '0) && !sel.hdr.group_last;
-  assign rs_re = send && sel_is_y;
-  assign rs_wdata.r = sel_r;
-
-  if (NUM_QR > 1) begin : gen_rs_addr_eng
-    assign rs_addr = {sel_engine[EngIdxW-1:0], sel.hdr.rec[RecIdxW-1:0]};
-  end else begin : gen_rs_addr
-    assign rs_addr = sel.hdr.rec[RecIdxW-1:0];
+  // R RAM read of the vector sent: the group's entry for a TILE_Y vector and for a TILE_H tile
+  // that opens a group, the FIFO region's head for a group of one tile. The R of a group is
+  // written with its TILE_H tile's vector 0 when it arrives, at least a cycle before the send of
+  // that vector (the queue's latency), so a read never meets the write of its own R.
+  always_comb begin
+    if (!sel_is_y && sel.hdr.group_last) begin
+      rr_raddr = RRamAw'(REC_DEPTH) + RRamAw'(hr_rd_ptr[sel_engine]);
+    end else begin
+      rr_raddr = RRamAw'(sel.hdr.rec[RecIdxW-1:0]);
+    end
   end
-
-  vtm_ram_1r1w #(
-      .WIDTH($bits(vtm_rmat_t)),
-      .DEPTH(RStoreDepth)
-  ) u_r_store (
-      .clk_i  (clk_i),
-      .we_i   (rs_we),
-      .waddr_i(rs_addr),
-      .wdata_i(rs_wdata),
-      .re_i   (rs_re),
-      .raddr_i(rs_addr),
-      .rdata_o(rs_rdata)
-  );
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_credit
     vtm_credit_cnt #(
@@ -387,7 +445,6 @@ module vtm_rz_dist
     lane_in.tag.killed    = kill_mask_i[sel.hdr.ctx] | sel.err;
     lane_in.tag.capture   = sel.hdr.capture;
     lane_in.params        = sel.hdr.params;
-    lane_in.r             = sel_r;
     lane_in.z             = sel.z;
   end
 
@@ -409,9 +466,9 @@ module vtm_rz_dist
 
   always_ff @(posedge clk_i) begin
     if (send) begin
-      llr_acc_q   <= llr_addr + AXI_AW'(sel.hdr.llr_bytes);
-      data_s1_q   <= lane_in;
-      use_rs_s1_q <= sel_is_y;
+      llr_acc_q <= llr_addr + AXI_AW'(sel.hdr.llr_bytes);
+      data_s1_q <= lane_in;
+      eng_s1_q  <= sel_engine;
     end
     if (send && sel_is_y && sel.last && sel.hdr.group_last) begin
       rec_free_q.engine <= sel_engine;
@@ -419,11 +476,13 @@ module vtm_rz_dist
     end
   end
 
-  // Output register: R from the store for a TILE_Y vector, else the one that came with it.
+  // Output register: R from the R RAM of the vector's engine, read in the send cycle.
   always_ff @(posedge clk_i) begin
     if (valid_s1_q != '0) begin
-      data_q   <= data_s1_q;
-      data_q.r <= use_rs_s1_q ? rs_rdata.r : data_s1_q.r;
+      data_q.tag    <= data_s1_q.tag;
+      data_q.params <= data_s1_q.params;
+      data_q.z      <= data_s1_q.z;
+      data_q.r      <= rr_rdata[eng_s1_q].r;
     end
   end
 
