@@ -25,8 +25,8 @@ Contract
      Up to one vector per cycle, also from one tile to the next and from a TILE_H tile to a
      TILE_Y tile.
    - R of a TILE_H tile that opens a group (``group_last`` = 0) is stored at (engine,
-     ``hdr.rec``) with its vector 0 and sent with every TILE_Y vector of the group; R travels
-     with every vector.
+     ``hdr.rec``) when its vector 0 arrives and sent with every TILE_Y vector of the group; R
+     travels with every vector.
    - The last vector of a group's last TILE_Y tile raises ``dist_jm_rec_free_valid_o`` for one
      cycle with the engine and entry.
    - Sequence number from one 16-bit counter, incremented per vector; reorder slot = low
@@ -64,10 +64,10 @@ Ports
    - ``lane_dist_credit_i[NUM_LANES]`` (in): pulse per lane: one input FIFO entry freed
 
 Input queues
-   Each engine's QR vectors go into a queue (``vtm_fifo``) of six tiles (24 entries of header,
-   index, flags and z) and, with vector 0 of each tile, its R into a queue of six entries
-   (popped with the tile's last vector); each replay's vectors into a queue of two tiles (8
-   entries). The queues take vectors whatever the head of the tile order is. Reason: a group's
+   Each engine's QR vectors go into a queue of six tiles (24 entries of header, index, flags
+   and z) and, with vector 0 of each tile, its R into the engine's R RAM (below), at most six
+   tiles at a time (a count of queued TILE_H tiles, less one with each tile's last vector);
+   each replay's vectors into a queue of two tiles (8 entries). The queues take vectors whatever the head of the tile order is. Reason: a group's
    TILE_Y vectors come out of its replay about the replay's latency (129 cycles) after the
    group's record, and the record leaves the QR engine only once the engine's output stage is
    free. Without the QR queue the engine would hold the group's TILE_H tile (and the next
@@ -83,47 +83,46 @@ Input queues
    estimate of :doc:`../performance`; it has not yet been measured.
 
 Storage of the queues
-   The QR queue (24 x 254 bits), the R-word queue (6 x 512 bits) and the replay queue (8 x 254
-   bits) of each engine are ``vtm_fifo_ram`` cells (``rtl/common``): a two-entry flop stage
-   (the head, which is the output register, and one entry behind it), then the read data of a
-   ``vtm_ram_1r1w`` (which holds until the next read: one entry), then the RAM's DEPTH - 3
-   entries (21 x 254, 3 x 512, 5 x 254). A push goes into the flop stage when nothing is in the
-   RAM or its read data and the stage has room, else into the RAM; the read data moves into the
-   stage when it has room, and the RAM is read whenever its read data is free or moves on.
-   out_valid, out_data, in_ready and the fill level come from flops, and at its ports the cell
-   is the same cycle for cycle as the flop ``vtm_fifo`` of the same depth that each queue was
-   before: one cycle from a push to the head, one push and one pop per cycle, ready while fewer
-   than DEPTH entries are held. The distributor's ports, latency, throughput and credits are
-   therefore unchanged (no queue latency grew). The tile-order queue (two entries of engine and
-   kind) stays a ``vtm_fifo``. Shown by ``make run-common_fifo_ram_d5``, ``_d6``, ``_d8`` and
-   ``_d24`` (the cell against a queue model and a ``vtm_fifo`` in lockstep, with its bound
-   checker ``dv/common/vtm_fifo_ram_chk.sv``), the eight ``make run-tb_dist_*`` tests and
-   ``make formal-dist``, all passing on this design; the top-level tests were not run on it.
-   In the layout flow the wrapper maps an array over 4,096 bits to register-file macros: the
-   QR queue's RAM (5,334 bits) becomes six fakeregfile_32x46 columns per engine; the R-word
-   queue's (1,536 bits) and the replay queue's (1,270 bits) RAMs stay in flops (with the read
-   data register, as many flops as the flop FIFOs had).
+   The QR queue (24 x 254 bits) and the replay queue (8 x 254 bits) of each engine are
+   ``vtm_fifo_ram`` cells (``rtl/common``): a two-entry flop stage (the head, which is the
+   output register, and one entry behind it), then the read data of a ``vtm_ram_1r1w`` (which
+   holds until the next read: one entry), then the RAM's DEPTH - 3 entries (21 x 254, 5 x 254).
+   A push goes into the flop stage when nothing is in the RAM or its read data and the stage
+   has room, else into the RAM; the read data moves into the stage when it has room, and the
+   RAM is read whenever its read data is free or moves on. out_valid, out_data, in_ready and
+   the fill level come from flops, and at its ports the cell is the same cycle for cycle as the
+   flop ``vtm_fifo`` of the same depth: one cycle from a push to the head, one push and one pop
+   per cycle, ready while fewer than DEPTH entries are held. The tile-order queue (two entries
+   of engine and kind) stays a ``vtm_fifo``. Shown by ``make run-common_fifo_ram_d5``, ``_d6``,
+   ``_d8`` and ``_d24`` (the cell against a queue model and a ``vtm_fifo`` in lockstep, with its
+   bound checker ``dv/common/vtm_fifo_ram_chk.sv``). In the layout flow the wrapper maps an
+   array over 4,096 bits to register-file macros: the QR queue's RAM (5,334 bits) becomes six
+   fakeregfile_32x46 columns per engine; the replay queue's RAM (1,270 bits) stays in flops.
 
-Area
-   ``make syn-unit UNIT=vtm_rz_dist`` (synthesis and floorplan, the unit's default parameters:
-   NUM_QR 2, REC_DEPTH 8, NUM_LANES 4, LANE_DEPTH 2 as in the macro cell, but REORDER_DEPTH 64
-   where the macro cell has 128, which changes only the reorder credit counter's width):
-
-   ================================ ======= ====== ================= =========================
-   design                           cells   macros flops (synthesis) WC setup, BC setup (ps)
-   ================================ ======= ====== ================= =========================
-   flop FIFOs (vtm_fifo), 8b79d2c   123,497 12     23,810            +598.6, +736.8
-   RAM-backed queues (vtm_fifo_ram) 64,391  24     12,873            +265.8, +744.1
-   ================================ ======= ====== ================= =========================
-
-   The first row is the run recorded in :doc:`../synthesis` (its distributor RTL has the same
-   logic as the last flop-FIFO design); the second was run on this design. Macros: the R store's
-   12 fakeregfile_32x46 and, new, six fakeregfile_32x46 per engine for the QR queues. The unit's
-   budget of 40,000 cells (plus RAM macros) is still missed by 24,391 cells: most of the flops
-   left are the R-word and replay queues, whose RAMs (1,536 and 1,270 bits per engine) the
-   layout flow keeps in flops (it maps only arrays over 4,096 bits to macros, ``syn/ram``).
-   The worst WC setup path is now a port path, from ``rst_ni`` (it holds the queues' RAM
-   enables low) to a QR queue's RAM fill counter.
+R RAM (per engine)
+   One ``vtm_ram_1r1w`` of REC_DEPTH + 8 words of ``vtm_rmat_t`` per engine (16 x 512 bits in the
+   macro cell): words 0 .. REC_DEPTH-1 are the group entries, addressed by ``hdr.rec``; words
+   REC_DEPTH .. REC_DEPTH+7 a FIFO region (write and read pointers of three bits) for the R of
+   the groups of one tile (``group_last`` = 1 on a TILE_H tile, whose ``rec`` is zero and names
+   no entry). Written when vector 0 of a TILE_H tile is taken at the engine's input (only the
+   engine's own vector 0 writes it: one write port suffices): at ``hdr.rec`` for a tile that
+   opens a group, at the FIFO region's write pointer otherwise. Read when a vector is sent (at
+   most one vector per cycle, so one read port suffices): a TILE_Y vector and a vector of a
+   group-opening tile at ``hdr.rec``, a vector of a group of one tile at the FIFO region's read
+   pointer, which advances with that tile's last vector. Why the writes never meet a read still
+   due: a vector is sent at least one cycle after it was taken (the queue's latency), so the
+   read of a tile's R comes after its write; an entry ``rec`` is given to a new group only after
+   the job manager has freed it, which it does on this unit's free report (after the previous
+   group's last vector was sent) or when the owning job context is freed, after every vector of
+   the job has retired; the FIFO region holds eight entries, and at most six tiles are queued
+   (the ready above), so a queued entry is never overwritten. The checker (below) asserts the
+   count and the pointers against a shadow built from the ports, and that the RAM never reads
+   the word it writes in a cycle. This replaces, per engine, the six-entry R-word queue (a
+   ``vtm_fifo_ram`` of 512-bit words: 3,072 flops with its stage, RAM part and read data, the
+   RAM part below the flow's 4,096-bit limit) and the shared R store (one RAM of NUM_QR x
+   REC_DEPTH words, written at the send of vector 0); the ready of each QR input is the same
+   cycle for cycle (a vector 0 is taken while fewer than six tiles are queued). In the layout
+   flow each engine's R RAM (8,192 bits) is twelve fakeregfile_32x46 columns.
 
 Operation
    The head of the tile-order FIFO selects the engine and the queue (QR or replay); that
@@ -152,20 +151,17 @@ Lane choice
    the vector at its next intake, and the round robin spreads consecutive sequence numbers over
    the lanes instead of queueing them behind one another in one lane.
 
-R store
-   One ``vtm_ram_1r1w`` of NUM_QR * REC_DEPTH entries of ``vtm_rmat_t`` (16 x 512 bits in the
-   macro-cell), address {engine, rec}. Written when vector 0 of a TILE_H tile with
-   ``group_last`` = 0 is sent; read when a TILE_Y vector is sent. A group's TILE_Y vectors are
-   sent after its TILE_H tile (tile order), at least one cycle after the write, so a read never
-   meets the write of its own group's R (the RAM returns old data for a read of the address
-   written in the same cycle). The send cycle registers the lane strobe and payload (read stage)
-   while the RAM reads; the next cycle takes R from the RAM for a TILE_Y vector, from the
-   registered payload otherwise, into the output register.
+Read stage
+   The send cycle registers the lane strobe, the engine and the payload without R (read stage)
+   while the engine's R RAM reads; the next cycle takes R from that RAM, for every vector, into
+   the output register (before, only TILE_Y vectors took R from a RAM and TILE_H vectors
+   carried it through the read stage, 512 more flops).
 
 Record-entry free report
    Registered: the cycle after the last vector of a TILE_Y tile with ``group_last`` is sent,
    with the engine and ``hdr.rec``. The job manager frees the entry; a later group may then
-   overwrite the stored R (it writes only with its own vector 0, after this group's last read).
+   overwrite the stored R (it writes with its own vector 0 when it arrives, after this group's
+   last read).
 
 Latency and throughput
    Three cycles from a source handshake to the lane strobe (queue, read stage, output register);

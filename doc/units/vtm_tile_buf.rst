@@ -24,8 +24,11 @@ Interfaces (names fixed)
 Contract
    - Slot layout in complex elements: H row-major at 0, y vector j at TB_Y_OFFSET + j * NR; a
      TILE_Y tile has only y (``elems`` = nvec * NR), nothing at 0 .. TB_Y_OFFSET-1.
-   - Single-port RAM banks (``vtm_ram_1p``), one bank per complex element of a beat, per slot,
-     so a beat, aligned or not, writes each bank at most once; no write mask.
+   - The slots are kept in rows of L = AXI_DW / 32 complex elements (one per lane), in 1R1W RAMs
+     with a bit write mask (``vtm_ram_1r1w_wm``): the even rows of all slots in one RAM, the odd
+     rows in another, and a copy of the two for each read path, so a beat, aligned or not,
+     writes each RAM at most once (one masked row) and the write and the two read paths never
+     share a port.
    - A slot is complete when the command's ``elems`` elements are written. A TILE_H tile is read
      out as H row i followed by element i of each y vector, for i = 0 .. NR-1; a TILE_Y tile as
      its y vectors 0 .. nvec-1; both carry the tile's read error flag.
@@ -41,25 +44,41 @@ Contract
 Microarchitecture
 -----------------
 
-Files: ``rtl/tilebuf/vtm_tile_buf.sv`` (top, RAM banks, QR read stage, output queue),
+Files: ``rtl/tilebuf/vtm_tile_buf.sv`` (top, row RAMs, QR read stage, output queue),
 ``vtm_tb_beat_wr.sv`` (write side), ``vtm_tb_slot_ctrl.sv`` (commands, slot state, order queues,
 free reports), ``vtm_tb_rd_sched.sv`` (QR read schedule), ``vtm_tb_rep_rd.sv`` (replay read
 path); file list ``rtl/tilebuf/tilebuf.f``. Parameters AXI_DW (64 or 128) and SLOTS
-(2 .. TB_SLOTS_MAX), checked at elaboration. Assertions: ``dv/checkers/vtm_tile_buf_chk.sv`` (bound into
-every instance).
+(2 .. TB_SLOTS_MAX, default 12, the macro cell's, so that ``make syn-unit`` measures that
+configuration), checked at elaboration. Assertions: ``dv/checkers/vtm_tile_buf_chk.sv`` (bound
+into every instance).
 
-Banking
-   L = AXI_DW / 32 complex lanes per beat. Each slot has L banks (``vtm_ram_1p``, 32 bits wide,
-   TB_SLOT_ELEMS / L deep: 8 words at 128 bits, 16 at 64 bits), so the block has SLOTS * L
-   single-port RAMs. Element e of a slot lives in bank e mod L at address e / L (the low and high
-   bits of the element index). The L lanes of a beat carry L consecutive elements
-   ``elem_lane0 + j`` (modulo 2^TB_ELEM_W), which fall into L different banks whatever the
-   alignment; lanes without ``lane_valid`` write nothing. No write mask is needed.
+Banking and RAMs
+   L = AXI_DW / 32 complex lanes per beat. Element e of a slot lives in row e / L, lane e mod L
+   (the high and low bits of the element index); a slot has TB_SLOT_ELEMS / L rows (8 at
+   128 bits, 16 at 64 bits). Row r of slot s is word {s, r / 2} of the row RAM of parity r mod 2
+   (``vtm_ram_1r1w_wm``, L x 32 bits wide, 2^(log2(SLOTS) + log2(rows) - 1) words: 64 at
+   SLOTS = 12 and 128 bits, 128 at SLOTS = 14 and 64 bits; the words of slot indices at and
+   above SLOTS are never named by a command, and they keep every access before reset inside the
+   RAM). The L lanes of a beat carry L consecutive elements ``elem_lane0 + j`` (modulo
+   2^TB_ELEM_W); they fall into row ``elem_lane0[hi]`` (the lanes b >= ``elem_lane0[lo]``) and
+   the next row (b < ``elem_lane0[lo]``), one even and one odd, so each row RAM takes one write
+   per beat whose mask holds the lanes of its row (lanes without ``lane_valid`` are masked off).
+   Each read path has its own copy of the two RAMs (the QR copy and the replay copy, written
+   together), so the QR read, the replay read and the write never meet at a port; four RAMs per
+   tile buffer. In the layout flow each is a fakeregfile_64x64 pair (128 bits, 64 words) at
+   the macro-cell parameters: 8 macros; at the test chip's (14 slots, 64 bits) one
+   fakeregfile_128x64 each: 4 macros. Why not a RAM per bank (lane) across the slots: at
+   SLOTS = 12 and 128 bits a bank holds 12 x 8 words of 32 bits, 3,072 bits, at or below the
+   flow's 4,096-bit limit, so the layout flow keeps it in flops (``syn/ram``); a beat writes
+   the L banks at up to two different rows, so banks cannot be joined into a wider RAM without
+   a write mask.
 
 Write side (``vtm_tb_beat_wr``)
-   The beat is registered (valid reset, payload with an enable). In the next cycle bank b takes
-   lane (b - elem_lane0) mod L at address ``elem_lane0[hi] + (b < elem_lane0[lo])``: one L:1 mux
-   and a 3-bit increment before the RAM. The same cycle reports the slot, the number of valid
+   The beat is registered (valid reset, payload with an enable). In the next cycle bank (lane
+   of the row) b takes beat lane (b - elem_lane0) mod L at row ``elem_lane0[hi] + (b <
+   elem_lane0[lo])``: one L:1 mux and a 3-bit increment before the RAM; the row RAM of each
+   parity takes the row of that parity among the last lane's (always ``elem_lane0[hi]``) and
+   lane 0's, and the lanes of that row in its mask. The same cycle reports the slot, the number of valid
    lanes and the beat's error flag to the slot state.
 
 Slot state (``vtm_tb_slot_ctrl``)
@@ -91,17 +110,19 @@ Replay read path (``vtm_tb_rep_rd``)
    When the TILE_Y queue head is complete (and every older TILE_H tile has started) and the path
    is idle, it loads NR and nvec and reads the y vectors in order. Vector k holds the NR
    consecutive elements from b = TB_Y_OFFSET + k*NR, which lie in NR different banks when
-   NR <= L: all L banks of the slot are read in one cycle, bank j at the row of the element of
-   its bank among b .. b+L-1 (``b[hi] + (j < b[lo])``, as on the write side), and element i comes
-   from bank (b + i) mod L. With L = 2 (64-bit bus) and NR > 2 a vector takes two read cycles
+   NR <= L: lane j is read at the row of the element of its lane among b .. b+L-1 (``b[hi] + (j
+   < b[lo])``, as on the write side), which is one of two consecutive rows, so both row RAMs of
+   the replay copy are read in one cycle (one when b is aligned) and lane j takes its row's
+   RAM; element i comes from lane (b + i) mod L. With L = 2 (64-bit bus) and NR > 2 a vector takes two read cycles
    (L elements each, the first cycle's held in an assembly register). Elements at and above NR
    are zero. Vectors go into a two-entry output queue (a read issues only when the queue count
    plus the vector in the read stage is below two), so vectors flow at one per cycle (L = 4) when
    the replay takes them. ``tb_rep_data_o.hdr`` and ``err`` come from the slot registers.
 
 Read stage and output
-   One bank is read per cycle (the element's low bits select the bank, the slot bit the RAM).
-   The read data, selected by the registered slot and bank, and the first/last flags go into a
+   One row is read per cycle from the QR copy (the element's row parity selects the RAM, {slot,
+   row / 2} the word). The read data, selected by the registered parity and lane, and the
+   first/last flags go into a
    three-entry ``vtm_fifo``; a read issues only when the queue count plus the read in flight is
    below three, so the queue never refuses a push and elements flow one per cycle while the QR
    engine takes one per cycle. ``tb_qr_data_o.hdr`` and ``err`` come from the slot registers of
@@ -145,10 +166,13 @@ Checker (``dv/checkers/vtm_tile_buf_chk.sv``)
    a QR tile's last element releases the oldest TILE_H slot, a replay tile's last vector the
    oldest TILE_Y slot; every free report names a released, unreported slot); only TILE_H
    elements on the QR port; replay vectors in order 0 .. nvec-1, ``last`` on the final one,
-   TILE_Y header, zero above NR; bank write selects one-hot or zero across slots, QR bank read
-   select one-hot or zero, no bank written and read in one cycle, the replay path's banks never
-   those of a QR read or a write; the output and order queues never refuse an entry; output
-   framing (``first`` after ``last``) and known flags.
+   TILE_Y header, zero above NR; bank (a slot's lane) write selects one-hot or zero across
+   slots, QR bank read select one-hot or zero, no bank written and read in one cycle, the
+   replay path's banks never those of a QR read or a write; the beat's lanes split between the
+   two row RAMs without overlap, no row RAM reads the word it writes in the cycle; the output and
+   order queues never refuse an entry; output framing (``first`` after ``last``) and known
+   flags. The row RAMs carry ``vtm_ram_1r1w_wm_chk`` (addresses in range, known mask, known data
+   in the masked bits).
 
 What was run
    Verilator -Wall and slang (the Makefile's flags) with ``vtm_tile_buf`` as the top, and the
