@@ -188,3 +188,53 @@ What was run
    With a planted bug at SLOTS = 12 (the command's slot compared on its low three bits only,
    in a copy of ``vtm_tb_slot_ctrl``) ``run-tb_tilebuf`` fails: its cycle watchdog reports no
    progress for 2,000 cycles in every phase.
+   On the row-RAM design (this page): the ten tests above (``make run-tb_tilebuf``,
+   ``run-tb_tilebuf_perf``, ``run-tb_tilebuf_reset``, ``run-tb_tilebuf_y``,
+   ``run-tb_tilebuf_y_reset`` and their ``_dw64`` forms) pass; ``tb_tilebuf_perf`` measures a
+   latency of 5 cycles and a 4 x 4 interval of 33 cycles (E + 1) at both bus widths, as before.
+   ``make run-common_ram_1r1w_wm_d48`` and ``_d7`` (the new RAM cell against a per-bit model,
+   random masks, reads in the cycle of a write) pass. Planted faults (``make mutant-<id>``,
+   rows of ``dv/mutants/vtm_mutants.tsv``, each in a copy of the tree in the build folder):
+   ``tb04`` (the lanes that wrap into the next row written at the first row's word) fails
+   ``tb_tilebuf``, ``tb05`` (all replay lanes taken from lane 0's row RAM) fails
+   ``tb_tilebuf_y``, ``cm07`` (the RAM cell's write mask ignored) fails
+   ``common_ram_1r1w_wm_d48``.
+
+RAM cell ``vtm_ram_1r1w_wm`` (``rtl/common``)
+   1R1W RAM with a bit write mask: a write changes only the bits whose ``wmask_i`` bit is high;
+   a read in the cycle of a write to its address returns the old word; read latency one cycle,
+   the read data held until the next read; no reset. Its layout-flow view
+   (``syn/ram/vtm_ram_1r1w_wm.sv``) maps an array over 4,096 bits to the same register-file
+   macros as ``vtm_ram_1r1w`` (whose write mask it ties to all ones), with the mask on the
+   macros' per-bit ``wmask_in``; smaller arrays stay in flops. Checker
+   ``dv/common/vtm_ram_1r1w_wm_chk.sv`` (bound into every instance): addresses inside the RAM,
+   a known mask, known data in the masked bits. Test: ``make run-common_ram_1r1w_wm_d48``,
+   ``run-common_ram_1r1w_wm_d7``.
+
+Area
+   ``make syn-unit UNIT=vtm_tile_buf SYN_UNIT_HIER=1`` (synthesis and floorplan, 2 ns, default
+   parameters: SLOTS = 12, AXI_DW = 128, the macro cell's). Cells per submodule from the flow's
+   report (``synth_stat.txt``); the total after the floorplan from the timing report. Budget:
+   25,000 cells plus RAM macros.
+
+   ============================= =========== ==========
+   submodule                     single-port row RAMs
+                                 banks       (this page)
+   ============================= =========== ==========
+   ``vtm_tb_slot_ctrl``          BEFORE_SC   7,594
+   ``vtm_tb_rep_rd``             BEFORE_RR   2,516
+   ``vtm_tb_beat_wr``            BEFORE_BW   1,300
+   ``vtm_tile_buf`` itself (with BEFORE_TOP  7,772
+   the read schedule, output
+   queue and header multiplexers)
+   RAM wrappers                  BEFORE_RAM  4 x 2 macros
+   total (synthesis report)      BEFORE_SYN  19,190
+   total after the floorplan     BEFORE_FP   19,525
+   RAM macros                    0           8 (fakeregfile_64x64)
+   WC / BC setup slack (ps)      BEFORE_SL   +84.7 / +679.4
+   ============================= =========== ==========
+
+   The worst WC setup path of the row-RAM design: the beat register's slot field to a row RAM's
+   write enable (depth 7, the macro's enable setup). An earlier form of the design gated the RAM
+   enables with ``rst_ni``, which put the reset port on every macro enable and write-mask pin
+   (WC setup -1,165.6 ps); the RAMs now have a word for every slot index instead.
