@@ -221,20 +221,28 @@ Area
    submodule                     single-port row RAMs
                                  banks       (this page)
    ============================= =========== ==========
-   ``vtm_tb_slot_ctrl``          BEFORE_SC   7,594
-   ``vtm_tb_rep_rd``             BEFORE_RR   2,516
-   ``vtm_tb_beat_wr``            BEFORE_BW   1,300
-   ``vtm_tile_buf`` itself (with BEFORE_TOP  7,772
+   ``vtm_tb_slot_ctrl``          7,826       7,594
+   ``vtm_tb_rep_rd``             2,517       2,516
+   ``vtm_tb_beat_wr``            1,204       1,300
+   ``vtm_tile_buf`` itself (with 78,101      7,772
    the read schedule, output
    queue and header multiplexers)
-   RAM wrappers                  BEFORE_RAM  4 x 2 macros
-   total (synthesis report)      BEFORE_SYN  19,190
-   total after the floorplan     BEFORE_FP   19,525
+   RAM wrappers                  in the top  4 x 2 macros
+   total (synthesis report)      89,648      19,190
+   total after the floorplan     90,007      19,525
    RAM macros                    0           8 (fakeregfile_64x64)
-   WC / BC setup slack (ps)      BEFORE_SL   +84.7 / +679.4
+   WC setup slack (ps)           +486.0      +84.7
+   BC setup slack (ps)           +651.2      +679.4
    ============================= =========== ==========
 
-   The worst WC setup path of the row-RAM design: the beat register's slot field to a row RAM's
-   write enable (depth 7, the macro's enable setup). An earlier form of the design gated the RAM
-   enables with ``rst_ni``, which put the reset port on every macro enable and write-mask pin
-   (WC setup -1,165.6 ps); the RAMs now have a word for every slot index instead.
+   Both columns measured by the same target: "single-port banks" on the RTL before this change
+   (with SLOTS = 12 set as the default in a copy; its 48 ``vtm_ram_1p`` banks of 256 bits stay
+   in flops and, below the flow's keep size, are counted in the top), "row RAMs" on this design.
+   The top-level synthesis (``make synth``, :doc:`../synthesis`) counted 89,742 cells per
+   instance before. The worst WC setup path of the row-RAM design: the beat register's slot
+   field to a row RAM's write enable (depth 7, the macro's enable setup). An earlier form of the
+   design gated the RAM enables with ``rst_ni``, which put the reset port on every macro enable
+   and write-mask pin (WC setup -1,165.6 ps); the RAMs now have a word for every slot index
+   instead. The RAM macros are outside the cell count: eight fakeregfile_64x64 per tile buffer
+   (two instances in the macro cell) hold 4 x 64 words of 128 bits, twice the 12,288 bits of
+   the slots (one copy per read path, and 16 slot indices' words for 12 slots).
