@@ -67,9 +67,9 @@ Input queues
    Each engine's QR vectors go into a queue of six tiles (24 entries of header, index, flags
    and z) and, with vector 0 of each tile, its R into the engine's R RAM (below), at most six
    tiles at a time (a count of queued TILE_H tiles, less one with each tile's last vector);
-   each replay's vectors into a queue of two tiles (8 entries). The queues take vectors whatever the head of the tile order is. Reason: a group's
-   TILE_Y vectors come out of its replay about the replay's latency (129 cycles) after the
-   group's record, and the record leaves the QR engine only once the engine's output stage is
+   each replay's vectors into a queue of two tiles (8 entries). The queues take vectors
+   whatever the head of the tile order is. Reason: a group's TILE_Y vectors come out of its
+   replay about the replay's latency (129 cycles) after the group's record, and the record leaves the QR engine only once the engine's output stage is
    free. Without the QR queue the engine would hold the group's TILE_H tile (and the next
    record) until the distributor sends it, and each engine would pass one group per record-to-
    replay-output time (about 130 cycles per 12 vectors at G = 12). With it, records leave at the

@@ -78,8 +78,8 @@ Write side (``vtm_tb_beat_wr``)
    of the row) b takes beat lane (b - elem_lane0) mod L at row ``elem_lane0[hi] + (b <
    elem_lane0[lo])``: one L:1 mux and a 3-bit increment before the RAM; the row RAM of each
    parity takes the row of that parity among the last lane's (always ``elem_lane0[hi]``) and
-   lane 0's, and the lanes of that row in its mask. The same cycle reports the slot, the number of valid
-   lanes and the beat's error flag to the slot state.
+   lane 0's, and the lanes of that row in its mask. The same cycle reports the slot, the number
+   of valid lanes and the beat's error flag to the slot state.
 
 Slot state (``vtm_tb_slot_ctrl``)
    Per slot: command held flag, header and element count (registers loaded by the command), fill
@@ -113,9 +113,9 @@ Replay read path (``vtm_tb_rep_rd``)
    NR <= L: lane j is read at the row of the element of its lane among b .. b+L-1 (``b[hi] + (j
    < b[lo])``, as on the write side), which is one of two consecutive rows, so both row RAMs of
    the replay copy are read in one cycle (one when b is aligned) and lane j takes its row's
-   RAM; element i comes from lane (b + i) mod L. With L = 2 (64-bit bus) and NR > 2 a vector takes two read cycles
-   (L elements each, the first cycle's held in an assembly register). Elements at and above NR
-   are zero. Vectors go into a two-entry output queue (a read issues only when the queue count
+   RAM; element i comes from lane (b + i) mod L. With L = 2 (64-bit bus) and NR > 2 a vector
+   takes two read cycles (L elements each, the first cycle's held in an assembly register).
+   Elements at and above NR are zero. Vectors go into a two-entry output queue (a read issues only when the queue count
    plus the vector in the read stage is below two), so vectors flow at one per cycle (L = 4) when
    the replay takes them. ``tb_rep_data_o.hdr`` and ``err`` come from the slot registers.
 
