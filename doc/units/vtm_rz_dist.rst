@@ -64,23 +64,23 @@ Ports
    - ``lane_dist_credit_i[NUM_LANES]`` (in): pulse per lane: one input FIFO entry freed
 
 Input queues
-   Each engine's QR vectors go into a queue of six tiles (24 entries of header, index, flags
-   and z) and, with vector 0 of each tile, its R into the engine's R RAM (below), at most six
-   tiles at a time (a count of queued TILE_H tiles, less one with each tile's last vector);
-   each replay's vectors into a queue of two tiles (8 entries). The queues take vectors
-   whatever the head of the tile order is. Reason: a group's TILE_Y vectors come out of its
-   replay about the replay's latency (129 cycles) after the group's record, and the record leaves the QR engine only once the engine's output stage is
-   free. Without the QR queue the engine would hold the group's TILE_H tile (and the next
-   record) until the distributor sends it, and each engine would pass one group per record-to-
+   Each engine's QR vectors go into a queue of six tiles (24 entries of header, index, flags and z)
+   and, with vector 0 of each tile, its R into the engine's R RAM (below), at most six tiles at a
+   time (a count of queued TILE_H tiles, less one with each tile's last vector); each replay's
+   vectors into a queue of two tiles (8 entries). The queues take vectors whatever the head of the
+   tile order is. Reason: a group's TILE_Y vectors come out of its replay about the replay's latency
+   (129 cycles) after the group's record, and the record leaves the QR engine only once the engine's
+   output stage is free. Without the QR queue the engine would hold the group's TILE_H tile (and the
+   next record) until the distributor sends it, and each engine would pass one group per record-to-
    replay-output time (about 130 cycles per 12 vectors at G = 12). With it, records leave at the
-   engine's pace and the replay works ahead; the replay queue lets a replay finish its vectors
-   while the distributor still sends the other engine's group, so a TILE_Y tile then leaves at
-   one vector per cycle instead of the replay's one per four. Six tiles, not four: at the
-   engine's full rate (one tile per 39 cycles, 4 x 3 tiles one per 29) the tiles that follow a
-   group's TILE_H tile arrive while its TILE_Y tiles are still in the replay (about 129 cycles
-   plus 16 per tile), and a four-tile queue filled and held the engine past its 40-cycle
-   interval (``make run-top_qr_interval`` with four tiles, :doc:`../known-issues`). Six is the
-   estimate of :doc:`../performance`; it has not yet been measured.
+   engine's pace and the replay works ahead; the replay queue lets a replay finish its vectors while
+   the distributor still sends the other engine's group, so a TILE_Y tile then leaves at one vector
+   per cycle instead of the replay's one per four. Six tiles, not four: at the engine's full rate
+   (one tile per 39 cycles, 4 x 3 tiles one per 29) the tiles that follow a group's TILE_H tile
+   arrive while its TILE_Y tiles are still in the replay (about 129 cycles plus 16 per tile), and a
+   four-tile queue filled and held the engine past its 40-cycle interval (``make
+   run-top_qr_interval`` with four tiles, :doc:`../known-issues`). Six is the estimate of
+   :doc:`../performance`; it has not yet been measured.
 
 Storage of the queues
    The QR queue (24 x 254 bits) and the replay queue (8 x 254 bits) of each engine are

@@ -107,17 +107,17 @@ Read schedule (``vtm_tb_rd_sched``)
    port (33 for 4x4 with four y, inside the engine's 39-cycle admission interval).
 
 Replay read path (``vtm_tb_rep_rd``)
-   When the TILE_Y queue head is complete (and every older TILE_H tile has started) and the path
-   is idle, it loads NR and nvec and reads the y vectors in order. Vector k holds the NR
-   consecutive elements from b = TB_Y_OFFSET + k*NR, which lie in NR different banks when
-   NR <= L: lane j is read at the row of the element of its lane among b .. b+L-1 (``b[hi] + (j
-   < b[lo])``, as on the write side), which is one of two consecutive rows, so both row RAMs of
-   the replay copy are read in one cycle (one when b is aligned) and lane j takes its row's
-   RAM; element i comes from lane (b + i) mod L. With L = 2 (64-bit bus) and NR > 2 a vector
-   takes two read cycles (L elements each, the first cycle's held in an assembly register).
-   Elements at and above NR are zero. Vectors go into a two-entry output queue (a read issues only when the queue count
-   plus the vector in the read stage is below two), so vectors flow at one per cycle (L = 4) when
-   the replay takes them. ``tb_rep_data_o.hdr`` and ``err`` come from the slot registers.
+   When the TILE_Y queue head is complete (and every older TILE_H tile has started) and the path is
+   idle, it loads NR and nvec and reads the y vectors in order. Vector k holds the NR consecutive
+   elements from b = TB_Y_OFFSET + k*NR, which lie in NR different banks when NR <= L: lane j is
+   read at the row of the element of its lane among b .. b+L-1 (``b[hi] + (j < b[lo])``, as on the
+   write side), which is one of two consecutive rows, so both row RAMs of the replay copy are read
+   in one cycle (one when b is aligned) and lane j takes its row's RAM; element i comes from lane (b
+   + i) mod L. With L = 2 (64-bit bus) and NR > 2 a vector takes two read cycles (L elements each,
+   the first cycle's held in an assembly register). Elements at and above NR are zero. Vectors go
+   into a two-entry output queue (a read issues only when the queue count plus the vector in the
+   read stage is below two), so vectors flow at one per cycle (L = 4) when the replay takes them.
+   ``tb_rep_data_o.hdr`` and ``err`` come from the slot registers.
 
 Read stage and output
    One row is read per cycle from the QR copy (the element's row parity selects the RAM, {slot,
