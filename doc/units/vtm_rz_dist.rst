@@ -124,6 +124,26 @@ R RAM (per engine)
    cycle for cycle (a vector 0 is taken while fewer than six tiles are queued). In the layout
    flow each engine's R RAM (8,192 bits) is twelve fakeregfile_32x46 columns.
 
+Area
+   ``make syn-unit UNIT=vtm_rz_dist`` (synthesis and floorplan, the unit's default parameters:
+   NUM_QR 2, REC_DEPTH 8, NUM_LANES 4, LANE_DEPTH 2 as in the macro cell, but REORDER_DEPTH 64
+   where the macro cell has 128, which changes only the reorder credit counter's width). Budget:
+   40,000 cells plus RAM macros.
+
+   =================================== ======= ====== ================= =======================
+   design                              cells   macros flops (synthesis) WC setup, BC setup (ps)
+   =================================== ======= ====== ================= =======================
+   flop FIFOs (vtm_fifo), 8b79d2c      123,497 12     23,810            +598.6, +736.8
+   RAM-backed queues (vtm_fifo_ram)    64,391  24     12,873            +265.8, +744.1
+   R RAM per engine (this page)        AFTER_CELLS
+   =================================== ======= ====== ================= =======================
+
+   The first two rows are the runs recorded before (:doc:`../synthesis`; the second was the
+   flat run, ``make syn-unit UNIT=vtm_rz_dist``, no cells per submodule); the third is
+   AFTER_HOW
+   Macros of this design: per engine twelve fakeregfile_32x46 columns for the R RAM (16 x 512
+   bits) and six for the QR queue's RAM; the shared R store (twelve) is gone.
+
 Operation
    The head of the tile-order FIFO selects the engine and the queue (QR or replay); that
    queue's vectors are taken in order until the one with ``last``, which pops the FIFO entry, so

@@ -198,7 +198,11 @@ What was run
    ``tb04`` (the lanes that wrap into the next row written at the first row's word) fails
    ``tb_tilebuf``, ``tb05`` (all replay lanes taken from lane 0's row RAM) fails
    ``tb_tilebuf_y``, ``cm07`` (the RAM cell's write mask ignored) fails
-   ``common_ram_1r1w_wm_d48``.
+   ``common_ram_1r1w_wm_d48``. Top level, macro cell (the simulator of ``dv/mk/dv_top.mk``
+   built for the macro configuration, each test run as its ``make run-<test>`` target runs it,
+   fixed seed): ``top_replay_random`` (76 jobs, 7,427 vectors compared) and ``top_unaligned``
+   pass. The test-chip configuration was not built or run at the top on this design; no QR unit
+   test uses the tile buffer (``tb_qr`` drives the engine directly).
 
 RAM cell ``vtm_ram_1r1w_wm`` (``rtl/common``)
    1R1W RAM with a bit write mask: a write changes only the bits whose ``wmask_i`` bit is high;
