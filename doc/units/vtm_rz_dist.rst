@@ -135,14 +135,27 @@ Area
    =================================== ======= ====== ================= =======================
    flop FIFOs (vtm_fifo), 8b79d2c      123,497 12     23,810            +598.6, +736.8
    RAM-backed queues (vtm_fifo_ram)    64,391  24     12,873            +265.8, +744.1
-   R RAM per engine (this page)        AFTER_CELLS
+   R RAM per engine (this page)        not run (36)   see below         not run
    =================================== ======= ====== ================= =======================
 
    The first two rows are the runs recorded before (:doc:`../synthesis`; the second was the
-   flat run, ``make syn-unit UNIT=vtm_rz_dist``, no cells per submodule); the third is
-   AFTER_HOW
-   Macros of this design: per engine twelve fakeregfile_32x46 columns for the R RAM (16 x 512
-   bits) and six for the QR queue's RAM; the shared R store (twelve) is gone.
+   flat run, ``make syn-unit UNIT=vtm_rz_dist``, no cells per submodule). The third row's run
+   (``make syn-unit UNIT=vtm_rz_dist SYN_UNIT_HIER=1``) waited for a synthesis slot and did not
+   run; its cell count and timing are not measured. What was counted instead, from the Yosys
+   elaboration (read, proc, flatten, ``memory -nomap``; not a synthesis): state bits in flops,
+   counting the arrays of 4,096 bits or less that the layout flow keeps in flops, 13,829 on
+   the RAM-backed-queue design (8,217 in registers, 5,612 in the R-word and replay queues'
+   arrays) and 7,685 on this design (5,145 and 2,540, the replay queues' arrays). Scaling the
+   64,391 cells of the second row by that ratio gives about 36,000 cells; an estimate, not a
+   measurement, and not a result against the 40,000 budget.
+   Macros of this design, from the RAM wrapper's mapping (``syn/ram``), not from a run: per
+   engine twelve fakeregfile_32x46 columns for the R RAM (16 x 512 bits) and six for the QR
+   queue's RAM, 36 in all; the shared R store (twelve) is gone. What stays in flops: the
+   replay queues (8 x 254 bits per engine; their RAM part, 5 x 254 bits, is below the flow's
+   limit), the QR queues' two-entry flop stages and the read stage and output register. A
+   replay queue cannot share a RAM with the QR side or the other engine's replay without a
+   second write port (their vectors arrive in the same cycles), and a deeper one would change
+   the ready the unit tests' cycle-level model checks; these were not changed.
 
 Operation
    The head of the tile-order FIFO selects the engine and the queue (QR or replay); that
@@ -217,3 +230,16 @@ Checked
    fall-back to the lanes with one credit (a vector is sent with no lane strobe when no lane
    holds all its credits) fails ``top_e2e_4x4_qam64`` on the test chip (cycle 1,158 of the
    run; checker: sequence numbers not consecutive).
+   On the R-RAM design (this page): the eight ``make run-tb_dist_*`` tests (macro cell and test
+   chip, including the abort test with entries left open), ``make run-common_fifo_ram_d5``,
+   ``_d6``, ``_d8``, ``_d24``, Verilator -Wall, slang and the Yosys elaboration pass; at the top,
+   macro cell, ``top_replay_random`` and ``top_unaligned`` pass (the simulator of
+   ``dv/mk/dv_top.mk`` for the macro configuration, fixed seeds). The checker adds, per engine:
+   a shadow count of the queued TILE_H tiles (never above six, never below zero, a vector 0
+   refused at six, equal to the unit's count), the FIFO region's pointers apart by the queued
+   groups of one tile, and no read of the R RAM word written in the same cycle. Planted faults
+   (``make mutant-<id>``): ``di01`` (now: R written and a tile counted by every vector of the
+   tile) fails ``tb_dist_random``, ``di03`` fails ``tb_dist_kill``; ``di02`` (the lane choice
+   without its fall-back) survives ``tb_dist_rate`` on this design and also on the design
+   before it (the same copy of the earlier tree), a weakness of the unit test, not of this
+   change.
