@@ -233,8 +233,10 @@ Checked
    On the R-RAM design (this page): the eight ``make run-tb_dist_*`` tests (macro cell and test
    chip, including the abort test with entries left open), ``make run-common_fifo_ram_d5``,
    ``_d6``, ``_d8``, ``_d24``, Verilator -Wall, slang and the Yosys elaboration pass; at the top,
-   macro cell, ``top_replay_random`` and ``top_unaligned`` pass (the simulator of
-   ``dv/mk/dv_top.mk`` for the macro configuration, fixed seeds). The checker adds, per engine:
+   macro cell, ``top_replay_random``, ``top_unaligned``, ``top_random_jobs``,
+   ``top_e2e_4x4_qam64``, ``top_replay_abort``, ``top_replay_store_full``,
+   ``top_replay_rd_err`` and ``top_errors`` pass (the simulator of ``dv/mk/dv_top.mk`` for the
+   macro configuration, fixed seeds); the test chip was not built. The checker adds, per engine:
    a shadow count of the queued TILE_H tiles (never above six, never below zero, a vector 0
    refused at six, equal to the unit's count), the FIFO region's pointers apart by the queued
    groups of one tile, and no read of the R RAM word written in the same cycle. Planted faults

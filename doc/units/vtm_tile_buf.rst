@@ -200,8 +200,9 @@ What was run
    ``tb_tilebuf_y``, ``cm07`` (the RAM cell's write mask ignored) fails
    ``common_ram_1r1w_wm_d48``. Top level, macro cell (the simulator of ``dv/mk/dv_top.mk``
    built for the macro configuration, each test run as its ``make run-<test>`` target runs it,
-   fixed seed): ``top_replay_random`` (76 jobs, 7,427 vectors compared) and ``top_unaligned``
-   pass. The test-chip configuration was not built or run at the top on this design; no QR unit
+   fixed seed): ``top_replay_random`` (76 jobs, 7,427 vectors compared), ``top_unaligned``,
+   ``top_random_jobs``, ``top_e2e_4x4_qam64``, ``top_replay_abort``, ``top_replay_store_full``,
+   ``top_replay_rd_err`` and ``top_errors`` pass. The test-chip configuration was not built or run at the top on this design; no QR unit
    test uses the tile buffer (``tb_qr`` drives the engine directly).
 
 RAM cell ``vtm_ram_1r1w_wm`` (``rtl/common``)
