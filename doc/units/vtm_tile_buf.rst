@@ -202,8 +202,9 @@ What was run
    built for the macro configuration, each test run as its ``make run-<test>`` target runs it,
    fixed seed): ``top_replay_random`` (76 jobs, 7,427 vectors compared), ``top_unaligned``,
    ``top_random_jobs``, ``top_e2e_4x4_qam64``, ``top_replay_abort``, ``top_replay_store_full``,
-   ``top_replay_rd_err`` and ``top_errors`` pass. The test-chip configuration was not built or run at the top on this design; no QR unit
-   test uses the tile buffer (``tb_qr`` drives the engine directly).
+   ``top_replay_rd_err`` and ``top_errors`` pass. The test-chip configuration was not built or
+   run at the top on this design; no QR unit test uses the tile buffer (``tb_qr`` drives the
+   engine directly).
 
 RAM cell ``vtm_ram_1r1w_wm`` (``rtl/common``)
    1R1W RAM with a bit write mask: a write changes only the bits whose ``wmask_i`` bit is high;
