@@ -135,22 +135,22 @@ Area
    =================================== ======= ====== ================= =======================
    flop FIFOs (vtm_fifo), 8b79d2c      123,497 12     23,810            +598.6, +736.8
    RAM-backed queues (vtm_fifo_ram)    64,391  24     12,873            +265.8, +744.1
-   R RAM per engine (this page)        not run (36)   see below         not run
+   R RAM per engine (this page)        35,127  36     6,311             +29.8, +730.3
    =================================== ======= ====== ================= =======================
 
    The first two rows are the runs recorded before (:doc:`../synthesis`; the second was the
-   flat run, ``make syn-unit UNIT=vtm_rz_dist``, no cells per submodule). The third row's run
-   (``make syn-unit UNIT=vtm_rz_dist SYN_UNIT_HIER=1``) waited for a synthesis slot and did not
-   run; its cell count and timing are not measured. What was counted instead, from the Yosys
-   elaboration (read, proc, flatten, ``memory -nomap``; not a synthesis): state bits in flops,
-   counting the arrays of 4,096 bits or less that the layout flow keeps in flops, 13,829 on
-   the RAM-backed-queue design (8,217 in registers, 5,612 in the R-word and replay queues'
-   arrays) and 7,685 on this design (5,145 and 2,540, the replay queues' arrays). Scaling the
-   64,391 cells of the second row by that ratio gives about 36,000 cells; an estimate, not a
-   measurement, and not a result against the 40,000 budget.
-   Macros of this design, from the RAM wrapper's mapping (``syn/ram``), not from a run: per
-   engine twelve fakeregfile_32x46 columns for the R RAM (16 x 512 bits) and six for the QR
-   queue's RAM, 36 in all; the shared R store (twelve) is gone. What stays in flops: the
+   flat run, ``make syn-unit UNIT=vtm_rz_dist``, no cells per submodule). The third is ``make
+   syn-unit UNIT=vtm_rz_dist SYN_UNIT_HIER=1`` on this design (cells after the floorplan; the
+   flow's report counts 33,654), within the budget. By submodule (the flow's report): QR
+   queues (``vtm_fifo_ram``) 3,063 each, their RAMs 6 macros each; replay queues 3,239 each
+   plus their RAMs in flops 6,902 and 6,930; R RAMs 12 macros each; the distributor itself
+   (order queue, selection, credits, tags, read stage, output register) 7,174. Worst WC setup
+   path: the order queue's head (engine) to an R RAM's read address (depth 14). Before the
+   run, from the Yosys elaboration (read, proc, flatten, ``memory -nomap``), state bits in
+   flops, counting the arrays of 4,096 bits or less that the layout flow keeps in flops: 13,829
+   on the RAM-backed-queue design and 7,685 on this design.
+   Macros of this design: per engine twelve fakeregfile_32x46 columns for the R RAM (16 x 512
+   bits) and six for the QR queue's RAM, 36 in all; the shared R store (twelve) is gone. What stays in flops: the
    replay queues (8 x 254 bits per engine; their RAM part, 5 x 254 bits, is below the flow's
    limit), the QR queues' two-entry flop stages and the read stage and output register. A
    replay queue cannot share a RAM with the QR side or the other engine's replay without a
