@@ -149,13 +149,13 @@ Area
    run, from the Yosys elaboration (read, proc, flatten, ``memory -nomap``), state bits in
    flops, counting the arrays of 4,096 bits or less that the layout flow keeps in flops: 13,829
    on the RAM-backed-queue design and 7,685 on this design.
-   Macros of this design: per engine twelve fakeregfile_32x46 columns for the R RAM (16 x 512
-   bits) and six for the QR queue's RAM, 36 in all; the shared R store (twelve) is gone. What
-   stays in flops: the replay queues (8 x 254 bits per engine; their RAM part, 5 x 254 bits,
-   is below the flow's limit), the QR queues' two-entry flop stages and the read stage and output register. A
-   replay queue cannot share a RAM with the QR side or the other engine's replay without a
-   second write port (their vectors arrive in the same cycles), and a deeper one would change
-   the ready the unit tests' cycle-level model checks; these were not changed.
+   Macros of this design: per engine twelve fakeregfile_32x46 columns for the R RAM (16 x 512 bits)
+   and six for the QR queue's RAM, 36 in all; the shared R store (twelve) is gone. What stays in
+   flops: the replay queues (8 x 254 bits per engine; their RAM part, 5 x 254 bits, is below the
+   flow's limit), the QR queues' two-entry flop stages and the read stage and output register. A
+   replay queue cannot share a RAM with the QR side or the other engine's replay without a second
+   write port (their vectors arrive in the same cycles), and a deeper one would change the ready the
+   unit tests' cycle-level model checks; these were not changed.
 
 Operation
    The head of the tile-order FIFO selects the engine and the queue (QR or replay); that
