@@ -92,6 +92,19 @@ TB_QR_SRC64 := $(TB_QR_SRC) -GMOD_MAX=2
 $(eval $(call tb_qr_bin,qr_mod256,$(TB_QR_SRC)))
 $(eval $(call tb_qr_bin,qr_mod64,$(TB_QR_SRC64)))
 TEST_BUILDS += tb-qr-build-qr_mod256 tb-qr-build-qr_mod64
+
+# tb_qr_csd: exhaustive test of the canonical-signed-digit unit (vtm_qr_csd) in every
+# configuration the engine and the replay use, against the specification's csd formula (no
+# checker: the unit has no handshake); about 2^26 cycles.
+TB_QR_CSD_SRC := -f $(TB_QR_RTL_F) dv/tests/qr/tb_qr_csd_one.sv dv/tests/qr/tb_qr_csd.sv \
+  --top-module tb_qr_csd
+$(eval $(call tb_qr_bin,qr_csd,$(TB_QR_CSD_SRC)))
+TEST_BUILDS += tb-qr-build-qr_csd
+.PHONY: run-tb_qr_csd
+run-tb_qr_csd:
+	@$(MAKE) --no-print-directory tb-qr-build-qr_csd \
+	  || { echo "tb_qr_csd: build failed"; echo "TEST FAILED (build)"; exit 1; }
+	@$(TB_QR_BUILD)/qr_csd/Vqr_csd || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 $(eval $(call tb_qr_sim,tb_qr_directed,qr_mod256,$(TB_QR_SRC),vtm_qr_engine,201,$(TB_QRC)))
 $(eval $(call tb_qr_sim,tb_qr_random,qr_mod256,$(TB_QR_SRC),vtm_qr_engine,202,$(TB_QRC)))
 $(eval $(call tb_qr_sim,tb_qr_stall,qr_mod256,$(TB_QR_SRC),vtm_qr_engine,203,$(TB_QRC)))
@@ -114,4 +127,4 @@ TESTS += tb_tilebuf_dw64 tb_tilebuf_perf_dw64 tb_tilebuf_reset_dw64
 TESTS += tb_tilebuf_y tb_tilebuf_y_reset tb_tilebuf_y_dw64 tb_tilebuf_y_reset_dw64
 TESTS += tb_qr_directed tb_qr_random tb_qr_stall tb_qr_corner tb_qr_perf tb_qr_reset
 TESTS += tb_qr_mod64 tb_qr_directed_mod64 tb_qr_stall_mod64 tb_qr_corner_mod64 tb_qr_perf_mod64
-TESTS += tb_qr_reset_mod64
+TESTS += tb_qr_reset_mod64 tb_qr_csd
