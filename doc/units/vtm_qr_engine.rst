@@ -104,7 +104,7 @@ Bank read ports (``vtm_qr_bank_rd``)
 Stage controller (``vtm_qr_stage``, ``vtm_qr_seq``)
    Stage slots (S2 4, S3 2, S4 2) each hold the bank slot index of one tile and its sequencer;
    S2 takes a tile at its first element and keeps it through S1, its own two passes and the
-   drain of its 27-cycle processor. One sequencer per slot walks the stage's passes for its tile in order: IM j issues the
+   drain of its 15-cycle processor. One sequencer per slot walks the stage's passes for its tile in order: IM j issues the
    vectorings of rows j .. NR-1 (column j), then for each later H column and each y column the
    rotations of those rows; RE j issues the vectoring of the real parts of column j, then for
    each later column the rotation of the real parts and of the imaginary parts. An operation
@@ -135,24 +135,44 @@ Stage controller (``vtm_qr_stage``, ``vtm_qr_seq``)
 
 Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    One operation per cycle, no stall. Register stages: input (W to C, input coarse rotation of
-   an IM vectoring: negate both operands when x < 0), the micro-rotations, two for the
-   gain-compensation shift-add (``vtm_qr_csd``: stage A a carry-save tree of the digit terms
-   and the rounding constant, four full-adder levels; stage B one carry-propagate add of 43
-   bits); then the output inverse coarse rotation of an IM rotation and the saturation to W feed
-   the register bank directly (its words are the output register). 2D (S1, S4): two
-   micro-rotations per register stage, 8 stages, 11 in all; in S4 an operand register in front
-   of the input stage makes 12 (``OPERAND_REG``: added when ``make synth`` timed S4's issue
-   path, read port, operand multiplexers and the input negation in one cycle, at -206.7 ps
-   before placement; S1's operands come from its input register). 4D/2D (S2) and Householder
-   3D (S3):
-   one micro-rotation per register stage (each output a four-operand sum: two carry-save levels,
-   one carry-propagate add), 23 and 17 stages, 27 and 20 in all: the 4D/2D processor has an
-   operand register in front of its input stage, because S2's four-slot operand multiplexers
-   and issue arbitration left no time for the coarse rotation's negation in the same cycle
-   when each stage read any column of any bank slot (see "Timing"; with the read ports the
-   select after the arbitration is one of five columns, and the register was kept). The micro-rotation adders take
-   the round-half-up bit of each shifted term as a carry-in (the carry-save levels' free bit 0 and
-   the final adder's carry-in), so rounding costs no adder.
+   an IM vectoring: negate both operands when x < 0), the micro-rotations, two per register
+   stage in every processor, and one for the gain-compensation shift-add (``vtm_qr_csd`` with
+   ``LAT`` = 1: a carry-save tree of the digit terms and one constant operand, four full-adder
+   levels, the carry out of the low bits and one carry-propagate add of the upper 24 bits);
+   then the output inverse coarse rotation of an IM rotation and the saturation to W feed the
+   register bank directly (its words are the output register). 2D (S1, S4): 8 micro-rotation
+   stages, 10 in all; in S4 an operand register in front of the input stage makes 11
+   (``OPERAND_REG``: added when ``make synth`` timed S4's issue path, read port, operand
+   multiplexers and the input negation in one cycle, at -206.7 ps before placement; S1's
+   operands come from its input register). 4D/2D (S2) and Householder 3D (S3): 12 and 9
+   micro-rotation stages (each micro-rotation output a four-operand sum: two carry-save
+   levels, one carry-propagate add; the second micro-rotation of a stage works on the first
+   one's result, and a vectoring takes its second directions from that result's signs), 15 and
+   11 in all: the 4D/2D processor has an operand register in front of its input stage, because
+   S2's four-slot operand multiplexers and issue arbitration left no time for the coarse
+   rotation's negation in the same cycle when each stage read any column of any bank slot (see
+   "Timing"; with the read ports the select after the arbitration is one of five columns, and
+   the register was kept). The micro-rotation adders take the round-half-up bit of each shifted
+   term as a carry-in (the carry-save levels' free bit 0 and the final adder's carry-in), so
+   rounding costs no adder. Before this round the 4D/2D and Householder 3D processors had one
+   micro-rotation per register stage (27 and 20 stages in all) and every processor two
+   compensation stages (2D: 11, 12 with the operand register); the specification's reference
+   microarchitecture chains one micro-rotation per stage there, and the results do not depend
+   on it. The arithmetic is the same (the same terms and adders in the same order); only
+   registers between them went.
+
+   Gain compensation (``vtm_qr_csd``): each digit's term is the input word with its sign bit
+   inverted (x + 2^(w-1), or ~x + 2^(w-1) for a negative digit: an unsigned value, so no bit
+   above it) at its shift, and one constant operand holds the round-half-up bit, the +1 and
+   the low ones of each negative digit's ~(x << s) and minus the sum of the offsets, all modulo
+   2^43; the low SHIFT bits of the carry-save pair are added for their carry only. Before, each
+   term was sign-extended across the 43-bit accumulator (the carry-save tree summed up to 19
+   copies of each sign bit) and the two 43-bit vectors were registered. The result is the
+   ``csd`` of ``spec/qr`` for every input: ``make run-tb_qr_csd`` compares every input code of
+   every configuration the engine and the replay use (K2, K3, K4 / K2 in one stage; the
+   replay's K2 / unity and unity / K2 / K3 / K4 and the R normalisation by the four
+   constellation constants in two) with the formula, 2^24 to 2^26 codes each. The output
+   controller and the rotation replay keep ``LAT`` = 2.
 
    Micro-rotation stages (``vtm_qr_ms2d``, ``vtm_qr_ms3d``, ``vtm_qr_ms4d``): each holds the
    stage's direction registers and the vectoring decision (the sign of the operand a vectoring
@@ -161,7 +181,8 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    Householder 3D on three, 4D on four, the kinds a stage can run chosen by parameters and,
    where it runs two (the 4D/2D stage), by an operation input that gates only the terms in
    which they differ. ``vtm_qr_ms2d`` chains two of them, the second direction of a vectoring
-   taken from the first one's result. The rotation replay's processors use the same module for
+   taken from the first one's result, and so do ``vtm_qr_ms3d`` and ``vtm_qr_ms4d`` (parameter
+   ``COUNT``; the last stage of an odd count holds one). The rotation replay's processors use the same module for
    every micro-rotation (a rotation only: no vectoring, no coarse rotation, no direction
    registers), so the replay's words are the engine's y path's by construction. The 4D/2D
    stage leaves lanes 3 and 4 of an IM operation don't-care (``HOLD_IDLE`` = 0: their 4D terms
@@ -171,8 +192,14 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    bit (see "What was run"). In 2D mode the 4D/2D processor runs
    the 2D operation on lanes 1 and 2 with the other terms forced to zero and the stages
    n = 2, 6, 10, 14, 18, 21, 22 passing through; its compensation tree takes K2 or K4 per
-   operation. Direction bits travel with a vectoring to the bank, which writes them into the
-   tile's record field. No angle datapath, no arctangent table.
+   operation. The direction bits of a vectoring reach the bank with its result, which writes
+   them into the tile's record field: in the 2D processors they travel down the pipeline with
+   it; the 4D/2D and Householder 3D processors read them, when the vectoring leaves, from the
+   stages' direction registers of its stage slot (and IM row). That is safe because those
+   registers are written once per tile (one RE vectoring, one IM vectoring per row) and a stage
+   slot takes no other tile before its last result is written; S1's 2D processor, whose one
+   register per stage the next row's vectoring overwrites a cycle or a few later, cannot do
+   this. No angle datapath, no arctangent table.
 
 Input controller and S1 (``vtm_qr_in_stage``)
    Each element of the input schedule is one IM 0 operation as it arrives: H[i][0] the vectoring
@@ -256,9 +283,10 @@ Global controller (``vtm_qr_global_ctrl``)
 Direction record
    Each tile's record (``vtm_dirrec_t``, layout in ``spec/qr``, "Direction record") lives in
    its bank slot's metadata until the output controller copies it. The claim of the S2 slot
-   clears it and sets ``nr`` and ``nt``. Every vectoring carries its direction bits down the
-   processor beside its operands (each micro-rotation register stage sets the bits of its own
-   micro-rotations) and its write-back sets one field: IM j row i takes {coarse, dir[15:0]};
+   clears it and sets ``nr`` and ``nt``. Every vectoring brings its direction bits to the bank
+   with its result (down the 2D pipelines beside its operands, each micro-rotation register
+   stage setting the bits of its own micro-rotations; from the stages' direction registers in
+   the 4D/2D and Householder 3D processors, see "Processors") and its write-back sets one field: IM j row i takes {coarse, dir[15:0]};
    RE j takes dir[n][b] for the pass's processor (4D: n < 23, b < 3; Householder 3D: n < 17,
    b < 2; 2D: n < 16, b = 0), the rest of the field zero. Fields of passes a size does not have
    are never written and stay zero, as ``spec/qr`` requires. The package function
@@ -292,10 +320,10 @@ Latency and interval (make run-tb_qr_perf)
    ====  =====  =======  =======  =======
    NR    NT=1   NT=2     NT=3     NT=4
    ====  =====  =======  =======  =======
-   1     23/28
-   2     37/46  53/63
-   3     50/67  77/91    95/109
-   4     57/74  114/134  141/159  160/178
+   1     22/27
+   2     35/44  50/60
+   3     40/57  65/79    82/96
+   4     44/61  80/100   105/123  123/141
    ====  =====  =======  =======  =======
 
    Smaller NT has fewer passes (2 NT - 1 for NR = NT, 2 NT for NR > NT) and so less latency;
@@ -303,18 +331,22 @@ Latency and interval (make run-tb_qr_perf)
 
    Streams, same run (outputs always ready, every result compared bit for bit with the
    reference model): 300 full-size tiles (4 x 4, four y) offered on a 40-cycle grid, with and
-   without direction records: every first element taken in its grid cycle, latency at most 199.
-   300 full-size tiles offered back to back: mean interval 38.03 cycles (largest 45), latency
-   at most 192, with the earlier admission rule; with the present one (section "Global
-   controller") 40.00 cycles (largest 40), latency at most 199. Every smaller size back to
-   back (40 tiles, one and four y): mean interval 15.0 to 40.0 cycles, latency in the stream at
-   most 177 (4 x 3, four y). The targets (40 cycles, 200 cycles) are met with 1 cycle of latency
-   margin (the 40-cycle grid and the back-to-back stream); S4's operand register took 3 of the
-   4 cycles there were (one per S4 pass), and any further cycle per pass would miss the target.
-   The table and these figures are of the RTL with that register (``ced925e``); before it, 4 x 4
-   was 157/175 alone and 196 in the streams. (The RTL before the shared
-   bank and the admission rules: 39.33 cycles, latency at most 196 back to back; the same
-   single-tile latencies.)
+   without direction records: every first element taken in its grid cycle, latency at most 141.
+   300 full-size tiles offered back to back: mean interval 40.00 cycles (largest 40), latency
+   at most 141. Every smaller size back to back (40 tiles, one and four y): mean interval 15.0
+   to 40.0 cycles, latency in the stream at most 123 (4 x 3 with four y, 4 x 4 with one y). The
+   targets (40 cycles, 200 cycles) are met with 59 cycles of latency margin.
+
+   The table and these figures are of the processors with two micro-rotations per register
+   stage and one compensation stage (section "Processors"): 12 cycles less per S2 pass, 9 per
+   S3 pass, 1 per S1 and S4 pass. Before them (the 4D/2D and Householder 3D processors with one
+   micro-rotation per stage, two compensation stages; measured on ``ced925e``) the single-tile
+   latencies were 23/28; 37/46, 53/63; 50/67, 77/91, 95/109; 57/74, 114/134,
+   141/159, 160/178 (rows NR = 1 .. 4), and the streams at most 199 (1 cycle of margin; S4's
+   operand register had taken 3 of the 4 there were). Before S4's operand register 4 x 4 was
+   157/175 alone and 196 in the streams. The admission rule's latency bounds L (section
+   "Global controller") are the measurements of that earlier RTL plus 24 cycles and were not
+   lowered: they only space tiles, and every spacing stays at most 40 cycles.
 
 Area (make syn-qr, and a generic synthesis per module)
    Target: one engine at most 130,000 cells in ``make syn-qr`` (the macro-cell configuration
@@ -474,10 +506,11 @@ Choices where ``spec/qr`` leaves room
      schedule): not in ``spec/qr``; they hold the latency of every tile of a back-to-back stream
      within the target instead of letting the tiles queue inside the engine.
    - Processor depth: the results of each processor are written into the register bank straight
-     from its last register stage (no separate output register), so S1's 2D processor and the
-     Householder 3D processor are one cycle shorter than the reference microarchitecture's
-     count (11 and 20); the 4D/2D processor and S4's 2D processor spend that cycle on an operand
-     register instead (27 and 12, as the reference). The bits are unchanged.
+     from its last register stage (no separate output register); the gain compensation takes
+     one register stage, not two; the 4D/2D and Householder 3D processors chain two
+     micro-rotations per register stage, not one. So the processors have 10 (S1), 11 (S4, with
+     its operand register), 15 (S2, with its operand register) and 11 (S3) stages against the
+     reference microarchitecture's 12, 12, 27 and 21. The bits are unchanged.
 
 What was run
    After the micro-rotation stages took their arithmetic from ``vtm_qr_mrot``: ``make

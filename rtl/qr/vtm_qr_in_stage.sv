@@ -6,7 +6,7 @@
 //   processor: H[i][0] the vectoring of row i, the rest of the row its rotations (direction set
 //   i). The results are written into the tile's bank slot, tagged 1; when the tile's last result
 //   is written, S2 is told.
-// Latency: element to bank write 12 cycles (the processor). One element per cycle.
+// Latency: element to bank write 11 cycles (the processor). One element per cycle.
 // Handshakes: tb_qr valid/ready; ready is high inside a tile, and at a tile's first element only
 //   when the bank has a free slot, S2 offers a stage slot and the global controller admits the
 //   tile.

@@ -2,12 +2,12 @@
 // Function: one 2D operation per cycle on (x, y) W words: operand register (OPERAND_REG), input
 //   stage (W to C, and for an IM vectoring the input coarse rotation: negate when x < 0), 16
 //   micro-rotations in 8 register stages of two (vtm_qr_ms2d), gain compensation by the K2
-//   canonical-signed-digit constant (vtm_qr_csd, 2 stages), output stage (for an Im pass
+//   canonical-signed-digit constant (vtm_qr_csd, 1 stage), output stage (for an Im pass
 //   rotation the output inverse coarse rotation: negate when its vectoring's coarse flag is set;
 //   saturation to W). Vectorings keep only x (the pivot). Direction bits and coarse flags are
 //   held per (slot, set) in the stages that use them; a vectoring carries its bits to the output
 //   as its direction record field (IM: {coarse, dir}; RE: dir[n][0]).
-// Latency: 11 register stages, 12 with OPERAND_REG; the result (combinational from the last one)
+// Latency: 10 register stages, 11 with OPERAND_REG; the result (combinational from the last one)
 //   is written into a register bank at the end of that cycle after issue. One operation per
 //   cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the operation.
@@ -35,7 +35,9 @@ module vtm_qr_proc2d
     output vtm_qr_re_dir_t out_dir_o
 );
 
-  localparam int unsigned Stages = CORDIC_2D_ITER / 2;
+  // Micro-rotations per register stage, and the register stages they take.
+  localparam int unsigned PerStage = 2;
+  localparam int unsigned Stages = (CORDIC_2D_ITER + PerStage - 1) / PerStage;
   localparam int unsigned DirSlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned DirSetW = (SETS > 1) ? $clog2(SETS) : 1;
   localparam int unsigned CsdOutW = QR_ACC_W - QR_CSD_K2_P;
@@ -122,10 +124,14 @@ module vtm_qr_proc2d
   assign ms_dir[0]   = '0;
 
   for (genvar k = 0; k < Stages; k++) begin : gen_ms
+    localparam int unsigned First = PerStage * k;
+    localparam int unsigned Count = (CORDIC_2D_ITER - First < PerStage) ? CORDIC_2D_ITER - First
+                                                                       : PerStage;
     vtm_qr_ms2d #(
         .SLOTS(SLOTS),
         .SETS (SETS),
-        .SHIFT(2 * k)
+        .SHIFT(First),
+        .COUNT(Count)
     ) u_ms (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -143,19 +149,20 @@ module vtm_qr_proc2d
   end
 
   // Gain compensation of both outputs; the operation waits beside it.
-  logic                                          cx_valid;
-  logic                                          cy_valid;
-  logic signed [CsdOutW-1:0]                     cx;
-  logic signed [CsdOutW-1:0]                     cy;
-  vtm_qr_op_t  [        1:0]                     cd_op_q;
-  logic        [        1:0][CORDIC_2D_ITER-1:0] cd_dir_q;
+  logic                             cx_valid;
+  logic                             cy_valid;
+  logic signed [       CsdOutW-1:0] cx;
+  logic signed [       CsdOutW-1:0] cy;
+  vtm_qr_op_t                       cd_op_q;
+  logic        [CORDIC_2D_ITER-1:0] cd_dir_q;
 
   vtm_qr_csd #(
       .IN_W  (QR_C),
       .NSEL  (1),
       .CONSTS(QR_CSD_K2),
       .PC    (QR_CSD_K2_P),
-      .SHIFT (QR_CSD_K2_P)
+      .SHIFT (QR_CSD_K2_P),
+      .LAT   (1)
   ) u_csd_x (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -171,7 +178,8 @@ module vtm_qr_proc2d
       .NSEL  (1),
       .CONSTS(QR_CSD_K2),
       .PC    (QR_CSD_K2_P),
-      .SHIFT (QR_CSD_K2_P)
+      .SHIFT (QR_CSD_K2_P),
+      .LAT   (1)
   ) u_csd_y (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -182,24 +190,10 @@ module vtm_qr_proc2d
       .out_y_o    (cy)
   );
 
-  logic cd_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cd_valid_q <= 1'b0;
-    end else begin
-      cd_valid_q <= ms_valid[Stages];
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (ms_valid[Stages]) begin
-      cd_op_q[0]  <= ms_op[Stages];
-      cd_dir_q[0] <= ms_dir[Stages];
-    end
-    if (cd_valid_q) begin
-      cd_op_q[1]  <= cd_op_q[0];
-      cd_dir_q[1] <= cd_dir_q[0];
+      cd_op_q  <= ms_op[Stages];
+      cd_dir_q <= ms_dir[Stages];
     end
   end
 
@@ -213,7 +207,7 @@ module vtm_qr_proc2d
   vtm_qr_c_t                               fin_y;
   vtm_qr_re_dir_t                          fin_dir;
 
-  assign fin_op   = cd_op_q[1];
+  assign fin_op   = cd_op_q;
   assign fin_slot = (SLOTS > 1) ? fin_op.slot[DirSlotW-1:0] : '0;
   assign fin_set  = (SETS > 1) ? fin_op.set[DirSetW-1:0] : '0;
 
@@ -227,10 +221,10 @@ module vtm_qr_proc2d
     end
     fin_dir = '0;
     if (fin_op.kind == QR_OP_IM) begin
-      fin_dir[CORDIC_2D_ITER:0] = {fin_op.coarse, cd_dir_q[1]};
+      fin_dir[CORDIC_2D_ITER:0] = {fin_op.coarse, cd_dir_q};
     end else begin
       for (int unsigned n = 0; n < CORDIC_2D_ITER; n++) begin
-        fin_dir.dir[n][0] = cd_dir_q[1][n];
+        fin_dir.dir[n][0] = cd_dir_q[n];
       end
     end
   end

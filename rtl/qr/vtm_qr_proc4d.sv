@@ -1,15 +1,15 @@
 // vtm_qr_proc4d: pipelined 4D/2D configurable CORDIC processor (stage S2).
 // Function: one operation per cycle. RE operations (4D): the real vector (x1, x2, x3, x4) of
-//   one column part, 23 micro-rotations of one per register stage (vtm_qr_ms4d), gain
+//   one column part, 23 micro-rotations, two per register stage (vtm_qr_ms4d), gain
 //   compensation by K4. IM operations (2D mode): (x1, x2) = (Re, Im) of one complex element,
 //   the input coarse rotation for a vectoring, the 16 2D micro-rotations on the 4D stages
 //   holding shifts 0 .. 15 (the others pass through), compensation by K2, the output inverse
 //   coarse rotation for a rotation. Every output is saturated to W; vectorings keep only x1.
 //   Both constants share one canonical-signed-digit tree per lane (vtm_qr_csd, aligned to
 //   2^-19).
-// Latency: 27 register stages (operand register, coarse rotation, 23 micro-rotation, 2
+// Latency: 15 register stages (operand register, coarse rotation, 12 micro-rotation, 1
 //   compensation); the output inverse coarse rotation and saturation feed the register bank,
-//   written at the end of the 27th cycle after issue. One operation per cycle, no stall.
+//   written at the end of the 15th cycle after issue. One operation per cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the operation.
 module vtm_qr_proc4d
   import vtm_qr_pkg::*;
@@ -29,7 +29,9 @@ module vtm_qr_proc4d
     output vtm_qr_re_dir_t       out_dir_o
 );
 
-  localparam int unsigned Stages = CORDIC_4D_ITER;
+  // Micro-rotations per register stage, and the register stages they take.
+  localparam int unsigned PerStage = 2;
+  localparam int unsigned Stages = (CORDIC_4D_ITER + PerStage - 1) / PerStage;
   localparam int unsigned Pc = QR_CSD_K4_P;
   localparam int unsigned CsdOutW = QR_ACC_W - Pc;
 
@@ -92,41 +94,47 @@ module vtm_qr_proc4d
   end
 
   // Micro-rotation stages.
-  logic           [Stages:0]      ms_valid;
-  vtm_qr_op_t     [Stages:0]      ms_op;
-  vtm_qr_c_t      [Stages:0][3:0] ms_x;
-  vtm_qr_re_dir_t [Stages:0]      ms_dir;
+  logic       [          Stages:0]      ms_valid;
+  vtm_qr_op_t [          Stages:0]      ms_op;
+  vtm_qr_c_t  [          Stages:0][3:0] ms_x;
+  // Stored directions of the leaving operation's slot (and IM row), per micro-rotation.
+  logic       [CORDIC_4D_ITER-1:0][2:0] rd_re;
+  logic       [CORDIC_4D_ITER-1:0]      rd_im;
+  vtm_qr_op_t                           fin_op;
 
   assign ms_valid[0] = p0_valid_q;
   assign ms_op[0]    = p0_op_q;
   assign ms_x[0]     = p0_x_q;
-  assign ms_dir[0]   = '0;
 
   for (genvar k = 0; k < Stages; k++) begin : gen_ms
+    localparam int unsigned First = PerStage * k;
+    localparam int unsigned Count = (CORDIC_4D_ITER - First < PerStage) ? CORDIC_4D_ITER - First
+                                                                       : PerStage;
     vtm_qr_ms4d #(
         .SLOTS(SLOTS),
-        .N    (k)
+        .N    (First),
+        .COUNT(Count)
     ) u_ms (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (ms_valid[k]),
         .in_op_i    (ms_op[k]),
         .in_x_i     (ms_x[k]),
-        .in_dir_i   (ms_dir[k]),
         .out_valid_o(ms_valid[k+1]),
         .out_op_o   (ms_op[k+1]),
         .out_x_o    (ms_x[k+1]),
-        .out_dir_o  (ms_dir[k+1])
+        .rd_slot_i  (fin_op.slot),
+        .rd_set_i   (fin_op.set),
+        .rd_re_o    (rd_re[First+:Count]),
+        .rd_im_o    (rd_im[First+:Count])
     );
   end
 
   // Gain compensation: K2 (IM) or K4 (RE) on lanes 0 and 1, K4 on lanes 2 and 3.
-  logic                 csd_sel;
-  logic           [3:0] c_valid;
-  csd_out_t       [3:0] c_y;
-  logic                 cd_valid_q;
-  vtm_qr_op_t     [1:0] cd_op_q;
-  vtm_qr_re_dir_t [1:0] cd_dir_q;
+  logic             csd_sel;
+  logic       [3:0] c_valid;
+  csd_out_t   [3:0] c_y;
+  vtm_qr_op_t       cd_op_q;
 
   assign csd_sel = (ms_op[Stages].kind == QR_OP_RE);
 
@@ -141,7 +149,8 @@ module vtm_qr_proc4d
           .NSEL  (2),
           .CONSTS({QR_CSD_K4, QR_CSD_K2}),
           .PC    (Pc),
-          .SHIFT (Pc)
+          .SHIFT (Pc),
+          .LAT   (1)
       ) u_csd (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
@@ -157,7 +166,8 @@ module vtm_qr_proc4d
           .NSEL  (1),
           .CONSTS(QR_CSD_K4),
           .PC    (Pc),
-          .SHIFT (Pc)
+          .SHIFT (Pc),
+          .LAT   (1)
       ) u_csd (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
@@ -170,33 +180,19 @@ module vtm_qr_proc4d
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cd_valid_q <= 1'b0;
-    end else begin
-      cd_valid_q <= ms_valid[Stages];
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (ms_valid[Stages]) begin
-      cd_op_q[0]  <= ms_op[Stages];
-      cd_dir_q[0] <= ms_dir[Stages];
-    end
-    if (cd_valid_q) begin
-      cd_op_q[1]  <= cd_op_q[0];
-      cd_dir_q[1] <= cd_dir_q[0];
+      cd_op_q <= ms_op[Stages];
     end
   end
 
   // Output stage.
   logic           [SLOTS-1:0][QR_SETS-1:0] coarse_q;
-  vtm_qr_op_t                              fin_op;
   logic                                    fin_neg;
   vtm_qr_w_t      [      3:0]              fin_x;
   vtm_qr_re_dir_t                          fin_dir;
 
-  assign fin_op = cd_op_q[1];
+  assign fin_op = cd_op_q;
 
   always_comb begin
     fin_neg = (fin_op.kind == QR_OP_IM) && !fin_op.vec && coarse_q[fin_op.slot][fin_op.set];
@@ -211,12 +207,16 @@ module vtm_qr_proc4d
         fin_x[k] = '0;
       end
     end
-    fin_dir = cd_dir_q[1];
+    // The direction record field of a vectoring, from the stages' direction registers (a
+    // rotation's field is not written).
+    fin_dir.dir = rd_re;
     if (fin_op.kind == QR_OP_IM) begin
       fin_dir = '0;
       fin_dir[CORDIC_2D_ITER] = fin_op.coarse;
-      for (int unsigned n = 0; n < CORDIC_2D_ITER; n++) begin
-        fin_dir[n] = cd_dir_q[1].dir[n][0];
+      for (int unsigned n = 0; n < CORDIC_4D_ITER; n++) begin
+        if (QR_4D_AS_2D[n] >= 0) begin
+          fin_dir[(QR_4D_AS_2D[n]>=0)?QR_4D_AS_2D[n] : 0] = rd_im[n];
+        end
       end
     end
   end
