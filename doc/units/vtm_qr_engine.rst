@@ -193,13 +193,16 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    the 2D operation on lanes 1 and 2 with the other terms forced to zero and the stages
    n = 2, 6, 10, 14, 18, 21, 22 passing through; its compensation tree takes K2 or K4 per
    operation. The direction bits of a vectoring reach the bank with its result, which writes
-   them into the tile's record field: in the 2D processors they travel down the pipeline with
-   it; the 4D/2D and Householder 3D processors read them, when the vectoring leaves, from the
-   stages' direction registers of its stage slot (and IM row). That is safe because those
-   registers are written once per tile (one RE vectoring, one IM vectoring per row) and a stage
-   slot takes no other tile before its last result is written; S1's 2D processor, whose one
-   register per stage the next row's vectoring overwrites a cycle or a few later, cannot do
-   this. No angle datapath, no arctangent table.
+   them into the tile's record field: in S1's 2D processor they travel down the pipeline with
+   it; the other processors (S4's 2D processor with ``DIR_READ``) read them, when the
+   vectoring leaves, from the stages' direction registers of its stage slot and set. That is
+   safe because in S2, S3 and S4 each of those registers is written once per pass of a tile
+   (one RE vectoring; one IM vectoring per row), a later pass's vectoring of the same set
+   (S4: IM 2 after IM 1 of row 2 for NR = 3, IM 3 after IM 2 of row 3 for NR = 4) issues only
+   after results that its predecessor's rotations of that row wrote, and those left the
+   in-order pipeline after its vectoring; and a stage slot takes no other tile before its last
+   result is written. S1's processor, whose one register per stage the next row's vectoring
+   overwrites a cycle or a few later, cannot do this. No angle datapath, no arctangent table.
 
 Input controller and S1 (``vtm_qr_in_stage``)
    Each element of the input schedule is one IM 0 operation as it arrives: H[i][0] the vectoring
@@ -284,9 +287,9 @@ Direction record
    Each tile's record (``vtm_dirrec_t``, layout in ``spec/qr``, "Direction record") lives in
    its bank slot's metadata until the output controller copies it. The claim of the S2 slot
    clears it and sets ``nr`` and ``nt``. Every vectoring brings its direction bits to the bank
-   with its result (down the 2D pipelines beside its operands, each micro-rotation register
+   with its result (down S1's pipeline beside its operands, each micro-rotation register
    stage setting the bits of its own micro-rotations; from the stages' direction registers in
-   the 4D/2D and Householder 3D processors, see "Processors") and its write-back sets one field: IM j row i takes {coarse, dir[15:0]};
+   the other processors, see "Processors") and its write-back sets one field: IM j row i takes {coarse, dir[15:0]};
    RE j takes dir[n][b] for the pass's processor (4D: n < 23, b < 3; Householder 3D: n < 17,
    b < 2; 2D: n < 16, b = 0), the rest of the field zero. Fields of passes a size does not have
    are never written and stay zero, as ``spec/qr`` requires. The package function

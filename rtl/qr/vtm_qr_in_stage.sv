@@ -121,7 +121,8 @@ module vtm_qr_in_stage
   vtm_qr_proc2d #(
       .SLOTS      (1),
       .SETS       (1),
-      .OPERAND_REG(1'b0)
+      .OPERAND_REG(1'b0),
+      .DIR_READ   (1'b0)
   ) u_proc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

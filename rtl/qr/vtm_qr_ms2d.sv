@@ -5,17 +5,21 @@
 //   stores the stage's direction bits in its direction register of its (slot, set) (SLOTS x SETS
 //   registers; with one slot or one set the operation's index is ignored); a rotation of the same
 //   set uses the stored bits (implicit angle transfer). The in-order pipeline makes every
-//   rotation of a pass reach this stage after its vectoring has left it. The direction bits also
-//   travel with a vectoring to the register bank for the direction record. The arithmetic is
+//   rotation of a pass reach this stage after its vectoring has left it. For the direction
+//   record, with DIR_CARRY the direction bits travel with a vectoring to the register bank
+//   (out_dir_o); without it out_dir_o is zero and rd_dir_o gives the stored bits of a
+//   (slot, set) (rd_*), read when the vectoring leaves the processor. The arithmetic is
 //   vtm_qr_mrot's, as in the rotation replay.
-// Latency: 1 cycle. Handshakes: none (the pipeline never stalls).
+// Latency: 1 cycle (the direction read: combinational). Handshakes: none (the pipeline never
+//   stalls).
 module vtm_qr_ms2d
   import vtm_qr_pkg::*;
 #(
-    parameter int unsigned SLOTS = 2,
-    parameter int unsigned SETS  = QR_SETS,
-    parameter int unsigned SHIFT = 0,
-    parameter int unsigned COUNT = 2
+    parameter int unsigned SLOTS     = 2,
+    parameter int unsigned SETS      = QR_SETS,
+    parameter int unsigned SHIFT     = 0,
+    parameter int unsigned COUNT     = 2,
+    parameter bit          DIR_CARRY = 1'b1
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -30,7 +34,11 @@ module vtm_qr_ms2d
     output vtm_qr_op_t                      out_op_o,
     output vtm_qr_c_t                       out_x_o,
     output vtm_qr_c_t                       out_y_o,
-    output logic       [CORDIC_2D_ITER-1:0] out_dir_o
+    output logic       [CORDIC_2D_ITER-1:0] out_dir_o,
+    // Stored directions of a (slot, set), for the record of a vectoring that leaves
+    input  logic       [     QR_SLOT_W-1:0] rd_slot_i,
+    input  logic       [      QR_SET_W-1:0] rd_set_i,
+    output logic       [         COUNT-1:0] rd_dir_o
 );
 
   localparam int unsigned DirSlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -52,6 +60,8 @@ module vtm_qr_ms2d
   assign dslot = (SLOTS > 1) ? in_op_i.slot[DirSlotW-1:0] : '0;
   assign dset = (SETS > 1) ? in_op_i.set[DirSetW-1:0] : '0;
   assign dir_stored = dir_q[dslot][dset];
+  assign rd_dir_o = dir_q[(SLOTS > 1) ? rd_slot_i[DirSlotW-1:0] : '0]
+                         [(SETS > 1) ? rd_set_i[DirSetW-1:0] : '0];
 
   // The micro-rotations (vtm_qr_mrot, lane 0 x, lane 1 y); in vectoring each direction is the
   // sign of the y it turns, from the previous one's result.
@@ -96,11 +106,26 @@ module vtm_qr_ms2d
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      out_op_o  <= in_op_i;
-      out_x_o   <= v[COUNT][0];
-      out_y_o   <= v[COUNT][1];
-      out_dir_o <= dir_next;
+      out_op_o <= in_op_i;
+      out_x_o  <= v[COUNT][0];
+      out_y_o  <= v[COUNT][1];
     end
   end
+
+  if (DIR_CARRY) begin : gen_dir_carry
+    always_ff @(posedge clk_i) begin
+      if (in_valid_i) begin
+        out_dir_o <= dir_next;
+      end
+    end
+  end else begin : gen_dir_read
+    assign out_dir_o = '0;
+    logic unused_dir_next;
+    assign unused_dir_next = ^dir_next;
+  end
+
+  // With one slot or one set the read index is ignored.
+  logic unused_rd;
+  assign unused_rd = ^{rd_slot_i, rd_set_i};
 
 endmodule

@@ -18,7 +18,12 @@ module vtm_qr_proc2d
     parameter int unsigned SETS        = QR_SETS,
     // Operand register in front of the input stage: S4's operands come from the bank's read
     // port and the stage's operand multiplexers in the issue cycle; S1's from its input register.
-    parameter bit          OPERAND_REG = 1'b1
+    parameter bit          OPERAND_REG = 1'b1,
+    // Direction record bits of a vectoring: read from the stages' direction registers when it
+    // leaves (DIR_READ), which needs each (slot, set) register written once per tile (S4: one
+    // RE vectoring, one IM vectoring per row per tile), or carried down the pipeline (S1, whose
+    // one register per stage each row's vectoring overwrites).
+    parameter bit          DIR_READ    = 1'b1
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
@@ -111,11 +116,13 @@ module vtm_qr_proc2d
   end
 
   // Micro-rotation stages.
-  logic       [Stages:0]                     ms_valid;
-  vtm_qr_op_t [Stages:0]                     ms_op;
-  vtm_qr_c_t  [Stages:0]                     ms_x;
-  vtm_qr_c_t  [Stages:0]                     ms_y;
-  logic       [Stages:0][CORDIC_2D_ITER-1:0] ms_dir;
+  vtm_qr_op_t                                          fin_op;
+  logic       [CORDIC_2D_ITER-1:0]                     rd_dir;
+  logic       [          Stages:0]                     ms_valid;
+  vtm_qr_op_t [          Stages:0]                     ms_op;
+  vtm_qr_c_t  [          Stages:0]                     ms_x;
+  vtm_qr_c_t  [          Stages:0]                     ms_y;
+  logic       [          Stages:0][CORDIC_2D_ITER-1:0] ms_dir;
 
   assign ms_valid[0] = p0_valid_q;
   assign ms_op[0]    = p0_op_q;
@@ -129,9 +136,10 @@ module vtm_qr_proc2d
                                                                        : PerStage;
     vtm_qr_ms2d #(
         .SLOTS(SLOTS),
-        .SETS (SETS),
+        .SETS(SETS),
         .SHIFT(First),
-        .COUNT(Count)
+        .COUNT(Count),
+        .DIR_CARRY(!DIR_READ)
     ) u_ms (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -144,7 +152,10 @@ module vtm_qr_proc2d
         .out_op_o   (ms_op[k+1]),
         .out_x_o    (ms_x[k+1]),
         .out_y_o    (ms_y[k+1]),
-        .out_dir_o  (ms_dir[k+1])
+        .out_dir_o  (ms_dir[k+1]),
+        .rd_slot_i  (fin_op.slot),
+        .rd_set_i   (fin_op.set),
+        .rd_dir_o   (rd_dir[First+:Count])
     );
   end
 
@@ -192,20 +203,34 @@ module vtm_qr_proc2d
 
   always_ff @(posedge clk_i) begin
     if (ms_valid[Stages]) begin
-      cd_op_q  <= ms_op[Stages];
-      cd_dir_q <= ms_dir[Stages];
+      cd_op_q <= ms_op[Stages];
     end
   end
 
+  if (DIR_READ) begin : gen_dir_read
+    // The stages carry no direction bits (ms_dir is zero); the record reads rd_dir.
+    assign cd_dir_q = '0;
+    logic unused_ms_dir;
+    assign unused_ms_dir = ^ms_dir;
+  end else begin : gen_dir_carry
+    always_ff @(posedge clk_i) begin
+      if (ms_valid[Stages]) begin
+        cd_dir_q <= ms_dir[Stages];
+      end
+    end
+    logic unused_rd_dir;
+    assign unused_rd_dir = ^rd_dir;
+  end
+
   // Output stage: inverse coarse rotation of Im pass rotations, saturation to W.
-  logic           [   SLOTS-1:0][SETS-1:0] coarse_q;
-  logic           [DirSlotW-1:0]           fin_slot;
-  logic           [ DirSetW-1:0]           fin_set;
-  vtm_qr_op_t                              fin_op;
-  logic                                    fin_neg;
-  vtm_qr_c_t                               fin_x;
-  vtm_qr_c_t                               fin_y;
-  vtm_qr_re_dir_t                          fin_dir;
+  logic           [         SLOTS-1:0][SETS-1:0] coarse_q;
+  logic           [      DirSlotW-1:0]           fin_slot;
+  logic           [       DirSetW-1:0]           fin_set;
+  logic           [CORDIC_2D_ITER-1:0]           fin_bits;
+  logic                                          fin_neg;
+  vtm_qr_c_t                                     fin_x;
+  vtm_qr_c_t                                     fin_y;
+  vtm_qr_re_dir_t                                fin_dir;
 
   assign fin_op   = cd_op_q;
   assign fin_slot = (SLOTS > 1) ? fin_op.slot[DirSlotW-1:0] : '0;
@@ -219,12 +244,13 @@ module vtm_qr_proc2d
       fin_x = -fin_x;
       fin_y = -fin_y;
     end
-    fin_dir = '0;
+    fin_bits = DIR_READ ? rd_dir : cd_dir_q;
+    fin_dir  = '0;
     if (fin_op.kind == QR_OP_IM) begin
-      fin_dir[CORDIC_2D_ITER:0] = {fin_op.coarse, cd_dir_q};
+      fin_dir[CORDIC_2D_ITER:0] = {fin_op.coarse, fin_bits};
     end else begin
       for (int unsigned n = 0; n < CORDIC_2D_ITER; n++) begin
-        fin_dir.dir[n][0] = cd_dir_q[n];
+        fin_dir.dir[n][0] = fin_bits[n];
       end
     end
   end
