@@ -41,13 +41,17 @@ one slot), ``vtm_qr_bank.sv`` (the register bank the stages share), ``vtm_qr_ban
 read ports, one per bank slot), ``vtm_qr_proc2d.sv``, ``vtm_qr_proc4d.sv``,
 ``vtm_qr_proc3d.sv`` (processors), ``vtm_qr_ms2d.sv``, ``vtm_qr_ms4d.sv``, ``vtm_qr_ms3d.sv``
 (micro-rotation register stages), ``vtm_qr_mrot.sv`` (one micro-rotation with given direction
-bits: the arithmetic of those stages and of the rotation replay's), ``vtm_qr_csd.sv``
+bits: the arithmetic of the 2D and 4D/2D stages and of the rotation replay's),
+``vtm_qr_mrot3s.sv`` (one Householder 3D micro-rotation with one of two shifts: the folded
+Householder 3D stages), ``vtm_qr_csd.sv``
 (shift-add constant multiplication),
 ``vtm_qr_out_stage.sv`` (output controller). Assertions: ``dv/checkers/vtm_qr_engine_chk.sv``
 (engine ports), ``dv/checkers/vtm_qr_engine_stage_chk.sv`` (every compute stage),
-``dv/checkers/vtm_qr_engine_bank_chk.sv`` (the register bank) and
+``dv/checkers/vtm_qr_engine_bank_chk.sv`` (the register bank),
 ``dv/checkers/vtm_qr_engine_ready_chk.sv`` (the read ports: one active requester per bank
-slot).
+slot) and ``dv/checkers/vtm_qr_engine_proc3d_chk.sv`` (the folded Householder 3D processor:
+no issue while it is not ready, no collision of a new and a returning operation, every
+operation leaves once).
 
 Structure (the thesis, section 5.5)
    Input controller with S1 (2D processor) -> S2 (4D/2D configurable processor) -> S3
@@ -109,7 +113,8 @@ Stage controller (``vtm_qr_stage``, ``vtm_qr_seq``)
    rotations of those rows; RE j issues the vectoring of the real parts of column j, then for
    each later column the rotation of the real parts and of the imaginary parts. An operation
    issues when all the words it reads carry its pass's tag (checked by its bank slot's read
-   port); the oldest tile goes first, one operation per cycle. Issue order is what makes the
+   port); the oldest tile goes first, one operation per cycle (S3: when its folded processor is
+   ready, at most five in any ten cycles). Issue order is what makes the
    implicit angle transfer safe: a rotation issues after its vectoring, so in the in-order
    pipeline it reaches every micro-rotation stage after the vectoring has left it; direction
    registers are kept per (slot, set), set = row for IM passes and one set for the RE pass,
@@ -144,18 +149,27 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    stages, 10 in all; in S4 an operand register in front of the input stage makes 11
    (``OPERAND_REG``: added when ``make synth`` timed S4's issue path, read port, operand
    multiplexers and the input negation in one cycle, at -206.7 ps before placement; S1's
-   operands come from its input register). 4D/2D (S2) and Householder 3D (S3): 12 and 9
-   micro-rotation stages (each micro-rotation output a four-operand sum: two carry-save
-   levels, one carry-propagate add; the second micro-rotation of a stage works on the first
-   one's result, and a vectoring takes its second directions from that result's signs), 15 and
-   11 in all: the 4D/2D processor has an operand register in front of its input stage, because
+   operands come from its input register). 4D/2D (S2): 12 micro-rotation stages (each
+   micro-rotation output a four-operand sum: two carry-save levels, one carry-propagate add;
+   the second micro-rotation of a stage works on the first one's result, and a vectoring takes
+   its second directions from that result's signs), 15 in all. Householder 3D (S3), folded:
+   its 17 micro-rotations go through the same 5 register stages twice (micro-rotations 0 .. 8,
+   then 9 .. 16; the last stage passes the second pass through), each term's shift chosen by
+   the pass (``vtm_qr_mrot3s``); an operation leaving the fifth stage after its first pass
+   re-enters the first in place of a new one, so an issue in cycle t blocks the issue in cycle
+   t + 5 (the processor's ``in_ready_o``, which the stage's issue obeys): at most five
+   operations in ten cycles, every one 12 cycles from issue to result, in order. S3 runs 13 of
+   each 40 cycles' operations (RE 1 of 4 x 4 with four y), 26 cycles at that rate. The
+   direction registers are kept per (slot, pass, micro-rotation). 12 stages in all. The 4D/2D
+   processor has an operand register in front of its input stage, because
    S2's four-slot operand multiplexers and issue arbitration left no time for the coarse
    rotation's negation in the same cycle when each stage read any column of any bank slot (see
    "Timing"; with the read ports the select after the arbitration is one of five columns, and
    the register was kept). The micro-rotation adders take the round-half-up bit of each shifted
    term as a carry-in (the carry-save levels' free bit 0 and the final adder's carry-in), so
    rounding costs no adder. Before this round the 4D/2D and Householder 3D processors had one
-   micro-rotation per register stage (27 and 20 stages in all) and every processor two
+   micro-rotation per register stage (27 and 20 stages in all, the Householder 3D one not
+   folded) and every processor two
    compensation stages (2D: 11, 12 with the operand register); the specification's reference
    microarchitecture chains one micro-rotation per stage there, and the results do not depend
    on it. The arithmetic is the same (the same terms and adders in the same order); only
@@ -182,7 +196,11 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    where it runs two (the 4D/2D stage), by an operation input that gates only the terms in
    which they differ. ``vtm_qr_ms2d`` chains two of them, the second direction of a vectoring
    taken from the first one's result, and so do ``vtm_qr_ms3d`` and ``vtm_qr_ms4d`` (parameter
-   ``COUNT``; the last stage of an odd count holds one). The rotation replay's processors use the same module for
+   ``COUNT``; the last stage of an odd count holds one). ``vtm_qr_ms3d`` takes the
+   Householder 3D arithmetic from ``vtm_qr_mrot3s`` (the same terms and sums as
+   ``vtm_qr_mrot``'s Householder 3D form, each term's shifted word and rounding bit selected
+   between the pass's two shifts), so the replay's Householder 3D words match the engine's by
+   the tests, not by a shared module. The rotation replay's processors use the same module for
    every micro-rotation (a rotation only: no vectoring, no coarse rotation, no direction
    registers), so the replay's words are the engine's y path's by construction. The 4D/2D
    stage leaves lanes 3 and 4 of an IM operation don't-care (``HOLD_IDLE`` = 0: their 4D terms
@@ -325,8 +343,8 @@ Latency and interval (make run-tb_qr_perf)
    ====  =====  =======  =======  =======
    1     22/27
    2     35/44  50/60
-   3     40/57  65/79    82/96
-   4     44/61  80/100   105/123  123/141
+   3     41/63  66/90    87/107
+   4     44/61  81/104   106/129  127/149
    ====  =====  =======  =======  =======
 
    Smaller NT has fewer passes (2 NT - 1 for NR = NT, 2 NT for NR > NT) and so less latency;
@@ -334,15 +352,18 @@ Latency and interval (make run-tb_qr_perf)
 
    Streams, same run (outputs always ready, every result compared bit for bit with the
    reference model): 300 full-size tiles (4 x 4, four y) offered on a 40-cycle grid, with and
-   without direction records: every first element taken in its grid cycle, latency at most 141.
+   without direction records: every first element taken in its grid cycle, latency at most 149.
    300 full-size tiles offered back to back: mean interval 40.00 cycles (largest 40), latency
-   at most 141. Every smaller size back to back (40 tiles, one and four y): mean interval 15.0
-   to 40.0 cycles, latency in the stream at most 123 (4 x 3 with four y, 4 x 4 with one y). The
-   targets (40 cycles, 200 cycles) are met with 59 cycles of latency margin.
+   at most 149. Every smaller size back to back (40 tiles, one and four y): mean interval 15.0
+   to 40.0 cycles, latency in the stream at most 129 (4 x 3 with four y). The targets (40
+   cycles, 200 cycles) are met with 51 cycles of latency margin.
 
    The table and these figures are of the processors with two micro-rotations per register
-   stage and one compensation stage (section "Processors"): 12 cycles less per S2 pass, 9 per
-   S3 pass, 1 per S1 and S4 pass. Before them (the 4D/2D and Householder 3D processors with one
+   stage, one compensation stage and the folded Householder 3D processor (section
+   "Processors"). Before the fold (S3 one operation per cycle, 11 cycles): 22/27; 35/44, 50/60;
+   40/57, 65/79, 82/96; 44/61, 80/100, 105/123, 123/141, the streams at most 141: the fold
+   costs up to 11 cycles for NR = 3 (whose RE 0 runs in S3) and 8 for 4 x 4. Before the
+   processor changes (the 4D/2D and Householder 3D processors with one
    micro-rotation per stage, two compensation stages; measured on ``ced925e``) the single-tile
    latencies were 23/28; 37/46, 53/63; 50/67, 77/91, 95/109; 57/74, 114/134,
    141/159, 160/178 (rows NR = 1 .. 4), and the streams at most 199 (1 cycle of margin; S4's
@@ -354,7 +375,8 @@ Latency and interval (make run-tb_qr_perf)
 Area (make syn-qr, and a generic synthesis per module)
    Target: one engine at most 130,000 cells in ``make syn-qr`` (the macro-cell configuration
    has two engines); the reference design needs 36 kGE for the same 40-cycle 4 x 4 schedule
-   (the thesis, section 5.8). Not met: best figure 276,017 cells (``make syn-qr``, see below).
+   (the thesis, section 5.8). Not met: best figure 276,017 cells (``make syn-qr``, see below;
+   the RTL as it stands has no ``make syn-qr`` figure, see "Processors and gain compensation").
 
    History: ``make syn-qr`` counted 389,903 cells with a register bank per stage and 382,900
    with one shared bank of six slots (earlier runs). The reads of every stage from six slots
@@ -426,19 +448,70 @@ Area (make syn-qr, and a generic synthesis per module)
    Householder 3D processor (S3)                   28,879   2,399
    ==============================================  =======  ======  ========================
 
-   What the target needs (not done): the four processors are 156,725 of the 277,987 cells
-   (56%; in generic gates about 118,000 of 200,000), already above 130,000 cells on their
-   own, and the bank's 7,040 matrix and 960 tag bits, each a flop with an enable multiplexer
+   Processors and gain compensation (the round after; section "Processors"): two
+   micro-rotations per register stage in the 4D/2D and Householder 3D processors, one
+   compensation stage in every processor, a compensation tree without sign extension, the
+   record bits of S2, S3 and S4 read from the stages' direction registers instead of carried
+   down the pipelines, and then the Householder 3D processor folded (its micro-rotations
+   twice through 5 stages). Same arithmetic, same schedule rules; 4 x 4 with four y 141
+   cycles instead of 178 before the fold (see "Latency and interval" for the folded one). Generic synthesis of each processor as its own top with the engine's
+   parameters (Yosys ``read_slang`` of the engine's file lists, ``synth -top <module> -flatten
+   -noabc``, ``stat``; generic gates, flops included; ``git archive`` of ``dc8b713`` before,
+   of the RTL as it stands after):
+
+   ==============================================  ===============  ===============
+   Processor                                       gates before     gates after
+                                                   (flops)          (flops)
+   ==============================================  ===============  ===============
+   S2 4D/2D (``SLOTS`` 4)                          66,504 (4,742)   63,074 (2,245)
+   S3 Householder 3D (``SLOTS`` 2)                 28,881 (2,399)   26,815 (1,052)
+   S3 Householder 3D, folded                                        17,699 (705)
+   S4 2D (``SLOTS`` 2, ``SETS`` 4)                 11,232 (1,132)   10,611 (857)
+   S1 2D (``SLOTS`` 1, ``SETS`` 1)                 10,735 (952)     10,090 (765)
+   all four                                        117,352 (9,225)  110,590 (4,919)
+   all four, S3 folded                                              101,474 (4,572)
+   ==============================================  ===============  ===============
+
+   The flops fall by 4,306 (47%); asap7 has no enable flop, so each of them was a flop and a
+   2:1 multiplexer in cells. ``make syn-qr`` was started on this RTL but did not finish before
+   the end of the round (the machine's synthesis slots were shared; two runs of about 70
+   minutes were stopped in the flow's technology mapping), so there is no cell figure of the
+   whole engine for it, nor a timing report of the two chained 4D micro-rotations; see
+   "Timing". The micro-rotations themselves are about three quarters of each processor's
+   gates (23 four-lane, 17 three-lane and 2 x 16 two-lane four-, three- and two-operand sums of
+   24 bits), and this round did not make them smaller:
+
+   - Word width: no low bit of a micro-rotation can be left out bit-exactly. Each output is x
+     plus rounded shifted terms, so it keeps every fraction bit of x; the compensation rounds
+     the exact product of the last word, which every one of those bits reaches; and the
+     direction of a vectoring is the sign of the exact sum, which a carry from the lowest bit
+     can change. The shifted terms already drop the bits below their rounding bit (a term is
+     the shifted word and one carry-in). Only the top bit could go where ``spec/qr``'s bound
+     allows it (23 bits in the 2D and Householder 3D processors, and in the first two 4D
+     micro-rotations, whose gain so far is at most 2.65): about 4% of those sums, not done.
+   - Gain compensation: one tree per lane and operation output, shared between K2 and K4 in
+     S2 as before; the trees of the y lane of a 2D processor idle during vectorings (a
+     vectoring keeps x only), but a rotation follows in the next cycle, so they cannot be
+     shared.
+   - Sharing between processors: S3 is busy 13 of 40 cycles; S1, S2 and S4 32, 36 and 28, so
+     none of those three can take another's operations, and S3 alone could be folded, which
+     was done (section "Processors").
+
+   What the target needs (not done): the four processors were 156,725 of the 277,987 cells
+   (56%; in generic gates about 118,000 of 200,000, 110,590 after the round above), already
+   above 130,000 cells on their own, and the bank's 7,040 matrix and 960 tag bits, each a flop with an enable multiplexer
    and a four-writer select, are most of the rest. The target needs both smaller
    processors and less storage, which this architecture (one operation per cycle per stage,
    the schedule the tags order, up to five tiles in flight for 200 cycles of latency at a
    40-cycle interval) does not allow by local changes:
 
    - The processors cannot be folded where they are busy: S2 90% and S1 80% of each 40-cycle
-     interval. S3 (33%) could run its 17 micro-rotations on 9 stages twice (about 14,000
-     gates less), but RE 1 then issues at half rate and leaves later (by an estimate, not a
-     run, S4's three dependent passes would start 10 to 15 cycles later), and the 40-cycle
-     grid's latency is 199 of 200.
+     interval; S3 (33%) is folded now. Moving IM 1 of NR = 4 (21 2D operations) from S2 to S3
+     would not fit the folded S3 (13 + 21 operations at five in ten cycles); with S3 unfolded
+     and a 2D mode in the Householder 3D processor (34 of 40 cycles) it would leave S2 15 4D
+     operations, 38%, so that the 4D processor could be folded instead (about half of its
+     63,000 gates, against the 9,000 the Householder 3D fold saved). Not done: it changes the
+     pass table and the stage controllers.
    - Storage: five slots are the five tiles a 200-cycle latency holds at a 40-cycle interval;
      fewer slots hold the interval only with less latency.
    - Flop enables: asap7 has no enable flop, so each of the engine's flops with an enable
@@ -494,6 +567,14 @@ Timing (make syn-qr)
      placement. The admission change after it (section "Global controller": a four-entry
      register of spacings and a maximum of five values) was not synthesized.
 
+   - The processors with two chained micro-rotations per 4D/2D and Householder 3D register
+     stage and one compensation stage (the RTL as it stands) have not been timed by ``make
+     syn-qr``: the run was stopped unfinished (see "Area"). The longest new register-to-register
+     path is two chained four-operand micro-rotations of the 4D/2D processor (a vectoring's
+     second directions are the signs of the first one's sums); the 2D processors have chained
+     two two-operand micro-rotations per stage since the first RTL and met 2 ns in every run
+     above.
+
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or
    dependent column gives the result ``spec/qr`` defines, with no X and no overflow (the C word
@@ -511,12 +592,31 @@ Choices where ``spec/qr`` leaves room
    - Processor depth: the results of each processor are written into the register bank straight
      from its last register stage (no separate output register); the gain compensation takes
      one register stage, not two; the 4D/2D and Householder 3D processors chain two
-     micro-rotations per register stage, not one. So the processors have 10 (S1), 11 (S4, with
-     its operand register), 15 (S2, with its operand register) and 11 (S3) stages against the
+     micro-rotations per register stage, not one, and the Householder 3D processor runs them
+     through its 5 stages twice (it accepts at most five operations in ten cycles, not one per
+     cycle as the reference's processors). So the processors have 10 (S1), 11 (S4, with its
+     operand register), 15 (S2, with its operand register) and 12 (S3) cycles against the
      reference microarchitecture's 12, 12, 27 and 21. The bits are unchanged.
 
 What was run
-   After the micro-rotation stages took their arithmetic from ``vtm_qr_mrot``: ``make
+   After the processor changes of this round (two micro-rotations per stage, one compensation
+   stage, record bits from the direction registers, the compensation tree without sign
+   extension), each step on a copy of its RTL: ``make lint-verilator-vtm_qr_engine
+   lint-slang-vtm_qr_engine`` clean; the twelve ``tb_qr_*`` unit tests (MOD_MAX 256- and
+   64-QAM) pass bit for bit with the model; ``make run-tb_qr_csd`` passes (every input code of
+   every configuration); the fourteen rotation replay tests (``tb_replay_*``, REC_DEPTH 8 and
+   4), which use ``vtm_qr_csd``, pass. Planted bugs, each in a copy: the +1 of each negative
+   digit left out of the compensation's constant operand fails ``tb_qr_csd`` in every
+   configuration; the second 4D micro-rotation of a stage taking its vectoring directions from
+   the stage's input fails ``tb_qr_random`` (26,134 mismatches: R 16,134, z 9,215, record
+   785); the Householder 3D stages' record read tied to slot 0 fails it (190 record
+   mismatches), and S4's record read tied to set 0 fails it (1,162 record mismatches). Not
+   run: ``make syn-qr`` to its end (see "Area"), ``make netlist-qr`` (the large-build slot was
+   taken by other builds for the rest of the round), ``make lint`` as a whole, the top-level
+   tests.
+
+   Before that round, after the micro-rotation stages took their arithmetic from
+   ``vtm_qr_mrot``: ``make
    lint-verilator-vtm_qr_engine lint-slang-vtm_qr_engine`` and ``make elab-vtm_qr_engine``
    clean; the twelve ``tb_qr_*`` unit tests (MOD_MAX 256- and 64-QAM) and ``make
    run-model_qr`` pass, bit for bit with the model; ``tb_qr_perf`` printed the figures above.

@@ -1,5 +1,6 @@
 rtl/qr/vtm_qr_pkg.sv
 rtl/qr/vtm_qr_mrot.sv
+rtl/qr/vtm_qr_mrot3s.sv
 rtl/qr/vtm_qr_ms2d.sv
 rtl/qr/vtm_qr_ms4d.sv
 rtl/qr/vtm_qr_ms3d.sv

@@ -12,7 +12,7 @@
 //   finished with it, its bank slot index is handed to the next stage in arrival order; results
 //   still in this stage's processor are written to the same bank slot, and the next stage is
 //   told when the last one has been written.
-// Latency: operation issue to write-back is the processor latency (S2 16, S3 12, S4 12 cycles);
+// Latency: operation issue to write-back is the processor latency (S2 16, S3 13, S4 12 cycles);
 //   hand-over 1 cycle.
 // Handshakes: load (prev_load_ready_o then prev_load_valid_i) and the done pulses between
 //   neighbouring stages; no interface stalls a processor.
@@ -98,6 +98,8 @@ module vtm_qr_stage
   logic           [$clog2(SLOTS+1)-1:0]                 unused_order_count;
   logic                                                 free_any;
   logic                                                 issue;
+  // The processor takes an operation in this cycle (S3's folded processor: not every cycle).
+  logic                                                 proc_ready;
   logic           [          SlotW-1:0]                 issue_slot;
   vtm_qr_op_t                                           issue_op;
   logic                                                 hand;
@@ -187,6 +189,7 @@ module vtm_qr_stage
     if (order_valid && seq_ready[order_head]) begin
       issue_slot = order_head;
     end
+    issue = issue && proc_ready;
     for (int unsigned s = 0; s < SLOTS; s++) begin
       seq_take[s] = issue && (issue_slot == SlotW'(s));
     end
@@ -310,6 +313,7 @@ module vtm_qr_stage
   // CORDIC processor.
   // ---------------------------------------------------------------------------------------------
   if (STAGE == QR_S2) begin : gen_proc4d
+    assign proc_ready = 1'b1;
     vtm_qr_proc4d #(
         .SLOTS(SLOTS)
     ) u_proc (
@@ -331,6 +335,7 @@ module vtm_qr_stage
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (issue),
+        .in_ready_o (proc_ready),
         .in_op_i    (issue_op),
         .in_x_i     (opnd[2:0]),
         .out_valid_o(proc_valid),
@@ -341,6 +346,7 @@ module vtm_qr_stage
     assign proc_x[2:0] = x3;
     assign proc_x[3]   = '0;
   end else begin : gen_proc2d
+    assign proc_ready = 1'b1;
     vtm_qr_proc2d #(
         .SLOTS(SLOTS)
     ) u_proc (
