@@ -108,13 +108,13 @@ Bank read ports (``vtm_qr_bank_rd``)
 Stage controller (``vtm_qr_stage``, ``vtm_qr_seq``)
    Stage slots (S2 4, S3 2, S4 2) each hold the bank slot index of one tile and its sequencer;
    S2 takes a tile at its first element and keeps it through S1, its own two passes and the
-   drain of its 15-cycle processor. One sequencer per slot walks the stage's passes for its tile in order: IM j issues the
+   drain of its 26-cycle processor. One sequencer per slot walks the stage's passes for its tile in order: IM j issues the
    vectorings of rows j .. NR-1 (column j), then for each later H column and each y column the
    rotations of those rows; RE j issues the vectoring of the real parts of column j, then for
    each later column the rotation of the real parts and of the imaginary parts. An operation
    issues when all the words it reads carry its pass's tag (checked by its bank slot's read
    port); the oldest tile goes first, one operation per cycle (S3: when its folded processor is
-   ready, at most five in any ten cycles). Issue order is what makes the
+   ready, at most nine in any eighteen cycles). Issue order is what makes the
    implicit angle transfer safe: a rotation issues after its vectoring, so in the in-order
    pipeline it reaches every micro-rotation stage after the vectoring has left it; direction
    registers are kept per (slot, set), set = row for IM passes and one set for the RE pass,
@@ -139,41 +139,42 @@ Stage controller (``vtm_qr_stage``, ``vtm_qr_seq``)
    tile's bank slot. The next stage is loaded with the bank slot index and the tile's sizes.
 
 Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
-   One operation per cycle, no stall. Register stages: input (W to C, input coarse rotation of
-   an IM vectoring: negate both operands when x < 0), the micro-rotations, two per register
-   stage in every processor, and one for the gain-compensation shift-add (``vtm_qr_csd`` with
-   ``LAT`` = 1: a carry-save tree of the digit terms and one constant operand, four full-adder
-   levels, the carry out of the low bits and one carry-propagate add of the upper 24 bits);
-   then the output inverse coarse rotation of an IM rotation and the saturation to W feed the
-   register bank directly (its words are the output register). 2D (S1, S4): 8 micro-rotation
-   stages, 10 in all; in S4 an operand register in front of the input stage makes 11
-   (``OPERAND_REG``: added when ``make synth`` timed S4's issue path, read port, operand
-   multiplexers and the input negation in one cycle, at -206.7 ps before placement; S1's
-   operands come from its input register). 4D/2D (S2): 12 micro-rotation stages (each
-   micro-rotation output a four-operand sum: two carry-save levels, one carry-propagate add;
-   the second micro-rotation of a stage works on the first one's result, and a vectoring takes
-   its second directions from that result's signs), 15 in all. Householder 3D (S3), folded:
-   its 17 micro-rotations go through the same 5 register stages twice (micro-rotations 0 .. 8,
-   then 9 .. 16; the last stage passes the second pass through), each term's shift chosen by
-   the pass (``vtm_qr_mrot3s``); an operation leaving the fifth stage after its first pass
-   re-enters the first in place of a new one, so an issue in cycle t blocks the issue in cycle
-   t + 5 (the processor's ``in_ready_o``, which the stage's issue obeys): at most five
-   operations in ten cycles, every one 12 cycles from issue to result, in order. S3 runs 13 of
-   each 40 cycles' operations (RE 1 of 4 x 4 with four y), 26 cycles at that rate. The
-   direction registers are kept per (slot, pass, micro-rotation). 12 stages in all. The 4D/2D
-   processor has an operand register in front of its input stage, because
-   S2's four-slot operand multiplexers and issue arbitration left no time for the coarse
-   rotation's negation in the same cycle when each stage read any column of any bank slot (see
-   "Timing"; with the read ports the select after the arbitration is one of five columns, and
-   the register was kept). The micro-rotation adders take the round-half-up bit of each shifted
-   term as a carry-in (the carry-save levels' free bit 0 and the final adder's carry-in), so
-   rounding costs no adder. Before this round the 4D/2D and Householder 3D processors had one
-   micro-rotation per register stage (27 and 20 stages in all, the Householder 3D one not
-   folded) and every processor two
-   compensation stages (2D: 11, 12 with the operand register); the specification's reference
-   microarchitecture chains one micro-rotation per stage there, and the results do not depend
-   on it. The arithmetic is the same (the same terms and adders in the same order); only
-   registers between them went.
+   No stall. Register stages: input (W to C, input coarse rotation of an IM vectoring: negate
+   both operands when x < 0), the micro-rotations, and one for the gain-compensation shift-add
+   (``vtm_qr_csd`` with ``LAT`` = 1: a carry-save tree of the digit terms and one constant
+   operand, four full-adder levels, the carry out of the low bits and one carry-propagate add
+   of the upper 24 bits); then the output inverse coarse rotation of an IM rotation and the
+   saturation to W feed the register bank directly (its words are the output register). 2D
+   (S1, S4), one operation per cycle: two micro-rotations per register stage, 8 stages, 10 in
+   all; in S4 an operand register in front of the input stage makes 11 (``OPERAND_REG``: added
+   when ``make synth`` timed S4's issue path, read port, operand multiplexers and the input
+   negation in one cycle, at -206.7 ps before placement; S1's operands come from its input
+   register). 4D/2D (S2), one operation per cycle: one micro-rotation per register stage (each
+   output a four-operand sum: two carry-save levels, one carry-propagate add), 23 stages, 26 in
+   all, with an operand register in front of its input stage, because S2's four-slot operand
+   multiplexers and issue arbitration left no time for the coarse rotation's negation in the
+   same cycle when each stage read any column of any bank slot (see "Timing"; with the read
+   ports the select after the arbitration is one of five columns, and the register was kept).
+   Householder 3D (S3), folded: its 17 micro-rotations go through the same 9 register stages
+   of one twice (micro-rotations 0 .. 8, then 9 .. 16; the last stage passes the second pass
+   through), each term's shift chosen by the pass (``vtm_qr_mrot3s``); an operation leaving the
+   ninth stage after its first pass re-enters the first in place of a new one, so an issue in
+   cycle t blocks the issue in cycle t + 9 (the processor's ``in_ready_o``, which the stage's
+   issue obeys): at most nine operations in eighteen cycles, every one 20 cycles from issue to
+   result, in order. S3 runs 13 operations per 40 cycles (RE 1 of 4 x 4 with four y), 26
+   cycles at that rate. The direction registers are kept per (slot, pass, micro-rotation).
+   The micro-rotation adders take the round-half-up bit of each shifted term as a carry-in
+   (the carry-save levels' free bit 0 and the final adder's carry-in), so rounding costs no
+   adder. Before this round every processor had two compensation stages (2D: 11, 12 with the
+   operand register; 4D/2D 27) and the Householder 3D processor was not folded (17 stages, 20
+   in all).
+
+   Two four-operand micro-rotations chained per register stage (4D/2D in 12 stages,
+   Householder 3D in 9, or folded in 5) were tried and do not meet 2 ns: ``make syn-unit
+   UNIT=vtm_qr_proc4d`` (flat) on that RTL reported WC setup -271.7 ps after synthesis at the
+   micro-rotation stages' registers (375 failing endpoints), still -215.7 ps after 370 rounds
+   of the floorplan's timing repair, when it was stopped; the 2D stages chain two
+   two-operand micro-rotations and meet it. So both stay at one per stage.
 
    Gain compensation (``vtm_qr_csd``): each digit's term is the input word with its sign bit
    inverted (x + 2^(w-1), or ~x + 2^(w-1) for a negative digit: an unsigned value, so no bit
@@ -195,8 +196,8 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    Householder 3D on three, 4D on four, the kinds a stage can run chosen by parameters and,
    where it runs two (the 4D/2D stage), by an operation input that gates only the terms in
    which they differ. ``vtm_qr_ms2d`` chains two of them, the second direction of a vectoring
-   taken from the first one's result, and so do ``vtm_qr_ms3d`` and ``vtm_qr_ms4d`` (parameter
-   ``COUNT``; the last stage of an odd count holds one). ``vtm_qr_ms3d`` takes the
+   taken from the first one's result; ``vtm_qr_ms3d`` and ``vtm_qr_ms4d`` can chain two the
+   same way (parameter ``COUNT``) but are used with one (see above). ``vtm_qr_ms3d`` takes the
    Householder 3D arithmetic from ``vtm_qr_mrot3s`` (the same terms and sums as
    ``vtm_qr_mrot``'s Householder 3D form, each term's shifted word and rounding bit selected
    between the pass's two shifts), so the replay's Householder 3D words match the engine's by
@@ -343,8 +344,8 @@ Latency and interval (make run-tb_qr_perf)
    ====  =====  =======  =======  =======
    1     22/27
    2     35/44  50/60
-   3     41/63  66/90    87/107
-   4     44/61  81/104   106/129  127/149
+   3     49/66  74/97    91/114
+   4     55/72  111/135  136/159  155/177
    ====  =====  =======  =======  =======
 
    Smaller NT has fewer passes (2 NT - 1 for NR = NT, 2 NT for NR > NT) and so less latency;
@@ -352,25 +353,25 @@ Latency and interval (make run-tb_qr_perf)
 
    Streams, same run (outputs always ready, every result compared bit for bit with the
    reference model): 300 full-size tiles (4 x 4, four y) offered on a 40-cycle grid, with and
-   without direction records: every first element taken in its grid cycle, latency at most 149.
+   without direction records: every first element taken in its grid cycle, latency at most 197.
    300 full-size tiles offered back to back: mean interval 40.00 cycles (largest 40), latency
-   at most 149. Every smaller size back to back (40 tiles, one and four y): mean interval 15.0
-   to 40.0 cycles, latency in the stream at most 129 (4 x 3 with four y). The targets (40
-   cycles, 200 cycles) are met with 51 cycles of latency margin.
+   at most 197. Every smaller size back to back (40 tiles, one and four y): mean interval 15.0
+   to 40.0 cycles, latency in the stream at most 176 (4 x 3 with four y). The targets (40
+   cycles, 200 cycles) are met with 3 cycles of latency margin.
 
-   The table and these figures are of the processors with two micro-rotations per register
-   stage, one compensation stage and the folded Householder 3D processor (section
-   "Processors"). Before the fold (S3 one operation per cycle, 11 cycles): 22/27; 35/44, 50/60;
-   40/57, 65/79, 82/96; 44/61, 80/100, 105/123, 123/141, the streams at most 141: the fold
-   costs up to 11 cycles for NR = 3 (whose RE 0 runs in S3) and 8 for 4 x 4. Before the
-   processor changes (the 4D/2D and Householder 3D processors with one
-   micro-rotation per stage, two compensation stages; measured on ``ced925e``) the single-tile
-   latencies were 23/28; 37/46, 53/63; 50/67, 77/91, 95/109; 57/74, 114/134,
-   141/159, 160/178 (rows NR = 1 .. 4), and the streams at most 199 (1 cycle of margin; S4's
-   operand register had taken 3 of the 4 there were). Before S4's operand register 4 x 4 was
-   157/175 alone and 196 in the streams. The admission rule's latency bounds L (section
-   "Global controller") are the measurements of that earlier RTL plus 24 cycles and were not
-   lowered: they only space tiles, and every spacing stays at most 40 cycles.
+   The table and these figures are of the RTL as it stands: one compensation stage per
+   processor (one cycle less per pass) and the folded Householder 3D processor (section
+   "Processors": each S3 pass issues at most nine operations in eighteen cycles, so the 13 of
+   RE 1 spread over 22 cycles instead of 13; its results come 20 cycles after issue, as
+   before). Before it (``ced925e``, the same figures up to ``dc8b713``): 23/28;
+   37/46, 53/63; 50/67, 77/91, 95/109; 57/74, 114/134, 141/159, 160/178 (rows NR = 1 .. 4),
+   the streams at most 199 (S4's operand register had taken 3 of the 4 cycles of margin there
+   were); before S4's operand register 4 x 4 was 157/175 alone and 196 in the streams. The
+   intermediate RTL with two micro-rotations per 4D/2D and Householder 3D stage (not kept, it
+   misses 2 ns) had 4 x 4 at 123/141 unfolded and 127/149 folded. The admission rule's latency
+   bounds L (section "Global controller") are the measurements of the earlier RTL plus 24
+   cycles and were not changed: they only space tiles, every spacing stays at most 40 cycles,
+   and the largest latency measured above (197) is below each size's bound.
 
 Area (make syn-qr, and a generic synthesis per module)
    Target: one engine at most 130,000 cells in ``make syn-qr`` (the macro-cell configuration
@@ -448,38 +449,39 @@ Area (make syn-qr, and a generic synthesis per module)
    Householder 3D processor (S3)                   28,879   2,399
    ==============================================  =======  ======  ========================
 
-   Processors and gain compensation (the round after; section "Processors"): two
-   micro-rotations per register stage in the 4D/2D and Householder 3D processors, one
+   Processors and gain compensation (the round after; section "Processors"): one
    compensation stage in every processor, a compensation tree without sign extension, the
    record bits of S2, S3 and S4 read from the stages' direction registers instead of carried
-   down the pipelines, and then the Householder 3D processor folded (its micro-rotations
-   twice through 5 stages). Same arithmetic, same schedule rules; 4 x 4 with four y 141
-   cycles instead of 178 before the fold (see "Latency and interval" for the folded one). Generic synthesis of each processor as its own top with the engine's
-   parameters (Yosys ``read_slang`` of the engine's file lists, ``synth -top <module> -flatten
-   -noabc``, ``stat``; generic gates, flops included; ``git archive`` of ``dc8b713`` before,
-   of the RTL as it stands after):
+   down the pipelines, and the Householder 3D processor folded (its micro-rotations twice
+   through 9 stages). Same arithmetic, same schedule rules. Generic synthesis of each
+   processor as its own top with the engine's parameters (Yosys ``read_slang`` of the
+   engine's file lists, ``synth -top <module> -flatten -noabc``, ``stat``; generic gates,
+   flops included; ``git archive`` of ``dc8b713`` before; "two per stage": the intermediate
+   RTL with two micro-rotations per 4D/2D and Householder 3D stage, which misses 2 ns and was
+   not kept; after: the RTL as it stands):
 
-   ==============================================  ===============  ===============
-   Processor                                       gates before     gates after
-                                                   (flops)          (flops)
-   ==============================================  ===============  ===============
-   S2 4D/2D (``SLOTS`` 4)                          66,504 (4,742)   63,074 (2,245)
-   S3 Householder 3D (``SLOTS`` 2)                 28,881 (2,399)   26,815 (1,052)
-   S3 Householder 3D, folded                                        17,699 (705)
-   S4 2D (``SLOTS`` 2, ``SETS`` 4)                 11,232 (1,132)   10,611 (857)
-   S1 2D (``SLOTS`` 1, ``SETS`` 1)                 10,735 (952)     10,090 (765)
-   all four                                        117,352 (9,225)  110,590 (4,919)
-   all four, S3 folded                                              101,474 (4,572)
-   ==============================================  ===============  ===============
+   ==========================================  ===============  ===============  ===============
+   Processor                                   gates before     two per stage    gates after
+                                               (flops)          (flops)          (flops)
+   ==========================================  ===============  ===============  ===============
+   S2 4D/2D (``SLOTS`` 4)                      66,504 (4,742)   63,074 (2,245)   64,735 (3,499)
+   S3 Householder 3D (``SLOTS`` 2)             28,881 (2,399)   26,815 (1,052)   18,123 (1,073)
+   S4 2D (``SLOTS`` 2, ``SETS`` 4)             11,232 (1,132)   10,611 (857)     10,611 (857)
+   S1 2D (``SLOTS`` 1, ``SETS`` 1)             10,735 (952)     10,090 (765)     10,090 (765)
+   all four                                    117,352 (9,225)  110,590 (4,919)  103,559 (6,194)
+   ==========================================  ===============  ===============  ===============
 
-   The flops fall by 4,306 (47%); asap7 has no enable flop, so each of them was a flop and a
-   2:1 multiplexer in cells. ``make syn-qr`` was started on this RTL but did not finish before
-   the end of the round (the machine's synthesis slots were shared; two runs of about 70
-   minutes were stopped in the flow's technology mapping), so there is no cell figure of the
-   whole engine for it, nor a timing report of the two chained 4D micro-rotations; see
-   "Timing". The micro-rotations themselves are about three quarters of each processor's
-   gates (23 four-lane, 17 three-lane and 2 x 16 two-lane four-, three- and two-operand sums of
-   24 bits), and this round did not make them smaller:
+   The whole engine the same way (``--top vtm_qr_engine``): 199,392 generic gates (18,842 flops)
+   before, 182,504 (14,137) for the intermediate RTL with the folded two-per-stage Householder 3D
+   processor (the RTL as it stands: not counted). asap7 has no enable flop, so each flop with an
+   enable is a flop and a 2:1 multiplexer in cells, and the cell count falls by more than the gate
+   count. ``make syn-qr`` was started on the intermediate RTL but did not finish before the end of
+   the round (the machine's synthesis slots were shared; two runs of about 70 minutes were stopped
+   in the flow's technology mapping), and no unit run of the RTL as it stands got a slot: there is
+   no cell figure of this round's engine, and the 276,017 cells above remain the last measured one.
+   The micro-rotations themselves are about three quarters of each processor's gates (23 four-lane,
+   17 three-lane and 2 x 16 two-lane four-, three- and two-operand sums of 24 bits; 9 three-lane in
+   the folded S3), and this round did not make them smaller:
 
    - Word width: no low bit of a micro-rotation can be left out bit-exactly. Each output is x
      plus rounded shifted terms, so it keeps every fraction bit of x; the compensation rounds
@@ -497,21 +499,21 @@ Area (make syn-qr, and a generic synthesis per module)
      none of those three can take another's operations, and S3 alone could be folded, which
      was done (section "Processors").
 
-   What the target needs (not done): the four processors were 156,725 of the 277,987 cells
-   (56%; in generic gates about 118,000 of 200,000, 110,590 after the round above), already
-   above 130,000 cells on their own, and the bank's 7,040 matrix and 960 tag bits, each a flop with an enable multiplexer
-   and a four-writer select, are most of the rest. The target needs both smaller
-   processors and less storage, which this architecture (one operation per cycle per stage,
-   the schedule the tags order, up to five tiles in flight for 200 cycles of latency at a
-   40-cycle interval) does not allow by local changes:
+   What the target needs (not done): the four processors were 156,725 of the 277,987 cells (56%; in
+   generic gates about 118,000 of 200,000, 103,559 after the round above), already above 130,000
+   cells on their own, and the bank's 7,040 matrix and 960 tag bits, each a flop with an enable
+   multiplexer and a four-writer select, are most of the rest. The target needs both smaller
+   processors and less storage, which this architecture (one operation per cycle per stage, the
+   schedule the tags order, up to five tiles in flight for 200 cycles of latency at a 40-cycle
+   interval) does not allow by local changes:
 
    - The processors cannot be folded where they are busy: S2 90% and S1 80% of each 40-cycle
-     interval; S3 (33%) is folded now. Moving IM 1 of NR = 4 (21 2D operations) from S2 to S3
-     would not fit the folded S3 (13 + 21 operations at five in ten cycles); with S3 unfolded
-     and a 2D mode in the Householder 3D processor (34 of 40 cycles) it would leave S2 15 4D
-     operations, 38%, so that the 4D processor could be folded instead (about half of its
-     63,000 gates, against the 9,000 the Householder 3D fold saved). Not done: it changes the
-     pass table and the stage controllers.
+     interval; S3 (33%) is folded now. Moving IM 1 of NR = 4 (21 2D operations) from S2 to S3 would
+     not fit the folded S3 (13 + 21 operations at nine in eighteen cycles); with S3 unfolded and a
+     2D mode in the Householder 3D processor (34 of 40 cycles) it would leave S2 15 4D operations,
+     38%, so that the 4D processor could be folded instead (about half of its 63,000 gates, against
+     the 9,000 the Householder 3D fold saved). Not done: it changes the pass table and the stage
+     controllers.
    - Storage: five slots are the five tiles a 200-cycle latency holds at a 40-cycle interval;
      fewer slots hold the interval only with less latency.
    - Flop enables: asap7 has no enable flop, so each of the engine's flops with an enable
@@ -567,13 +569,18 @@ Timing (make syn-qr)
      placement. The admission change after it (section "Global controller": a four-entry
      register of spacings and a maximum of five values) was not synthesized.
 
-   - The processors with two chained micro-rotations per 4D/2D and Householder 3D register
-     stage and one compensation stage (the RTL as it stands) have not been timed by ``make
-     syn-qr``: the run was stopped unfinished (see "Area"). The longest new register-to-register
-     path is two chained four-operand micro-rotations of the 4D/2D processor (a vectoring's
-     second directions are the signs of the first one's sums); the 2D processors have chained
-     two two-operand micro-rotations per stage since the first RTL and met 2 ns in every run
-     above.
+   - This round's RTL has not been timed by ``make syn-qr`` (the run was stopped unfinished,
+     see "Area"). Against the RTL timed above, its register-to-register paths differ in: the
+     compensation in one stage (a four-level carry-save tree, the carry of the low bits and a
+     24-bit add, after the last micro-rotation register); the folded Householder 3D stages (a
+     2:1 select of each term's shifted word and rounding bit before its sign, and in front of
+     the first stage a 2:1 select between the input stage and the returning operation); the
+     record bits read through a select of the stage slot's direction registers on the way to
+     the bank. None of these was timed. The intermediate RTL with two four-operand
+     micro-rotations chained per stage was: ``make syn-unit UNIT=vtm_qr_proc4d`` (flat, on a
+     ``git archive`` copy) reported WC setup -271.7 ps after synthesis, at the micro-rotation
+     stages' registers, and -215.7 ps after 370 rounds of the floorplan's repair when stopped;
+     it was not kept.
 
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or
@@ -591,29 +598,32 @@ Choices where ``spec/qr`` leaves room
      within the target instead of letting the tiles queue inside the engine.
    - Processor depth: the results of each processor are written into the register bank straight
      from its last register stage (no separate output register); the gain compensation takes
-     one register stage, not two; the 4D/2D and Householder 3D processors chain two
-     micro-rotations per register stage, not one, and the Householder 3D processor runs them
-     through its 5 stages twice (it accepts at most five operations in ten cycles, not one per
-     cycle as the reference's processors). So the processors have 10 (S1), 11 (S4, with its
-     operand register), 15 (S2, with its operand register) and 12 (S3) cycles against the
+     one register stage, not two; and the Householder 3D processor runs its micro-rotations
+     through its 9 stages twice (it accepts at most nine operations in eighteen cycles, not one
+     per cycle as the reference's processors). So the processors have 10 (S1), 11 (S4, with its
+     operand register), 26 (S2, with its operand register) and 20 (S3) cycles against the
      reference microarchitecture's 12, 12, 27 and 21. The bits are unchanged.
 
 What was run
-   After the processor changes of this round (two micro-rotations per stage, one compensation
-   stage, record bits from the direction registers, the compensation tree without sign
-   extension), each step on a copy of its RTL: ``make lint-verilator-vtm_qr_engine
-   lint-slang-vtm_qr_engine`` clean; the twelve ``tb_qr_*`` unit tests (MOD_MAX 256- and
-   64-QAM) pass bit for bit with the model; ``make run-tb_qr_csd`` passes (every input code of
-   every configuration); the fourteen rotation replay tests (``tb_replay_*``, REC_DEPTH 8 and
-   4), which use ``vtm_qr_csd``, pass. Planted bugs, each in a copy: the +1 of each negative
-   digit left out of the compensation's constant operand fails ``tb_qr_csd`` in every
-   configuration; the second 4D micro-rotation of a stage taking its vectoring directions from
-   the stage's input fails ``tb_qr_random`` (26,134 mismatches: R 16,134, z 9,215, record
-   785); the Householder 3D stages' record read tied to slot 0 fails it (190 record
-   mismatches), and S4's record read tied to set 0 fails it (1,162 record mismatches). Not
-   run: ``make syn-qr`` to its end (see "Area"), ``make netlist-qr`` (the large-build slot was
-   taken by other builds for the rest of the round), ``make lint`` as a whole, the top-level
-   tests.
+   After the processor changes of this round (one compensation stage, record bits from the direction
+   registers, the compensation tree without sign extension, the folded Householder 3D processor;
+   and, not kept, two micro-rotations per 4D/2D and Householder 3D stage), each step on a copy of
+   its RTL: ``make lint-verilator-vtm_qr_engine lint-slang-vtm_qr_engine`` clean; also ``make
+   lint-slang-vtm_top_macro lint-slang-vtm_top_testchip lint-format elab-vtm_qr_engine`` clean on
+   the RTL as it stands, and ``make lint-verilator-vtm_top_macro lint-verilator-vtm_top_testchip``
+   clean on the RTL before its last step (which changed two stage counts); the twelve ``tb_qr_*``
+   unit tests (MOD_MAX 256- and 64-QAM) pass bit for bit with the model, with every checker bound
+   (the new ``vtm_qr_engine_proc3d_chk`` too); ``make run-tb_qr_csd`` passes (every input code of
+   every configuration); the fourteen rotation replay tests (``tb_replay_*``, REC_DEPTH 8 and 4),
+   which use ``vtm_qr_csd``, pass. Planted bugs, each in a copy: the +1 of each negative digit left
+   out of the compensation's constant operand fails ``tb_qr_csd`` in every configuration; the second
+   4D micro-rotation of a stage taking its vectoring directions from the stage's input fails
+   ``tb_qr_random`` (26,134 mismatches: R 16,134, z 9,215, record 785); the Householder 3D stages'
+   record read tied to slot 0 fails it (190 record mismatches), and S4's record read tied to set 0
+   fails it (1,162 record mismatches); the folded processor's ``in_ready_o`` tied to 1 fails it on
+   ``a_no_collision`` of ``vtm_qr_engine_proc3d_chk``. Not run: ``make syn-qr`` to its end (see
+   "Area"), ``make netlist-qr`` (the large-build slot was taken by other builds for the rest of the
+   round), ``make lint`` as a whole, the top-level tests.
 
    Before that round, after the micro-rotation stages took their arithmetic from
    ``vtm_qr_mrot``: ``make

@@ -22,7 +22,7 @@ module vtm_qr_engine_proc3d_chk (
   else $error("%m: a new and a returning operation meet at the first stage");
 
   // Operations entered minus operations that left after their second pass: never negative,
-  // and at most five (the ring of five stages holds one operation each).
+  // and at most nine (the ring of nine stages holds one operation each).
   int unsigned inside_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -38,7 +38,7 @@ module vtm_qr_engine_proc3d_chk (
   else $error("%m: an operation left that never entered");
 
   a_inside_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inside_q <= 5)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inside_q <= 9)
   else $error("%m: more operations inside the micro-rotation stages than two passes hold");
 
 endmodule

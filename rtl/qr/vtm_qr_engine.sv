@@ -12,7 +12,7 @@
 //   or output controller holding its tile; each compute stage has its operand multiplexers and
 //   stage controller; a tile moves on when its stage has issued its operations, its last results
 //   following it into the same slot.
-// Latency: 149 cycles for 4 x 4 with four y from the first element taken to the first vector
+// Latency: 177 cycles for 4 x 4 with four y from the first element taken to the first vector
 //   valid, in an idle engine (make run-tb_qr_perf); fewer passes and less latency for smaller
 //   NT. Interval: at most 40 cycles for a 4 x 4 tile with four y (make run-tb_qr_perf).
 // Handshakes: tb_qr, qr_dist and qr_rep valid/ready; outputs held while not accepted.

@@ -1,15 +1,15 @@
 // vtm_qr_proc3d: pipelined, folded Householder 3D CORDIC processor (stage S3).
 // Function: RE operations on the real vector (x1, x2, x3) of one column part: the 17
-//   micro-rotations in two passes through the same 5 register stages of two (vtm_qr_ms3d:
+//   micro-rotations in two passes through the same 9 register stages of one (vtm_qr_ms3d:
 //   micro-rotations 0 .. 8 in the first pass, 9 .. 16 in the second, the last stage passing
 //   through in it), gain compensation by the K3 canonical-signed-digit constant, saturation to
 //   W. An operation leaving the last stage in its first pass re-enters the first stage in place
-//   of a new one, so an operation issued in cycle t blocks the issue in cycle t + 5
-//   (in_ready_o low): at most five operations in any ten cycles, every one with the same
+//   of a new one, so an operation issued in cycle t blocks the issue in cycle t + 9
+//   (in_ready_o low): at most nine operations in any eighteen cycles, every one with the same
 //   latency, in order. No coarse rotation (the operands of a Re pass are non-negative after
 //   their Im pass). Vectorings keep only x1.
-// Latency: 12 register stages (1 input, 2 x 5 micro-rotation, 1 compensation); the saturation
-//   feeds the register bank, written at the end of the 12th cycle after issue.
+// Latency: 20 register stages (1 input, 2 x 9 micro-rotation, 1 compensation); the saturation
+//   feeds the register bank, written at the end of the 20th cycle after issue.
 // Handshakes: in_valid_i qualifies the operation; it must be low while in_ready_o is low.
 module vtm_qr_proc3d
   import vtm_qr_pkg::*;
@@ -30,10 +30,11 @@ module vtm_qr_proc3d
     output vtm_qr_re_dir_t       out_dir_o
 );
 
-  // Micro-rotations per register stage, the register stages, and the micro-rotations of the
-  // first pass (the rest run in the second).
-  localparam int unsigned PerStage = 2;
-  localparam int unsigned Stages = 5;
+  // Micro-rotations per register stage (two chained four-operand sums miss the 2 ns clock),
+  // the register stages, and the micro-rotations of the first pass (the rest run in the
+  // second).
+  localparam int unsigned PerStage = 1;
+  localparam int unsigned Stages = 9;
   localparam int unsigned FirstA = 9;
   localparam int unsigned Pc = QR_CSD_K3_P;
   localparam int unsigned CsdOutW = QR_ACC_W - Pc;

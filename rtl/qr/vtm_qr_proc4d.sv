@@ -1,15 +1,15 @@
 // vtm_qr_proc4d: pipelined 4D/2D configurable CORDIC processor (stage S2).
 // Function: one operation per cycle. RE operations (4D): the real vector (x1, x2, x3, x4) of
-//   one column part, 23 micro-rotations, two per register stage (vtm_qr_ms4d), gain
+//   one column part, 23 micro-rotations of one per register stage (vtm_qr_ms4d), gain
 //   compensation by K4. IM operations (2D mode): (x1, x2) = (Re, Im) of one complex element,
 //   the input coarse rotation for a vectoring, the 16 2D micro-rotations on the 4D stages
 //   holding shifts 0 .. 15 (the others pass through), compensation by K2, the output inverse
 //   coarse rotation for a rotation. Every output is saturated to W; vectorings keep only x1.
 //   Both constants share one canonical-signed-digit tree per lane (vtm_qr_csd, aligned to
 //   2^-19).
-// Latency: 15 register stages (operand register, coarse rotation, 12 micro-rotation, 1
+// Latency: 26 register stages (operand register, coarse rotation, 23 micro-rotation, 1
 //   compensation); the output inverse coarse rotation and saturation feed the register bank,
-//   written at the end of the 15th cycle after issue. One operation per cycle, no stall.
+//   written at the end of the 26th cycle after issue. One operation per cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the operation.
 module vtm_qr_proc4d
   import vtm_qr_pkg::*;
@@ -29,8 +29,9 @@ module vtm_qr_proc4d
     output vtm_qr_re_dir_t       out_dir_o
 );
 
-  // Micro-rotations per register stage, and the register stages they take.
-  localparam int unsigned PerStage = 2;
+  // Micro-rotations per register stage (two chained four-operand sums miss the 2 ns clock),
+  // and the register stages they take.
+  localparam int unsigned PerStage = 1;
   localparam int unsigned Stages = (CORDIC_4D_ITER + PerStage - 1) / PerStage;
   localparam int unsigned Pc = QR_CSD_K4_P;
   localparam int unsigned CsdOutW = QR_ACC_W - Pc;

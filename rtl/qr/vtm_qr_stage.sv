@@ -12,7 +12,7 @@
 //   finished with it, its bank slot index is handed to the next stage in arrival order; results
 //   still in this stage's processor are written to the same bank slot, and the next stage is
 //   told when the last one has been written.
-// Latency: operation issue to write-back is the processor latency (S2 16, S3 13, S4 12 cycles);
+// Latency: operation issue to write-back is the processor latency (S2 27, S3 21, S4 12 cycles);
 //   hand-over 1 cycle.
 // Handshakes: load (prev_load_ready_o then prev_load_valid_i) and the done pulses between
 //   neighbouring stages; no interface stalls a processor.
