@@ -473,15 +473,23 @@ Area (make syn-qr, and a generic synthesis per module)
 
    The whole engine the same way (``--top vtm_qr_engine``): 199,392 generic gates (18,842 flops)
    before, 182,504 (14,137) for the intermediate RTL with the folded two-per-stage Householder 3D
-   processor (the RTL as it stands: not counted). asap7 has no enable flop, so each flop with an
-   enable is a flop and a 2:1 multiplexer in cells, and the cell count falls by more than the gate
-   count. ``make syn-qr`` was started on the intermediate RTL but did not finish before the end of
-   the round (the machine's synthesis slots were shared; two runs of about 70 minutes were stopped
-   in the flow's technology mapping), and no unit run of the RTL as it stands got a slot: there is
-   no cell figure of this round's engine, and the 276,017 cells above remain the last measured one.
-   The micro-rotations themselves are about three quarters of each processor's gates (23 four-lane,
-   17 three-lane and 2 x 16 two-lane four-, three- and two-operand sums of 24 bits; 9 three-lane in
-   the folded S3), and this round did not make them smaller:
+   processor, 184,480 (15,725) for the RTL as it stands. asap7 has no enable flop, so each flop with
+   an enable is a flop and a 2:1 multiplexer in cells, and the cell count falls by more than the
+   gate count. ``make syn-qr`` was started on the intermediate RTL but did not finish before the end
+   of the round (the machine's synthesis slots were shared; two runs of about 70 minutes were
+   stopped in the flow's technology mapping): there is no cell figure of this round's whole engine,
+   and the 276,017 cells above remain the last measured one. ``make syn-unit UNIT=vtm_qr_proc3d``
+   (flat, the default parameters: ``SLOTS`` 2, as S3) on the RTL as it stands (a ``git archive``
+   copy): 18,916 cells, no macros; WC setup +462.5 ps (from a micro-rotation stage's operation
+   register through the next stage's micro-rotation, logic depth 31), WC hold +67.2 ps, BC setup
+   +1,263.9 ps, BC hold +30.8 ps: the folded Householder 3D processor meets 2 ns at both corners
+   before placement. The last ``make syn-qr`` run above had S3's processor (then unfolded, two
+   compensation stages) at 40,675 cells in the flow's hierarchical report; the two figures come from
+   different runs (flat unit against hierarchical engine), so the difference, 21,759 cells, is an
+   indication, not a measurement of the same netlist. The micro-rotations themselves are about three
+   quarters of each processor's gates (23 four-lane, 17 three-lane and 2 x 16 two-lane four-, three-
+   and two-operand sums of 24 bits; 9 three-lane in the folded S3), and this round did not make them
+   smaller:
 
    - Word width: no low bit of a micro-rotation can be left out bit-exactly. Each output is x
      plus rounded shifted terms, so it keeps every fraction bit of x; the compensation rounds
@@ -569,18 +577,18 @@ Timing (make syn-qr)
      placement. The admission change after it (section "Global controller": a four-entry
      register of spacings and a maximum of five values) was not synthesized.
 
-   - This round's RTL has not been timed by ``make syn-qr`` (the run was stopped unfinished,
-     see "Area"). Against the RTL timed above, its register-to-register paths differ in: the
-     compensation in one stage (a four-level carry-save tree, the carry of the low bits and a
-     24-bit add, after the last micro-rotation register); the folded Householder 3D stages (a
-     2:1 select of each term's shifted word and rounding bit before its sign, and in front of
-     the first stage a 2:1 select between the input stage and the returning operation); the
-     record bits read through a select of the stage slot's direction registers on the way to
-     the bank. None of these was timed. The intermediate RTL with two four-operand
-     micro-rotations chained per stage was: ``make syn-unit UNIT=vtm_qr_proc4d`` (flat, on a
-     ``git archive`` copy) reported WC setup -271.7 ps after synthesis, at the micro-rotation
-     stages' registers, and -215.7 ps after 370 rounds of the floorplan's repair when stopped;
-     it was not kept.
+   - This round's RTL has not been timed by ``make syn-qr`` (the run was stopped unfinished, see
+     "Area"). Against the RTL timed above, its register-to-register paths differ in: the
+     compensation in one stage (a four-level carry-save tree, the carry of the low bits and a 24-bit
+     add, after the last micro-rotation register); the folded Householder 3D stages (a 2:1 select of
+     each term's shifted word and rounding bit before its sign, and in front of the first stage a
+     2:1 select between the input stage and the returning operation); the record bits read through a
+     select of the stage slot's direction registers on the way to the bank. Of these only the folded
+     Householder 3D processor was timed, alone (``make syn-unit UNIT=vtm_qr_proc3d``: WC setup
+     +462.5 ps, see "Area"). The intermediate RTL with two four-operand micro-rotations chained per
+     stage was: ``make syn-unit UNIT=vtm_qr_proc4d`` (flat, on a ``git archive`` copy) reported WC
+     setup -271.7 ps after synthesis, at the micro-rotation stages' registers, and -215.7 ps after
+     370 rounds of the floorplan's repair when stopped; it was not kept.
 
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or
