@@ -486,10 +486,16 @@ Area (make syn-qr, and a generic synthesis per module)
    before placement. The last ``make syn-qr`` run above had S3's processor (then unfolded, two
    compensation stages) at 40,675 cells in the flow's hierarchical report; the two figures come from
    different runs (flat unit against hierarchical engine), so the difference, 21,759 cells, is an
-   indication, not a measurement of the same netlist. The micro-rotations themselves are about three
-   quarters of each processor's gates (23 four-lane, 17 three-lane and 2 x 16 two-lane four-, three-
-   and two-operand sums of 24 bits; 9 three-lane in the folded S3), and this round did not make them
-   smaller:
+   indication, not a measurement of the same netlist. ``make syn-unit UNIT=vtm_qr_proc4d`` (flat,
+   default ``SLOTS`` 3; S2 has 4) on the RTL as it stands: 60,632 cells, no macros; WC setup +432.5
+   ps (a compensation output register to an output port, which the constraints budget), register to
+   register +456.7 ps (logic depth 30), WC hold +94.2 ps, BC setup +939.2 ps, BC hold +46.8 ps: it
+   meets 2 ns at both corners before placement. The last ``make syn-qr`` run had S2's processor
+   (``SLOTS`` 4, two compensation stages, record bits carried) at 78,484 cells in the hierarchical
+   report; again different runs and a different ``SLOTS``, an indication only. The micro-rotations
+   themselves are about three quarters of each processor's gates (23 four-lane, 17 three-lane and 2
+   x 16 two-lane four-, three- and two-operand sums of 24 bits; 9 three-lane in the folded S3), and
+   this round did not make them smaller:
 
    - Word width: no low bit of a micro-rotation can be left out bit-exactly. Each output is x
      plus rounded shifted terms, so it keeps every fraction bit of x; the compensation rounds
@@ -583,12 +589,14 @@ Timing (make syn-qr)
      add, after the last micro-rotation register); the folded Householder 3D stages (a 2:1 select of
      each term's shifted word and rounding bit before its sign, and in front of the first stage a
      2:1 select between the input stage and the returning operation); the record bits read through a
-     select of the stage slot's direction registers on the way to the bank. Of these only the folded
-     Householder 3D processor was timed, alone (``make syn-unit UNIT=vtm_qr_proc3d``: WC setup
-     +462.5 ps, see "Area"). The intermediate RTL with two four-operand micro-rotations chained per
-     stage was: ``make syn-unit UNIT=vtm_qr_proc4d`` (flat, on a ``git archive`` copy) reported WC
-     setup -271.7 ps after synthesis, at the micro-rotation stages' registers, and -215.7 ps after
-     370 rounds of the floorplan's repair when stopped; it was not kept.
+     select of the stage slot's direction registers on the way to the bank. The processors were
+     timed alone, each with every one of its paths: ``make syn-unit UNIT=vtm_qr_proc3d`` (the folded
+     Householder 3D processor) WC setup +462.5 ps and ``make syn-unit UNIT=vtm_qr_proc4d`` +432.5 ps
+     (see "Area"); the engine as a whole was not. The intermediate RTL with two four-operand
+     micro-rotations chained per stage was: ``make syn-unit UNIT=vtm_qr_proc4d`` (flat, on a ``git
+     archive`` copy) reported WC setup -271.7 ps after synthesis, at the micro-rotation stages'
+     registers, and -215.7 ps after 370 rounds of the floorplan's repair when stopped; it was not
+     kept.
 
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or
