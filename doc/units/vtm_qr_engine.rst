@@ -492,10 +492,18 @@ Area (make syn-qr, and a generic synthesis per module)
    register +456.7 ps (logic depth 30), WC hold +94.2 ps, BC setup +939.2 ps, BC hold +46.8 ps: it
    meets 2 ns at both corners before placement. The last ``make syn-qr`` run had S2's processor
    (``SLOTS`` 4, two compensation stages, record bits carried) at 78,484 cells in the hierarchical
-   report; again different runs and a different ``SLOTS``, an indication only. The micro-rotations
-   themselves are about three quarters of each processor's gates (23 four-lane, 17 three-lane and 2
-   x 16 two-lane four-, three- and two-operand sums of 24 bits; 9 three-lane in the folded S3), and
-   this round did not make them smaller:
+   report; again different runs and a different ``SLOTS``, an indication only. ``make syn-unit
+   UNIT=vtm_qr_proc2d`` (flat, default parameters: S4's ``SLOTS`` 2, ``SETS`` 4, operand register,
+   record bits read from the direction registers) on the RTL as it stands: 16,413 cells; WC setup
+   +472.8 ps (register to register, logic depth 30), WC hold +102.4 ps, BC setup +969.9 ps, BC hold
+   +50.0 ps. The same unit runs on a ``git archive`` copy of ``dc8b713`` (before this round), for a
+   before and after of the same target: ``make syn-unit UNIT=vtm_qr_proc3d`` 32,613 cells (WC setup
+   +676.5 ps) before, 18,916 after (-13,697, -42%); ``make syn-unit UNIT=vtm_qr_proc2d`` 16,663
+   cells (WC setup +359.2 ps) before, 16,413 after (-250, -1.5%). ``make syn-unit
+   UNIT=vtm_qr_proc4d`` was not run on the copy (no slot in time). The micro-rotations themselves
+   are about three quarters of each processor's gates (23 four-lane, 17 three-lane and 2 x 16
+   two-lane four-, three- and two-operand sums of 24 bits; 9 three-lane in the folded S3), and this
+   round did not make them smaller:
 
    - Word width: no low bit of a micro-rotation can be left out bit-exactly. Each output is x
      plus rounded shifted terms, so it keeps every fraction bit of x; the compensation rounds
