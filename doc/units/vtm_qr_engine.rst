@@ -41,13 +41,17 @@ one slot), ``vtm_qr_bank.sv`` (the register bank the stages share), ``vtm_qr_ban
 read ports, one per bank slot), ``vtm_qr_proc2d.sv``, ``vtm_qr_proc4d.sv``,
 ``vtm_qr_proc3d.sv`` (processors), ``vtm_qr_ms2d.sv``, ``vtm_qr_ms4d.sv``, ``vtm_qr_ms3d.sv``
 (micro-rotation register stages), ``vtm_qr_mrot.sv`` (one micro-rotation with given direction
-bits: the arithmetic of those stages and of the rotation replay's), ``vtm_qr_csd.sv``
+bits: the arithmetic of the 2D and 4D/2D stages and of the rotation replay's),
+``vtm_qr_mrot3s.sv`` (one Householder 3D micro-rotation with one of two shifts: the folded
+Householder 3D stages), ``vtm_qr_csd.sv``
 (shift-add constant multiplication),
 ``vtm_qr_out_stage.sv`` (output controller). Assertions: ``dv/checkers/vtm_qr_engine_chk.sv``
 (engine ports), ``dv/checkers/vtm_qr_engine_stage_chk.sv`` (every compute stage),
-``dv/checkers/vtm_qr_engine_bank_chk.sv`` (the register bank) and
+``dv/checkers/vtm_qr_engine_bank_chk.sv`` (the register bank),
 ``dv/checkers/vtm_qr_engine_ready_chk.sv`` (the read ports: one active requester per bank
-slot).
+slot) and ``dv/checkers/vtm_qr_engine_proc3d_chk.sv`` (the folded Householder 3D processor:
+no issue while it is not ready, no collision of a new and a returning operation, every
+operation leaves once).
 
 Structure (the thesis, section 5.5)
    Input controller with S1 (2D processor) -> S2 (4D/2D configurable processor) -> S3
@@ -104,12 +108,13 @@ Bank read ports (``vtm_qr_bank_rd``)
 Stage controller (``vtm_qr_stage``, ``vtm_qr_seq``)
    Stage slots (S2 4, S3 2, S4 2) each hold the bank slot index of one tile and its sequencer;
    S2 takes a tile at its first element and keeps it through S1, its own two passes and the
-   drain of its 27-cycle processor. One sequencer per slot walks the stage's passes for its tile in order: IM j issues the
+   drain of its 26-cycle processor. One sequencer per slot walks the stage's passes for its tile in order: IM j issues the
    vectorings of rows j .. NR-1 (column j), then for each later H column and each y column the
    rotations of those rows; RE j issues the vectoring of the real parts of column j, then for
    each later column the rotation of the real parts and of the imaginary parts. An operation
    issues when all the words it reads carry its pass's tag (checked by its bank slot's read
-   port); the oldest tile goes first, one operation per cycle. Issue order is what makes the
+   port); the oldest tile goes first, one operation per cycle (S3: when its folded processor is
+   ready, at most nine in any eighteen cycles). Issue order is what makes the
    implicit angle transfer safe: a rotation issues after its vectoring, so in the in-order
    pipeline it reaches every micro-rotation stage after the vectoring has left it; direction
    registers are kept per (slot, set), set = row for IM passes and one set for the RE pass,
@@ -134,25 +139,55 @@ Stage controller (``vtm_qr_stage``, ``vtm_qr_seq``)
    tile's bank slot. The next stage is loaded with the bank slot index and the tile's sizes.
 
 Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
-   One operation per cycle, no stall. Register stages: input (W to C, input coarse rotation of
-   an IM vectoring: negate both operands when x < 0), the micro-rotations, two for the
-   gain-compensation shift-add (``vtm_qr_csd``: stage A a carry-save tree of the digit terms
-   and the rounding constant, four full-adder levels; stage B one carry-propagate add of 43
-   bits); then the output inverse coarse rotation of an IM rotation and the saturation to W feed
-   the register bank directly (its words are the output register). 2D (S1, S4): two
-   micro-rotations per register stage, 8 stages, 11 in all; in S4 an operand register in front
-   of the input stage makes 12 (``OPERAND_REG``: added when ``make synth`` timed S4's issue
-   path, read port, operand multiplexers and the input negation in one cycle, at -206.7 ps
-   before placement; S1's operands come from its input register). 4D/2D (S2) and Householder
-   3D (S3):
-   one micro-rotation per register stage (each output a four-operand sum: two carry-save levels,
-   one carry-propagate add), 23 and 17 stages, 27 and 20 in all: the 4D/2D processor has an
-   operand register in front of its input stage, because S2's four-slot operand multiplexers
-   and issue arbitration left no time for the coarse rotation's negation in the same cycle
-   when each stage read any column of any bank slot (see "Timing"; with the read ports the
-   select after the arbitration is one of five columns, and the register was kept). The micro-rotation adders take
-   the round-half-up bit of each shifted term as a carry-in (the carry-save levels' free bit 0 and
-   the final adder's carry-in), so rounding costs no adder.
+   No stall. Register stages: input (W to C, input coarse rotation of an IM vectoring: negate
+   both operands when x < 0), the micro-rotations, and one for the gain-compensation shift-add
+   (``vtm_qr_csd`` with ``LAT`` = 1: a carry-save tree of the digit terms and one constant
+   operand, four full-adder levels, the carry out of the low bits and one carry-propagate add
+   of the upper 24 bits); then the output inverse coarse rotation of an IM rotation and the
+   saturation to W feed the register bank directly (its words are the output register). 2D
+   (S1, S4), one operation per cycle: two micro-rotations per register stage, 8 stages, 10 in
+   all; in S4 an operand register in front of the input stage makes 11 (``OPERAND_REG``: added
+   when ``make synth`` timed S4's issue path, read port, operand multiplexers and the input
+   negation in one cycle, at -206.7 ps before placement; S1's operands come from its input
+   register). 4D/2D (S2), one operation per cycle: one micro-rotation per register stage (each
+   output a four-operand sum: two carry-save levels, one carry-propagate add), 23 stages, 26 in
+   all, with an operand register in front of its input stage, because S2's four-slot operand
+   multiplexers and issue arbitration left no time for the coarse rotation's negation in the
+   same cycle when each stage read any column of any bank slot (see "Timing"; with the read
+   ports the select after the arbitration is one of five columns, and the register was kept).
+   Householder 3D (S3), folded: its 17 micro-rotations go through the same 9 register stages
+   of one twice (micro-rotations 0 .. 8, then 9 .. 16; the last stage passes the second pass
+   through), each term's shift chosen by the pass (``vtm_qr_mrot3s``); an operation leaving the
+   ninth stage after its first pass re-enters the first in place of a new one, so an issue in
+   cycle t blocks the issue in cycle t + 9 (the processor's ``in_ready_o``, which the stage's
+   issue obeys): at most nine operations in eighteen cycles, every one 20 cycles from issue to
+   result, in order. S3 runs 13 operations per 40 cycles (RE 1 of 4 x 4 with four y), 26
+   cycles at that rate. The direction registers are kept per (slot, pass, micro-rotation).
+   The micro-rotation adders take the round-half-up bit of each shifted term as a carry-in
+   (the carry-save levels' free bit 0 and the final adder's carry-in), so rounding costs no
+   adder. Before this round every processor had two compensation stages (2D: 11, 12 with the
+   operand register; 4D/2D 27) and the Householder 3D processor was not folded (17 stages, 20
+   in all).
+
+   Two four-operand micro-rotations chained per register stage (4D/2D in 12 stages,
+   Householder 3D in 9, or folded in 5) were tried and do not meet 2 ns: ``make syn-unit
+   UNIT=vtm_qr_proc4d`` (flat) on that RTL reported WC setup -271.7 ps after synthesis at the
+   micro-rotation stages' registers (375 failing endpoints), still -215.7 ps after 370 rounds
+   of the floorplan's timing repair, when it was stopped; the 2D stages chain two
+   two-operand micro-rotations and meet it. So both stay at one per stage.
+
+   Gain compensation (``vtm_qr_csd``): each digit's term is the input word with its sign bit
+   inverted (x + 2^(w-1), or ~x + 2^(w-1) for a negative digit: an unsigned value, so no bit
+   above it) at its shift, and one constant operand holds the round-half-up bit, the +1 and
+   the low ones of each negative digit's ~(x << s) and minus the sum of the offsets, all modulo
+   2^43; the low SHIFT bits of the carry-save pair are added for their carry only. Before, each
+   term was sign-extended across the 43-bit accumulator (the carry-save tree summed up to 19
+   copies of each sign bit) and the two 43-bit vectors were registered. The result is the
+   ``csd`` of ``spec/qr`` for every input: ``make run-tb_qr_csd`` compares every input code of
+   every configuration the engine and the replay use (K2, K3, K4 / K2 in one stage; the
+   replay's K2 / unity and unity / K2 / K3 / K4 and the R normalisation by the four
+   constellation constants in two) with the formula, 2^24 to 2^26 codes each. The output
+   controller and the rotation replay keep ``LAT`` = 2.
 
    Micro-rotation stages (``vtm_qr_ms2d``, ``vtm_qr_ms3d``, ``vtm_qr_ms4d``): each holds the
    stage's direction registers and the vectoring decision (the sign of the operand a vectoring
@@ -161,7 +196,12 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    Householder 3D on three, 4D on four, the kinds a stage can run chosen by parameters and,
    where it runs two (the 4D/2D stage), by an operation input that gates only the terms in
    which they differ. ``vtm_qr_ms2d`` chains two of them, the second direction of a vectoring
-   taken from the first one's result. The rotation replay's processors use the same module for
+   taken from the first one's result; ``vtm_qr_ms3d`` and ``vtm_qr_ms4d`` can chain two the
+   same way (parameter ``COUNT``) but are used with one (see above). ``vtm_qr_ms3d`` takes the
+   Householder 3D arithmetic from ``vtm_qr_mrot3s`` (the same terms and sums as
+   ``vtm_qr_mrot``'s Householder 3D form, each term's shifted word and rounding bit selected
+   between the pass's two shifts), so the replay's Householder 3D words match the engine's by
+   the tests, not by a shared module. The rotation replay's processors use the same module for
    every micro-rotation (a rotation only: no vectoring, no coarse rotation, no direction
    registers), so the replay's words are the engine's y path's by construction. The 4D/2D
    stage leaves lanes 3 and 4 of an IM operation don't-care (``HOLD_IDLE`` = 0: their 4D terms
@@ -171,8 +211,17 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    bit (see "What was run"). In 2D mode the 4D/2D processor runs
    the 2D operation on lanes 1 and 2 with the other terms forced to zero and the stages
    n = 2, 6, 10, 14, 18, 21, 22 passing through; its compensation tree takes K2 or K4 per
-   operation. Direction bits travel with a vectoring to the bank, which writes them into the
-   tile's record field. No angle datapath, no arctangent table.
+   operation. The direction bits of a vectoring reach the bank with its result, which writes
+   them into the tile's record field: in S1's 2D processor they travel down the pipeline with
+   it; the other processors (S4's 2D processor with ``DIR_READ``) read them, when the
+   vectoring leaves, from the stages' direction registers of its stage slot and set. That is
+   safe because in S2, S3 and S4 each of those registers is written once per pass of a tile
+   (one RE vectoring; one IM vectoring per row), a later pass's vectoring of the same set
+   (S4: IM 2 after IM 1 of row 2 for NR = 3, IM 3 after IM 2 of row 3 for NR = 4) issues only
+   after results that its predecessor's rotations of that row wrote, and those left the
+   in-order pipeline after its vectoring; and a stage slot takes no other tile before its last
+   result is written. S1's processor, whose one register per stage the next row's vectoring
+   overwrites a cycle or a few later, cannot do this. No angle datapath, no arctangent table.
 
 Input controller and S1 (``vtm_qr_in_stage``)
    Each element of the input schedule is one IM 0 operation as it arrives: H[i][0] the vectoring
@@ -256,9 +305,10 @@ Global controller (``vtm_qr_global_ctrl``)
 Direction record
    Each tile's record (``vtm_dirrec_t``, layout in ``spec/qr``, "Direction record") lives in
    its bank slot's metadata until the output controller copies it. The claim of the S2 slot
-   clears it and sets ``nr`` and ``nt``. Every vectoring carries its direction bits down the
-   processor beside its operands (each micro-rotation register stage sets the bits of its own
-   micro-rotations) and its write-back sets one field: IM j row i takes {coarse, dir[15:0]};
+   clears it and sets ``nr`` and ``nt``. Every vectoring brings its direction bits to the bank
+   with its result (down S1's pipeline beside its operands, each micro-rotation register
+   stage setting the bits of its own micro-rotations; from the stages' direction registers in
+   the other processors, see "Processors") and its write-back sets one field: IM j row i takes {coarse, dir[15:0]};
    RE j takes dir[n][b] for the pass's processor (4D: n < 23, b < 3; Householder 3D: n < 17,
    b < 2; 2D: n < 16, b = 0), the rest of the field zero. Fields of passes a size does not have
    are never written and stay zero, as ``spec/qr`` requires. The package function
@@ -292,10 +342,10 @@ Latency and interval (make run-tb_qr_perf)
    ====  =====  =======  =======  =======
    NR    NT=1   NT=2     NT=3     NT=4
    ====  =====  =======  =======  =======
-   1     23/28
-   2     37/46  53/63
-   3     50/67  77/91    95/109
-   4     57/74  114/134  141/159  160/178
+   1     22/27
+   2     35/44  50/60
+   3     49/66  74/97    91/114
+   4     55/72  111/135  136/159  155/177
    ====  =====  =======  =======  =======
 
    Smaller NT has fewer passes (2 NT - 1 for NR = NT, 2 NT for NR > NT) and so less latency;
@@ -303,23 +353,31 @@ Latency and interval (make run-tb_qr_perf)
 
    Streams, same run (outputs always ready, every result compared bit for bit with the
    reference model): 300 full-size tiles (4 x 4, four y) offered on a 40-cycle grid, with and
-   without direction records: every first element taken in its grid cycle, latency at most 199.
-   300 full-size tiles offered back to back: mean interval 38.03 cycles (largest 45), latency
-   at most 192, with the earlier admission rule; with the present one (section "Global
-   controller") 40.00 cycles (largest 40), latency at most 199. Every smaller size back to
-   back (40 tiles, one and four y): mean interval 15.0 to 40.0 cycles, latency in the stream at
-   most 177 (4 x 3, four y). The targets (40 cycles, 200 cycles) are met with 1 cycle of latency
-   margin (the 40-cycle grid and the back-to-back stream); S4's operand register took 3 of the
-   4 cycles there were (one per S4 pass), and any further cycle per pass would miss the target.
-   The table and these figures are of the RTL with that register (``ced925e``); before it, 4 x 4
-   was 157/175 alone and 196 in the streams. (The RTL before the shared
-   bank and the admission rules: 39.33 cycles, latency at most 196 back to back; the same
-   single-tile latencies.)
+   without direction records: every first element taken in its grid cycle, latency at most 197.
+   300 full-size tiles offered back to back: mean interval 40.00 cycles (largest 40), latency
+   at most 197. Every smaller size back to back (40 tiles, one and four y): mean interval 15.0
+   to 40.0 cycles, latency in the stream at most 176 (4 x 3 with four y). The targets (40
+   cycles, 200 cycles) are met with 3 cycles of latency margin.
+
+   The table and these figures are of the RTL as it stands: one compensation stage per
+   processor (one cycle less per pass) and the folded Householder 3D processor (section
+   "Processors": each S3 pass issues at most nine operations in eighteen cycles, so the 13 of
+   RE 1 spread over 22 cycles instead of 13; its results come 20 cycles after issue, as
+   before). Before it (``ced925e``, the same figures up to ``dc8b713``): 23/28;
+   37/46, 53/63; 50/67, 77/91, 95/109; 57/74, 114/134, 141/159, 160/178 (rows NR = 1 .. 4),
+   the streams at most 199 (S4's operand register had taken 3 of the 4 cycles of margin there
+   were); before S4's operand register 4 x 4 was 157/175 alone and 196 in the streams. The
+   intermediate RTL with two micro-rotations per 4D/2D and Householder 3D stage (not kept, it
+   misses 2 ns) had 4 x 4 at 123/141 unfolded and 127/149 folded. The admission rule's latency
+   bounds L (section "Global controller") are the measurements of the earlier RTL plus 24
+   cycles and were not changed: they only space tiles, every spacing stays at most 40 cycles,
+   and the largest latency measured above (197) is below each size's bound.
 
 Area (make syn-qr, and a generic synthesis per module)
    Target: one engine at most 130,000 cells in ``make syn-qr`` (the macro-cell configuration
    has two engines); the reference design needs 36 kGE for the same 40-cycle 4 x 4 schedule
-   (the thesis, section 5.8). Not met: best figure 276,017 cells (``make syn-qr``, see below).
+   (the thesis, section 5.8). Not met: best figure 276,017 cells (``make syn-qr``, see below;
+   the RTL as it stands has no ``make syn-qr`` figure, see "Processors and gain compensation").
 
    History: ``make syn-qr`` counted 389,903 cells with a register bank per stage and 382,900
    with one shared bank of six slots (earlier runs). The reads of every stage from six slots
@@ -391,19 +449,93 @@ Area (make syn-qr, and a generic synthesis per module)
    Householder 3D processor (S3)                   28,879   2,399
    ==============================================  =======  ======  ========================
 
-   What the target needs (not done): the four processors are 156,725 of the 277,987 cells
-   (56%; in generic gates about 118,000 of 200,000), already above 130,000 cells on their
-   own, and the bank's 7,040 matrix and 960 tag bits, each a flop with an enable multiplexer
-   and a four-writer select, are most of the rest. The target needs both smaller
-   processors and less storage, which this architecture (one operation per cycle per stage,
-   the schedule the tags order, up to five tiles in flight for 200 cycles of latency at a
-   40-cycle interval) does not allow by local changes:
+   Processors and gain compensation (the round after; section "Processors"): one
+   compensation stage in every processor, a compensation tree without sign extension, the
+   record bits of S2, S3 and S4 read from the stages' direction registers instead of carried
+   down the pipelines, and the Householder 3D processor folded (its micro-rotations twice
+   through 9 stages). Same arithmetic, same schedule rules. Generic synthesis of each
+   processor as its own top with the engine's parameters (Yosys ``read_slang`` of the
+   engine's file lists, ``synth -top <module> -flatten -noabc``, ``stat``; generic gates,
+   flops included; ``git archive`` of ``dc8b713`` before; "two per stage": the intermediate
+   RTL with two micro-rotations per 4D/2D and Householder 3D stage, which misses 2 ns and was
+   not kept; after: the RTL as it stands):
+
+   ==========================================  ===============  ===============  ===============
+   Processor                                   gates before     two per stage    gates after
+                                               (flops)          (flops)          (flops)
+   ==========================================  ===============  ===============  ===============
+   S2 4D/2D (``SLOTS`` 4)                      66,504 (4,742)   63,074 (2,245)   64,735 (3,499)
+   S3 Householder 3D (``SLOTS`` 2)             28,881 (2,399)   26,815 (1,052)   18,123 (1,073)
+   S4 2D (``SLOTS`` 2, ``SETS`` 4)             11,232 (1,132)   10,611 (857)     10,611 (857)
+   S1 2D (``SLOTS`` 1, ``SETS`` 1)             10,735 (952)     10,090 (765)     10,090 (765)
+   all four                                    117,352 (9,225)  110,590 (4,919)  103,559 (6,194)
+   ==========================================  ===============  ===============  ===============
+
+   The whole engine the same way (``--top vtm_qr_engine``): 199,392 generic gates (18,842 flops)
+   before, 182,504 (14,137) for the intermediate RTL with the folded two-per-stage Householder 3D
+   processor, 184,480 (15,725) for the RTL as it stands. asap7 has no enable flop, so each flop with
+   an enable is a flop and a 2:1 multiplexer in cells, and the cell count falls by more than the
+   gate count. ``make syn-qr`` was started on the intermediate RTL but did not finish before the end
+   of the round (the machine's synthesis slots were shared; two runs of about 70 minutes were
+   stopped in the flow's technology mapping): there is no cell figure of this round's whole engine,
+   and the 276,017 cells above remain the last measured one. ``make syn-unit UNIT=vtm_qr_proc3d``
+   (flat, the default parameters: ``SLOTS`` 2, as S3) on the RTL as it stands (a ``git archive``
+   copy): 18,916 cells, no macros; WC setup +462.5 ps (from a micro-rotation stage's operation
+   register through the next stage's micro-rotation, logic depth 31), WC hold +67.2 ps, BC setup
+   +1,263.9 ps, BC hold +30.8 ps: the folded Householder 3D processor meets 2 ns at both corners
+   before placement. The last ``make syn-qr`` run above had S3's processor (then unfolded, two
+   compensation stages) at 40,675 cells in the flow's hierarchical report; the two figures come from
+   different runs (flat unit against hierarchical engine), so the difference, 21,759 cells, is an
+   indication, not a measurement of the same netlist. ``make syn-unit UNIT=vtm_qr_proc4d`` (flat,
+   default ``SLOTS`` 3; S2 has 4) on the RTL as it stands: 60,632 cells, no macros; WC setup +432.5
+   ps (a compensation output register to an output port, which the constraints budget), register to
+   register +456.7 ps (logic depth 30), WC hold +94.2 ps, BC setup +939.2 ps, BC hold +46.8 ps: it
+   meets 2 ns at both corners before placement. The last ``make syn-qr`` run had S2's processor
+   (``SLOTS`` 4, two compensation stages, record bits carried) at 78,484 cells in the hierarchical
+   report; again different runs and a different ``SLOTS``, an indication only. ``make syn-unit
+   UNIT=vtm_qr_proc2d`` (flat, default parameters: S4's ``SLOTS`` 2, ``SETS`` 4, operand register,
+   record bits read from the direction registers) on the RTL as it stands: 16,413 cells; WC setup
+   +472.8 ps (register to register, logic depth 30), WC hold +102.4 ps, BC setup +969.9 ps, BC hold
+   +50.0 ps. The same unit runs on a ``git archive`` copy of ``dc8b713`` (before this round), for a
+   before and after of the same target: ``make syn-unit UNIT=vtm_qr_proc3d`` 32,613 cells (WC setup
+   +676.5 ps) before, 18,916 after (-13,697, -42%); ``make syn-unit UNIT=vtm_qr_proc2d`` 16,663
+   cells (WC setup +359.2 ps) before, 16,413 after (-250, -1.5%). ``make syn-unit
+   UNIT=vtm_qr_proc4d`` was not run on the copy (no slot in time). The micro-rotations themselves
+   are about three quarters of each processor's gates (23 four-lane, 17 three-lane and 2 x 16
+   two-lane four-, three- and two-operand sums of 24 bits; 9 three-lane in the folded S3), and this
+   round did not make them smaller:
+
+   - Word width: no low bit of a micro-rotation can be left out bit-exactly. Each output is x
+     plus rounded shifted terms, so it keeps every fraction bit of x; the compensation rounds
+     the exact product of the last word, which every one of those bits reaches; and the
+     direction of a vectoring is the sign of the exact sum, which a carry from the lowest bit
+     can change. The shifted terms already drop the bits below their rounding bit (a term is
+     the shifted word and one carry-in). Only the top bit could go where ``spec/qr``'s bound
+     allows it (23 bits in the 2D and Householder 3D processors, and in the first two 4D
+     micro-rotations, whose gain so far is at most 2.65): about 4% of those sums, not done.
+   - Gain compensation: one tree per lane and operation output, shared between K2 and K4 in
+     S2 as before; the trees of the y lane of a 2D processor idle during vectorings (a
+     vectoring keeps x only), but a rotation follows in the next cycle, so they cannot be
+     shared.
+   - Sharing between processors: S3 is busy 13 of 40 cycles; S1, S2 and S4 32, 36 and 28, so
+     none of those three can take another's operations, and S3 alone could be folded, which
+     was done (section "Processors").
+
+   What the target needs (not done): the four processors were 156,725 of the 277,987 cells (56%; in
+   generic gates about 118,000 of 200,000, 103,559 after the round above), already above 130,000
+   cells on their own, and the bank's 7,040 matrix and 960 tag bits, each a flop with an enable
+   multiplexer and a four-writer select, are most of the rest. The target needs both smaller
+   processors and less storage, which this architecture (one operation per cycle per stage, the
+   schedule the tags order, up to five tiles in flight for 200 cycles of latency at a 40-cycle
+   interval) does not allow by local changes:
 
    - The processors cannot be folded where they are busy: S2 90% and S1 80% of each 40-cycle
-     interval. S3 (33%) could run its 17 micro-rotations on 9 stages twice (about 14,000
-     gates less), but RE 1 then issues at half rate and leaves later (by an estimate, not a
-     run, S4's three dependent passes would start 10 to 15 cycles later), and the 40-cycle
-     grid's latency is 199 of 200.
+     interval; S3 (33%) is folded now. Moving IM 1 of NR = 4 (21 2D operations) from S2 to S3 would
+     not fit the folded S3 (13 + 21 operations at nine in eighteen cycles); with S3 unfolded and a
+     2D mode in the Householder 3D processor (34 of 40 cycles) it would leave S2 15 4D operations,
+     38%, so that the 4D processor could be folded instead (about half of its 63,000 gates, against
+     the 9,000 the Householder 3D fold saved). Not done: it changes the pass table and the stage
+     controllers.
    - Storage: five slots are the five tiles a 200-cycle latency holds at a 40-cycle interval;
      fewer slots hold the interval only with less latency.
    - Flop enables: asap7 has no enable flop, so each of the engine's flops with an enable
@@ -459,6 +591,21 @@ Timing (make syn-qr)
      placement. The admission change after it (section "Global controller": a four-entry
      register of spacings and a maximum of five values) was not synthesized.
 
+   - This round's RTL has not been timed by ``make syn-qr`` (the run was stopped unfinished, see
+     "Area"). Against the RTL timed above, its register-to-register paths differ in: the
+     compensation in one stage (a four-level carry-save tree, the carry of the low bits and a 24-bit
+     add, after the last micro-rotation register); the folded Householder 3D stages (a 2:1 select of
+     each term's shifted word and rounding bit before its sign, and in front of the first stage a
+     2:1 select between the input stage and the returning operation); the record bits read through a
+     select of the stage slot's direction registers on the way to the bank. The processors were
+     timed alone, each with every one of its paths: ``make syn-unit UNIT=vtm_qr_proc3d`` (the folded
+     Householder 3D processor) WC setup +462.5 ps and ``make syn-unit UNIT=vtm_qr_proc4d`` +432.5 ps
+     (see "Area"); the engine as a whole was not. The intermediate RTL with two four-operand
+     micro-rotations chained per stage was: ``make syn-unit UNIT=vtm_qr_proc4d`` (flat, on a ``git
+     archive`` copy) reported WC setup -271.7 ps after synthesis, at the micro-rotation stages'
+     registers, and -215.7 ps after 370 rounds of the floorplan's repair when stopped; it was not
+     kept.
+
 Zero and rank-deficient columns
    Nothing divides; every operation is the same arithmetic for every input, so a zero or
    dependent column gives the result ``spec/qr`` defines, with no X and no overflow (the C word
@@ -474,13 +621,36 @@ Choices where ``spec/qr`` leaves room
      schedule): not in ``spec/qr``; they hold the latency of every tile of a back-to-back stream
      within the target instead of letting the tiles queue inside the engine.
    - Processor depth: the results of each processor are written into the register bank straight
-     from its last register stage (no separate output register), so S1's 2D processor and the
-     Householder 3D processor are one cycle shorter than the reference microarchitecture's
-     count (11 and 20); the 4D/2D processor and S4's 2D processor spend that cycle on an operand
-     register instead (27 and 12, as the reference). The bits are unchanged.
+     from its last register stage (no separate output register); the gain compensation takes
+     one register stage, not two; and the Householder 3D processor runs its micro-rotations
+     through its 9 stages twice (it accepts at most nine operations in eighteen cycles, not one
+     per cycle as the reference's processors). So the processors have 10 (S1), 11 (S4, with its
+     operand register), 26 (S2, with its operand register) and 20 (S3) cycles against the
+     reference microarchitecture's 12, 12, 27 and 21. The bits are unchanged.
 
 What was run
-   After the micro-rotation stages took their arithmetic from ``vtm_qr_mrot``: ``make
+   After the processor changes of this round (one compensation stage, record bits from the direction
+   registers, the compensation tree without sign extension, the folded Householder 3D processor;
+   and, not kept, two micro-rotations per 4D/2D and Householder 3D stage), each step on a copy of
+   its RTL: ``make lint-verilator-vtm_qr_engine lint-slang-vtm_qr_engine`` clean; also ``make
+   lint-slang-vtm_top_macro lint-slang-vtm_top_testchip lint-format elab-vtm_qr_engine`` clean on
+   the RTL as it stands, and ``make lint-verilator-vtm_top_macro lint-verilator-vtm_top_testchip``
+   clean on the RTL before its last step (which changed two stage counts); the twelve ``tb_qr_*``
+   unit tests (MOD_MAX 256- and 64-QAM) pass bit for bit with the model, with every checker bound
+   (the new ``vtm_qr_engine_proc3d_chk`` too); ``make run-tb_qr_csd`` passes (every input code of
+   every configuration); the fourteen rotation replay tests (``tb_replay_*``, REC_DEPTH 8 and 4),
+   which use ``vtm_qr_csd``, pass. Planted bugs, each in a copy: the +1 of each negative digit left
+   out of the compensation's constant operand fails ``tb_qr_csd`` in every configuration; the second
+   4D micro-rotation of a stage taking its vectoring directions from the stage's input fails
+   ``tb_qr_random`` (26,134 mismatches: R 16,134, z 9,215, record 785); the Householder 3D stages'
+   record read tied to slot 0 fails it (190 record mismatches), and S4's record read tied to set 0
+   fails it (1,162 record mismatches); the folded processor's ``in_ready_o`` tied to 1 fails it on
+   ``a_no_collision`` of ``vtm_qr_engine_proc3d_chk``. Not run: ``make syn-qr`` to its end (see
+   "Area"), ``make netlist-qr`` (the large-build slot was taken by other builds for the rest of the
+   round), ``make lint`` as a whole, the top-level tests.
+
+   Before that round, after the micro-rotation stages took their arithmetic from
+   ``vtm_qr_mrot``: ``make
    lint-verilator-vtm_qr_engine lint-slang-vtm_qr_engine`` and ``make elab-vtm_qr_engine``
    clean; the twelve ``tb_qr_*`` unit tests (MOD_MAX 256- and 64-QAM) and ``make
    run-model_qr`` pass, bit for bit with the model; ``tb_qr_perf`` printed the figures above.

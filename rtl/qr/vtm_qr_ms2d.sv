@@ -1,20 +1,25 @@
-// vtm_qr_ms2d: one register stage of a 2D CORDIC processor, two chained micro-rotations.
-// Function: micro-rotations n = SHIFT and SHIFT + 1 (shift i = n) of the 2D CORDIC of the
-//   specification, x' = x + s * rs(y, i), y' = y - s * rs(x, i). A vectoring takes s from the sign
-//   of y before each micro-rotation (sgn(0) = +1) and stores both direction bits in the stage's
-//   direction register of its (slot, set) (SLOTS x SETS registers; with one slot or one set the
-//   operation's index is ignored); a rotation of the same set uses the stored bits
-//   (implicit angle transfer). The in-order pipeline makes every rotation of a pass reach this
-//   stage after its vectoring has left it. The direction bits also travel with a vectoring to
-//   the register bank for the direction record. The arithmetic is vtm_qr_mrot's, as in the
-//   rotation replay.
-// Latency: 1 cycle. Handshakes: none (the pipeline never stalls).
+// vtm_qr_ms2d: one register stage of a 2D CORDIC processor, COUNT chained micro-rotations.
+// Function: micro-rotations n = SHIFT .. SHIFT + COUNT - 1 (shift i = n) of the 2D CORDIC of
+//   the specification, x' = x + s * rs(y, i), y' = y - s * rs(x, i), each on the previous one's
+//   result. A vectoring takes s from the sign of y before each micro-rotation (sgn(0) = +1) and
+//   stores the stage's direction bits in its direction register of its (slot, set) (SLOTS x SETS
+//   registers; with one slot or one set the operation's index is ignored); a rotation of the same
+//   set uses the stored bits (implicit angle transfer). The in-order pipeline makes every
+//   rotation of a pass reach this stage after its vectoring has left it. For the direction
+//   record, with DIR_CARRY the direction bits travel with a vectoring to the register bank
+//   (out_dir_o); without it out_dir_o is zero and rd_dir_o gives the stored bits of a
+//   (slot, set) (rd_*), read when the vectoring leaves the processor. The arithmetic is
+//   vtm_qr_mrot's, as in the rotation replay.
+// Latency: 1 cycle (the direction read: combinational). Handshakes: none (the pipeline never
+//   stalls).
 module vtm_qr_ms2d
   import vtm_qr_pkg::*;
 #(
-    parameter int unsigned SLOTS = 2,
-    parameter int unsigned SETS  = QR_SETS,
-    parameter int unsigned SHIFT = 0
+    parameter int unsigned SLOTS     = 2,
+    parameter int unsigned SETS      = QR_SETS,
+    parameter int unsigned SHIFT     = 0,
+    parameter int unsigned COUNT     = 2,
+    parameter bit          DIR_CARRY = 1'b1
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -29,74 +34,65 @@ module vtm_qr_ms2d
     output vtm_qr_op_t                      out_op_o,
     output vtm_qr_c_t                       out_x_o,
     output vtm_qr_c_t                       out_y_o,
-    output logic       [CORDIC_2D_ITER-1:0] out_dir_o
+    output logic       [CORDIC_2D_ITER-1:0] out_dir_o,
+    // Stored directions of a (slot, set), for the record of a vectoring that leaves
+    input  logic       [     QR_SLOT_W-1:0] rd_slot_i,
+    input  logic       [      QR_SET_W-1:0] rd_set_i,
+    output logic       [         COUNT-1:0] rd_dir_o
 );
 
   localparam int unsigned DirSlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned DirSetW = (SETS > 1) ? $clog2(SETS) : 1;
 
-  if ((SHIFT + 1 >= CORDIC_2D_ITER) || (SLOTS > QR_SLOT_MAX) || (SETS > QR_SETS))
-  begin : gen_param_check
-    $error("vtm_qr_ms2d: SHIFT + 1 must be below CORDIC_2D_ITER, SLOTS and SETS in range");
+  if ((COUNT < 1) || (SHIFT + COUNT > CORDIC_2D_ITER) || (SLOTS > QR_SLOT_MAX) ||
+      (SETS > QR_SETS)) begin : gen_param_check
+    $error("vtm_qr_ms2d: SHIFT + COUNT at most CORDIC_2D_ITER, SLOTS and SETS in range");
   end
 
-  logic      [         SLOTS-1:0][SETS-1:0][1:0] dir_q;
-  logic      [      DirSlotW-1:0]                dslot;
-  logic      [       DirSetW-1:0]                dset;
-  logic      [               1:0]                dir_stored;
-  logic                                          d0;
-  logic                                          d1;
-  vtm_qr_c_t [               1:0]                v0;
-  vtm_qr_c_t [               1:0]                v1;
-  vtm_qr_c_t [               1:0]                v2;
-  logic      [CORDIC_2D_ITER-1:0]                dir_next;
+  logic      [         SLOTS-1:0][SETS-1:0][COUNT-1:0] dir_q;
+  logic      [      DirSlotW-1:0]                      dslot;
+  logic      [       DirSetW-1:0]                      dset;
+  logic      [         COUNT-1:0]                      dir_stored;
+  logic      [         COUNT-1:0]                      d;
+  vtm_qr_c_t [           COUNT:0][     1:0]            v;
+  logic      [CORDIC_2D_ITER-1:0]                      dir_next;
 
   assign dslot = (SLOTS > 1) ? in_op_i.slot[DirSlotW-1:0] : '0;
   assign dset = (SETS > 1) ? in_op_i.set[DirSetW-1:0] : '0;
   assign dir_stored = dir_q[dslot][dset];
+  assign rd_dir_o = dir_q[(SLOTS > 1) ? rd_slot_i[DirSlotW-1:0] : '0]
+                         [(SETS > 1) ? rd_set_i[DirSetW-1:0] : '0];
 
-  // Two micro-rotations (vtm_qr_mrot, lane 0 x, lane 1 y); in vectoring each direction is the
-  // sign of the y it turns, the second one that of the first's result.
-  assign v0[0] = in_x_i;
-  assign v0[1] = in_y_i;
-  assign d0    = in_op_i.vec ? unsigned'(in_y_i[QR_C-1]) : dir_stored[0];
+  // The micro-rotations (vtm_qr_mrot, lane 0 x, lane 1 y); in vectoring each direction is the
+  // sign of the y it turns, from the previous one's result.
+  assign v[0][0] = in_x_i;
+  assign v[0][1] = in_y_i;
 
-  vtm_qr_mrot #(
-      .LANES(2),
-      .SHIFT(SHIFT)
-  ) u_mr0 (
-      .op_2d_i(1'b1),
-      .op_h3_i(1'b0),
-      .op_4d_i(1'b0),
-      .dir_i  ({2'b00, d0}),
-      .x_i    (v0),
-      .x_o    (v1)
-  );
+  for (genvar j = 0; j < COUNT; j++) begin : gen_mr
+    assign d[j] = in_op_i.vec ? unsigned'(v[j][1][QR_C-1]) : dir_stored[j];
 
-  assign d1 = in_op_i.vec ? unsigned'(v1[1][QR_C-1]) : dir_stored[1];
-
-  vtm_qr_mrot #(
-      .LANES(2),
-      .SHIFT(SHIFT + 1)
-  ) u_mr1 (
-      .op_2d_i(1'b1),
-      .op_h3_i(1'b0),
-      .op_4d_i(1'b0),
-      .dir_i  ({2'b00, d1}),
-      .x_i    (v1),
-      .x_o    (v2)
-  );
+    vtm_qr_mrot #(
+        .LANES(2),
+        .SHIFT(SHIFT + j)
+    ) u_mr (
+        .op_2d_i(1'b1),
+        .op_h3_i(1'b0),
+        .op_4d_i(1'b0),
+        .dir_i  ({2'b00, d[j]}),
+        .x_i    (v[j]),
+        .x_o    (v[j+1])
+    );
+  end
 
   always_comb begin
     dir_next = in_dir_i;
-    dir_next[SHIFT] = d0;
-    dir_next[SHIFT+1] = d1;
+    dir_next[SHIFT+:COUNT] = d;
   end
 
   // Direction registers: written by a vectoring, read by the rotations of its set.
   always_ff @(posedge clk_i) begin
     if (in_valid_i && in_op_i.vec) begin
-      dir_q[dslot][dset] <= {d1, d0};
+      dir_q[dslot][dset] <= d;
     end
   end
 
@@ -110,11 +106,26 @@ module vtm_qr_ms2d
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      out_op_o  <= in_op_i;
-      out_x_o   <= v2[0];
-      out_y_o   <= v2[1];
-      out_dir_o <= dir_next;
+      out_op_o <= in_op_i;
+      out_x_o  <= v[COUNT][0];
+      out_y_o  <= v[COUNT][1];
     end
   end
+
+  if (DIR_CARRY) begin : gen_dir_carry
+    always_ff @(posedge clk_i) begin
+      if (in_valid_i) begin
+        out_dir_o <= dir_next;
+      end
+    end
+  end else begin : gen_dir_read
+    assign out_dir_o = '0;
+    logic unused_dir_next;
+    assign unused_dir_next = ^dir_next;
+  end
+
+  // With one slot or one set the read index is ignored.
+  logic unused_rd;
+  assign unused_rd = ^{rd_slot_i, rd_set_i};
 
 endmodule

@@ -2,12 +2,12 @@
 // Function: one 2D operation per cycle on (x, y) W words: operand register (OPERAND_REG), input
 //   stage (W to C, and for an IM vectoring the input coarse rotation: negate when x < 0), 16
 //   micro-rotations in 8 register stages of two (vtm_qr_ms2d), gain compensation by the K2
-//   canonical-signed-digit constant (vtm_qr_csd, 2 stages), output stage (for an Im pass
+//   canonical-signed-digit constant (vtm_qr_csd, 1 stage), output stage (for an Im pass
 //   rotation the output inverse coarse rotation: negate when its vectoring's coarse flag is set;
 //   saturation to W). Vectorings keep only x (the pivot). Direction bits and coarse flags are
 //   held per (slot, set) in the stages that use them; a vectoring carries its bits to the output
 //   as its direction record field (IM: {coarse, dir}; RE: dir[n][0]).
-// Latency: 11 register stages, 12 with OPERAND_REG; the result (combinational from the last one)
+// Latency: 10 register stages, 11 with OPERAND_REG; the result (combinational from the last one)
 //   is written into a register bank at the end of that cycle after issue. One operation per
 //   cycle, no stall.
 // Handshakes: none; in_valid_i qualifies the operation.
@@ -18,7 +18,12 @@ module vtm_qr_proc2d
     parameter int unsigned SETS        = QR_SETS,
     // Operand register in front of the input stage: S4's operands come from the bank's read
     // port and the stage's operand multiplexers in the issue cycle; S1's from its input register.
-    parameter bit          OPERAND_REG = 1'b1
+    parameter bit          OPERAND_REG = 1'b1,
+    // Direction record bits of a vectoring: read from the stages' direction registers when it
+    // leaves (DIR_READ), which needs each (slot, set) register written once per tile (S4: one
+    // RE vectoring, one IM vectoring per row per tile), or carried down the pipeline (S1, whose
+    // one register per stage each row's vectoring overwrites).
+    parameter bit          DIR_READ    = 1'b1
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
@@ -35,7 +40,9 @@ module vtm_qr_proc2d
     output vtm_qr_re_dir_t out_dir_o
 );
 
-  localparam int unsigned Stages = CORDIC_2D_ITER / 2;
+  // Micro-rotations per register stage, and the register stages they take.
+  localparam int unsigned PerStage = 2;
+  localparam int unsigned Stages = (CORDIC_2D_ITER + PerStage - 1) / PerStage;
   localparam int unsigned DirSlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned DirSetW = (SETS > 1) ? $clog2(SETS) : 1;
   localparam int unsigned CsdOutW = QR_ACC_W - QR_CSD_K2_P;
@@ -109,11 +116,13 @@ module vtm_qr_proc2d
   end
 
   // Micro-rotation stages.
-  logic       [Stages:0]                     ms_valid;
-  vtm_qr_op_t [Stages:0]                     ms_op;
-  vtm_qr_c_t  [Stages:0]                     ms_x;
-  vtm_qr_c_t  [Stages:0]                     ms_y;
-  logic       [Stages:0][CORDIC_2D_ITER-1:0] ms_dir;
+  vtm_qr_op_t                                          fin_op;
+  logic       [CORDIC_2D_ITER-1:0]                     rd_dir;
+  logic       [          Stages:0]                     ms_valid;
+  vtm_qr_op_t [          Stages:0]                     ms_op;
+  vtm_qr_c_t  [          Stages:0]                     ms_x;
+  vtm_qr_c_t  [          Stages:0]                     ms_y;
+  logic       [          Stages:0][CORDIC_2D_ITER-1:0] ms_dir;
 
   assign ms_valid[0] = p0_valid_q;
   assign ms_op[0]    = p0_op_q;
@@ -122,10 +131,15 @@ module vtm_qr_proc2d
   assign ms_dir[0]   = '0;
 
   for (genvar k = 0; k < Stages; k++) begin : gen_ms
+    localparam int unsigned First = PerStage * k;
+    localparam int unsigned Count = (CORDIC_2D_ITER - First < PerStage) ? CORDIC_2D_ITER - First
+                                                                       : PerStage;
     vtm_qr_ms2d #(
         .SLOTS(SLOTS),
-        .SETS (SETS),
-        .SHIFT(2 * k)
+        .SETS(SETS),
+        .SHIFT(First),
+        .COUNT(Count),
+        .DIR_CARRY(!DIR_READ)
     ) u_ms (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -138,24 +152,28 @@ module vtm_qr_proc2d
         .out_op_o   (ms_op[k+1]),
         .out_x_o    (ms_x[k+1]),
         .out_y_o    (ms_y[k+1]),
-        .out_dir_o  (ms_dir[k+1])
+        .out_dir_o  (ms_dir[k+1]),
+        .rd_slot_i  (fin_op.slot),
+        .rd_set_i   (fin_op.set),
+        .rd_dir_o   (rd_dir[First+:Count])
     );
   end
 
   // Gain compensation of both outputs; the operation waits beside it.
-  logic                                          cx_valid;
-  logic                                          cy_valid;
-  logic signed [CsdOutW-1:0]                     cx;
-  logic signed [CsdOutW-1:0]                     cy;
-  vtm_qr_op_t  [        1:0]                     cd_op_q;
-  logic        [        1:0][CORDIC_2D_ITER-1:0] cd_dir_q;
+  logic                             cx_valid;
+  logic                             cy_valid;
+  logic signed [       CsdOutW-1:0] cx;
+  logic signed [       CsdOutW-1:0] cy;
+  vtm_qr_op_t                       cd_op_q;
+  logic        [CORDIC_2D_ITER-1:0] cd_dir_q;
 
   vtm_qr_csd #(
       .IN_W  (QR_C),
       .NSEL  (1),
       .CONSTS(QR_CSD_K2),
       .PC    (QR_CSD_K2_P),
-      .SHIFT (QR_CSD_K2_P)
+      .SHIFT (QR_CSD_K2_P),
+      .LAT   (1)
   ) u_csd_x (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -171,7 +189,8 @@ module vtm_qr_proc2d
       .NSEL  (1),
       .CONSTS(QR_CSD_K2),
       .PC    (QR_CSD_K2_P),
-      .SHIFT (QR_CSD_K2_P)
+      .SHIFT (QR_CSD_K2_P),
+      .LAT   (1)
   ) u_csd_y (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -182,38 +201,38 @@ module vtm_qr_proc2d
       .out_y_o    (cy)
   );
 
-  logic cd_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cd_valid_q <= 1'b0;
-    end else begin
-      cd_valid_q <= ms_valid[Stages];
+  always_ff @(posedge clk_i) begin
+    if (ms_valid[Stages]) begin
+      cd_op_q <= ms_op[Stages];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ms_valid[Stages]) begin
-      cd_op_q[0]  <= ms_op[Stages];
-      cd_dir_q[0] <= ms_dir[Stages];
+  if (DIR_READ) begin : gen_dir_read
+    // The stages carry no direction bits (ms_dir is zero); the record reads rd_dir.
+    assign cd_dir_q = '0;
+    logic unused_ms_dir;
+    assign unused_ms_dir = ^ms_dir;
+  end else begin : gen_dir_carry
+    always_ff @(posedge clk_i) begin
+      if (ms_valid[Stages]) begin
+        cd_dir_q <= ms_dir[Stages];
+      end
     end
-    if (cd_valid_q) begin
-      cd_op_q[1]  <= cd_op_q[0];
-      cd_dir_q[1] <= cd_dir_q[0];
-    end
+    logic unused_rd_dir;
+    assign unused_rd_dir = ^rd_dir;
   end
 
   // Output stage: inverse coarse rotation of Im pass rotations, saturation to W.
-  logic           [   SLOTS-1:0][SETS-1:0] coarse_q;
-  logic           [DirSlotW-1:0]           fin_slot;
-  logic           [ DirSetW-1:0]           fin_set;
-  vtm_qr_op_t                              fin_op;
-  logic                                    fin_neg;
-  vtm_qr_c_t                               fin_x;
-  vtm_qr_c_t                               fin_y;
-  vtm_qr_re_dir_t                          fin_dir;
+  logic           [         SLOTS-1:0][SETS-1:0] coarse_q;
+  logic           [      DirSlotW-1:0]           fin_slot;
+  logic           [       DirSetW-1:0]           fin_set;
+  logic           [CORDIC_2D_ITER-1:0]           fin_bits;
+  logic                                          fin_neg;
+  vtm_qr_c_t                                     fin_x;
+  vtm_qr_c_t                                     fin_y;
+  vtm_qr_re_dir_t                                fin_dir;
 
-  assign fin_op   = cd_op_q[1];
+  assign fin_op   = cd_op_q;
   assign fin_slot = (SLOTS > 1) ? fin_op.slot[DirSlotW-1:0] : '0;
   assign fin_set  = (SETS > 1) ? fin_op.set[DirSetW-1:0] : '0;
 
@@ -225,12 +244,13 @@ module vtm_qr_proc2d
       fin_x = -fin_x;
       fin_y = -fin_y;
     end
-    fin_dir = '0;
+    fin_bits = DIR_READ ? rd_dir : cd_dir_q;
+    fin_dir  = '0;
     if (fin_op.kind == QR_OP_IM) begin
-      fin_dir[CORDIC_2D_ITER:0] = {fin_op.coarse, cd_dir_q[1]};
+      fin_dir[CORDIC_2D_ITER:0] = {fin_op.coarse, fin_bits};
     end else begin
       for (int unsigned n = 0; n < CORDIC_2D_ITER; n++) begin
-        fin_dir.dir[n][0] = cd_dir_q[1][n];
+        fin_dir.dir[n][0] = fin_bits[n];
       end
     end
   end
