@@ -13,12 +13,22 @@
 COV_BUILD ?= $(BUILD)/cov
 COV_TARGET ?= 90
 COV_EXCL := dv/coverage/exclusions.tsv
+# The coverage builds of the two top-level configurations are large builds: under COVERAGE=1
+# each runs under the machine's lock of large builds (COV_LARGE_LOCK, one such build at a time,
+# held for the build only, not for the tests), the test chip's after the macro cell's
+# (dv/mk/dv_top.mk); the lane testbench builds take the lane-build lock (COV_LANE_LOCK). Empty
+# names take no lock. make coverage gives the test chip's build all of JOBS, as the macro cell's
+# (the two no longer build side by side).
+COV_LARGE_LOCK ?= /tmp/vtm-large.lock
+COV_LANE_LOCK ?= /tmp/vtm-lane-build.lock
+DV_TOP_BUILD_WRAP = $(if $(filter 1,$(COVERAGE)),$(if $(COV_LARGE_LOCK),flock $(COV_LARGE_LOCK)))
+TB_LANE_BUILD_WRAP = $(if $(filter 1,$(COVERAGE)),$(if $(COV_LANE_LOCK),flock $(COV_LANE_LOCK)))
 
 .PHONY: coverage coverage-report
 coverage:
 	@rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/report $(COV_BUILD)/dv-top/*/*/coverage.dat
 	@mkdir -p $(COV_BUILD)/cov-data
-	@$(MAKE) --no-print-directory BUILD=$(COV_BUILD) COVERAGE=1 test; rc=$$?; \
+	@$(MAKE) --no-print-directory BUILD=$(COV_BUILD) COVERAGE=1 TEST_BUILD_JOBS=$(JOBS) test; rc=$$?; \
 	  $(MAKE) --no-print-directory coverage-report; rc2=$$?; \
 	  test $$rc -eq 0 || echo "coverage: make test failed under coverage (exit status $$rc)"; \
 	  test $$rc -eq 0 && test $$rc2 -eq 0

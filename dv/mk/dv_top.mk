@@ -49,7 +49,7 @@ $(DV_TOP_BUILD)/$(1)/Vvtm_top_tb: $(DV_TOP_DEPS)
 	@mkdir -p $(DV_TOP_BUILD)/$(1)
 	@echo "dv-top: building the $(1) configuration ($(DV_TOP_RTL_F) $(DV_TOP_TOP_F))"
 	@t0=$$$$(date +%s); TIMEFORMAT='%U s user, %S s system'; \
-	  { time $(VERILATOR) $(DV_TOP_VFLAGS) -j $(DV_TOP_JOBS_$(1)) $(DV_TOP_CFG_$(1)) \
+	  { time $(DV_TOP_BUILD_WRAP) $(VERILATOR) $(DV_TOP_VFLAGS) -j $(DV_TOP_JOBS_$(1)) $(DV_TOP_CFG_$(1)) \
 	  $(DV_TOP_REPLAY) \
 	  -f $(DV_TOP_RTL_F) \
 	  $(DV_TOP_TOP_F) -f dv/common/common_chk.f $(DV_TOP_UNIT_CHK) -f $(DV_TOP_TB_F) \
@@ -63,6 +63,12 @@ endef
 
 $(eval $(call dv_top_build,macro))
 $(eval $(call dv_top_build,testchip))
+# Under COVERAGE=1 (dv/mk/coverage.mk) each build runs under DV_TOP_BUILD_WRAP, the lock of the
+# machine's large builds, and the test chip's waits for the macro cell's, so that make test's
+# second build slot builds the unit simulators meanwhile instead of waiting in the lock.
+ifeq ($(COVERAGE),1)
+$(DV_TOP_BUILD)/testchip/Vvtm_top_tb: | $(DV_TOP_BUILD)/macro/Vvtm_top_tb
+endif
 
 # dv_top_test: $(1) test (class in dv/tests/top), $(2) configurations, $(3) seed, $(4) time limit
 # of one run in seconds (default 900; a wall-clock limit that stops a hung run, not a result).

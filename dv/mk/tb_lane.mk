@@ -34,7 +34,7 @@ TB_LANE_BIN_$(1) = $(TB_LANE_BUILD)/$(1)/Vtb_lane
 $(TB_LANE_BUILD)/$(1)/Vtb_lane: $$(TB_LANE_DEPS)
 	@mkdir -p $(TB_LANE_BUILD)/$(1)
 	@echo "build tb_lane ($(1)): $(TB_LANE_RTL_F) $(2), log $(TB_LANE_BUILD)/$(1)/build.log"
-	@$(VERILATOR) $(VL_SIM_FLAGS) --build-jobs 2 $(TB_LANE_XFLAGS) \
+	@$(TB_LANE_BUILD_WRAP) $(VERILATOR) $(VL_SIM_FLAGS) --build-jobs 2 $(TB_LANE_XFLAGS) \
 	  -Mdir $(TB_LANE_BUILD)/$(1) --top-module tb_lane -o Vtb_lane $(2) $(TB_LANE_SRC) \
 	  $(CURDIR)/$(MODEL_DET_SRC) -CFLAGS -I$(CURDIR)/dv/model \
 	  >$(TB_LANE_BUILD)/$(1)/build.log 2>&1 \
