@@ -5,11 +5,13 @@
 # dv/scripts/vtm_cov.py with the exclusions of dv/coverage/exclusions.tsv (code that cannot be
 # reached in the shipped configurations, each with its reason).
 #   make coverage          build, run the suite, report; fails when a test fails, when a data
-#                          file can't be read or when a unit is below COV_TARGET % of its lines
-#                          or of its branches
+#                          file can't be read, when a design file with code or a unit has no
+#                          data, when an exclusion names no point or a point that counted, or
+#                          when a unit is below COV_TARGET % of its lines or of its branches
 #   make coverage-report   the report of the data there is ($(COV_BUILD)/report: coverage.rst
-#                          the per-unit table, files.txt per file, missed/<unit>.txt each line
-#                          and branch not hit)
+#                          the per-unit table and the files below the target, files.txt per
+#                          file, missed/<unit>.txt each line and branch not hit,
+#                          exclusions.txt the points each exclusion removed)
 COV_BUILD ?= $(BUILD)/cov
 COV_TARGET ?= 90
 COV_EXCL := dv/coverage/exclusions.tsv
@@ -33,7 +35,25 @@ coverage:
 	  test $$rc -eq 0 || echo "coverage: make test failed under coverage (exit status $$rc)"; \
 	  test $$rc -eq 0 && test $$rc2 -eq 0
 
+# The data files are first merged by verilator_coverage ($(COV_BUILD)/report/merged.dat; a
+# failed merge fails the report), then summed per unit and file by vtm_cov.py.
 coverage-report:
-	@$(PYTHON) dv/scripts/vtm_cov.py --data '$(COV_BUILD)/cov-data/*.dat' \
-	  '$(COV_BUILD)/dv-top/*/*/coverage.dat' --exclude $(COV_EXCL) --out $(COV_BUILD)/report \
-	  --target $(COV_TARGET)
+	@files=$$(ls $(COV_BUILD)/cov-data/*.dat $(COV_BUILD)/dv-top/*/*/coverage.dat 2>/dev/null); \
+	  test -n "$$files" || { echo "coverage: no data files under $(COV_BUILD)"; exit 1; }; \
+	  mkdir -p $(COV_BUILD)/report; \
+	  echo "coverage: merging $$(echo $$files | wc -w) data files"; \
+	  $(VERILATOR_COVERAGE) --write $(COV_BUILD)/report/merged.dat $$files \
+	  || { echo "coverage: verilator_coverage failed"; exit 1; }
+	@$(PYTHON) dv/scripts/vtm_cov.py --data $(COV_BUILD)/report/merged.dat \
+	  --exclude $(COV_EXCL) --out $(COV_BUILD)/report --target $(COV_TARGET) --rtl .
+
+# The report's own checks (vtm_cov.py --selftest, a made-up two-unit tree): a pass, a unit below
+# the target, a unit without data, an exclusion that names no point, an exclusion of a point
+# that counted and an unparsed data line, each with the exit status it must give. In the suite.
+.PHONY: run-coverage_selftest
+run-coverage_selftest:
+	@rm -rf $(BUILD)/cov-selftest
+	@$(PYTHON) dv/scripts/vtm_cov.py --selftest $(BUILD)/cov-selftest >$(BUILD)/cov-selftest.log \
+	  2>&1; rc=$$?; grep "selftest" $(BUILD)/cov-selftest.log; \
+	  if [ $$rc -eq 0 ]; then echo "TEST PASSED"; else echo "TEST FAILED"; exit 1; fi
+TESTS += coverage_selftest

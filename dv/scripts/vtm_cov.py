@@ -6,11 +6,18 @@ line and branch points of the design's files (rtl/), sums each point over all te
 instances of its module, removes the points of the exclusions file, and reports per unit (the
 folder under rtl/) and per file:
   lines     a source line that carries a line or branch point; hit when a point on it counted
-  branches  each arm of an if or case (Verilator's v_branch points); hit when it counted
+  branches  each arm of an if and of a conditional operator (Verilator's v_branch points) and
+            each item of a case (Verilator's v_line points of kind "case"); hit when it counted
 Writes <out>/coverage.rst (the per-unit table), <out>/files.txt (per file) and
-<out>/missed/<unit>.txt (every line and branch not hit, with the point's kind). Exit status 1
-when a data file can't be parsed, when no design point was read, when an exclusion names no
-point, or (with --target) when a unit is below the target; the table is written either way.
+<out>/missed/<unit>.txt (every line and branch not hit, with the point's kind) and
+<out>/exclusions.txt (each exclusion with the points it removed). With --rtl, the design's files
+are those of its file lists (--filelist, default rtl/vtm.f and the lists it names): a file
+there with procedural code (an always, initial, function or task) that carries no point in the
+data, and a unit of such files with no data, are reported as "no data" and fail the report (a
+unit that no test compiled is never a pass). Exit status 1 when a data file can't be parsed,
+when no design point was read, when an exclusion names no point or names a point that counted
+(the code is reached after all), when a design file or unit has no data, or (with --target)
+when a unit is below the target; the table is written either way.
 """
 import argparse
 import collections
@@ -70,7 +77,9 @@ def read_points(files):
                     k, _, v = kv.partition("\x02")
                     fields[k] = v
                 page = fields.get("page", "")
-                if page.startswith("v_line/"):
+                if page.startswith("v_line/") and fields.get("o", "").startswith("case"):
+                    kind = "branch"  # a case item: Verilator files it as a line point
+                elif page.startswith("v_line/"):
                     kind = "line"
                 elif page.startswith("v_branch/"):
                     kind = "branch"
@@ -101,18 +110,49 @@ def read_exclusions(path):
     return rows
 
 
+CODE_RE = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial|function|task)\b")
+
+
+def strip_comments(text):
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    return re.sub(r"//[^\n]*", "", text)
+
+
+def design_files(filelist, root):
+    """The .sv files of a file list and of the lists it names (-f), relative to root."""
+    out = []
+    with open(os.path.join(root, filelist), encoding="utf-8") as f:
+        for raw in f:
+            words = raw.split()
+            if not words or words[0].startswith("//") or words[0].startswith("+"):
+                continue
+            if words[0] == "-f":
+                out += design_files(words[1], root)
+            elif words[0].endswith(".sv") or words[0].endswith(".v"):
+                out.append(os.path.normpath(words[0]))
+    return out
+
+
+def has_code(path):
+    with open(path, encoding="utf-8") as f:
+        return bool(CODE_RE.search(strip_comments(f.read())))
+
+
 def unit_of(src):
     parts = src.split("/")
     return parts[1] if len(parts) > 2 else "rtl"
 
 
-def main():
+def main(argv=None):
     ap = argparse.ArgumentParser()
     ap.add_argument("--data", nargs="+", required=True, help="data files or globs")
     ap.add_argument("--exclude", required=True)
     ap.add_argument("--out", required=True)
     ap.add_argument("--target", type=float, default=None, help="percent, lines and branches")
-    args = ap.parse_args()
+    ap.add_argument("--rtl", default=None,
+                    help="tree root: check that each design file with code has data")
+    ap.add_argument("--filelist", default="rtl/vtm.f")
+    args = ap.parse_args(argv)
 
     files = sorted({f for pat in args.data for f in glob.glob(pat)})
     if not files:
@@ -129,14 +169,29 @@ def main():
         return 1
 
     rc = 0
+    expected = []
+    if args.rtl is not None:
+        try:
+            expected = [f for f in dict.fromkeys(design_files(args.filelist, args.rtl))
+                        if has_code(os.path.join(args.rtl, f))]
+        except OSError as err:
+            print(f"coverage: {err}", file=sys.stderr)
+            return 1
     excluded = set()
+    excl_rows = []
     for src, lo, hi, kind, reason, num in excl:
         hit = [k for k in points if k[0] == src and lo <= k[1] <= hi
                and (kind == "all" or k[3] == kind)]
         if not hit:
             print(f"coverage: exclusion on line {num} ({src}:{lo}-{hi}) names no point")
             rc = 1
+        counted = [k for k in hit if points[k] > 0]
+        if counted:
+            print(f"coverage: exclusion on line {num} ({src}:{lo}-{hi}) names "
+                  f"{len(counted)} point(s) that counted, e.g. {counted[0][0]}:{counted[0][1]}")
+            rc = 1
         excluded.update(hit)
+        excl_rows.append(f"{src}:{lo}-{hi} {kind} ({len(hit)} points): {reason}")
 
     # Per file: lines (hit when any point on the line counted) and branches.
     line_hit = collections.defaultdict(dict)   # file -> line -> bool
@@ -174,6 +229,13 @@ def main():
         u[3] += bt
         file_rows.append((src, lh, lt, bh, bt))
 
+    seen_files = {k[0] for k in points}
+    no_data_files = [f for f in expected if f not in seen_files]
+    no_data_units = sorted({unit_of(f) for f in expected} - {unit_of(f) for f in seen_files})
+    for src in no_data_files:
+        print(f"coverage: no data for {src} (no test compiled it)")
+        rc = 1
+
     def pct(h, t):
         return 100.0 * h / t if t else 100.0
 
@@ -182,6 +244,10 @@ def main():
         for src, lh, lt, bh, bt in file_rows:
             f.write(f"{src}\tlines {lh}/{lt} {pct(lh, lt):.1f} %\t"
                     f"branches {bh}/{bt} {pct(bh, bt):.1f} %\n")
+    with open(os.path.join(args.out, "exclusions.txt"), "w", encoding="utf-8") as f:
+        f.write("".join(r + "\n" for r in excl_rows))
+    for src in no_data_files:
+        missed[unit_of(src)].append(f"{src} no data")
     for unit, rows in missed.items():
         with open(os.path.join(args.out, "missed", unit + ".txt"), "w", encoding="utf-8") as f:
             f.write("\n".join(sorted(rows)) + "\n")
@@ -194,6 +260,10 @@ def main():
                       f"{pct(bh, bt):.1f}"))
         if args.target is not None and (pct(lh, lt) < args.target or pct(bh, bt) < args.target):
             rc = 1
+    for unit in no_data_units:
+        table.append((unit, "no data", "-", "-", "no data", "-", "-"))
+        rc = 1
+    table.sort()
     widths = [max(len(r[i]) for r in table + [hdr]) for i in range(len(hdr))]
     sep = "  ".join("=" * w for w in widths)
     with open(os.path.join(args.out, "coverage.rst"), "w", encoding="utf-8") as f:
@@ -201,15 +271,115 @@ def main():
         for r in table:
             f.write("  ".join(c.ljust(w) for c, w in zip(r, widths)) + "\n")
         f.write(sep + "\n")
+        low = [(src, lh, lt, bh, bt) for src, lh, lt, bh, bt in file_rows
+               if args.target is not None and (pct(lh, lt) < args.target
+                                               or pct(bh, bt) < args.target)]
+        low += [(src, 0, -1, 0, -1) for src in no_data_files]
+        if low:
+            fhdr = ("file", "lines", "line %", "branches", "branch %")
+            frows = []
+            for src, lh, lt, bh, bt in sorted(low):
+                if lt < 0:
+                    frows.append((src, "no data", "-", "no data", "-"))
+                else:
+                    frows.append((src, f"{lh}/{lt}", f"{pct(lh, lt):.1f}", f"{bh}/{bt}",
+                                  f"{pct(bh, bt):.1f}"))
+            fw = [max(len(r[i]) for r in frows + [fhdr]) for i in range(len(fhdr))]
+            fsep = "  ".join("=" * w for w in fw)
+            f.write(f"\nFiles below {args.target:.0f} % of lines or branches:\n\n")
+            f.write(fsep + "\n" + "  ".join(h.ljust(w) for h, w in zip(fhdr, fw)) + "\n"
+                    + fsep + "\n")
+            for r in frows:
+                f.write("  ".join(c.ljust(w) for c, w in zip(r, fw)) + "\n")
+            f.write(fsep + "\n")
     print(open(os.path.join(args.out, "coverage.rst"), encoding="utf-8").read(), end="")
     print(f"coverage: {len(files)} data files, {len(points)} design points, "
           f"{len(excluded)} excluded")
+    if no_data_units:
+        print(f"coverage: units with no data: {', '.join(no_data_units)}")
     if args.target is not None:
-        below = [r[0] for r in table if float(r[3]) < args.target or float(r[6]) < args.target]
+        below = [r[0] for r in table if r[3] == "-" or float(r[3]) < args.target
+                 or float(r[6]) < args.target]
         print(f"coverage: units below {args.target:.0f} % of lines or branches: "
               f"{', '.join(below) if below else 'none'}")
     return rc
 
 
+def point(src, line, col, kind, comment, count, hier="tb.u"):
+    """One data-file line of a Verilator point."""
+    page = "v_branch/m" if kind == "branch" else "v_line/m"
+    f = {"f": src, "l": str(line), "n": str(col), "t": kind, "page": page, "o": comment,
+         "S": str(line), "h": hier}
+    return "C '" + "".join(f"\x01{k}\x02{v}" for k, v in f.items()) + f"' {count}\n"
+
+
+def selftest(root):
+    """The report's own checks on a made-up two-unit tree: each case's exit status must be the
+    one expected; each failing case has one reason to fail. Returns 0 when every case gives
+    it."""
+    os.makedirs(os.path.join(root, "rtl", "a"), exist_ok=True)
+    os.makedirs(os.path.join(root, "rtl", "b"), exist_ok=True)
+    with open(os.path.join(root, "rtl", "vtm.f"), "w", encoding="utf-8") as f:
+        f.write("-f rtl/a/a.f\n-f rtl/b/b.f\n")
+    for u in ("a", "b"):
+        with open(os.path.join(root, "rtl", u, u + ".f"), "w", encoding="utf-8") as f:
+            f.write(f"rtl/{u}/{u}.sv\n")
+        with open(os.path.join(root, "rtl", u, u + ".sv"), "w", encoding="utf-8") as f:
+            f.write("module m;\n  always_comb begin\n  end\nendmodule\n")
+    hdr = "# SystemC::Coverage-3\n"
+    full_a = [point("rtl/a/a.sv", 2, 3, "line", "block", 5),
+              point("rtl/a/a.sv", 3, 5, "branch", "if", 2),
+              point("rtl/a/a.sv", 3, 6, "branch", "else", 3)]
+    full_b = [point("rtl/b/b.sv", 2, 3, "line", "block", 5),
+              point("rtl/b/b.sv", 4, 7, "line", "case", 1),
+              point("rtl/b/b.sv", 5, 7, "line", "case", 0)]
+
+    def data(name, rows):
+        path = os.path.join(root, name)
+        with open(path, "w", encoding="utf-8") as f:
+            f.write(hdr + "".join(rows))
+        return path
+
+    def excl(name, rows):
+        path = os.path.join(root, name)
+        with open(path, "w", encoding="utf-8") as f:
+            f.write("# test\n" + "".join("\t".join(r) + "\n" for r in rows))
+        return path
+
+    d_full = data("full.dat", full_a + full_b)
+    d_no_b = data("no_b.dat", full_a)
+    d_bad = data("bad.dat", full_a + ["C 'broken\n"])
+    e_none = excl("none.tsv", [])
+    e_case = excl("case.tsv", [("rtl/b/b.sv", "5", "5", "branch", "default of a decoded FSM")])
+    e_stale = excl("stale.tsv", [("rtl/b/b.sv", "5", "5", "branch", "default of a decoded FSM"),
+                                 ("rtl/b/b.sv", "9", "9", "all", "gone")])
+    e_hit = excl("hit.tsv", [("rtl/b/b.sv", "5", "5", "branch", "default of a decoded FSM"),
+                             ("rtl/b/b.sv", "2", "2", "line", "reached after all")])
+    cases = [
+        ("the case default excluded: pass", d_full, e_case, 0),
+        ("one case item of two missed (b 50 % of branches): fail", d_full, e_none, 1),
+        ("unit b without data (a at 100 %): fail", d_no_b, e_none, 1),
+        ("an exclusion that names no point: fail", d_full, e_stale, 1),
+        ("an exclusion of a point that counted: fail", d_full, e_hit, 1),
+        ("an unparsed data line: fail", d_bad, e_case, 1),
+    ]
+    bad = 0
+    for i, (what, d, e, want) in enumerate(cases):
+        out = os.path.join(root, f"out{i}")
+        got = main(["--data", d, "--exclude", e, "--out", out, "--target", "90",
+                    "--rtl", root, "--filelist", "rtl/vtm.f"])
+        ok = got == want
+        bad += 0 if ok else 1
+        print(f"coverage selftest: {what}: exit {got} ({'ok' if ok else 'WRONG'})")
+    with open(os.path.join(root, "out2", "coverage.rst"), encoding="utf-8") as f:
+        if not re.search(r"^b\s+no data", f.read(), flags=re.M):
+            print("coverage selftest: unit b not listed as 'no data' (WRONG)")
+            bad += 1
+    print("coverage selftest: " + ("PASSED" if bad == 0 else f"FAILED ({bad} wrong)"))
+    return 0 if bad == 0 else 1
+
+
 if __name__ == "__main__":
+    if len(sys.argv) == 3 and sys.argv[1] == "--selftest":
+        sys.exit(selftest(sys.argv[2]))
     sys.exit(main())
