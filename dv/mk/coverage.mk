@@ -45,7 +45,8 @@ coverage-report:
 	  $(VERILATOR_COVERAGE) --write $(COV_BUILD)/report/merged.dat $$files \
 	  || { echo "coverage: verilator_coverage failed"; exit 1; }
 	@$(PYTHON) dv/scripts/vtm_cov.py --data $(COV_BUILD)/report/merged.dat \
-	  --exclude $(COV_EXCL) --out $(COV_BUILD)/report --target $(COV_TARGET) --rtl .
+	  --exclude $(COV_EXCL) --out $(COV_BUILD)/report --target $(COV_TARGET) --rtl . \
+	  --compiled '$(COV_BUILD)/**/*__verFiles.dat'
 
 # The report's own checks (vtm_cov.py --selftest, a made-up two-unit tree): a pass, a unit below
 # the target, a unit without data, an exclusion that names no point, an exclusion of a point

@@ -12,9 +12,10 @@ Writes <out>/coverage.rst (the per-unit table), <out>/files.txt (per file) and
 <out>/missed/<unit>.txt (every line and branch not hit, with the point's kind) and
 <out>/exclusions.txt (each exclusion with the points it removed). With --rtl, the design's files
 are those of its file lists (--filelist, default rtl/vtm.f and the lists it names): a file
-there with procedural code (an always, initial, function or task) that carries no point in the
-data, and a unit of such files with no data, are reported as "no data" and fail the report (a
-unit that no test compiled is never a pass). Exit status 1 when a data file can't be parsed,
+there with a procedural block (always, initial) that carries no point in the data, a file of
+functions or tasks only that no build read (--compiled, the builds' __verFiles.dat) and a unit
+of such files are reported as "no data" and fail the report (a unit that no test compiled is
+never a pass). Exit status 1 when a data file can't be parsed,
 when no design point was read, when an exclusion names no point or names a point that counted
 (the code is reached after all), when a design file or unit has no data, or (with --target)
 when a unit is below the target; the table is written either way.
@@ -110,7 +111,9 @@ def read_exclusions(path):
     return rows
 
 
-CODE_RE = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial|function|task)\b")
+PROC_RE = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial)\b")
+FUNC_RE = re.compile(r"\b(function|task)\b")
+VERFILE_RE = re.compile(r'^S\s.*"([^"]+)"\s*$')
 
 
 def strip_comments(text):
@@ -133,9 +136,26 @@ def design_files(filelist, root):
     return out
 
 
-def has_code(path):
+def code_kind(path):
+    """'proc' for a file with a procedural block (Verilator gives each a line point), 'func'
+    for one with functions or tasks only (Verilator gives some none), else None."""
     with open(path, encoding="utf-8") as f:
-        return bool(CODE_RE.search(strip_comments(f.read())))
+        text = strip_comments(f.read())
+    if PROC_RE.search(text):
+        return "proc"
+    return "func" if FUNC_RE.search(text) else None
+
+
+def compiled_files(patterns):
+    """Design files that Verilator read in the builds whose __verFiles.dat match."""
+    out = set()
+    for name in sorted({f for pat in patterns for f in glob.glob(pat, recursive=True)}):
+        with open(name, encoding="utf-8") as f:
+            for raw in f:
+                m = VERFILE_RE.match(raw.rstrip("\n"))
+                if m and rtl_path(m.group(1)) is not None:
+                    out.add(os.path.normpath(rtl_path(m.group(1))))
+    return out
 
 
 def unit_of(src):
@@ -152,6 +172,8 @@ def main(argv=None):
     ap.add_argument("--rtl", default=None,
                     help="tree root: check that each design file with code has data")
     ap.add_argument("--filelist", default="rtl/vtm.f")
+    ap.add_argument("--compiled", nargs="*", default=[],
+                    help="the builds' __verFiles.dat (globs): which files were compiled")
     args = ap.parse_args(argv)
 
     files = sorted({f for pat in args.data for f in glob.glob(pat)})
@@ -170,13 +192,18 @@ def main(argv=None):
 
     rc = 0
     expected = []
+    func_only = []
+    compiled = set()
     if args.rtl is not None:
         try:
-            expected = [f for f in dict.fromkeys(design_files(args.filelist, args.rtl))
-                        if has_code(os.path.join(args.rtl, f))]
-        except OSError as err:
+            kinds = {f: code_kind(os.path.join(args.rtl, f))
+                     for f in dict.fromkeys(design_files(args.filelist, args.rtl))}
+            compiled = compiled_files(args.compiled)
+        except (OSError, UnicodeDecodeError) as err:
             print(f"coverage: {err}", file=sys.stderr)
             return 1
+        expected = [f for f, k in kinds.items() if k is not None]
+        func_only = [f for f, k in kinds.items() if k == "func"]
     excluded = set()
     excl_rows = []
     for src, lo, hi, kind, reason, num in excl:
@@ -230,8 +257,21 @@ def main(argv=None):
         file_rows.append((src, lh, lt, bh, bt))
 
     seen_files = {k[0] for k in points}
-    no_data_files = [f for f in expected if f not in seen_files]
-    no_data_units = sorted({unit_of(f) for f in expected} - {unit_of(f) for f in seen_files})
+    # A file with a procedural block and no point: no test compiled and ran it. A file of
+    # functions only may carry no point when compiled (Verilator gives some functions none):
+    # no data only when no build read it.
+    no_data_files = [f for f in expected if f not in seen_files
+                     and (f not in func_only or f not in compiled)]
+    no_points = [f for f in func_only if f not in seen_files and f in compiled]
+    # A unit with no point in the data and a file without data has no data.
+    no_data_units = sorted({unit_of(f) for f in no_data_files}
+                           - {unit_of(f) for f in seen_files})
+    for src in no_points:
+        print(f"coverage: {src} compiled, functions only, carries no point")
+        if unit_of(src) not in no_data_units:
+            units[unit_of(src)]  # listed, with no line or branch
+        file_rows.append((src, 0, 0, 0, 0))
+    file_rows.sort()
     for src in no_data_files:
         print(f"coverage: no data for {src} (no test compiled it)")
         rc = 1
@@ -256,8 +296,8 @@ def main(argv=None):
     table = []
     for unit in sorted(units):
         lh, lt, bh, bt = units[unit]
-        table.append((unit, str(lh), str(lt), f"{pct(lh, lt):.1f}", str(bh), str(bt),
-                      f"{pct(bh, bt):.1f}"))
+        table.append((unit, str(lh), str(lt), f"{pct(lh, lt):.1f}" if lt else "none",
+                      str(bh), str(bt), f"{pct(bh, bt):.1f}" if bt else "none"))
         if args.target is not None and (pct(lh, lt) < args.target or pct(bh, bt) < args.target):
             rc = 1
     for unit in no_data_units:
@@ -298,8 +338,9 @@ def main(argv=None):
     if no_data_units:
         print(f"coverage: units with no data: {', '.join(no_data_units)}")
     if args.target is not None:
-        below = [r[0] for r in table if r[3] == "-" or float(r[3]) < args.target
-                 or float(r[6]) < args.target]
+        below = [r[0] for r in table if r[3] == "-"
+                 or (r[3] != "none" and float(r[3]) < args.target)
+                 or (r[6] != "none" and float(r[6]) < args.target)]
         print(f"coverage: units below {args.target:.0f} % of lines or branches: "
               f"{', '.join(below) if below else 'none'}")
     return rc
@@ -321,11 +362,24 @@ def selftest(root):
     os.makedirs(os.path.join(root, "rtl", "b"), exist_ok=True)
     with open(os.path.join(root, "rtl", "vtm.f"), "w", encoding="utf-8") as f:
         f.write("-f rtl/a/a.f\n-f rtl/b/b.f\n")
-    for u in ("a", "b"):
+    os.makedirs(os.path.join(root, "rtl", "c"), exist_ok=True)
+    with open(os.path.join(root, "rtl", "vtm.f"), "a", encoding="utf-8") as f:
+        f.write("-f rtl/c/c.f\n")
+    for u in ("a", "b", "c"):
         with open(os.path.join(root, "rtl", u, u + ".f"), "w", encoding="utf-8") as f:
             f.write(f"rtl/{u}/{u}.sv\n")
         with open(os.path.join(root, "rtl", u, u + ".sv"), "w", encoding="utf-8") as f:
-            f.write("module m;\n  always_comb begin\n  end\nendmodule\n")
+            if u == "c":  # functions only: Verilator may give it no point
+                f.write("package c;\n  function automatic int f(int x);\n    return x;\n"
+                        "  endfunction\nendpackage\n")
+            else:
+                f.write("module m;\n  always_comb begin\n  end\nendmodule\n")
+    ver_all = os.path.join(root, "all__verFiles.dat")
+    ver_ab = os.path.join(root, "ab__verFiles.dat")
+    for path, units in ((ver_all, "abc"), (ver_ab, "ab")):
+        with open(path, "w", encoding="utf-8") as f:
+            f.write("# DESCRIPTION: test\n" + "".join(
+                f'S 1 2 3 4 5 6 "x" "rtl/{u}/{u}.sv"\n' for u in units))
     hdr = "# SystemC::Coverage-3\n"
     full_a = [point("rtl/a/a.sv", 2, 3, "line", "block", 5),
               point("rtl/a/a.sv", 3, 5, "branch", "if", 2),
@@ -357,6 +411,7 @@ def selftest(root):
                              ("rtl/b/b.sv", "2", "2", "line", "reached after all")])
     cases = [
         ("the case default excluded: pass", d_full, e_case, 0),
+        ("unit c (functions only, no point) never compiled: fail", d_full, e_case, 1, ver_ab),
         ("one case item of two missed (b 50 % of branches): fail", d_full, e_none, 1),
         ("unit b without data (a at 100 %): fail", d_no_b, e_none, 1),
         ("an exclusion that names no point: fail", d_full, e_stale, 1),
@@ -364,14 +419,15 @@ def selftest(root):
         ("an unparsed data line: fail", d_bad, e_case, 1),
     ]
     bad = 0
-    for i, (what, d, e, want) in enumerate(cases):
+    for i, (what, d, e, want, *ver) in enumerate(cases):
         out = os.path.join(root, f"out{i}")
         got = main(["--data", d, "--exclude", e, "--out", out, "--target", "90",
-                    "--rtl", root, "--filelist", "rtl/vtm.f"])
+                    "--rtl", root, "--filelist", "rtl/vtm.f",
+                    "--compiled", ver[0] if ver else ver_all])
         ok = got == want
         bad += 0 if ok else 1
         print(f"coverage selftest: {what}: exit {got} ({'ok' if ok else 'WRONG'})")
-    with open(os.path.join(root, "out2", "coverage.rst"), encoding="utf-8") as f:
+    with open(os.path.join(root, "out3", "coverage.rst"), encoding="utf-8") as f:
         if not re.search(r"^b\s+no data", f.read(), flags=re.M):
             print("coverage selftest: unit b not listed as 'no data' (WRONG)")
             bad += 1
