@@ -97,7 +97,8 @@ def read_points(files):
 
 
 def read_exclusions(path):
-    """Rows: file, first line, last line, kind (line, branch or all), reason."""
+    """Rows: file, first line, last line, kind (line, branch or all; branch:<name> for the
+    branch points of that name only, e.g. branch:cond_else), reason."""
     rows = []
     with open(path, encoding="utf-8") as f:
         for num, raw in enumerate(f, start=1):
@@ -105,7 +106,9 @@ def read_exclusions(path):
             if not raw.strip() or raw.startswith("#"):
                 continue
             cols = raw.split("\t")
-            if len(cols) != 5 or cols[3] not in ("line", "branch", "all") or not cols[4].strip():
+            kind, _, name = cols[3].partition(":") if len(cols) == 5 else ("", "", "")
+            if len(cols) != 5 or kind not in ("line", "branch", "all") or not cols[4].strip() \
+                    or (name and kind != "branch"):
                 raise ValueError(f"{path}:{num}: want file, first, last, kind, reason (tabs)")
             rows.append((cols[0], int(cols[1]), int(cols[2]), cols[3], cols[4], num))
     return rows
@@ -207,8 +210,9 @@ def main(argv=None):
     excluded = set()
     excl_rows = []
     for src, lo, hi, kind, reason, num in excl:
+        kname, _, pname = kind.partition(":")
         hit = [k for k in points if k[0] == src and lo <= k[1] <= hi
-               and (kind == "all" or k[3] == kind)]
+               and (kname == "all" or k[3] == kname) and (not pname or k[4] == pname)]
         if not hit:
             print(f"coverage: exclusion on line {num} ({src}:{lo}-{hi}) names no point")
             rc = 1
@@ -280,6 +284,8 @@ def main(argv=None):
         return 100.0 * h / t if t else 100.0
 
     os.makedirs(os.path.join(args.out, "missed"), exist_ok=True)
+    for old in glob.glob(os.path.join(args.out, "missed", "*.txt")):
+        os.remove(old)  # the lists of an earlier report
     with open(os.path.join(args.out, "files.txt"), "w", encoding="utf-8") as f:
         for src, lh, lt, bh, bt in file_rows:
             f.write(f"{src}\tlines {lh}/{lt} {pct(lh, lt):.1f} %\t"
@@ -404,7 +410,7 @@ def selftest(root):
     d_no_b = data("no_b.dat", full_a)
     d_bad = data("bad.dat", full_a + ["C 'broken\n"])
     e_none = excl("none.tsv", [])
-    e_case = excl("case.tsv", [("rtl/b/b.sv", "5", "5", "branch", "default of a decoded FSM")])
+    e_case = excl("case.tsv", [("rtl/b/b.sv", "5", "5", "branch:case", "default of a decoded FSM")])
     e_stale = excl("stale.tsv", [("rtl/b/b.sv", "5", "5", "branch", "default of a decoded FSM"),
                                  ("rtl/b/b.sv", "9", "9", "all", "gone")])
     e_hit = excl("hit.tsv", [("rtl/b/b.sv", "5", "5", "branch", "default of a decoded FSM"),
