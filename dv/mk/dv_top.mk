@@ -49,8 +49,8 @@ $(DV_TOP_BUILD)/$(1)/Vvtm_top_tb: $(DV_TOP_DEPS)
 	@mkdir -p $(DV_TOP_BUILD)/$(1)
 	@echo "dv-top: building the $(1) configuration ($(DV_TOP_RTL_F) $(DV_TOP_TOP_F))"
 	@t0=$$$$(date +%s); TIMEFORMAT='%U s user, %S s system'; \
-	  { time $(DV_TOP_BUILD_WRAP) $(VERILATOR) $(DV_TOP_VFLAGS) -j $(DV_TOP_JOBS_$(1)) $(DV_TOP_CFG_$(1)) \
-	  $(DV_TOP_REPLAY) \
+	  { time $(DV_TOP_BUILD_WRAP) $(VERILATOR) $(DV_TOP_VFLAGS) -j $(DV_TOP_JOBS_$(1)) \
+	  $(DV_TOP_CFG_$(1)) $(DV_TOP_REPLAY) \
 	  -f $(DV_TOP_RTL_F) \
 	  $(DV_TOP_TOP_F) -f dv/common/common_chk.f $(DV_TOP_UNIT_CHK) -f $(DV_TOP_TB_F) \
 	  $(abspath $(DV_TOP_MODEL)) -Mdir $(DV_TOP_BUILD)/$(1) -o Vvtm_top_tb \

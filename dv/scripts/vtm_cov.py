@@ -410,7 +410,8 @@ def selftest(root):
     d_no_b = data("no_b.dat", full_a)
     d_bad = data("bad.dat", full_a + ["C 'broken\n"])
     e_none = excl("none.tsv", [])
-    e_case = excl("case.tsv", [("rtl/b/b.sv", "5", "5", "branch:case", "default of a decoded FSM")])
+    e_case = excl("case.tsv", [("rtl/b/b.sv", "5", "5", "branch:case",
+                                "default of a decoded FSM")])
     e_stale = excl("stale.tsv", [("rtl/b/b.sv", "5", "5", "branch", "default of a decoded FSM"),
                                  ("rtl/b/b.sv", "9", "9", "all", "gone")])
     e_hit = excl("hit.tsv", [("rtl/b/b.sv", "5", "5", "branch", "default of a decoded FSM"),
