@@ -5,9 +5,12 @@ Reads Verilator coverage data files (the unit tests' and the top-level tests' ru
 line and branch points of the design's files (rtl/), sums each point over all tests and all
 instances of its module, removes the points of the exclusions file, and reports per unit (the
 folder under rtl/) and per file:
-  lines     a source line that carries a line or branch point; hit when a point on it counted
-  branches  each arm of an if and of a conditional operator (Verilator's v_branch points) and
-            each item of a case (Verilator's v_line points of kind "case"); hit when it counted
+  lines     a source line that carries a point (a block's or an arm's); hit when a point on
+            it counted
+  branches  each arm of an if (if, else if, else; also the implicit else of an if without
+            one), each item of a case and each arm of a conditional operator: the points
+            Verilator names if, elsif, else, case, cond_then and cond_else, under v_branch or
+            v_line alike; hit when it counted
 Writes <out>/coverage.rst (the per-unit table), <out>/files.txt (per file) and
 <out>/missed/<unit>.txt (every line and branch not hit, with the point's kind) and
 <out>/exclusions.txt (each exclusion with the points it removed). With --rtl, the design's files
@@ -28,6 +31,7 @@ import re
 import sys
 
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
+BRANCH_NAMES = ("if", "else", "elsif", "case", "cond_then", "cond_else")
 
 
 def parse_ranges(text):
@@ -78,14 +82,12 @@ def read_points(files):
                     k, _, v = kv.partition("\x02")
                     fields[k] = v
                 page = fields.get("page", "")
-                if page.startswith("v_line/") and fields.get("o", "").startswith("case"):
-                    kind = "branch"  # a case item: Verilator files it as a line point
-                elif page.startswith("v_line/"):
-                    kind = "line"
-                elif page.startswith("v_branch/"):
-                    kind = "branch"
-                else:
+                if not (page.startswith("v_line/") or page.startswith("v_branch/")):
                     continue  # user cover points and toggle points are not code coverage
+                # An arm of an if, case or conditional operator is a branch, whichever page
+                # Verilator files it under (it puts case items, the first arm of an if .. else
+                # if chain and some nested arms under v_line); a block is a line.
+                kind = "branch" if fields.get("o", "") in BRANCH_NAMES else "line"
                 src = rtl_path(fields.get("f", ""))
                 if src is None:
                     continue
