@@ -163,6 +163,23 @@ def compiled_files(patterns):
     return out
 
 
+SOURCES = {}
+
+
+def ends_in_return(root, src, lines):
+    """Whether the last source line of an arm is a return statement (Verilator 5.052 drops the
+    count of an arm of a function that ends in return)."""
+    if src not in SOURCES:
+        try:
+            with open(os.path.join(root, src), encoding="utf-8") as f:
+                SOURCES[src] = f.read().split("\n")
+        except OSError:
+            SOURCES[src] = []
+    text = SOURCES[src]
+    last = max(lines) if lines else 0
+    return 0 < last <= len(text) and text[last - 1].strip().startswith("return")
+
+
 def unit_of(src):
     parts = src.split("/")
     return parts[1] if len(parts) > 2 else "rtl"
@@ -243,7 +260,10 @@ def main(argv=None):
             if count > 0:
                 br[src][0] += 1
             else:
-                missed[unit_of(src)].append(f"{src}:{line}:{col} branch {comment}")
+                note = ""
+                if args.rtl is not None and ends_in_return(args.rtl, src, lines_of[key]):
+                    note = " (the arm ends in a return: Verilator does not count such an arm)"
+                missed[unit_of(src)].append(f"{src}:{line}:{col} branch {comment}{note}")
     for src, lines in line_hit.items():
         for ln, hit in sorted(lines.items()):
             if not hit:
