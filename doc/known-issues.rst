@@ -263,50 +263,35 @@ Targets not met and checks not run
   as the testbench top is named. The hierarchical references of the tests into ``vtm_top``,
   which hierarchical verilation does not allow either, are replaced by the bound probe
   ``vtm_top_probe``.
-- Code coverage (target 90 % of lines and 90 % of branches in every unit of ``rtl/``): the
-  target ``make coverage`` exists, but the whole suite was not run under it on the final design.
-  Measured instead: the unit tests only (no top-level test: their two coverage builds did not
-  fit the machine's time), on the tree between 739c0a1 and 3dc586b, before this release's lane,
-  rotation replay, distributor, job manager, register file and debug changes were merged
-  (``make coverage-report`` on that run's data; 127 data files; the ten register-file tests
-  failed on that tree, see the CI figures in the README, and wrote no data):
+- Code coverage (target 90 % of lines and 90 % of branches in every unit of ``rtl/``; method,
+  exclusions and the per-unit table in :doc:`testplan`, "Code coverage"): not met as a whole.
+  Measured on the RTL of dc8b713 with the 180 unit tests of ``make test`` only (all passed;
+  ``make coverage-report``): every unit with data is at or above 98.8 % of lines and 97.3 % of
+  branches after the exclusions, but the report fails, because the 30 top-level tests were not
+  run under coverage: their macro-cell coverage build waited in the large-build lock behind
+  other builds for the whole session and was never built. So ``vtm_top``, ``vtm_dbg``,
+  ``vtm_dbg_cap`` and ``vtm_dbg_evt``, which only the top level compiles, have no data, and no
+  top-level test's contribution is in any figure. The later commits to the lane, QR engine,
+  replay, tile buffer and distributor were not measured. Misses that remain:
 
-  ========  =========  ========  ===================================================
-  unit      lines      branches  not hit
-  ========  =========  ========  ===================================================
-  common    100.0 %    100.0 %
-  dist      100.0 %    100.0 %
-  jobmgr    99.4 %     100.0 %   two case defaults of fully decoded state machines
-  lane      100.0 %    99.7 %    one else arm in ``vtm_llr_bank``
-  qr        92.5 %     95.2 %    elaboration-time functions of ``vtm_qr_pkg`` and
-                                 ``vtm_qr_global_ctrl`` (constant tables), a bank-read
-                                 mask function
-  rddma     100.0 %    100.0 %
-  reorder   100.0 %    100.0 %
-  replay    93.6 %     95.1 %    elaboration-time functions of ``vtm_rep_pkg``, four
-                                 lines of ``vtm_rep_zout`` and one of ``vtm_rep_msre``
-                                 (both replaced since by the new replay design)
-  tilebuf   100.0 %    100.0 %
-  wrdma     100.0 %    100.0 %
-  ========  =========  ========  ===================================================
+  * ``vtm_dbg_trace``: the saturation of TRACE_DROPPED (one conditional arm), reached only by
+    ``tb_dbg_trace_sat``, which is not in ``make test`` (17.8 million cycles).
+  * Arms that end in a ``return`` inside a function, which Verilator 5.052 never counts (a
+    15-line example: an arm taken 24 of 82 calls counted 0). Their counts derived from the
+    function's block count minus its fall-through count, on the same data:
+    ``vtm_qr_out_stage`` ``pair_last`` 984,664 of 1,106,739 calls; ``sat_rz`` 132 of 153,816
+    calls saturated and ``conv_z`` 1,525 of 322,552 (high and low together: which bound is
+    not separable, so either may be untaken); ``vtm_qr_pkg`` ``qr_sat_w`` in range 16,778,475
+    of 16,833,361; ``vtm_rep_pkg`` ``rep_re_step`` 89,852,871 of 100,423,797; ``rep_conv_z``
+    12,905 of 3,057,246 saturated (high and low together); ``vtm_qr_pkg`` ``qr_pass_in_stage``
+    0 at run time (the calls that return 1 have constant arguments); ``vtm_kb_fc``
+    ``sat_inc_u``: all three arms end in a return, none is counted or derivable (3,853,547
+    calls). ``tb_qr_pkg_fn`` and ``tb_rep_pkg_fn`` take every arm of ``qr_sat_w`` and
+    ``rep_conv_z`` and check them against the reference model; the module-internal functions
+    (``sat_rz``, ``conv_z``, ``sat_inc_u``) have no such test.
 
-  A second run on the final tree (3373239 with its docs; 58 unit tests: the FIFO-RAM cell, the
-  clock-gate controller, the counter bank, trace and token bucket, the distributor and the job
-  manager tests; stopped there to land, the register-file, reorder, replay, QR and lane tests
-  not reached; ``make coverage-report`` on its data): ``rtl/common`` 100.0 % of lines and
-  branches of the files those tests compile (``vtm_fifo_ram`` 74 of 74 lines, 20 of 20
-  branches); ``rtl/dbg`` 97.6 % and 98.1 % of ``vtm_dbg_cnt`` and ``vtm_dbg_trace`` only
-  (missed: the counter map's elaboration-time function, and the trace's saturation of
-  TRACE_DROPPED, which only ``tb_dbg_trace_sat``, not run there, reaches); ``rtl/dist`` 100.0 %
-  and 100.0 %; ``rtl/jobmgr`` 99.5 % and 100.0 % (the same two case defaults);
-  ``rtl/top`` 100.0 % of ``vtm_cg_ctrl``. Not measured on the final tree: the lane, the
-  replay, the QR engine, the register file, the crossing, ``vtm_dbg``'s other files and
-  ``vtm_top``, and every top-level test's contribution. Lines are the lines inside procedural
-  blocks that carry a Verilator line point (continuous assignments carry none), so a fault in
-  an ``assign`` is not measured by this figure. Functions evaluated only at elaboration carry
-  points that never count at run time; the exclusions file (``dv/coverage/exclusions.tsv``)
-  is empty, and these misses are listed here instead. The functional-coverage bins listed below
-  as not hit have no new tests.
+  Lines are source lines that carry a Verilator point, so a fault in a continuous assignment
+  without a conditional operator is not measured by these figures.
 - Formal: ``make formal`` (in ``.ci/run`` beside lint and elab, its exit status counts) proves
   the common cells (FIFO, round-robin and weighted round-robin arbiters, credit counter,
   crossing handshake, skid buffer, pipeline register, synchronisers) and, above them, the output

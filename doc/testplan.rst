@@ -80,15 +80,23 @@ Tests that exist
        timed-out task fails the target
      - in CI through ``make formal``, not in ``TESTS``
    * - ``make coverage`` (``dv/mk/coverage.mk``, ``dv/scripts/vtm_cov.py``,
-       ``dv/coverage/exclusions.tsv``)
+       ``dv/coverage/exclusions.tsv``), ``coverage_selftest``
      - every simulator of ``make test`` built with Verilator's line and branch points
-       (``COVERAGE=1``), the suite run on them, the points summed per unit of ``rtl/`` over all
-       tests and instances (lines: source lines inside procedural blocks that carry a point;
-       continuous assignments carry none in Verilator; branches: each arm of an if, case or
-       conditional operator); fails below 90 % of lines or of branches in a unit, on an
-       unreadable data file or on an exclusion that names no point. Figures below ("Code
-       coverage")
-     - separate target, not in CI
+       (``COVERAGE=1``), the suite run on them, the data merged by ``verilator_coverage`` and
+       the points summed per unit of ``rtl/`` over all tests and instances (definitions below,
+       "Code coverage"); fails below 90 % of lines or of branches in a unit, on a unit or file
+       without data, on an unreadable data file, on an exclusion that names no point or a
+       point that counted. ``coverage_selftest``: each of these failures on a made-up tree.
+       Figures below
+     - ``make coverage``: separate target, not in CI; ``coverage_selftest``: in the suite
+   * - ``tb_qr_pkg_fn``, ``tb_rep_pkg_fn`` (``dv/mk/tb_pkg_fn.mk``, ``dv/tests/qr``,
+       ``dv/tests/replay``)
+     - ``vtm_qr_pkg::qr_sat_w`` over all 2^24 CORDIC words and ``vtm_rep_pkg::rep_conv_z``
+       over all 2^22 working words against the QR reference model's ``sat`` and ``z_out``
+       (DPI); every arm (both saturations, in range) must be taken. Breaks caught, each on a
+       copy: the saturation guard one bit short (``qr_sat_w``), the rounding bit dropped
+       (``rep_conv_z``)
+     - in the suite
    * - ``make mutants`` (``dv/mk/mutants.mk``, ``dv/scripts/vtm_mutants.py``,
        ``dv/mutants/vtm_mutants.tsv``)
      - 30 faults drawn with ``shuf`` from a fixed seed out of the fault table (deliberate test
@@ -520,8 +528,82 @@ and rules); results:
 Code coverage
 -------------
 
-See :doc:`known-issues` for what was and was not measured; the figures there come from
-``make coverage-report`` on the data of the runs named.
+Target (requirements): 90 % of the lines and 90 % of the branches of every unit of ``rtl/``,
+measured by Verilator line and branch coverage over the whole ``make test`` suite.
+
+Method. ``make coverage`` builds every simulator of the suite with ``COVERAGE=1``
+(``--coverage-line``; the top-level builds also carry their covergroups), runs the suite on
+them and then ``make coverage-report``: ``verilator_coverage`` merges the data files (one per
+unit test in ``cov-data/``, one per top-level run in its run folder) into
+``report/merged.dat``, and ``dv/scripts/vtm_cov.py`` sums each point over all tests,
+parameter sets and instances per unit (the folder under ``rtl/``) and per file. A line is a
+source line that carries a Verilator point (a procedural block's or an arm's; a continuous
+assignment carries one only for a conditional operator in it); a branch is each arm Verilator
+names: every arm of an if chain (also the implicit else), every case item and both arms of a
+conditional operator, whichever of its pages (``v_branch``, ``v_line``) Verilator files it
+under. The report fails on a data file it cannot read, on a design file with a procedural block
+and no point in the data, or with functions only and no build that read it (``no data``: a unit
+no test compiled is never a pass), on an exclusion that names no point or names a point that
+counted, and on a unit below the target. ``make run-coverage_selftest`` (in the suite) checks
+each of these failures on a made-up two-unit tree. The two top-level coverage builds are large
+builds: under ``COVERAGE=1`` each takes the machine's large-build lock (``COV_LARGE_LOCK``), the
+test chip's after the macro cell's; the lane testbench builds take the lane-build lock.
+
+Exclusions (``dv/coverage/exclusions.tsv``, each row with its reason; ``report/exclusions.txt``
+lists the points each removed): elaboration-time functions that only fill localparams
+(``vtm_dbg_cnt`` ``mapped_set``; ``vtm_qr_bank_rd`` ``lane_masks``; ``vtm_qr_global_ctrl``
+``ops_table``, ``gap_table``, ``lat_space_table``; ``vtm_qr_out_stage`` ``norm_consts``;
+``vtm_qr_pkg`` ``qr_rec_mask``, ``qr_stage_ops``; ``vtm_rep_pkg`` ``rep_align``,
+``rep_sched_im3``, ``rep_best_d_im1``, ``rep_latency``), the case defaults of two fully decoded
+2-bit state machines (``vtm_desc_check``, ``vtm_ring_ctrl``), the case item for a lane without
+terms in ``vtm_qr_mrot`` (a constant per lane; every lane of the shipped instances has terms)
+and the spacing arm for 0 or 1 cycles in ``vtm_qr_global_ctrl`` (the spacing is at least 15 for
+every size). Two further rows were written and dropped because the report found counted points
+in them: ``qr_pass_in_stage`` and ``rep_re_step`` also run at run time.
+
+Tool limit: Verilator 5.052 never counts an arm of a function whose last statement is a
+``return`` (shown on a 15-line example: an arm taken 24 times of 82 calls counted 0); the
+report marks such misses "the arm ends in a return". They stay misses in the figures. For
+the package functions among them, ``tb_qr_pkg_fn`` and ``tb_rep_pkg_fn`` take every arm and
+check it against the reference model; :doc:`known-issues` gives, for the others, the count of
+the arm derived from the function's block and fall-through counts.
+
+Measured (``make coverage-report`` on the data of the run below; RTL of dc8b713, whose
+``rtl/`` later commits of the lane, QR engine, replay, tile buffer and distributor change).
+The run was made in parts, all with ``COVERAGE=1`` into one folder: the 180 unit tests of
+``make test`` (177 data files; ``model_det``, ``model_qr`` and ``sw_driver`` run no design),
+all passing. Not in it: the 30 top-level tests (their macro-cell coverage build waited in the
+large-build lock behind other builds for the whole session and was not built), and so every
+point only the top level reaches; ``tb_qr_pkg_fn``, ``tb_rep_pkg_fn`` and
+``coverage_selftest``, written after it (their arms are the uncounted kind).
+
+=======  =========  ========  ============================================================
+unit     lines      branches  files or points below the figure
+=======  =========  ========  ============================================================
+cdc      100.0 %    100.0 %   (29 lines, 18 branches)
+common   100.0 %    100.0 %   (270, 114)
+dbg      100.0 %    98.9 %    (207, 89) ``vtm_dbg_cnt`` and ``vtm_dbg_trace`` only;
+                              ``vtm_dbg``, ``vtm_dbg_cap``, ``vtm_dbg_evt``: no data;
+                              missed: TRACE_DROPPED's saturation (``tb_dbg_trace_sat``,
+                              not in the suite)
+dist     100.0 %    100.0 %   (67, 22)
+jobmgr   100.0 %    100.0 %   (728, 300)
+lane     99.6 %     99.4 %    (1476, 535) ``vtm_kb_fc`` 3 arms that end in a return
+qr       99.0 %     98.2 %    (904, 384) 7 arms that end in a return
+rddma    100.0 %    100.0 %   (145, 35)
+regs     100.0 %    100.0 %   (198, 77)
+reorder  100.0 %    100.0 %   (42, 16)
+replay   98.8 %     97.3 %    (325, 111) 3 arms that end in a return
+tilebuf  100.0 %    100.0 %   (270, 69)
+top      100.0 %    100.0 %   (13, 5) ``vtm_cg_ctrl`` only; ``vtm_top``: no data
+wrdma    100.0 %    100.0 %   (268, 85)
+=======  =========  ========  ============================================================
+
+Files below 90 %: ``vtm_qr_pkg`` 95.9 % of lines, 77.8 % of branches (7 of 9; the misses:
+``qr_pass_in_stage``'s and ``qr_sat_w``'s return arms); ``vtm_rep_pkg`` 69.2 % and 40.0 % (2
+of 5; ``rep_re_step``'s and ``rep_conv_z``'s return arms). Every unit with data is above the
+target; the report fails all the same, on the four files without data (``vtm_top``,
+``vtm_dbg``, ``vtm_dbg_cap``, ``vtm_dbg_evt``), which only the top-level tests compile.
 
 Planned
 -------
