@@ -268,8 +268,9 @@ Targets not met and checks not run
   Measured on the RTL of dc8b713 with the 180 unit tests of ``make test`` only (all passed;
   ``make coverage-report``): every unit with data is at or above 98.8 % of lines and 97.3 % of
   branches after the exclusions, but the report fails, because the 30 top-level tests were not
-  run under coverage: their macro-cell coverage build waited in the large-build lock behind
-  other builds for the whole session and was never built. So ``vtm_top``, ``vtm_dbg``,
+  run under coverage: their macro-cell coverage build waited 74 minutes in the large-build lock
+  behind other top-level builds and was withdrawn unbuilt, with no time left for it and the
+  test chip's build. So ``vtm_top``, ``vtm_dbg``,
   ``vtm_dbg_cap`` and ``vtm_dbg_evt``, which only the top level compiles, have no data, and no
   top-level test's contribution is in any figure. The later commits to the lane, QR engine,
   replay, tile buffer and distributor were not measured. Misses that remain:

@@ -571,11 +571,13 @@ the arm derived from the function's block and fall-through counts.
 Measured (``make coverage-report`` on the data of the run below; RTL of dc8b713, whose
 ``rtl/`` later commits of the lane, QR engine, replay, tile buffer and distributor change).
 The run was made in parts, all with ``COVERAGE=1`` into one folder: the 180 unit tests of
-``make test`` (177 data files; ``model_det``, ``model_qr`` and ``sw_driver`` run no design),
-all passing. Not in it: the 30 top-level tests (their macro-cell coverage build waited in the
-large-build lock behind other builds for the whole session and was not built), and so every
-point only the top level reaches; ``tb_qr_pkg_fn``, ``tb_rep_pkg_fn`` and
-``coverage_selftest``, written after it (their arms are the uncounted kind).
+``make test`` at dc8b713 (177 data files; ``model_det``, ``model_qr`` and ``sw_driver`` run no
+design), all passing, then ``tb_qr_pkg_fn`` and ``tb_rep_pkg_fn`` (179 data files; the figures
+did not change: the arms they take are the uncounted kind). Not in it: the 30 top-level tests.
+Their macro-cell coverage build waited 74 minutes in the large-build lock behind other
+top-level builds and was withdrawn, with no time left for it and the test chip's; it was never
+built, so every point only the top level reaches is missing. A unit marked ``*`` in the
+report has a file without data.
 
 =======  =========  ========  ============================================================
 unit     lines      branches  files or points below the figure
@@ -599,7 +601,7 @@ top      100.0 %    100.0 %   (13, 5) ``vtm_cg_ctrl`` only; ``vtm_top``: no data
 wrdma    100.0 %    100.0 %   (268, 85)
 =======  =========  ========  ============================================================
 
-Files below 90 %: ``vtm_qr_pkg`` 95.9 % of lines, 77.8 % of branches (7 of 9; the misses:
+Files below 90 % (of the files with data): ``vtm_qr_pkg`` 95.9 % of lines, 77.8 % of branches (7 of 9; the misses:
 ``qr_pass_in_stage``'s and ``qr_sat_w``'s return arms); ``vtm_rep_pkg`` 69.2 % and 40.0 % (2
 of 5; ``rep_re_step``'s and ``rep_conv_z``'s return arms). Every unit with data is above the
 target; the report fails all the same, on the four files without data (``vtm_top``,

@@ -322,9 +322,10 @@ def main(argv=None):
 
     hdr = ("unit", "lines hit", "lines", "line %", "branches hit", "branches", "branch %")
     table = []
+    partial = {unit_of(f) for f in no_data_files}
     for unit in sorted(units):
         lh, lt, bh, bt = units[unit]
-        table.append((unit, str(lh), str(lt), f"{pct(lh, lt):.1f}" if lt else "none",
+        table.append((unit + (" *" if unit in partial else ""), str(lh), str(lt), f"{pct(lh, lt):.1f}" if lt else "none",
                       str(bh), str(bt), f"{pct(bh, bt):.1f}" if bt else "none"))
         if args.target is not None and (pct(lh, lt) < args.target or pct(bh, bt) < args.target):
             rc = 1
@@ -339,6 +340,9 @@ def main(argv=None):
         for r in table:
             f.write("  ".join(c.ljust(w) for c, w in zip(r, widths)) + "\n")
         f.write(sep + "\n")
+        if partial - set(no_data_units):
+            f.write("\n\\* a file of the unit has no data (listed below): the figures are "
+                    "those of its other files\n")
         low = [(src, lh, lt, bh, bt) for src, lh, lt, bh, bt in file_rows
                if args.target is not None and (pct(lh, lt) < args.target
                                                or pct(bh, bt) < args.target)]
@@ -366,10 +370,11 @@ def main(argv=None):
     if no_data_units:
         print(f"coverage: units with no data: {', '.join(no_data_units)}")
     if args.target is not None:
-        below = [r[0] for r in table if r[3] == "-"
+        below = [r[0] for r in table if r[3] == "-" or r[0].endswith(" *")
                  or (r[3] != "none" and float(r[3]) < args.target)
                  or (r[6] != "none" and float(r[6]) < args.target)]
-        print(f"coverage: units below {args.target:.0f} % of lines or branches: "
+        print(f"coverage: units below {args.target:.0f} % of lines or branches, or without "
+              f"data in a file (*): "
               f"{', '.join(below) if below else 'none'}")
     return rc
 
