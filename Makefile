@@ -159,15 +159,17 @@ elab-%:
 elab-selftest:
 	@$(PYTHON) dv/scripts/vtm_elab.py --selftest $(BUILD)/elab/selftest
 
+# TEST_RUN and TEST_BUILD_RUN are TESTS and TEST_BUILDS, or the part of them that COV_PART
+# names (make coverage in parts, dv/mk/coverage.mk); without COV_PART they are the same.
 test:
-	@test -n "$(TESTS)" || { echo "test: no tests defined"; exit 1; }
-	@t0=$$(date +%s); $(if $(strip $(TEST_BUILDS)),$(MAKE) --no-print-directory \
+	@test -n "$(TEST_RUN)" || { echo "test: no tests defined"; exit 1; }
+	@t0=$$(date +%s); $(if $(strip $(TEST_BUILD_RUN)),$(MAKE) --no-print-directory \
 	  -j $(TEST_BUILD_PAR) DV_TOP_JOBS_macro=$(JOBS) DV_TOP_JOBS_testchip=$(TEST_BUILD_JOBS) \
-	  $(TEST_BUILDS),true) \
+	  $(TEST_BUILD_RUN),true) \
 	  || { echo "test: a shared simulator build failed"; echo "0 passed, 1 failed"; exit 1; }; \
 	  echo "test: shared simulators built in $$(( $$(date +%s) - t0 )) s"
 	@$(PYTHON) dv/scripts/run_suite.py --jobs $(JOBS) --build $(BUILD) \
-	  --known dv/known_failures.txt --first "$(SUITE_FIRST)" $(TESTS)
+	  --known dv/known_failures.txt --first "$(SUITE_FIRST)" $(TEST_RUN)
 
 clean:
 	rm -rf $(BUILD)

@@ -547,7 +547,10 @@ no test compiled is never a pass), on an exclusion that names no point or names 
 counted, and on a unit below the target. ``make run-coverage_selftest`` (in the suite) checks
 each of these failures on a made-up two-unit tree. The two top-level coverage builds are large
 builds: under ``COVERAGE=1`` each takes the machine's large-build lock (``COV_LARGE_LOCK``), the
-test chip's after the macro cell's; the lane testbench builds take the lane-build lock.
+test chip's after the macro cell's; the lane testbench builds take the lane-build lock. In
+parts: ``make coverage-part COV_PART=units`` (every test but the top-level ones) and
+``COV_PART=top`` (the top-level tests and their two builds) into the same folder, then
+``make coverage-report`` on the data of both.
 
 Exclusions (``dv/coverage/exclusions.tsv``, each row with its reason; ``report/exclusions.txt``
 lists the points each removed): elaboration-time functions that only fill localparams

@@ -26,7 +26,23 @@ COV_LANE_LOCK ?= /tmp/vtm-lane-build.lock
 DV_TOP_BUILD_WRAP = $(if $(filter 1,$(COVERAGE)),$(if $(COV_LARGE_LOCK),flock $(COV_LARGE_LOCK)))
 TB_LANE_BUILD_WRAP = $(if $(filter 1,$(COVERAGE)),$(if $(COV_LANE_LOCK),flock $(COV_LANE_LOCK)))
 
-.PHONY: coverage coverage-report
+# In parts (when the whole suite does not fit one sitting): make coverage-part COV_PART=units
+# (every test but the top-level ones, with their simulators) and COV_PART=top (the top-level
+# tests and their two builds), into the same COV_BUILD, then make coverage-report, which merges
+# the data of both. Neither part clears the data of the other.
+TEST_RUN = $(if $(filter units,$(COV_PART)),$(filter-out top_%,$(TESTS)),$(if \
+  $(filter top,$(COV_PART)),$(filter top_%,$(TESTS)),$(TESTS)))
+TEST_BUILD_RUN = $(if $(filter units,$(COV_PART)),$(filter-out $(DV_TOP_BUILD)/%,$(TEST_BUILDS)),\
+  $(if $(filter top,$(COV_PART)),$(filter $(DV_TOP_BUILD)/%,$(TEST_BUILDS)),$(TEST_BUILDS)))
+
+.PHONY: coverage coverage-report coverage-part
+coverage-part:
+	@case "$(COV_PART)" in (units|top) ;; (*) echo "coverage-part: COV_PART=units or top"; \
+	  exit 1;; esac
+	@mkdir -p $(COV_BUILD)/cov-data
+	@$(MAKE) --no-print-directory BUILD=$(COV_BUILD) COVERAGE=1 TEST_BUILD_JOBS=$(JOBS) \
+	  COV_PART=$(COV_PART) test
+
 coverage:
 	@rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/report $(COV_BUILD)/dv-top/*/*/coverage.dat
 	@mkdir -p $(COV_BUILD)/cov-data
