@@ -270,9 +270,9 @@ Targets not met and checks not run
   branches after the exclusions, but the report fails, because the 30 top-level tests were not
   run under coverage: their macro-cell coverage build waited 74 minutes in the large-build lock
   behind other top-level builds and was withdrawn unbuilt, with no time left for it and the
-  test chip's build. So ``vtm_top``, ``vtm_dbg``,
-  ``vtm_dbg_cap`` and ``vtm_dbg_evt``, which only the top level compiles, have no data, and no
-  top-level test's contribution is in any figure. The later commits to the lane, QR engine,
+  test chip's build. So ``vtm_top``, ``vtm_dbg``, ``vtm_dbg_cap`` and ``vtm_dbg_evt``, which only
+  the top level compiles (they have no unit test), have no data, and no top-level test's
+  contribution is in any figure. The later commits to the lane, QR engine,
   replay, tile buffer and distributor were not measured. Misses that remain:
 
   * ``vtm_dbg_trace``: the saturation of TRACE_DROPPED (one conditional arm), reached only by
@@ -285,7 +285,7 @@ Targets not met and checks not run
     not separable, so either may be untaken); ``vtm_qr_pkg`` ``qr_sat_w`` in range 16,778,475
     of 16,833,361; ``vtm_rep_pkg`` ``rep_re_step`` 89,852,871 of 100,423,797; ``rep_conv_z``
     12,905 of 3,057,246 saturated (high and low together); ``vtm_qr_pkg`` ``qr_pass_in_stage``
-    0 at run time (the calls that return 1 have constant arguments); ``vtm_kb_fc``
+    0 of its run-time calls (the function's other points count; not examined further); ``vtm_kb_fc``
     ``sat_inc_u``: all three arms end in a return, none is counted or derivable (3,853,547
     calls). ``tb_qr_pkg_fn`` and ``tb_rep_pkg_fn`` take every arm of ``qr_sat_w`` and
     ``rep_conv_z`` and check them against the reference model; the module-internal functions
