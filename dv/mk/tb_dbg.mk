@@ -8,6 +8,10 @@
 #   make run-tb_dbg_trace_tc_<test>  NCLS 9, NUM_RINGS 2, DEPTH 64 (test chip with THROTTLE)
 #   make run-tb_dbg_trace_d8_<test>  NCLS 5, NUM_RINGS 3, DEPTH 8 (small depth: many fills)
 #   make run-tb_dbg_trace_sat        NCLS 32, NUM_RINGS 8, DEPTH 4: TRACE_DROPPED saturates
+#   make run-tb_dbg_evt_<test>       vtm_dbg_evt, NUM_QR 2, NUM_LANES 4, NUM_RINGS 8
+#   make run-tb_dbg_evt_tc_<test>    vtm_dbg_evt, NUM_QR 1, NUM_LANES 1, NUM_RINGS 2
+#   make run-tb_dbg_cap_<test>       vtm_dbg_cap, NUM_LANES 4, K_MAX 16 (macro cell)
+#   make run-tb_dbg_cap_tc_<test>    vtm_dbg_cap, NUM_LANES 1, K_MAX 8 (test chip)
 # One simulator build per parameter set (under a lock, in $(TB_DBG_BUILD)/<set>), shared by its
 # tests. TB_DBG_RTL_DIR names the folder of the unit's files (default rtl/dbg); a planted-bug
 # copy is run by pointing it, and TB_DBG_BUILD, at the copy.
@@ -18,18 +22,22 @@ TB_DBG_VL_FLAGS = -j 2 $(TB_DBG_VL_EXTRA)
 TB_DBG_RTL = rtl/regs/vtm_regs_pkg.sv $(TB_DBG_RTL_DIR)/vtm_dbg_pkg.sv
 TB_DBG_DEPS = $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/regs/vtm_regs_pkg.sv \
   $(TB_DBG_RTL_DIR)/*.sv dv/common/*.sv dv/tests/dbg/*) dv/mk/tb_dbg.mk
+# The packages that vtm_dbg_evt (the replay's latency) and vtm_dbg_cap (lane types) import.
+TB_DBG_EVT_PKGS = rtl/qr/vtm_qr_pkg.sv rtl/replay/vtm_rep_pkg.sv
+TB_DBG_CAP_PKGS = rtl/lane/vtm_lane_pkg.sv rtl/lane/vtm_dp_pkg.sv rtl/lane/vtm_llr_pkg.sv
 
-# tb_dbg_build: $(1) parameter set, $(2) testbench (tb_dbg_cnt or tb_dbg_trace), $(3) unit
-# file, $(4) parameters (-G...). The rtl/common checkers are bound in every build.
+# tb_dbg_build: $(1) parameter set, $(2) testbench (tb_dbg_cnt, tb_dbg_trace, tb_dbg_evt or
+# tb_dbg_cap), $(3) unit file, $(4) parameters (-G...), $(5) further packages the unit imports.
+# The rtl/common checkers are bound in every build.
 define tb_dbg_build
-$(TB_DBG_BUILD)/$(1)/V$(2): $$(TB_DBG_DEPS)
+$(TB_DBG_BUILD)/$(1)/V$(2): $$(TB_DBG_DEPS) $(5)
 	@mkdir -p $(TB_DBG_BUILD)/$(1)
-	@for f in $(TB_DBG_RTL) $(TB_DBG_RTL_DIR)/$(3) dv/tests/dbg/$(2).sv; do \
+	@for f in $(TB_DBG_RTL) $(5) $(TB_DBG_RTL_DIR)/$(3) dv/tests/dbg/$(2).sv; do \
 	  test -f $$$$f || { echo "tb_dbg: $$$$f missing"; exit 1; }; done
 	@echo "build $(2) ($(1)): $(TB_DBG_RTL_DIR)/$(3) $(4), log $(TB_DBG_BUILD)/$(1)/build.log"
 	@$(VERILATOR) $(VL_SIM_FLAGS) $(TB_DBG_VL_FLAGS) -Mdir $(TB_DBG_BUILD)/$(1) \
 	  --top-module $(2) -o V$(2) $(4) -f $(PKG_F) -f rtl/common/common.f $(TB_DBG_RTL) \
-	  $(TB_DBG_RTL_DIR)/$(3) -f dv/common/common_chk.f +incdir+dv/tests/dbg \
+	  $(5) $(TB_DBG_RTL_DIR)/$(3) -f dv/common/common_chk.f +incdir+dv/tests/dbg \
 	  dv/tests/dbg/$(2).sv >$(TB_DBG_BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(TB_DBG_BUILD)/$(1)/build.log; rm -f $$@; exit 1; }
 endef
@@ -86,3 +94,14 @@ $(eval $(call tb_dbg_test,tb_dbg_trace_sat,trace_sat,tb_dbg_trace,sat,551,200000
 # machine load of about 16), beyond the CI time; make run-tb_dbg_trace_sat runs it. Listed in
 # doc/known-issues.rst.
 TESTS := $(filter-out tb_dbg_trace_sat,$(TESTS))
+
+# Counter events: test name:macro-cell seed:test-chip seed:watchdog.
+$(eval $(call tb_dbg_build,evt,tb_dbg_evt,vtm_dbg_evt.sv,-GNUM_QR=2 -GNUM_LANES=4 \
+  -GNUM_RINGS=8,$(TB_DBG_EVT_PKGS)))
+$(eval $(call tb_dbg_build,evt_tc,tb_dbg_evt,vtm_dbg_evt.sv,-GNUM_QR=1 -GNUM_LANES=1 \
+  -GNUM_RINGS=2,$(TB_DBG_EVT_PKGS)))
+TEST_BUILDS += $(TB_DBG_BUILD)/evt/Vtb_dbg_evt $(TB_DBG_BUILD)/evt_tc/Vtb_dbg_evt
+TB_DBG_EVT_TESTS := phases:561:571:100000 random:562:572:400000
+tb_dbg_evt_one = $(call tb_dbg_one,$(1),$(2),$(3),tb_dbg_evt,4,evt)
+$(foreach t,$(TB_DBG_EVT_TESTS),$(call tb_dbg_evt_one,$(t),,2))
+$(foreach t,$(TB_DBG_EVT_TESTS),$(call tb_dbg_evt_one,$(t),_tc,3))
