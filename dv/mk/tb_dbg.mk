@@ -11,7 +11,7 @@
 #   make run-tb_dbg_evt_<test>       vtm_dbg_evt, NUM_QR 2, NUM_LANES 4, NUM_RINGS 8
 #   make run-tb_dbg_evt_tc_<test>    vtm_dbg_evt, NUM_QR 1, NUM_LANES 1, NUM_RINGS 2
 #   make run-tb_dbg_cap_<test>       vtm_dbg_cap, NUM_LANES 4, K_MAX 16 (macro cell)
-#   make run-tb_dbg_cap_tc_<test>    vtm_dbg_cap, NUM_LANES 1, K_MAX 8 (test chip)
+#   make run-tb_dbg_cap_tc_<test>    vtm_dbg_cap, NUM_LANES 1, K_MAX 4 (test chip)
 # One simulator build per parameter set (under a lock, in $(TB_DBG_BUILD)/<set>), shared by its
 # tests. TB_DBG_RTL_DIR names the folder of the unit's files (default rtl/dbg); a planted-bug
 # copy is run by pointing it, and TB_DBG_BUILD, at the copy.
@@ -105,3 +105,15 @@ TB_DBG_EVT_TESTS := phases:561:571:100000 random:562:572:400000
 tb_dbg_evt_one = $(call tb_dbg_one,$(1),$(2),$(3),tb_dbg_evt,4,evt)
 $(foreach t,$(TB_DBG_EVT_TESTS),$(call tb_dbg_evt_one,$(t),,2))
 $(foreach t,$(TB_DBG_EVT_TESTS),$(call tb_dbg_evt_one,$(t),_tc,3))
+
+# Capture: test name:macro-cell seed:test-chip seed:watchdog. The reset test compares the
+# register map's reset values of CAP_PARAMS, CAP_COUNTS and CAP_SEQ (0) before any capture.
+$(eval $(call tb_dbg_build,cap,tb_dbg_cap,vtm_dbg_cap.sv,-GNUM_LANES=4 -GK_MAX=16,\
+  $(TB_DBG_CAP_PKGS)))
+$(eval $(call tb_dbg_build,cap_tc,tb_dbg_cap,vtm_dbg_cap.sv,-GNUM_LANES=1 -GK_MAX=4,\
+  $(TB_DBG_CAP_PKGS)))
+TEST_BUILDS += $(TB_DBG_BUILD)/cap/Vtb_dbg_cap $(TB_DBG_BUILD)/cap_tc/Vtb_dbg_cap
+TB_DBG_CAP_TESTS := directed:581:591:100000 random:582:592:1000000 reset:583:593:10000
+tb_dbg_cap_one = $(call tb_dbg_one,$(1),$(2),$(3),tb_dbg_cap,4,cap)
+$(foreach t,$(TB_DBG_CAP_TESTS),$(call tb_dbg_cap_one,$(t),,2))
+$(foreach t,$(TB_DBG_CAP_TESTS),$(call tb_dbg_cap_one,$(t),_tc,3))
