@@ -203,6 +203,16 @@ What was run
    counter bank, trace and capture blocks, unchanged, were left out). The check is not part
    of the project's make targets.
 
+   Unit tests (``dv/mk/tb_dbg.mk``, in ``make test``): ``tb_dbg_evt_phases``, ``_random`` and
+   their ``_tc`` compare every mapped counter increment of ``vtm_dbg_evt`` in every cycle with a
+   model written from the register map's counter tables (the replay counters 5 to 8 under
+   random replay handshakes among them); all four pass. ``tb_dbg_cap_directed``, ``_random``,
+   ``_reset`` and their ``_tc`` compare every capture window answer of ``vtm_dbg_cap`` with a
+   model written from the register map's capture section: ``directed`` and ``random`` pass,
+   ``reset`` fails (CAP_PARAMS, CAP_COUNTS and CAP_SEQ keep the captured values through a
+   reset; the register map gives them reset 0). ``vtm_dbg`` itself (tag tables, trace sources,
+   window select) has no unit test.
+
    Not run on this tree: ``make elab-vtm_top_macro`` and the other top-level tests. The
    replay status inputs (counters 5 to 8 of each engine, REP_DONE) are checked only with jobs
    that send no TILE_Y tile (``top_dbg_counters``: REP_STARVED equal to CYCLES, the others 0);
