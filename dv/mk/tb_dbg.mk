@@ -12,6 +12,8 @@
 #   make run-tb_dbg_evt_tc_<test>    vtm_dbg_evt, NUM_QR 1, NUM_LANES 1, NUM_RINGS 2
 #   make run-tb_dbg_cap_<test>       vtm_dbg_cap, NUM_LANES 4, K_MAX 16 (macro cell)
 #   make run-tb_dbg_cap_tc_<test>    vtm_dbg_cap, NUM_LANES 1, K_MAX 4 (test chip)
+#   make run-tb_dbg_unit_random      vtm_dbg whole, macro-cell parameters (AXI_DW 128, 2048)
+#   make run-tb_dbg_unit_tc_random   vtm_dbg whole, test-chip parameters (AXI_DW 64, 64)
 # One simulator build per parameter set (under a lock, in $(TB_DBG_BUILD)/<set>), shared by its
 # tests. TB_DBG_RTL_DIR names the folder of the unit's files (default rtl/dbg); a planted-bug
 # copy is run by pointing it, and TB_DBG_BUILD, at the copy.
@@ -26,18 +28,18 @@ TB_DBG_DEPS = $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/regs/vtm_regs_pkg.sv \
 TB_DBG_EVT_PKGS = rtl/qr/vtm_qr_pkg.sv rtl/replay/vtm_rep_pkg.sv
 TB_DBG_CAP_PKGS = rtl/lane/vtm_lane_pkg.sv rtl/lane/vtm_dp_pkg.sv rtl/lane/vtm_llr_pkg.sv
 
-# tb_dbg_build: $(1) parameter set, $(2) testbench (tb_dbg_cnt, tb_dbg_trace, tb_dbg_evt or
-# tb_dbg_cap), $(3) unit file, $(4) parameters (-G...), $(5) further packages the unit imports.
+# tb_dbg_build: $(1) parameter set, $(2) testbench, $(3) unit files (in TB_DBG_RTL_DIR), $(4)
+# parameters (-G...), $(5) further packages the unit imports.
 # The rtl/common checkers are bound in every build.
 define tb_dbg_build
 $(TB_DBG_BUILD)/$(1)/V$(2): $$(TB_DBG_DEPS) $(5)
 	@mkdir -p $(TB_DBG_BUILD)/$(1)
-	@for f in $(TB_DBG_RTL) $(5) $(TB_DBG_RTL_DIR)/$(3) dv/tests/dbg/$(2).sv; do \
+	@for f in $(TB_DBG_RTL) $(5) $(addprefix $(TB_DBG_RTL_DIR)/,$(3)) dv/tests/dbg/$(2).sv; do \
 	  test -f $$$$f || { echo "tb_dbg: $$$$f missing"; exit 1; }; done
 	@echo "build $(2) ($(1)): $(TB_DBG_RTL_DIR)/$(3) $(4), log $(TB_DBG_BUILD)/$(1)/build.log"
 	@$(VERILATOR) $(VL_SIM_FLAGS) $(TB_DBG_VL_FLAGS) -Mdir $(TB_DBG_BUILD)/$(1) \
 	  --top-module $(2) -o V$(2) $(4) -f $(PKG_F) -f rtl/common/common.f $(TB_DBG_RTL) \
-	  $(5) $(TB_DBG_RTL_DIR)/$(3) -f dv/common/common_chk.f +incdir+dv/tests/dbg \
+	  $(5) $(addprefix $(TB_DBG_RTL_DIR)/,$(3)) -f dv/common/common_chk.f +incdir+dv/tests/dbg \
 	  dv/tests/dbg/$(2).sv >$(TB_DBG_BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(TB_DBG_BUILD)/$(1)/build.log; rm -f $$@; exit 1; }
 endef
@@ -117,3 +119,14 @@ TB_DBG_CAP_TESTS := directed:581:591:100000 random:582:592:1000000 reset:583:593
 tb_dbg_cap_one = $(call tb_dbg_one,$(1),$(2),$(3),tb_dbg_cap,4,cap)
 $(foreach t,$(TB_DBG_CAP_TESTS),$(call tb_dbg_cap_one,$(t),,2))
 $(foreach t,$(TB_DBG_CAP_TESTS),$(call tb_dbg_cap_one,$(t),_tc,3))
+
+# The whole unit: its five files, every package they import.
+TB_DBG_UNIT_FILES = vtm_dbg_evt.sv vtm_dbg_cnt.sv vtm_dbg_trace.sv vtm_dbg_cap.sv vtm_dbg.sv
+TB_DBG_UNIT_PKGS = $(TB_DBG_EVT_PKGS) $(TB_DBG_CAP_PKGS) rtl/jobmgr/vtm_jm_pkg.sv
+$(eval $(call tb_dbg_build,unit,tb_dbg_unit,$(TB_DBG_UNIT_FILES),-GNUM_QR=2 -GNUM_LANES=4 \
+  -GNUM_RINGS=8 -GK_MAX=16 -GAXI_DW=128 -GTRACE_DEPTH=2048,$(TB_DBG_UNIT_PKGS)))
+$(eval $(call tb_dbg_build,unit_tc,tb_dbg_unit,$(TB_DBG_UNIT_FILES),-GNUM_QR=1 -GNUM_LANES=1 \
+  -GNUM_RINGS=2 -GK_MAX=4 -GAXI_DW=64 -GTRACE_DEPTH=64,$(TB_DBG_UNIT_PKGS)))
+TEST_BUILDS += $(TB_DBG_BUILD)/unit/Vtb_dbg_unit $(TB_DBG_BUILD)/unit_tc/Vtb_dbg_unit
+$(eval $(call tb_dbg_test,tb_dbg_unit_random,unit,tb_dbg_unit,random,601,400000))
+$(eval $(call tb_dbg_test,tb_dbg_unit_tc_random,unit_tc,tb_dbg_unit,random,611,400000))
