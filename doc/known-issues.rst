@@ -266,15 +266,15 @@ Targets not met and checks not run
 - Code coverage (target 90 % of lines and 90 % of branches in every unit of ``rtl/``; method,
   exclusions and the per-unit table in :doc:`testplan`, "Code coverage"): not met as a whole.
   Measured on the RTL of dc8b713 with the 180 unit tests of ``make test``, the two package
-  tests and the ten unit tests of ``vtm_dbg_evt`` and ``vtm_dbg_cap`` (``make coverage-report``
-  on their data in one folder): every unit with data is at or above 98.8 % of lines and 97.3 %
-  of branches after the exclusions, ``vtm_dbg_evt`` and ``vtm_dbg_cap`` at 100 % of both, but
+  tests and the twelve unit tests of the debug unit's blocks and of ``vtm_dbg`` whole
+  (``make coverage-report`` on their data in one folder): every unit with data is at or above
+  98.8 % of lines and 97.3 % of branches after the exclusions, ``vtm_dbg``, ``vtm_dbg_evt`` and
+  ``vtm_dbg_cap`` at 100 % of both, but
   the report fails, because the 30 top-level tests were not run under coverage: their
   macro-cell coverage build waited 74 minutes in the large-build lock behind other top-level
   builds and was withdrawn unbuilt; a second try (``make coverage-part COV_PART=top``) had
-  not built them when these figures were taken. So ``vtm_top`` and ``vtm_dbg``, which only the top level compiles (no unit
-  test), have no data, and no top-level test's contribution is in any figure. Two of the ten
-  tests fail (``tb_dbg_cap_reset``, ``tb_dbg_cap_tc_reset``: CAP_PARAMS, CAP_COUNTS and CAP_SEQ
+  not built them when these figures were taken. So ``vtm_top``, which only the top level compiles, has no data, and no
+  top-level test's contribution is in any figure. Two of the twelve tests fail (``tb_dbg_cap_reset``, ``tb_dbg_cap_tc_reset``: CAP_PARAMS, CAP_COUNTS and CAP_SEQ
   keep the captured values through a reset, where the register map's reset column gives 0;
   the unit page calls the captured values datapath registers without reset); their data are in
   the figures. The later commits to the lane, QR engine, replay, tile buffer and distributor

@@ -576,10 +576,10 @@ Measured (``make coverage-report`` on the data of the run below; RTL of dc8b713,
 The run was made in parts, all with ``COVERAGE=1``: the 180 unit tests of ``make test`` at
 dc8b713 (177 data files; ``model_det``, ``model_qr`` and ``sw_driver`` run no design), all
 passing, then ``tb_qr_pkg_fn`` and ``tb_rep_pkg_fn`` (179 data files; the figures did not
-change: the arms they take are the uncounted kind), then the ten unit tests of ``vtm_dbg_evt``
-and ``vtm_dbg_cap`` (``tb_dbg_evt_*``, ``tb_dbg_cap_*``, ``dv/mk/tb_dbg.mk``; 189 data files;
-``tb_dbg_cap_reset`` and ``tb_dbg_cap_tc_reset`` fail, see :doc:`known-issues`, and their data
-are in the figures), the data files copied into one folder with the builds' file lists and
+change: the arms they take are the uncounted kind), then the twelve unit tests of the debug
+unit (``tb_dbg_evt_*``, ``tb_dbg_cap_*``, ``tb_dbg_unit_random`` and ``_tc_random``,
+``dv/mk/tb_dbg.mk``; 191 data files; ``tb_dbg_cap_reset`` and ``tb_dbg_cap_tc_reset`` fail,
+see :doc:`known-issues`, and their data are in the figures), the data files copied into one folder with the builds' file lists and
 merged by ``make coverage-report COV_BUILD=<folder>``. Not in it: the 30 top-level tests
 (``make coverage-part COV_PART=top``): their two coverage builds waited in the large-build
 lock behind other top-level builds (the first try: 74 minutes, withdrawn; a second try had
@@ -591,8 +591,8 @@ unit     lines      branches  files or points below the figure
 =======  =========  ========  ============================================================
 cdc      100.0 %    100.0 %   (29 lines, 18 branches)
 common   100.0 %    100.0 %   (270, 114)
-dbg *    100.0 %    99.4 %    (465, 155) ``vtm_dbg``: no data; ``vtm_dbg_evt`` (106, 17) and
-                              ``vtm_dbg_cap`` (152, 49) 100 % each; missed: TRACE_DROPPED's
+dbg      100.0 %    99.4 %    (564, 180) ``vtm_dbg`` (99, 25), ``vtm_dbg_evt`` (106, 17),
+                              ``vtm_dbg_cap`` (152, 49): 100 % each; missed: TRACE_DROPPED's
                               saturation (``tb_dbg_trace_sat``, not in the suite)
 dist     100.0 %    100.0 %   (67, 22)
 jobmgr   100.0 %    100.0 %   (728, 300)
@@ -610,8 +610,8 @@ wrdma    100.0 %    100.0 %   (268, 85)
 Files below 90 % (of the files with data): ``vtm_qr_pkg`` 95.9 % of lines, 77.8 % of branches (7
 of 9; the misses: ``qr_pass_in_stage``'s and ``qr_sat_w``'s return arms); ``vtm_rep_pkg`` 69.2 %
 and 40.0 % (2 of 5; ``rep_re_step``'s and ``rep_conv_z``'s return arms). Every unit with data is
-above the target; the report fails all the same, on the two files without data (``vtm_top``,
-``vtm_dbg``), which only the top-level tests compile.
+above the target; the report fails all the same, on the one file without data, ``vtm_top``,
+which only the top-level tests compile.
 
 Planned
 -------

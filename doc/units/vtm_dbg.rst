@@ -210,8 +210,14 @@ What was run
    ``_reset`` and their ``_tc`` compare every capture window answer of ``vtm_dbg_cap`` with a
    model written from the register map's capture section: ``directed`` and ``random`` pass,
    ``reset`` fails (CAP_PARAMS, CAP_COUNTS and CAP_SEQ keep the captured values through a
-   reset; the register map gives them reset 0). ``vtm_dbg`` itself (tag tables, trace sources,
-   window select) has no unit test.
+   reset; the register map gives them reset 0). ``tb_dbg_unit_random`` and ``_tc_random``
+   drive the whole unit and compare every answer of the three windows and both interrupt
+   pulses with the counter, trace and capture models composed with a trace source model and
+   job tag table written from the register map's event table (ABORT kept only when the ring
+   is ABORTING in the next cycle, STATE, THROTTLE, DESC with its JOB_TAG word, TILE, QR_DONE,
+   REP_DONE with their context's tag); both pass. Coverage with these tests (``make
+   coverage-report``): ``vtm_dbg``, ``vtm_dbg_evt`` and ``vtm_dbg_cap`` at 100 % of lines and
+   branches.
 
    Not run on this tree: ``make elab-vtm_top_macro`` and the other top-level tests. The
    replay status inputs (counters 5 to 8 of each engine, REP_DONE) are checked only with jobs
