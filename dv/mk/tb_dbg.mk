@@ -120,9 +120,10 @@ tb_dbg_cap_one = $(call tb_dbg_one,$(1),$(2),$(3),tb_dbg_cap,4,cap)
 $(foreach t,$(TB_DBG_CAP_TESTS),$(call tb_dbg_cap_one,$(t),,2))
 $(foreach t,$(TB_DBG_CAP_TESTS),$(call tb_dbg_cap_one,$(t),_tc,3))
 
-# The whole unit: its five files, every package they import.
+# The whole unit: its five files, every package they import, and the unit's bound checker.
 TB_DBG_UNIT_FILES = vtm_dbg_evt.sv vtm_dbg_cnt.sv vtm_dbg_trace.sv vtm_dbg_cap.sv vtm_dbg.sv
-TB_DBG_UNIT_PKGS = $(TB_DBG_EVT_PKGS) $(TB_DBG_CAP_PKGS) rtl/jobmgr/vtm_jm_pkg.sv
+TB_DBG_UNIT_PKGS = $(TB_DBG_EVT_PKGS) $(TB_DBG_CAP_PKGS) rtl/jobmgr/vtm_jm_pkg.sv \
+  dv/checkers/vtm_dbg_chk.sv dv/checkers/vtm_dbg_bind.sv
 $(eval $(call tb_dbg_build,unit,tb_dbg_unit,$(TB_DBG_UNIT_FILES),-GNUM_QR=2 -GNUM_LANES=4 \
   -GNUM_RINGS=8 -GK_MAX=16 -GAXI_DW=128 -GTRACE_DEPTH=2048,$(TB_DBG_UNIT_PKGS)))
 $(eval $(call tb_dbg_build,unit_tc,tb_dbg_unit,$(TB_DBG_UNIT_FILES),-GNUM_QR=1 -GNUM_LANES=1 \
