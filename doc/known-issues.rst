@@ -264,21 +264,23 @@ Targets not met and checks not run
   which hierarchical verilation does not allow either, are replaced by the bound probe
   ``vtm_top_probe``.
 - Code coverage (target 90 % of lines and 90 % of branches in every unit of ``rtl/``; method,
-  exclusions and the per-unit table in :doc:`testplan`, "Code coverage"): not met as a whole.
-  Measured on the RTL of dc8b713 with the 180 unit tests of ``make test``, the two package
-  tests and the twelve unit tests of the debug unit's blocks and of ``vtm_dbg`` whole
-  (``make coverage-report`` on their data in one folder): every unit with data is at or above
-  98.8 % of lines and 97.3 % of branches after the exclusions, ``vtm_dbg``, ``vtm_dbg_evt`` and
-  ``vtm_dbg_cap`` at 100 % of both, but
-  the report fails, because the 30 top-level tests were not run under coverage: their
-  macro-cell coverage build waited 74 minutes in the large-build lock behind other top-level
-  builds and was withdrawn unbuilt; a second try (``make coverage-part COV_PART=top``) had
-  not built them when these figures were taken. So ``vtm_top``, which only the top level compiles, has no data, and no
-  top-level test's contribution is in any figure. Two of the twelve tests fail (``tb_dbg_cap_reset``, ``tb_dbg_cap_tc_reset``: CAP_PARAMS, CAP_COUNTS and CAP_SEQ
-  keep the captured values through a reset, where the register map's reset column gives 0;
-  the unit page calls the captured values datapath registers without reset); their data are in
-  the figures. The later commits to the lane, QR engine, replay, tile buffer and distributor
-  were not measured. Misses that remain:
+  exclusions and the per-unit table in :doc:`testplan`, "Code coverage"): met on the data
+  measured, which lack the test chip's half of the top-level tests. Measured on the RTL of
+  dc8b713 (``make coverage-report`` on the data in one folder): the 180 unit tests of ``make
+  test``, the two package tests, the twelve unit tests of the debug unit's blocks and of
+  ``vtm_dbg`` whole, and 26 of the 29 macro-cell top-level runs, made directly on the macro
+  cell's coverage simulator that ``make coverage-part COV_PART=top`` built (the other three,
+  ``top_throughput``, ``top_bw_share``, ``top_bw_drain_abort``, fail as listed in
+  ``dv/known_failures.txt`` and wrote no data; ``top_cg_compare`` not run). Every unit is at or
+  above 98.8 % of lines and 97.3 % of branches after the exclusions and no file is without
+  data; the report passes. Not measured: the test chip's top-level runs (its coverage build was
+  stopped unbuilt in the large-build lock queue, for lack of time; the first try's macro-cell
+  build had waited 74 minutes and was withdrawn), so ``make coverage`` as a whole was never
+  run. Two of the twelve debug tests fail (``tb_dbg_cap_reset``, ``tb_dbg_cap_tc_reset``:
+  CAP_PARAMS, CAP_COUNTS and CAP_SEQ keep the captured values through a reset, where the
+  register map's reset column gives 0; the unit page calls the captured values datapath
+  registers without reset); their data are in the figures. The later commits to the lane, QR
+  engine, replay, tile buffer and distributor were not measured. Misses that remain:
 
   * ``vtm_dbg_trace``: the saturation of TRACE_DROPPED (one conditional arm), reached only by
     ``tb_dbg_trace_sat``, which is not in ``make test`` (17.8 million cycles).

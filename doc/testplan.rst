@@ -579,12 +579,22 @@ passing, then ``tb_qr_pkg_fn`` and ``tb_rep_pkg_fn`` (179 data files; the figure
 change: the arms they take are the uncounted kind), then the twelve unit tests of the debug
 unit (``tb_dbg_evt_*``, ``tb_dbg_cap_*``, ``tb_dbg_unit_random`` and ``_tc_random``,
 ``dv/mk/tb_dbg.mk``; 191 data files; ``tb_dbg_cap_reset`` and ``tb_dbg_cap_tc_reset`` fail,
-see :doc:`known-issues`, and their data are in the figures), the data files copied into one folder with the builds' file lists and
-merged by ``make coverage-report COV_BUILD=<folder>``. Not in it: the 30 top-level tests
-(``make coverage-part COV_PART=top``): their two coverage builds waited in the large-build
-lock behind other top-level builds (the first try: 74 minutes, withdrawn; a second try had
-not built them when these figures were taken), so every point only the top level reaches is missing. A unit marked ``*``
-in the report has a file without data.
+see :doc:`known-issues`, and their data are in the figures), the data files copied into one
+folder with the builds' file lists and merged by ``make coverage-report COV_BUILD=<folder>``, then the top-level tests on the
+macro cell. ``make coverage-part COV_PART=top`` built the macro cell's coverage simulator (2,887
+s, about 35 minutes of them waiting in the large-build lock); its test chip build was then waiting in the
+lock again and was stopped unbuilt, for lack of time, so ``make test``'s runner never ran the
+top-level tests. The 29 macro-cell runs (every ``dv_top_test`` of ``dv/mk`` with the macro
+configuration; ``top_cg_compare``, which has its own recipe, not run) were run directly on
+that simulator with the arguments of the ``dv_top_test`` recipe (its seed,
+``+verilator+rand+reset+2``, ``+verilator+coverage+file+``): 26 passed and wrote data;
+``top_throughput``, ``top_bw_share`` and ``top_bw_drain_abort`` failed as listed in
+``dv/known_failures.txt`` and stopped without data. 191 unit data files and 26 top-level ones;
+RTL of dc8b713 (the top-level testbench unchanged since). Not in it: the test chip's half of
+the top-level tests (its simulator was never built under coverage). On these data the report
+passes (exit status 0): every unit at or above the target and every file with data. Points
+that only the test chip's configuration reaches were not measured, and ``make coverage`` as a
+whole (the suite's own runner over both configurations) was not run.
 
 =======  =========  ========  ============================================================
 unit     lines      branches  files or points below the figure
@@ -603,15 +613,14 @@ regs     100.0 %    100.0 %   (198, 77)
 reorder  100.0 %    100.0 %   (42, 16)
 replay   98.8 %     97.3 %    (325, 111) 3 arms that end in a return
 tilebuf  100.0 %    100.0 %   (270, 69)
-top *    100.0 %    100.0 %   (13, 5) ``vtm_cg_ctrl`` only; ``vtm_top``: no data
+top      100.0 %    100.0 %   (62, 5) ``vtm_top`` (49, 0) from the macro-cell top-level runs
 wrdma    100.0 %    100.0 %   (268, 85)
 =======  =========  ========  ============================================================
 
 Files below 90 % (of the files with data): ``vtm_qr_pkg`` 95.9 % of lines, 77.8 % of branches (7
 of 9; the misses: ``qr_pass_in_stage``'s and ``qr_sat_w``'s return arms); ``vtm_rep_pkg`` 69.2 %
 and 40.0 % (2 of 5; ``rep_re_step``'s and ``rep_conv_z``'s return arms). Every unit with data is
-above the target; the report fails all the same, on the one file without data, ``vtm_top``,
-which only the top-level tests compile.
+above the target and no file is without data.
 
 Planned
 -------
