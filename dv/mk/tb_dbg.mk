@@ -8,6 +8,12 @@
 #   make run-tb_dbg_trace_tc_<test>  NCLS 9, NUM_RINGS 2, DEPTH 64 (test chip with THROTTLE)
 #   make run-tb_dbg_trace_d8_<test>  NCLS 5, NUM_RINGS 3, DEPTH 8 (small depth: many fills)
 #   make run-tb_dbg_trace_sat        NCLS 32, NUM_RINGS 8, DEPTH 4: TRACE_DROPPED saturates
+#   make run-tb_dbg_evt_<test>       vtm_dbg_evt, NUM_QR 2, NUM_LANES 4, NUM_RINGS 8
+#   make run-tb_dbg_evt_tc_<test>    vtm_dbg_evt, NUM_QR 1, NUM_LANES 1, NUM_RINGS 2
+#   make run-tb_dbg_cap_<test>       vtm_dbg_cap, NUM_LANES 4, K_MAX 16 (macro cell)
+#   make run-tb_dbg_cap_tc_<test>    vtm_dbg_cap, NUM_LANES 1, K_MAX 4 (test chip)
+#   make run-tb_dbg_unit_random      vtm_dbg whole, macro-cell parameters (AXI_DW 128, 2048)
+#   make run-tb_dbg_unit_tc_random   vtm_dbg whole, test-chip parameters (AXI_DW 64, 64)
 # One simulator build per parameter set (under a lock, in $(TB_DBG_BUILD)/<set>), shared by its
 # tests. TB_DBG_RTL_DIR names the folder of the unit's files (default rtl/dbg); a planted-bug
 # copy is run by pointing it, and TB_DBG_BUILD, at the copy.
@@ -18,18 +24,22 @@ TB_DBG_VL_FLAGS = -j 2 $(TB_DBG_VL_EXTRA)
 TB_DBG_RTL = rtl/regs/vtm_regs_pkg.sv $(TB_DBG_RTL_DIR)/vtm_dbg_pkg.sv
 TB_DBG_DEPS = $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/regs/vtm_regs_pkg.sv \
   $(TB_DBG_RTL_DIR)/*.sv dv/common/*.sv dv/tests/dbg/*) dv/mk/tb_dbg.mk
+# The packages that vtm_dbg_evt (the replay's latency) and vtm_dbg_cap (lane types) import.
+TB_DBG_EVT_PKGS = rtl/qr/vtm_qr_pkg.sv rtl/replay/vtm_rep_pkg.sv
+TB_DBG_CAP_PKGS = rtl/lane/vtm_lane_pkg.sv rtl/lane/vtm_dp_pkg.sv rtl/lane/vtm_llr_pkg.sv
 
-# tb_dbg_build: $(1) parameter set, $(2) testbench (tb_dbg_cnt or tb_dbg_trace), $(3) unit
-# file, $(4) parameters (-G...). The rtl/common checkers are bound in every build.
+# tb_dbg_build: $(1) parameter set, $(2) testbench, $(3) unit files (in TB_DBG_RTL_DIR), $(4)
+# parameters (-G...), $(5) further packages the unit imports.
+# The rtl/common checkers are bound in every build.
 define tb_dbg_build
-$(TB_DBG_BUILD)/$(1)/V$(2): $$(TB_DBG_DEPS)
+$(TB_DBG_BUILD)/$(1)/V$(2): $$(TB_DBG_DEPS) $(5)
 	@mkdir -p $(TB_DBG_BUILD)/$(1)
-	@for f in $(TB_DBG_RTL) $(TB_DBG_RTL_DIR)/$(3) dv/tests/dbg/$(2).sv; do \
+	@for f in $(TB_DBG_RTL) $(5) $(addprefix $(TB_DBG_RTL_DIR)/,$(3)) dv/tests/dbg/$(2).sv; do \
 	  test -f $$$$f || { echo "tb_dbg: $$$$f missing"; exit 1; }; done
 	@echo "build $(2) ($(1)): $(TB_DBG_RTL_DIR)/$(3) $(4), log $(TB_DBG_BUILD)/$(1)/build.log"
 	@$(VERILATOR) $(VL_SIM_FLAGS) $(TB_DBG_VL_FLAGS) -Mdir $(TB_DBG_BUILD)/$(1) \
 	  --top-module $(2) -o V$(2) $(4) -f $(PKG_F) -f rtl/common/common.f $(TB_DBG_RTL) \
-	  $(TB_DBG_RTL_DIR)/$(3) -f dv/common/common_chk.f +incdir+dv/tests/dbg \
+	  $(5) $(addprefix $(TB_DBG_RTL_DIR)/,$(3)) -f dv/common/common_chk.f +incdir+dv/tests/dbg \
 	  dv/tests/dbg/$(2).sv >$(TB_DBG_BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(TB_DBG_BUILD)/$(1)/build.log; rm -f $$@; exit 1; }
 endef
@@ -86,3 +96,38 @@ $(eval $(call tb_dbg_test,tb_dbg_trace_sat,trace_sat,tb_dbg_trace,sat,551,200000
 # machine load of about 16), beyond the CI time; make run-tb_dbg_trace_sat runs it. Listed in
 # doc/known-issues.rst.
 TESTS := $(filter-out tb_dbg_trace_sat,$(TESTS))
+
+# Counter events: test name:macro-cell seed:test-chip seed:watchdog.
+$(eval $(call tb_dbg_build,evt,tb_dbg_evt,vtm_dbg_evt.sv,-GNUM_QR=2 -GNUM_LANES=4 \
+  -GNUM_RINGS=8,$(TB_DBG_EVT_PKGS)))
+$(eval $(call tb_dbg_build,evt_tc,tb_dbg_evt,vtm_dbg_evt.sv,-GNUM_QR=1 -GNUM_LANES=1 \
+  -GNUM_RINGS=2,$(TB_DBG_EVT_PKGS)))
+TEST_BUILDS += $(TB_DBG_BUILD)/evt/Vtb_dbg_evt $(TB_DBG_BUILD)/evt_tc/Vtb_dbg_evt
+TB_DBG_EVT_TESTS := phases:561:571:100000 random:562:572:400000
+tb_dbg_evt_one = $(call tb_dbg_one,$(1),$(2),$(3),tb_dbg_evt,4,evt)
+$(foreach t,$(TB_DBG_EVT_TESTS),$(call tb_dbg_evt_one,$(t),,2))
+$(foreach t,$(TB_DBG_EVT_TESTS),$(call tb_dbg_evt_one,$(t),_tc,3))
+
+# Capture: test name:macro-cell seed:test-chip seed:watchdog. The reset test compares the
+# register map's reset values of CAP_PARAMS, CAP_COUNTS and CAP_SEQ (0) before any capture.
+$(eval $(call tb_dbg_build,cap,tb_dbg_cap,vtm_dbg_cap.sv,-GNUM_LANES=4 -GK_MAX=16,\
+  $(TB_DBG_CAP_PKGS)))
+$(eval $(call tb_dbg_build,cap_tc,tb_dbg_cap,vtm_dbg_cap.sv,-GNUM_LANES=1 -GK_MAX=4,\
+  $(TB_DBG_CAP_PKGS)))
+TEST_BUILDS += $(TB_DBG_BUILD)/cap/Vtb_dbg_cap $(TB_DBG_BUILD)/cap_tc/Vtb_dbg_cap
+TB_DBG_CAP_TESTS := directed:581:591:100000 random:582:592:1000000 reset:583:593:10000
+tb_dbg_cap_one = $(call tb_dbg_one,$(1),$(2),$(3),tb_dbg_cap,4,cap)
+$(foreach t,$(TB_DBG_CAP_TESTS),$(call tb_dbg_cap_one,$(t),,2))
+$(foreach t,$(TB_DBG_CAP_TESTS),$(call tb_dbg_cap_one,$(t),_tc,3))
+
+# The whole unit: its five files, every package they import, and the unit's bound checker.
+TB_DBG_UNIT_FILES = vtm_dbg_evt.sv vtm_dbg_cnt.sv vtm_dbg_trace.sv vtm_dbg_cap.sv vtm_dbg.sv
+TB_DBG_UNIT_PKGS = $(TB_DBG_EVT_PKGS) $(TB_DBG_CAP_PKGS) rtl/jobmgr/vtm_jm_pkg.sv \
+  dv/checkers/vtm_dbg_chk.sv dv/checkers/vtm_dbg_bind.sv
+$(eval $(call tb_dbg_build,unit,tb_dbg_unit,$(TB_DBG_UNIT_FILES),-GNUM_QR=2 -GNUM_LANES=4 \
+  -GNUM_RINGS=8 -GK_MAX=16 -GAXI_DW=128 -GTRACE_DEPTH=2048,$(TB_DBG_UNIT_PKGS)))
+$(eval $(call tb_dbg_build,unit_tc,tb_dbg_unit,$(TB_DBG_UNIT_FILES),-GNUM_QR=1 -GNUM_LANES=1 \
+  -GNUM_RINGS=2 -GK_MAX=4 -GAXI_DW=64 -GTRACE_DEPTH=64,$(TB_DBG_UNIT_PKGS)))
+TEST_BUILDS += $(TB_DBG_BUILD)/unit/Vtb_dbg_unit $(TB_DBG_BUILD)/unit_tc/Vtb_dbg_unit
+$(eval $(call tb_dbg_test,tb_dbg_unit_random,unit,tb_dbg_unit,random,601,400000))
+$(eval $(call tb_dbg_test,tb_dbg_unit_tc_random,unit_tc,tb_dbg_unit,random,611,400000))
