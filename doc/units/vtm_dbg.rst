@@ -164,8 +164,10 @@ Capture (``vtm_dbg_cap``)
    (ARMED to PENDING). The lane's output handshake with that sequence number registers the LLRs,
    the two counters, the killed flag and the lane's survivor list (PENDING to DONE). The compare
    uses flops only (the distributor's output register, the armed values, the tag table); the
-   captured values are datapath registers with enables and no reset. A CAP_CTRL write in the
-   cycle of a match wins (the match is ignored).
+   captured values are registers with enables, and those the register map gives a reset value
+   (CAP_PARAMS, CAP_COUNTS, CAP_SEQ: 0) are reset; R, z, the LLRs and the survivors are not. A
+   CAP_CTRL write that arms or disarms in the cycle of a match wins (the match is ignored); a
+   write that sets neither bit, or has PSTRB[0] = 0, changes nothing, so the match stands.
 
 Timing
    Every block registers its inputs' effect within one cycle of simple logic: the widest paths

@@ -115,7 +115,7 @@ module vtm_dbg_cap
 
   always_comb begin
     in_match = armed_q && (dist_lane_valid_i != '0) && in_tag.capture && (in_tag.ring == ring_q) &&
-        (in_tag.vec_index == vec_q) && (ctx_tag_i[in_tag.ctx] == tag_q) && !ctrl_wr;
+        (in_tag.vec_index == vec_q) && (ctx_tag_i[in_tag.ctx] == tag_q) && !(arm | disarm);
     in_lane = '0;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       if (dist_lane_valid_i[l]) begin
@@ -127,7 +127,7 @@ module vtm_dbg_cap
   always_comb begin
     out_sel = lane_rob_data_i[lane_q];
     out_match = pending_q && lane_rob_valid_i[lane_q] && lane_rob_ready_i[lane_q] &&
-        (out_sel.tag.seq == dist_seq_q) && !ctrl_wr;
+        (out_sel.tag.seq == dist_seq_q) && !(arm | disarm);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -160,7 +160,7 @@ module vtm_dbg_cap
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Captured data (datapath: enables, no reset).
+  // Captured data (enables; the registers the register map resets have a reset).
   // ---------------------------------------------------------------------------------------------
 
   always_ff @(posedge clk_i) begin
@@ -170,7 +170,27 @@ module vtm_dbg_cap
           r_q[i][j] <= (j < i) ? '0 : dist_lane_data_i.r[i][j];
         end
       end
-      z_q        <= dist_lane_data_i.z;
+      z_q <= dist_lane_data_i.z;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_match) begin
+      llr_q  <= out_sel.llr;
+      surv_q <= lane_cap_surv_i[lane_q];
+    end
+  end
+
+  // CAP_PARAMS, CAP_COUNTS and CAP_SEQ read 0 after reset (the register map's reset column);
+  // R, z, the LLRs and the survivors are undefined until captured and have no reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nt_q       <= '0;
+      nr_q       <= '0;
+      modu_q     <= MOD_QPSK;
+      k_q        <= '0;
+      dist_seq_q <= '0;
+    end else if (in_match) begin
       nt_q       <= dist_lane_data_i.params.nt;
       nr_q       <= dist_lane_data_i.params.nr;
       modu_q     <= dist_lane_data_i.params.modu;
@@ -179,12 +199,13 @@ module vtm_dbg_cap
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (out_match) begin
-      llr_q     <= out_sel.llr;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dp_used_q <= '0;
+      relaxed_q <= '0;
+    end else if (out_match) begin
       dp_used_q <= out_sel.dp_used;
       relaxed_q <= out_sel.relaxed_fills;
-      surv_q    <= lane_cap_surv_i[lane_q];
     end
   end
 

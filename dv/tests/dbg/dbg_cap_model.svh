@@ -15,7 +15,9 @@
 //   - lane LANE's output taken with the captured sequence number while PENDING: the LLRs, the
 //     two counters, the killed flag and the survivor list are captured, PENDING clears, DONE
 //     sets;
-//   - a CAP_CTRL write in the cycle of either match wins: the match is ignored (unit page);
+//   - a CAP_CTRL write that arms or disarms in the cycle of either match wins: the match is
+//     ignored (unit page); a write of neither bit, or with PSTRB[0] = 0, changes nothing (the
+//     register map's PSTRB rule), so a match of that cycle stands;
 //   - CAP_RING, CAP_TAG, CAP_VEC are written per byte and apply from the next cycle.
 //   Captured data are undefined until captured (reset column "undefined"); the reset column
 //   gives CAP_PARAMS, CAP_COUNTS and CAP_SEQ 0 after reset, which is compared only with
@@ -207,8 +209,8 @@ class dbg_cap_model;
         else if (od[l].tag.seq == seq) n_lane_miss++;
       end
     end
-    if (ctrl_wr && in_m) n_cancel_in++;
-    if (ctrl_wr && out_m) n_cancel_out++;
+    if ((arm || disarm) && in_m) n_cancel_in++;
+    if ((arm || disarm) && out_m) n_cancel_out++;
     if (disarm) begin
       n_disarm++;
       armed = 0;
@@ -220,8 +222,6 @@ class dbg_cap_model;
       done = 0;
       killed = 0;
       lane = 0;
-    end else if (ctrl_wr) begin
-      // A write of neither bit: no change, and a match of this cycle is ignored.
     end else if (in_m) begin
       n_in_match++;
       for (int i = 0; i < 4; i++) begin
