@@ -50,7 +50,7 @@ TEST_BUILDS += tb-wrdma-build-wrdma_dw128 tb-wrdma-build-wrdma_dw64
 
 # Test names and fixed seeds (AXI_DW 128, then 64).
 TB_WRDMA_TESTS := random:501:511 axi:502:512 status:503:513 kill:504:514 err:505:515 \
-  bp:506:516 stream:507:517
+  bp:506:516 stream:507:517 idle:508:518
 tb_wrdma_w = $(word $(2),$(subst :, ,$(1)))
 tb_wrdma_n = tb_wrdma_$(call tb_wrdma_w,$(1),1)
 # tb_wrdma_add: $(1) one entry of TB_WRDMA_TESTS (name:seed128:seed64).

@@ -4,9 +4,10 @@
 // Function: 500 MHz clock, asynchronous active-low reset for the first 8 cycles, the unit at
 //   parameter AXI_DW with its bound checker (vtm_wr_dma_chk by vtm_wr_dma_bind), the port
 //   bundle tb_wrdma_if, and the test named by +TEST= seeded by +SEED=: tb_wrdma_random,
-//   tb_wrdma_axi, tb_wrdma_status, tb_wrdma_kill, tb_wrdma_err, tb_wrdma_bp, tb_wrdma_stream
-//   (the same names with _dw64 for an AXI_DW = 64 build). A cycle watchdog (+MAX_CYCLES=,
-//   default 400,000) fails a test that does not end. Prints TEST PASSED or TEST FAILED.
+//   tb_wrdma_axi, tb_wrdma_status, tb_wrdma_kill, tb_wrdma_err, tb_wrdma_bp, tb_wrdma_stream,
+//   tb_wrdma_idle (the same names with _dw64 for an AXI_DW = 64 build). A cycle watchdog
+//   (+MAX_CYCLES=, default 400,000) fails a test that does not end. Prints TEST PASSED or TEST
+//   FAILED.
 // Latency: none (testbench).
 // Handshakes: rob_wr, jm_wr_status, AXI AW/W/B valid/ready; retire and acknowledge pulses.
 module tb_wrdma #(
@@ -88,6 +89,7 @@ module tb_wrdma #(
     wrdma_test_err t_err;
     wrdma_test_bp t_bp;
     wrdma_test_stream t_stream;
+    wrdma_test_idle t_idle;
     string name;
     string base;
     int seed;
@@ -136,6 +138,10 @@ module tb_wrdma #(
       "tb_wrdma_stream": begin
         t_stream = new(u_if, AXI_DW, seed);
         test = t_stream;
+      end
+      "tb_wrdma_idle": begin
+        t_idle = new(u_if, AXI_DW, seed);
+        test   = t_idle;
       end
       default: begin
         $display("unknown test %s", name);

@@ -55,4 +55,5 @@ package tb_wrdma_pkg;
   `include "wrdma_test_err.svh"
   `include "wrdma_test_bp.svh"
   `include "wrdma_test_stream.svh"
+  `include "wrdma_test_idle.svh"
 endpackage

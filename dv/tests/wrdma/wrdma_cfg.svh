@@ -20,11 +20,14 @@ class wrdma_cfg;
   // Percent of jobs whose LLR area starts at the byte after the previous job's area.
   int unsigned adjacent_pct = 0;
   // Dispatch: vectors per tile 1 .. tile_max, cycles between tiles 0 .. tile_gap_max, percent
-  // of tiles after a long gap (17 .. 40 cycles, above the unit's idle close), valid percent.
+  // of tiles after a long gap (long_gap_min .. long_gap_max cycles, by default 17 .. 40, above
+  // the unit's idle close), valid percent.
   int unsigned tile_max = 4;
   int unsigned same_job_pct = 0;  // percent of tiles from the job of the previous tile
   int unsigned tile_gap_max = 3;
   int unsigned long_gap_pct = 3;
+  int unsigned long_gap_min = 17;
+  int unsigned long_gap_max = 40;
   int unsigned valid_pct = 85;
   int unsigned queue_max = 6;  // vectors dispatched but not yet offered to the unit
   // Status write-back: percent of jobs with flag 1; extra status writes per 1000 cycles.

@@ -226,7 +226,7 @@ class wrdma_jm;
       j.kill_pending = 1'b1;
       j.t_kill = now + rng.range(0, 20);
     end
-    if (rng.pct(cfg.long_gap_pct)) next_tile = now + rng.range(17, 40);
+    if (rng.pct(cfg.long_gap_pct)) next_tile = now + rng.range(cfg.long_gap_min, cfg.long_gap_max);
     else next_tile = now + rng.range(0, cfg.tile_gap_max);
   endfunction
 
