@@ -76,6 +76,8 @@ $(eval $(call tb_lane_test,tb_lane_tc_ties,tc,ties,205,400000))
 $(eval $(call tb_lane_test,tb_lane_tc_pressure,tc,pressure,206,400000))
 $(eval $(call tb_lane_test,tb_lane_tc_latency,tc,latency,207,100000))
 $(eval $(call tb_lane_test,tb_lane_tc_dp_hold,tc,dp_hold,208,1000000))
+$(eval $(call tb_lane_test,tb_lane_sorter_full,mc,sorter_full,109,1000000))
+$(eval $(call tb_lane_test,tb_lane_tc_sorter_full,tc,sorter_full,209,1000000))
 $(eval $(call tb_lane_test,tb_lane,mc,all,$(TB_LANE_SEED),3000000))
 
 # In the suite: every test but tb_lane, which runs all phases in one (by name only). A test that
@@ -84,3 +86,4 @@ TESTS += tb_lane_sizes tb_lane_streams tb_lane_interval tb_lane_corners tb_lane_
   tb_lane_pressure tb_lane_latency tb_lane_dp_hold
 TESTS += tb_lane_tc_sizes tb_lane_tc_streams tb_lane_tc_interval tb_lane_tc_corners \
   tb_lane_tc_ties tb_lane_tc_pressure tb_lane_tc_latency tb_lane_tc_dp_hold
+TESTS += tb_lane_sorter_full tb_lane_tc_sorter_full

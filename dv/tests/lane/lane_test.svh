@@ -19,7 +19,14 @@
 //             vectors hold a DP place (transfers of their chosen-DP list at the DP unit's output,
 //             one per cycle) beyond I = max(K, 4) cycles, printed; checked: the transfers are
 //             max(1, ceil(A/2)) for A chosen DPs and never above the worst-case interval;
-//   all       every one of the above in turn (dp_hold not included).
+//   sorter_full  vectors of the largest K and constellation (every level with K parents, so K
+//             first children per vector at every sorter), NT 4 and 3, streamed while the output
+//             is stalled for 200 to 400 cycles at a time and then ready for 20 to 60: the
+//             stages behind a stalled one keep forming the next vector's first children while
+//             the complete vector waits, so the level sorters' lists fill with an entry
+//             offered (the lane's contract: a sorter takes no entry with its list full, it
+//             holds the first-child block instead); checked through the outputs and paths;
+//   all       every one of the above in turn (dp_hold and sorter_full not included).
 // Every test compares every output with the model (LLRs, counters, survivor list, tag) and the
 // paths leaving every level stage (K-Best lists in rank order and discarded-path lists, per
 // vector and level) with the model's lists of every level (lane_path_sb), and passes when every
@@ -282,6 +289,30 @@ class lane_test;
     quiet();
   endtask
 
+  task test_sorter_full(int unsigned n);
+    bit stop;
+    quiet();
+    stop = 1'b0;
+    fork
+      begin
+        while (!stop) begin
+          env.mon.ready_permille = 0;
+          repeat (200 + $urandom % 201) @(posedge vif.clk);
+          env.mon.ready_permille = 1000;
+          repeat (20 + $urandom % 41) @(posedge vif.clk);
+        end
+      end
+    join_none
+    for (int i = 0; i < int'(n); i++) begin
+      env.drv.to_send.put(
+          env.stim.make((i % 4 == 3) ? 3 : NT_MAX, mod_max, k_max, real'(5 * ($urandom % 7)), "snr"
+          ));
+    end
+    drain("sorter_full");
+    stop = 1'b1;
+    quiet();
+  endtask
+
   task test_latency();
     int unsigned sizes[7][3] = '{
         '{4, 2, 10},
@@ -386,6 +417,7 @@ class lane_test;
       "pressure": test_pressure(150);
       "latency": test_latency();
       "dp_hold": test_dp_hold(200);
+      "sorter_full": test_sorter_full(60);
       "all": begin
         test_sizes(300);
         test_streams();
