@@ -1,8 +1,10 @@
 // vtm_coverage: cover points of the top-level tests (the test plan's features): job sizes
 // (NT x NR, constellation, K and their cross), subcarriers per H, vector counts, alignment of H,
 // y and LLR areas within a bus beat and across 4 KB, stride modes, injected errors by kind and
-// response, ring states read by software and interrupt outputs. Written to the coverage data
-// file (--coverage-user); read with verilator_coverage.
+// response, ring states read by software and interrupt events with their enable (an output
+// seen high by the interrupt service, or a status bit at a checkpoint of the register driver,
+// where the output is checked against status and enable). Written to the coverage data file
+// (--coverage-user); read with verilator_coverage.
 class vtm_coverage;
   int unsigned c_nt;
   int unsigned c_nr;

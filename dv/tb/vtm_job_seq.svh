@@ -43,11 +43,29 @@ class vtm_job_seq;
     int unsigned h_off;
     int unsigned y_off;
     int unsigned l_off;
-    bit x4k;
     bb = cfg.beat_bytes();
     h_off = unaligned ? 4 * rng.range(1, bb / 4 - 1) : 0;
     y_off = unaligned ? 4 * rng.range(1, bb / 4 - 1) : 0;
     l_off = unaligned ? rng.range(1, bb - 1) : 0;
+    place_at(j, h_off, y_off, l_off, cross4k);
+  endfunction
+
+  // The same at chosen offsets within a bus beat: H and y at h_off and y_off bytes (multiples
+  // of 4, below the beat), the LLR area at l_off bytes.
+  function void place_at(vtm_job j, int unsigned h_off, int unsigned y_off, int unsigned l_off,
+                         bit cross4k = 0);
+    int unsigned bb;
+    bit x4k;
+    bb = cfg.beat_bytes();
+    if (h_off % 4 != 0 || y_off % 4 != 0 || h_off >= bb || y_off >= bb || l_off >= bb)
+      vtm_tb_report::error($sformatf(
+                           "%s: offsets H %0d, y %0d, LLR %0d in a beat of %0d bytes (test error)",
+                           j.label,
+                           h_off,
+                           y_off,
+                           l_off,
+                           bb
+                           ));
     x4k = cross4k;
     j.h_base = alloc.alloc_in(j.h_span(), bb, h_off, cross4k && rng.pct(50));
     j.y_base = alloc.alloc_in(j.y_span(), bb, y_off, cross4k);

@@ -368,6 +368,10 @@ class vtm_reg_driver;
     vtm_tb_report::check(
         irqmon.err_q == (st[IRQ_JOB_ERR] & en[IRQ_JOB_ERR]), $sformatf(
         "irq_error_o %0d with IRQ_STATUS 0x%0h and IRQ_ENABLE 0x%0h", irqmon.err_q, st, en));
+    // An interrupt event (its status bit set) with its enable, the output just checked
+    // against both.
+    if (st[IRQ_JOB_DONE]) cov.sample_irq(0, en[IRQ_JOB_DONE]);
+    if (st[IRQ_JOB_ERR]) cov.sample_irq(1, en[IRQ_JOB_ERR]);
     sb.observe_irq_regs(st, rdone, rerr);
     sb.checkpoint_irq();
     if (st != 0) wr(REG_IRQ_STATUS, st);

@@ -36,6 +36,10 @@ package vtm_top_tests_pkg;
   `include "top_bw_share.svh"
   `include "top_bw_drain_abort.svh"
   `include "top_cg_compare.svh"
+  `include "top_ring_states.svh"
+  `include "top_hy_offsets.svh"
+  `include "top_replay_g_mid.svh"
+  `include "top_irq_mask.svh"
 
   function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
     case (name)
@@ -157,6 +161,22 @@ package vtm_top_tests_pkg;
       end
       "top_dbg_step_credit": begin
         top_dbg_step_credit t = new(env);
+        return t;
+      end
+      "top_ring_states": begin
+        top_ring_states t = new(env);
+        return t;
+      end
+      "top_hy_offsets": begin
+        top_hy_offsets t = new(env);
+        return t;
+      end
+      "top_replay_g_mid": begin
+        top_replay_g_mid t = new(env);
+        return t;
+      end
+      "top_irq_mask": begin
+        top_irq_mask t = new(env);
         return t;
       end
       default: return null;
