@@ -306,7 +306,7 @@ Targets not met and checks not run
   an ``assign`` is not measured by this figure. Functions evaluated only at elaboration carry
   points that never count at run time; the exclusions file (``dv/coverage/exclusions.tsv``)
   is empty, and these misses are listed here instead. The functional-coverage bins listed below
-  as not hit have no new tests.
+  as not hit have tests written for them (below) that have not been simulated yet.
 - Formal: ``make formal`` (in ``.ci/run`` beside lint and elab, its exit status counts) proves
   the common cells (FIFO, round-robin and weighted round-robin arbiters, credit counter,
   crossing handshake, skid buffer, pipeline register, synchronisers) and, above them, the output
@@ -324,7 +324,18 @@ Targets not met and checks not run
   draining, aborting, stopped, halted) and NT x constellation x K 256 of 256 bins; not hit:
   20 of the 48 ring x state bins (draining, aborting and halted are seen on few rings), the G
   bin of 65 to 4,095 subcarriers, 6 of the 16 H/y offset pairs, an interrupt enable of 0 and
-  its two crosses, one of the 12 error kind x response pairs.
+  its two crosses, one of the 12 error kind x response pairs. Written for them, in ``TESTS``
+  (``dv/mk/dv_top_cov.mk``) but not yet run, because no top-level simulator could be built
+  from that tree in the time (the top-level build lock was held by other builds throughout);
+  only slang's elaboration of the testbench in both configurations was run:
+  ``top_ring_states`` (the 20 ring x state bins), ``top_hy_offsets`` (the 6 offset pairs, one
+  of H and y aligned and the other not, which the random placement never gives),
+  ``top_replay_g_mid`` (the G bin) and ``top_irq_mask`` (enable 0 and its crosses; the register
+  driver's checkpoint now samples each set status bit with its enable, where before the
+  interrupt bins were sampled only with an output high, which an enable of 0 cannot give).
+  The error pair bad descriptor x DECERR has no event in the specification (a bad descriptor
+  reads and writes nothing; the tests sample it with SLVERR by convention) and stays unhit;
+  excluding it from the cross is not done.
 - Planted-bug runs were made once each on copies of the design (wrong LLR bit, dropped AXI beat,
   late interrupt at the top; wrong LLR bit, reversed tie order, dropped credit in the lane;
   wrong CORDIC direction, wrong normalisation constant, dropped record flag, dropped tile-buffer

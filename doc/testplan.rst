@@ -127,12 +127,15 @@ Tests that exist
        columns reaching vectoring, 40-cycle interval and 200-cycle latency, reset under traffic
      - in the suite
    * - ``tb_lane_sizes``, ``tb_lane_streams``, ``tb_lane_corners``, ``tb_lane_ties``,
-       ``tb_lane_pressure`` and ``tb_lane_tc_`` of each (``dv/mk/tb_lane.mk``,
-       ``dv/tests/lane``)
+       ``tb_lane_pressure``, ``tb_lane_sorter_full`` and ``tb_lane_tc_`` of each
+       (``dv/mk/tb_lane.mk``, ``dv/tests/lane``)
      - one lane (macro-cell set K_MAX 16, 256-QAM; test-chip set K_MAX 4, 64-QAM) against
        ``vtm_model_detect``: LLRs, counters, survivor list and tag; every NT x constellation x K,
        size changes back to back, zero and tiny diagonals, equal-PED constructions (ties
-       counted), output back-pressure, kills; every bound checker of the lane
+       counted), output back-pressure, kills; the largest K and constellation streamed while
+       the output stalls for 200 to 400 cycles at a time (``sorter_full``: the level sorters'
+       lists fill while the next vector's first children are offered); every bound checker of
+       the lane
      - in the suite
    * - ``tb_lane_interval``, ``tb_lane_latency``, ``tb_lane_tc_interval``,
        ``tb_lane_tc_latency``; ``tb_lane`` (all lane tests on one seed)
@@ -201,13 +204,15 @@ Tests that exist
        both domains and of each alone (then both) under traffic; bound checkers
        ``vtm_apb_cdc_chk``, ``vtm_regs_chk``
      - in the suite
-   * - ``tb_wrdma_random``, ``_axi``, ``_status``, ``_kill``, ``_err``, ``_bp``, ``_stream`` and
-       the same seven with ``_dw64`` (``dv/mk/tb_wrdma.mk``, ``dv/tests/wrdma``)
+   * - ``tb_wrdma_random``, ``_axi``, ``_status``, ``_kill``, ``_err``, ``_bp``, ``_stream``,
+       ``_idle`` and the same eight with ``_dw64`` (``dv/mk/tb_wrdma.mk``, ``dv/tests/wrdma``)
      - ``vtm_wr_dma`` at AXI_DW 128 and 64 with its own AXI4 write subordinate: memory byte for
        byte against :doc:`memory_formats` (no stray byte), AXI4 rules (4 KB, WSTRB, WLAST, AW
        before W, IDs, 8 outstanding), retires and status acknowledges in order and form, kills by
        tag and mask, SLVERR/DECERR, back-pressure, dense bursts, close of a job's last burst;
-       bound checker ``vtm_wr_dma_chk``
+       the idle close of a burst left open by a pause mid-job (``_idle``: AWVALID within
+       IDLE_CLOSE plus two item walks plus 4 cycles of the last vector's handshake, 26 cycles at
+       128 bits, 30 at 64); bound checker ``vtm_wr_dma_chk``
      - in the suite
    * - ``tb_dbg_cnt_map``, ``_ovf``, ``_random`` and the ``_tc`` of each (``dv/mk/tb_dbg.mk``,
        ``dv/tests/dbg``)
@@ -307,6 +312,21 @@ Tests that exist
        record-entry monitor (below) checks every tile command, replay vector and free pulse
        and that every entry is free once the rings are idle
      - in the suite
+   * - ``top_ring_states`` (macro-cell), ``top_hy_offsets`` (both configurations),
+       ``top_replay_g_mid``, ``top_irq_mask`` (test chip) (``dv/mk/dv_top_cov.mk``)
+     - cover points the other top-level tests leave unhit (``make dv-top-coverage``): every ring
+       state read on each of the eight rings (IDLE after reset, RUNNING, DRAIN of every ring with
+       its job active: DRAINING then STOPPED; ABORT of every ring with a descriptor read
+       outstanding: ABORTING then STOPPED, ST_ABORTED, CONS and DONE_COUNT unchanged, the job not
+       started; a bad descriptor on every ring: HALTED at it, repaired, RUNNING); every pair of H
+       and y offsets within a bus beat, one aligned and the other not included, LLR areas at
+       every byte offset; G = 65, 100, 257, 1,000 and 4,095 (last groups of 3, 1, 20, 3 and 2
+       vectors) beside random G from 65 to 300 on the other ring, with the record-entry
+       monitor; interrupt events with IRQ_ENABLE 0 (outputs low in every cycle, status and
+       RING_DONE / RING_ERR against the model), then the pending status unmasked bit by bit
+       (each output rises or falls within 64 cycles of the IRQ_ENABLE write). Every job against
+       the model
+     - in the suite; not yet simulated (:doc:`known-issues`)
    * - ``top_throughput``, ``top_qr_interval``, ``top_abort_lanes``, ``top_desc_err_rob_full``
        (macro-cell, ``dv/mk/dv_top_perf.mk``)
      - the throughput and QR targets of :doc:`performance` (``top_qr_interval`` with a G = 12
@@ -504,18 +524,28 @@ and rules); results:
 - ``wr03`` (the write DMA's idle close of an open burst removed): survived ``tb_wrdma_random``,
   ``tb_wrdma_stream`` and ``tb_wrdma_bp``. Not equivalent: a burst left open while the vector
   stream pauses mid-job is written only when the stream resumes or the job's last vector
-  closes it, a latency and not a data fault, and no unit test bounds the time from the last
-  vector of a pause to its burst. A test that stalls the stream for more than the idle limit
-  and checks that the burst goes out would kill it; not written.
+  closes it, a latency and not a data fault. ``tb_wrdma_idle`` (added to its row) bounds the
+  time from the last vector before a pause to its burst's AWVALID (26 cycles at 128 bits;
+  25 measured on the RTL): killed (``make mutant-wr03``; AWVALID 78 to 415 cycles after the
+  handshake).
 - ``jm04`` (a record entry handed out while none is free): survived ``tb_jobmgr_tiles``, which
-  does not exhaust the record entries (listed in :doc:`known-issues`); the top-level
-  ``top_replay_store_full`` fills the record store but was not run on the copy (a top-level
-  build per fault did not fit the time).
+  does not exhaust the record entries (listed in :doc:`known-issues`). ``top_replay_store_full``
+  run on a copy with the fault (test-chip simulator built from the copy, the test's seed 116):
+  killed at cycle 1,237 (the record-entry monitor: a TILE_H tile takes entry 0 while a context
+  still holds it; ``vtm_job_mgr_chk`` ``a_rec_new``: entry allocated twice); now in its row.
+  The macro-cell run of the copy was not made. ``make mutant-jm04`` builds both top-level
+  simulators of the copy without the top-level build lock.
 - ``ln02`` (the level sorter takes an entry with its list full): survived ``tb_lane_streams``
-  and ``tb_lane_pressure``. In these tests the list never filled while an entry was offered, so
-  the changed compare never decided; whether a full list with an offered entry can occur (the
-  first-child block's input is paced by the stage's context queue) was not proven. Listed, not
-  killed.
+  and ``tb_lane_pressure``, in which the list never filled while an entry was offered (their
+  output ready is drawn per cycle, so the output is never held for long). The list can fill: with K = K_MAX and every level holding K parents, a stage whose loop is held
+  by a stalled output keeps taking the next vector's first children behind the complete one,
+  K_MAX + 2 places in all. ``tb_lane_sorter_full`` and ``tb_lane_tc_sorter_full`` (added to
+  its row; the stimulus is written from the lane's contract and sizes, not from the sorter's
+  internal names) stream such vectors while the output stalls for 200 to 400 cycles at a time;
+  they pass on the RTL, and on a copy with the fault both fail, at cycles 151 and 67
+  (``vtm_kb_sorter_chk`` ``a_alloc``: a new entry without exactly one free slot, the level
+  stage of ST = 1); with the sorter's checker left out of the build, the test-chip run fails
+  at cycle 74 on the NC loop's checker (``vtm_kb_nc_chk`` ``a_head_src``).
 
 Code coverage
 -------------
