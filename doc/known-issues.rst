@@ -306,7 +306,7 @@ Targets not met and checks not run
   an ``assign`` is not measured by this figure. Functions evaluated only at elaboration carry
   points that never count at run time; the exclusions file (``dv/coverage/exclusions.tsv``)
   is empty, and these misses are listed here instead. The functional-coverage bins listed below
-  as not hit have tests written for them (below) that have not been simulated yet.
+  as not hit have tests written for them (below), run on the test chip only so far.
 - Formal: ``make formal`` (in ``.ci/run`` beside lint and elab, its exit status counts) proves
   the common cells (FIFO, round-robin and weighted round-robin arbiters, credit counter,
   crossing handshake, skid buffer, pipeline register, synchronisers) and, above them, the output
@@ -325,17 +325,21 @@ Targets not met and checks not run
   20 of the 48 ring x state bins (draining, aborting and halted are seen on few rings), the G
   bin of 65 to 4,095 subcarriers, 6 of the 16 H/y offset pairs, an interrupt enable of 0 and
   its two crosses, one of the 12 error kind x response pairs. Written for them, in ``TESTS``
-  (``dv/mk/dv_top_cov.mk``) but not yet run, because no top-level simulator could be built
-  from that tree in the time (the top-level build lock was held by other builds throughout);
-  only slang's elaboration of the testbench in both configurations was run:
-  ``top_ring_states`` (the 20 ring x state bins), ``top_hy_offsets`` (the 6 offset pairs, one
-  of H and y aligned and the other not, which the random placement never gives),
-  ``top_replay_g_mid`` (the G bin) and ``top_irq_mask`` (enable 0 and its crosses; the register
-  driver's checkpoint now samples each set status bit with its enable, where before the
-  interrupt bins were sampled only with an output high, which an enable of 0 cannot give).
-  The error pair bad descriptor x DECERR has no event in the specification (a bad descriptor
-  reads and writes nothing; the tests sample it with SLVERR by convention) and stays unhit;
-  excluding it from the cross is not done.
+  (``dv/mk/dv_top_cov.mk``): ``top_ring_states`` (every ring state on every ring),
+  ``top_hy_offsets`` (every H/y offset pair in a beat, one aligned and the other not, which
+  the random placement never gives), ``top_replay_g_mid`` (G = 65 to 4,095) and
+  ``top_irq_mask`` (interrupt events with IRQ_ENABLE 0; the register driver's checkpoint now
+  samples each set status bit with its enable, where before the interrupt bins were sampled
+  only with an output high, which an enable of 0 cannot give). Run on the test chip only (the
+  macro-cell simulator could not be built in the time: the top-level build lock was held by
+  other builds): all four pass (2, 1, 6 and 3 s), and ``make dv-top-coverage`` on the data of
+  the first three (their make targets' runs) hits the G bin of 65 to 4,095, the four
+  interrupt x enable bins and the test chip's four offset pairs; ``top_ring_states`` on the
+  test chip hits all six states on both of its rings. Not run: ``top_ring_states`` and
+  ``top_hy_offsets`` on the macro cell, which the 20 ring x state bins of rings 2 to 7 and
+  the 6 offset pairs need (16-byte beats). The error pair bad descriptor x DECERR has no event
+  in the specification (a bad descriptor reads and writes nothing; the tests sample it with
+  SLVERR by convention) and stays unhit; excluding it from the cross is not done.
 - Planted-bug runs were made once each on copies of the design (wrong LLR bit, dropped AXI beat,
   late interrupt at the top; wrong LLR bit, reversed tie order, dropped credit in the lane;
   wrong CORDIC direction, wrong normalisation constant, dropped record flag, dropped tile-buffer

@@ -312,10 +312,10 @@ Tests that exist
        record-entry monitor (below) checks every tile command, replay vector and free pulse
        and that every entry is free once the rings are idle
      - in the suite
-   * - ``top_ring_states`` (macro-cell), ``top_hy_offsets`` (both configurations),
+   * - ``top_ring_states``, ``top_hy_offsets`` (both configurations),
        ``top_replay_g_mid``, ``top_irq_mask`` (test chip) (``dv/mk/dv_top_cov.mk``)
      - cover points the other top-level tests leave unhit (``make dv-top-coverage``): every ring
-       state read on each of the eight rings (IDLE after reset, RUNNING, DRAIN of every ring with
+       state read on every ring (IDLE after reset, RUNNING, DRAIN of every ring with
        its job active: DRAINING then STOPPED; ABORT of every ring with a descriptor read
        outstanding: ABORTING then STOPPED, ST_ABORTED, CONS and DONE_COUNT unchanged, the job not
        started; a bad descriptor on every ring: HALTED at it, repaired, RUNNING); every pair of H
@@ -326,7 +326,7 @@ Tests that exist
        RING_DONE / RING_ERR against the model), then the pending status unmasked bit by bit
        (each output rises or falls within 64 cycles of the IRQ_ENABLE write). Every job against
        the model
-     - in the suite; not yet simulated (:doc:`known-issues`)
+     - in the suite; run on the test chip only so far (:doc:`known-issues`)
    * - ``top_throughput``, ``top_qr_interval``, ``top_abort_lanes``, ``top_desc_err_rob_full``
        (macro-cell, ``dv/mk/dv_top_perf.mk``)
      - the throughput and QR targets of :doc:`performance` (``top_qr_interval`` with a G = 12

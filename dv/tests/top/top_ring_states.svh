@@ -1,7 +1,7 @@
 // top_ring_states: every state of the ring state machine read by software on every ring
 // (register chapter, STATE, CTRL and the drain and abort sequences; descriptor chapter, ring
-// state machine and status codes), macro-cell configuration (eight rings). In turn, on all
-// rings at once:
+// state machine and status codes), both configurations (eight rings on the macro cell, two on
+// the test chip). In turn, on all rings at once:
 // - after reset: STATE reads IDLE on every ring;
 // - drain: every ring set up (STATE reads RUNNING) and given one long job; once every ring has
 //   dispatched tiles of its job, CTRL is written with DRAIN = 1 on every ring and the rings are
