@@ -335,7 +335,10 @@ Targets not met and checks not run
   other builds): all four pass (2, 1, 6 and 3 s), and ``make dv-top-coverage`` on the data of
   the first three (their make targets' runs) hits the G bin of 65 to 4,095, the four
   interrupt x enable bins and the test chip's four offset pairs; ``top_ring_states`` on the
-  test chip hits all six states on both of its rings. Not run: ``top_ring_states`` and
+  test chip hits all six states on both of its rings. On a copy whose interrupt outputs
+  ignore IRQ_ENABLE, ``top_irq_mask`` fails at cycle 1,695 on the bound checker
+  ``vtm_regs_chk`` (``a_irq_follow``), before its own checks; no break was run for the other
+  three. Not run: ``top_ring_states`` and
   ``top_hy_offsets`` on the macro cell, which the 20 ring x state bins of rings 2 to 7 and
   the 6 offset pairs need (16-byte beats). The error pair bad descriptor x DECERR has no event
   in the specification (a bad descriptor reads and writes nothing; the tests sample it with
