@@ -304,10 +304,10 @@ Targets not met and checks not run
   data; the report passes. Not measured: the test chip's top-level runs (its coverage build was
   stopped unbuilt in the large-build lock queue, for lack of time; the first try's macro-cell
   build had waited 74 minutes and was withdrawn), so ``make coverage`` as a whole was never
-  run. Two of the twelve debug tests fail (``tb_dbg_cap_reset``, ``tb_dbg_cap_tc_reset``:
-  CAP_PARAMS, CAP_COUNTS and CAP_SEQ keep the captured values through a reset, where the
-  register map's reset column gives 0; the unit page calls the captured values datapath
-  registers without reset); their data are in the figures. The later commits to the lane, QR
+  run. Two of the twelve debug tests failed on that RTL (``tb_dbg_cap_reset``,
+  ``tb_dbg_cap_tc_reset``: CAP_PARAMS, CAP_COUNTS and CAP_SEQ kept the captured values through a
+  reset, where the register map's reset column gives 0); their data are in the figures. The
+  RTL was fixed after the measurement (those registers now reset) and both tests pass. The later commits to the lane, QR
   engine, replay, tile buffer and distributor were not measured. Misses that remain:
 
   * ``vtm_dbg_trace``: the saturation of TRACE_DROPPED (one conditional arm), reached only by
@@ -327,7 +327,9 @@ Targets not met and checks not run
     (``sat_rz``, ``conv_z``, ``sat_inc_u``) have no such test.
 
   Lines are source lines that carry a Verilator point, so a fault in a continuous assignment
-  without a conditional operator is not measured by these figures.
+  without a conditional operator is not measured by these figures. The functional-coverage
+  bins listed below as not hit have tests written for them (below), run on the test chip only
+  so far.
 - Formal: ``make formal`` (in ``.ci/run`` beside lint and elab, its exit status counts) proves
   the common cells (FIFO, round-robin and weighted round-robin arbiters, credit counter,
   crossing handshake, skid buffer, pipeline register, synchronisers) and, above them, the output
@@ -345,7 +347,25 @@ Targets not met and checks not run
   draining, aborting, stopped, halted) and NT x constellation x K 256 of 256 bins; not hit:
   20 of the 48 ring x state bins (draining, aborting and halted are seen on few rings), the G
   bin of 65 to 4,095 subcarriers, 6 of the 16 H/y offset pairs, an interrupt enable of 0 and
-  its two crosses, one of the 12 error kind x response pairs.
+  its two crosses, one of the 12 error kind x response pairs. Written for them, in ``TESTS``
+  (``dv/mk/dv_top_cov.mk``): ``top_ring_states`` (every ring state on every ring),
+  ``top_hy_offsets`` (every H/y offset pair in a beat, one aligned and the other not, which
+  the random placement never gives), ``top_replay_g_mid`` (G = 65 to 4,095) and
+  ``top_irq_mask`` (interrupt events with IRQ_ENABLE 0; the register driver's checkpoint now
+  samples each set status bit with its enable, where before the interrupt bins were sampled
+  only with an output high, which an enable of 0 cannot give). Run on the test chip only (the
+  macro-cell simulator could not be built in the time: the top-level build lock was held by
+  other builds): all four pass (2, 1, 6 and 3 s), and ``make dv-top-coverage`` on the data of
+  the first three (their make targets' runs) hits the G bin of 65 to 4,095, the four
+  interrupt x enable bins and the test chip's four offset pairs; ``top_ring_states`` on the
+  test chip hits all six states on both of its rings. On a copy whose interrupt outputs
+  ignore IRQ_ENABLE, ``top_irq_mask`` fails at cycle 1,695 on the bound checker
+  ``vtm_regs_chk`` (``a_irq_follow``), before its own checks; no break was run for the other
+  three. Not run: ``top_ring_states`` and
+  ``top_hy_offsets`` on the macro cell, which the 20 ring x state bins of rings 2 to 7 and
+  the 6 offset pairs need (16-byte beats). The error pair bad descriptor x DECERR has no event
+  in the specification (a bad descriptor reads and writes nothing; the tests sample it with
+  SLVERR by convention) and stays unhit; excluding it from the cross is not done.
 - Planted-bug runs were made once each on copies of the design (wrong LLR bit, dropped AXI beat,
   late interrupt at the top; wrong LLR bit, reversed tie order, dropped credit in the lane;
   wrong CORDIC direction, wrong normalisation constant, dropped record flag, dropped tile-buffer
