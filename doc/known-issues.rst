@@ -307,8 +307,9 @@ Targets not met and checks not run
   run. Two of the twelve debug tests failed on that RTL (``tb_dbg_cap_reset``,
   ``tb_dbg_cap_tc_reset``: CAP_PARAMS, CAP_COUNTS and CAP_SEQ kept the captured values through a
   reset, where the register map's reset column gives 0); their data are in the figures. The
-  RTL was fixed after the measurement (those registers now reset) and both tests pass. The later commits to the lane, QR
-  engine, replay, tile buffer and distributor were not measured. Misses that remain:
+  RTL was fixed after the measurement (those registers now reset) and both tests pass. The
+  later commits to the lane, QR engine, replay, tile buffer, distributor and capture unit were
+  not measured. Misses that remain:
 
   * ``vtm_dbg_trace``: the saturation of TRACE_DROPPED (one conditional arm), reached only by
     ``tb_dbg_trace_sat``, which is not in ``make test`` (17.8 million cycles).
