@@ -474,7 +474,8 @@ seven grids: the core's and six macro grids).
 
 - After the clock tree (``make pnr-unit UNIT=vtm_rz_dist``, stopped during placement, then
   ``make pnr-unit UNIT=vtm_rz_dist PNR_UNIT_RESUME=1 PNR_UNIT_STOP=cts``: about 30 minutes in
-  all, the resumed call's peak 1.1 GB, machine loaded; passes): 51,919 cells and 6 macros; core 21,439.1 um2
+  all, the resumed call's peak 1.1 GB, machine loaded; passes): 51,919 cells and 6 macros;
+  core 21,439.1 um2
   (about 146 um square), utilisation 40.1 % at the floorplan and 42 % after the clock tree. WC
   setup +478.9 ps (input ``qr_dist_data_i[642]`` to ``qr_dist_ready_o``, depth 5), WC hold
   +81.3 ps; BC setup +645.8 ps, BC hold +35.6 ps (``data_s1_q[702]`` to ``dist_lane_data_o[702]``,
