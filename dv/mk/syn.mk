@@ -19,8 +19,13 @@
 #   make pnr-unit-selftest UNIT=<module>
 #                           after make pnr-unit: the report check on broken copies of its
 #                           report and metrics, each of which it must fail
-#   make syn-unit UNIT=<module> [SYN_UNIT_HIER=1]
-#                           one unit alone, default parameters (the macro-cell configuration's),
+#   make syn-unit UNIT=<module> [SYN_UNIT_HIER=1] [SYN_UNIT_PARAMS="NAME VALUE ..."
+#                 SYN_UNIT_TAG=<name>]
+#                           one unit alone, default parameters (the macro-cell configuration's)
+#                           or those of SYN_UNIT_PARAMS (the flow's VERILOG_TOP_PARAMS, name and
+#                           value pairs; an enumerated value by its package name, such as
+#                           "K_MAX 4 MOD_MAX vtm_pkg::MOD_QAM64 IN_DEPTH 2" for the test chip's
+#                           lane; work folder unit/<module>-<SYN_UNIT_TAG> when a tag is given),
 #                           synthesis (flat, or hierarchical with SYN_UNIT_HIER=1) and floorplan,
 #                           timing at 2 ns at both corners; reports the cell count and the worst
 #                           setup path; fails on negative setup slack
@@ -77,12 +82,15 @@ endef
 
 .PHONY: synth pnr pnr-unit syn-unit
 
-SYN_UNIT_DIR = $(SYN_BUILD)/unit/$(UNIT)
+SYN_UNIT_PARAMS ?=
+SYN_UNIT_TAG ?=
+SYN_UNIT_DIR = $(SYN_BUILD)/unit/$(UNIT)$(if $(SYN_UNIT_TAG),-$(SYN_UNIT_TAG))
 # SYN_UNIT_HIER=1: hierarchical synthesis (the flow's SYNTH_HIERARCHICAL), so that the flow's cell
 # report (reports/.../synth_stat.txt) gives the cells of each submodule above the platform's keep
 # size; the cell count and timing are those of the same netlist.
 SYN_UNIT_HIER ?=
-SYN_UNIT_VARS = VTM_UNIT=$(UNIT) $(if $(SYN_UNIT_HIER),SYNTH_HIERARCHICAL=1)
+SYN_UNIT_VARS = VTM_UNIT=$(UNIT) $(if $(SYN_UNIT_HIER),SYNTH_HIERARCHICAL=1) \
+  $(if $(strip $(SYN_UNIT_PARAMS)),VERILOG_TOP_PARAMS="$(strip $(SYN_UNIT_PARAMS))")
 SYN_FP_DB = 2_floorplan.odb 2_floorplan.sdc unplaced
 syn-unit:
 	@test -n "$(UNIT)" || { echo "syn-unit: UNIT=<module> is required"; exit 1; }
