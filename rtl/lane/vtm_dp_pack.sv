@@ -11,9 +11,16 @@
 // Handshakes: valid/ready; in_ready_o = the output register is free or moves on, and no
 //   flush is pending (from flops and out_ready_i).
 module vtm_dp_pack
+  import vtm_pkg::*;
   import vtm_lane_pkg::*;
   import vtm_dp_pkg::*;
-(
+#(
+    // Complex row of the user's level: no entry decides a layer below ROW (nor, with IS_IM, the
+    // real part of layer ROW); those fields are taken as 0, and the registers hold layers ROW ..
+    // NT_MAX-1 only.
+    parameter int unsigned ROW   = 0,
+    parameter bit          IS_IM = 1'b0
+) (
     input  logic         clk_i,
     input  logic         rst_ni,
     // Entries in list order
@@ -28,11 +35,44 @@ module vtm_dp_pack
     output vtm_dp_pair_t out_o
 );
 
+  // Entries as the registers hold them: layers ROW .. NT_MAX-1 only.
+  typedef struct packed {
+    logic [PED_W-1:0]         ped;
+    vtm_csym_t [NT_MAX-1:ROW] sym;
+  } spath_t;
+
+  typedef struct packed {
+    logic [VID_W-1:0] vid;
+    logic [1:0]       valid;
+    logic             last;
+    spath_t [1:0]     path;
+  } spair_t;
+
+  function automatic spath_t path_cut(vtm_path_t p);
+    spath_t o;
+    o.ped = p.ped;
+    for (int unsigned j = ROW; j < NT_MAX; j++) begin
+      o.sym[j] = p.sym[j];
+    end
+    return o;
+  endfunction
+
+  function automatic vtm_path_t path_ext(spath_t p);
+    vtm_path_t o;
+    o     = '0;
+    o.ped = p.ped;
+    for (int unsigned j = ROW; j < NT_MAX; j++) begin
+      o.sym[j] = p.sym[j];
+    end
+    return o;
+  endfunction
+
   logic                     out_valid_q;
-  vtm_dp_pair_t             out_q;
+  spair_t                   out_q;
   logic                     hold_q;  // one entry waits in hold_path_q
   logic                     flush_q;  // the held entry is its vector's last: emit it alone
-  vtm_path_t                hold_path_q;
+  spath_t                   hold_path_q;
+  vtm_path_t                hold_path;
   logic         [VID_W-1:0] hold_vid_q;
   logic                     can_emit;
   logic                     fire;
@@ -41,6 +81,33 @@ module vtm_dp_pack
   logic                     hold_d;
   logic                     flush_d;
   vtm_path_t                hold_path_d;
+
+  if (ROW >= NT_MAX) begin : gen_row_check
+    $error("vtm_dp_pack: ROW must be below NT_MAX");
+  end
+
+  // The entries with the fields that no entry of the level decides driven 0.
+  function automatic vtm_path_t path_live(vtm_path_t p);
+    vtm_path_t o;
+    o = p;
+    for (int unsigned j = 0; j + 1 <= ROW; j++) begin
+      o.sym[j] = '0;
+    end
+    if (IS_IM) begin
+      o.sym[ROW].re = '0;
+    end
+    return o;
+  endfunction
+
+  vtm_path_t [1:0] in_p;
+  vtm_path_t    in_x_l;
+
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      in_p[e] = path_live(in_i.path[e]);
+    end
+    in_x_l = path_live(in_x_i);
+  end
 
   assign can_emit   = ~out_valid_q | out_ready_i;
   assign in_ready_o = can_emit & ~flush_q;
@@ -53,17 +120,17 @@ module vtm_dp_pack
     logic      [1:0] tot;
     n_in = 2'(in_i.valid[0]) + 2'(in_i.valid[1]) + 2'(in_x_valid_i);
     if (hold_q) begin
-      ent[0] = hold_path_q;
-      ent[1] = in_i.path[0];
-      ent[2] = in_i.path[1];
+      ent[0] = hold_path;
+      ent[1] = in_p[0];
+      ent[2] = in_p[1];
     end else if (in_i.valid[0]) begin
-      ent[0] = in_i.path[0];
-      ent[1] = in_i.valid[1] ? in_i.path[1] : in_x_i;
-      ent[2] = in_x_i;
+      ent[0] = in_p[0];
+      ent[1] = in_i.valid[1] ? in_p[1] : in_x_l;
+      ent[2] = in_x_l;
     end else begin
-      ent[0] = in_x_i;
-      ent[1] = in_x_i;
-      ent[2] = in_x_i;
+      ent[0] = in_x_l;
+      ent[1] = in_x_l;
+      ent[2] = in_x_l;
     end
     tot         = n_in + 2'(hold_q);
     emit        = 1'b0;
@@ -71,12 +138,12 @@ module vtm_dp_pack
     emit_d.vid  = in_i.vid;
     hold_d      = hold_q;
     flush_d     = 1'b0;
-    hold_path_d = hold_path_q;
+    hold_path_d = hold_path;
     if (flush_q) begin
       emit           = can_emit;
       emit_d.valid   = 2'b01;
       emit_d.last    = 1'b1;
-      emit_d.path[0] = hold_path_q;
+      emit_d.path[0] = hold_path;
       emit_d.vid     = hold_vid_q;
       hold_d         = ~can_emit;
       flush_d        = ~can_emit;
@@ -122,15 +189,29 @@ module vtm_dp_pack
 
   always_ff @(posedge clk_i) begin
     if (emit) begin
-      out_q <= emit_d;
+      out_q.vid   <= emit_d.vid;
+      out_q.valid <= emit_d.valid;
+      out_q.last  <= emit_d.last;
+      for (int unsigned e = 0; e < 2; e++) begin
+        out_q.path[e] <= path_cut(emit_d.path[e]);
+      end
     end
     if (fire) begin
-      hold_path_q <= hold_path_d;
+      hold_path_q <= path_cut(hold_path_d);
       hold_vid_q  <= in_i.vid;
     end
   end
 
+  assign hold_path   = path_ext(hold_path_q);
+
   assign out_valid_o = out_valid_q;
-  assign out_o       = out_q;
+  always_comb begin
+    out_o.vid   = out_q.vid;
+    out_o.valid = out_q.valid;
+    out_o.last  = out_q.last;
+    for (int unsigned e = 0; e < 2; e++) begin
+      out_o.path[e] = path_ext(out_q.path[e]);
+    end
+  end
 
 endmodule

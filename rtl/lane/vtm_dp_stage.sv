@@ -54,14 +54,21 @@ module vtm_dp_stage
 
   localparam int unsigned ROW = NT_MAX - 1 - ST / 2;
   localparam bit IS_IM = ((ST % 2) == 0);
-  // Vectors whose K-Best paths may run ahead of their list from the DP stage above: the DP chain
-  // is slower than the level pipeline by about |DP_l| cycles per level.
-  localparam int unsigned SLICE_DEPTH = 8;
-  localparam int unsigned KBQ_DEPTH = 6;
-  localparam int unsigned CMP_DEPTH = (LIST_MAX + 1) / 2;  // pairs of the completed list
-  // Discarded paths: DP_l of one vector at K_LIMIT, or of several vectors at small K, where the
-  // DP chain lags the level pipeline by more vectors.
-  localparam int unsigned DP_DEPTH = K_LIMIT - 1;
+  // Queue depths: the highest fill level of each queue over every lane test, both parameter
+  // sets (make run-tb_lane_<test>, run-tb_lane_tc_<test>, run-tb_lane on two seeds, measured
+  // with a probe on every FIFO), plus one, so that no queue was ever full in those runs and
+  // every cycle of them is as with the earlier depths (8 slices and sizes, 6 K-Best tokens,
+  // ceil(LIST_MAX/2) completed pairs, K_LIMIT-1 discarded paths). The DP chain lags the level
+  // pipeline by at most three vectors there (lst_info, kbq).
+  localparam int unsigned SLC_DEPTH = 3;  // slices for the completion (highest fill 2)
+  localparam int unsigned KBI_DEPTH = 2;  // sizes of the K-Best side (1)
+  localparam int unsigned LSI_DEPTH = 4;  // sizes of the list side (3)
+  localparam int unsigned KBQ_DEPTH = 4;  // K-Best tokens waiting for their list (3)
+  // Completed pairs (7 at K_MAX = 16, 6 at K_MAX = 4; a vector's whole list is
+  // ceil(LIST_MAX/2)).
+  localparam int unsigned CMP_DEPTH = ((LIST_MAX + 1) / 2 < 8) ? (LIST_MAX + 1) / 2 : 8;
+  // Discarded paths (11 at K_MAX = 16, 6 at K_MAX = 4).
+  localparam int unsigned DP_DEPTH = (K_MAX > 4) ? 12 : 7;
   localparam logic [LVL_W-1:0] LVL_TWO = 2;  // the first DP level
 
   if ((ST < 1) || (ST >= KB_STAGES)) begin : gen_st_check
@@ -131,27 +138,27 @@ module vtm_dp_stage
   // ---------------------------------------------------------------------------------------------
   // Contexts: the slice for the ZF completion, the sizes for both sides of the table.
   // ---------------------------------------------------------------------------------------------
-  logic     [                SLC_W-1:0] slc_in;
-  logic                                 slc_in_ready;
-  logic                                 kbi_in_ready;
-  logic                                 kbi_valid;
-  logic                                 kbi_ready;
-  logic     [                      1:0] kbi_modu;
-  logic                                 lsi_in_ready;
-  logic                                 lsi_valid;
-  logic                                 lsi_ready;
-  info_t                                lsi;
-  logic                                 ctx_fire;
-  logic     [$clog2(SLICE_DEPTH+1)-1:0] kbi_count;
-  logic     [$clog2(SLICE_DEPTH+1)-1:0] lsi_count;
-  logic     [   $clog2(DP_DEPTH+1)-1:0] dp_count;
-  logic     [$clog2(SLICE_DEPTH+1)-1:0] slc_count;
-  logic     [  $clog2(CMP_DEPTH+1)-1:0] cmp_count;
-  slc_hdr_t                             slc_in_hdr;
+  logic     [              SLC_W-1:0] slc_in;
+  logic                               slc_in_ready;
+  logic                               kbi_in_ready;
+  logic                               kbi_valid;
+  logic                               kbi_ready;
+  logic     [                    1:0] kbi_modu;
+  logic                               lsi_in_ready;
+  logic                               lsi_valid;
+  logic                               lsi_ready;
+  info_t                              lsi;
+  logic                               ctx_fire;
+  logic     [$clog2(KBI_DEPTH+1)-1:0] kbi_count;
+  logic     [$clog2(LSI_DEPTH+1)-1:0] lsi_count;
+  logic     [ $clog2(DP_DEPTH+1)-1:0] dp_count;
+  logic     [$clog2(SLC_DEPTH+1)-1:0] slc_count;
+  logic     [$clog2(CMP_DEPTH+1)-1:0] cmp_count;
+  slc_hdr_t                           slc_in_hdr;
   // Values no logic reads (the FIFO fill levels, for the bound checker; at stage index 1 the
   // list input and the slice); slang exempts the name _ from its unused checks.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                 _;
+  logic                               _;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -187,7 +194,7 @@ module vtm_dp_stage
 
   vtm_fifo #(
       .WIDTH($bits(vtm_mod_e)),
-      .DEPTH(SLICE_DEPTH)
+      .DEPTH(KBI_DEPTH)
   ) u_kbi_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -202,7 +209,7 @@ module vtm_dp_stage
 
   vtm_fifo #(
       .WIDTH($bits(info_t)),
-      .DEPTH(SLICE_DEPTH)
+      .DEPTH(LSI_DEPTH)
   ) u_lsi_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -247,7 +254,7 @@ module vtm_dp_stage
     vtm_dp_pair_t             zf_out;
     vtm_fifo #(
         .WIDTH(SLC_W),
-        .DEPTH(SLICE_DEPTH)
+        .DEPTH(SLC_DEPTH)
     ) u_slc_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -293,8 +300,9 @@ module vtm_dp_stage
     end
 
     vtm_kb_row #(
-        .ROW  (ROW),
-        .IS_IM(IS_IM)
+        .ROW     (ROW),
+        .IS_IM   (IS_IM),
+        .DMUL_ALL(1'b0)    // the completion makes its multiples of d itself
     ) u_row (
         .r_i   (slc_r),
         .z_i   (slc_z),
@@ -461,7 +469,10 @@ module vtm_dp_stage
       .out_o      (tag)
   );
 
-  vtm_dp_pack u_tag_pack (
+  vtm_dp_pack #(
+      .ROW  (ROW),
+      .IS_IM(IS_IM)
+  ) u_tag_pack (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .in_valid_i  (tag_valid),
@@ -557,7 +568,10 @@ module vtm_dp_stage
     end
   end
 
-  vtm_dp_pack u_out_pack (
+  vtm_dp_pack #(
+      .ROW  (ROW),
+      .IS_IM(IS_IM)
+  ) u_out_pack (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .in_valid_i  (mrg_valid),

@@ -49,7 +49,9 @@ module vtm_dp_unit
   // of section "Discarded-path unit"): 25 with 256-QAM and K above 4, else 18.
   localparam int unsigned LIST_MAX = ((MOD_MAX == MOD_QAM256) && (K_MAX > 4)) ? 25 : 18;
   localparam int unsigned LAST_ST = KB_STAGES - 1;
-  localparam int unsigned FIN_DEPTH = 8;  // slices between the last DP stage and the completion
+  // Slices between the last DP stage and the completion: the highest fill level over every lane
+  // test (4, both parameter sets) plus one, as the stages' queues (vtm_dp_stage); was 8.
+  localparam int unsigned FIN_DEPTH = 5;
 
   if ((K_MAX < 2) || (K_MAX > K_LIMIT)) begin : gen_k_check
     $error("vtm_dp_unit: K_MAX must be 2 .. K_LIMIT");
@@ -175,8 +177,9 @@ module vtm_dp_unit
   end
 
   vtm_kb_row #(
-      .ROW  (0),
-      .IS_IM(1'b0)
+      .ROW     (0),
+      .IS_IM   (1'b0),
+      .DMUL_ALL(1'b0)   // the completion makes its multiples of d itself
   ) u_fin_row (
       .r_i   (fs_r),
       .z_i   (fs_z),
