@@ -48,7 +48,11 @@ module vtm_llr_unit
 
   localparam int unsigned ROW_DEPTH = 2;  // contexts waiting for the FC block
   localparam int unsigned VEC_DEPTH = 6;  // contexts waiting for a loop
-  localparam int unsigned TAG_DEPTH = 12;  // vectors between the input and the output
+  // Vectors between the input and the output (tags) and vectors with DPs waiting for the relaxed
+  // fill (constellations): the highest fill level over every lane test, both parameter sets
+  // (9 and 8), plus one, as the DP stages' queues (vtm_dp_stage); both were 12.
+  localparam int unsigned TAG_DEPTH = 10;
+  localparam int unsigned DPM_DEPTH = 9;
   localparam int unsigned SURV_DEPTH = 3;  // survivor lists between the fill and the output
   localparam logic [NT_W-1:0] NT_ONE = 1;
 
@@ -79,7 +83,7 @@ module vtm_llr_unit
   logic          [ $clog2(ROW_DEPTH+1)-1:0] row_count;
   logic          [ $clog2(VEC_DEPTH+1)-1:0] vec_count;
   logic          [ $clog2(TAG_DEPTH+1)-1:0] tag_count;
-  logic          [ $clog2(TAG_DEPTH+1)-1:0] dpm_count;
+  logic          [ $clog2(DPM_DEPTH+1)-1:0] dpm_count;
   logic          [$clog2(SURV_DEPTH+1)-1:0] surv_count;
   logic          [                KCNT_W:0] sorter_count;
   // Values no logic reads (fill levels and flags, for the bound checker); slang exempts the name
@@ -179,7 +183,7 @@ module vtm_llr_unit
   // Constellation of the vectors that have DPs (NT >= 2), for the relaxed fill's DP table.
   vtm_fifo #(
       .WIDTH($bits(vtm_mod_e)),
-      .DEPTH(TAG_DEPTH)
+      .DEPTH(DPM_DEPTH)
   ) u_dpm_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -215,8 +219,9 @@ module vtm_llr_unit
   end
 
   vtm_kb_row #(
-      .ROW  (0),
-      .IS_IM(1'b0)
+      .ROW     (0),
+      .IS_IM   (1'b0),
+      .DMUL_ALL(1'b0)   // the first-child block reads d alone and makes the multiples
   ) u_row (
       .r_i   (row_r),
       .z_i   (row_z),
