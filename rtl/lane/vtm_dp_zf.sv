@@ -11,8 +11,9 @@
 // Throughput: one pair per cycle.
 // Handshakes: valid/ready in, out and tap; a pair leaves stage 3 only after the tap took it
 //   (tie tap_ready_i to 1 when unused). in_ready_o depends on out_ready_i and tap_ready_i
-//   through the stages (combinational). row_i belongs to the vector of the pair at the input
-//   and is read with the vector's first pair (held by the user until its last pair is accepted).
+//   through the stages (combinational). row_i belongs to the vector of the pair at the input and
+//   is held by the user until its last pair is accepted: the products read it with every pair,
+//   the other row constants are sampled with the first.
 module vtm_dp_zf
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -164,8 +165,6 @@ module vtm_dp_zf
   // ---------------------------------------------------------------------------------------------
   // Stage 1: products. Imaginary row: x * b + y * a; real row: x * a + y * (-b).
   // ---------------------------------------------------------------------------------------------
-  coef_t [NT_MAX-1:0]             row_cx_q;
-  coef_t [NT_MAX-1:0]             row_cy_q;
   coef_t [NT_MAX-1:0]             cur_cx;
   coef_t [NT_MAX-1:0]             cur_cy;
   coef_t                          s1_zp_q;
@@ -177,19 +176,13 @@ module vtm_dp_zf
   prod_t [       1:0][NT_MAX-1:0] s1_px_q;
   prod_t [       1:0][NT_MAX-1:0] s1_py_q;
 
-  always_ff @(posedge clk_i) begin
-    if (stg_load[1] && first_q) begin
-      row_cx_q <= cur_cx;
-      row_cy_q <= cur_cy;
-    end
-  end
-
   always_comb begin
     for (int unsigned j = 0; j < NT_MAX; j++) begin
-      // Only the columns right of the diagonal enter a product.
+      // Only the columns right of the diagonal enter a product. The user holds row_i until the
+      // vector's last pair is accepted, so every pair's products read it (no copy is kept).
       if (j > ROW) begin
-        cur_cx[j] = first_q ? signed'(row_i.cx[j]) : row_cx_q[j];
-        cur_cy[j] = first_q ? signed'(row_i.cy[j]) : row_cy_q[j];
+        cur_cx[j] = signed'(row_i.cx[j]);
+        cur_cy[j] = signed'(row_i.cy[j]);
       end else begin
         cur_cx[j] = '0;
         cur_cy[j] = '0;
