@@ -77,9 +77,10 @@ imaginary row for even ST); the last one is followed by the completion at the la
 sorter.
 
 Slices (``vtm_dp_stage``)
-   A context is taken when the stage's slice queue and two small size queues have room (eight
-   vectors each: the DP chain lags the level pipeline by up to about \|DP_l\| cycles per level, so
-   at small K several vectors' K-Best paths run ahead of their lists). The slice holds only what
+   A context is taken when the stage's slice queue and two small size queues have room (three
+   slices, two and four sizes: the DP chain lags the level pipeline by up to about \|DP_l\| cycles
+   per level, so at small K several vectors' K-Best paths run ahead of their lists; the depths are
+   measured bounds, section "Queue depths"). The slice holds only what
    the stage's completion reads: the vid, whether the vector is at level 2 here, the
    constellation, the clamped diagonal d of row ROW, the stage's part of z[ROW] (imaginary or
    real) and the coefficients r[ROW][ROW+1 .. NT_MAX-1] with the columns at and above NT already
@@ -87,7 +88,7 @@ Slices (``vtm_dp_stage``)
    index 1 sees only level 2 (it is level 2 for NT = NT_MAX and skipped for smaller NT), whose
    list is empty: it has no slice queue, no completion and no completed-list queue. The last DP
    stage copies the real part of row 0 (d_0, Re z[0], r[0][1 .. NT_MAX-1] masked by NT) and the
-   constellation into a queue (eight vectors) for the completion at the last level. The stage
+   constellation into a queue (five vectors) for the completion at the last level. The stage
    reads from ``vtm_lane_dp_ctx_t`` only ``level``, ``ctx.vid``, ``ctx.params.nt``,
    ``ctx.params.modu``, row ROW of ``ctx.r`` from the diagonal on, ``ctx.z[ROW]`` and, at the
    last DP stage, row 0 of ``ctx.r`` and ``ctx.z[0]``.
@@ -124,7 +125,7 @@ ZF completion (``vtm_dp_zf``)
 Note bit occurrences (``vtm_dp_nbo``)
    The K-Best side ORs the flags of K_l (one path per cycle; the first path of a vector loads the
    accumulator, the thesis's reset-free mechanism) and queues the result with \|DP_l\| at the
-   vector's last path (six vectors), so the level stage does not wait for the list. The list side
+   vector's last path (four vectors), so the level stage does not wait for the list. The list side
    ORs the flags of the completed list (two per cycle, from the ZF tap) and, with its last pair,
    merges them with the queued K-Best flags into the vector's token (two-entry FIFO). Taking the
    list from the tap rather than the ZF output lets the tagging start two cycles earlier; the
@@ -132,22 +133,22 @@ Note bit occurrences (``vtm_dp_nbo``)
    is one of four fixed mappings chosen by the constellation (constant thresholds).
 
 Tag discarded paths (``vtm_dp_tag``)
-   DP_l (queued, K_LIMIT-1 = 15 entries: one vector at K = 16, several at small K) is examined one
+   DP_l (queued, 12 entries at K_MAX > 4, 7 at K_MAX = 4: section "Queue depths") is examined one
    path per cycle: chosen = OR(flags(path) AND NOT table); a chosen path ORs its flags into the
    table and is passed on, a path that is not chosen is dropped. The table comes from the token
    with the first path (no load cycle). A vector with dp_cnt = 0 takes one cycle.
 
 Output list (``vtm_dp_pack``, merge in ``vtm_dp_stage``)
-   The completed list goes into a queue of ceil(LIST_MAX/2) pairs (the stage's DP store of the
-   specification); the chosen paths are packed into pairs, held in the packer's output register
-   until the merge takes them. The merge sends a vector's completed pairs, then its chosen pairs
-   (DP id order: earlier levels first, then DP_l order) through a second packer, which realigns
-   the entries into full pairs (only a vector's last transfer may hold one entry). The completed
-   list's last transfer is joined with the chosen list's first one when it holds fewer than two
-   entries (up to three entries in one transfer; the packer takes a third entry while it holds
-   none), and an empty chosen list ends the vector with the completed list's last transfer. So a
-   vector leaves in max(1, ceil(A'/2)) cycles for A' entries, and the next stage's ZF needs as
-   many.
+   The completed list goes into a queue of min(ceil(LIST_MAX/2), 8) pairs (the stage's DP store of
+   the specification; section "Queue depths"); the chosen paths are packed into pairs, held in the
+   packer's output register until the merge takes them. The merge sends a vector's completed pairs,
+   then its chosen pairs (DP id order: earlier levels first, then DP_l order) through a second
+   packer, which realigns the entries into full pairs (only a vector's last transfer may hold one
+   entry). The completed list's last transfer is joined with the chosen list's first one when it
+   holds fewer than two entries (up to three entries in one transfer; the packer takes a third entry
+   while it holds none), and an empty chosen list ends the vector with the completed list's last
+   transfer. So a vector leaves in max(1, ceil(A'/2)) cycles for A' entries, and the next stage's ZF
+   needs as many.
 
 Last level and sorter (``vtm_dp_unit``, ``vtm_dp_sort``)
    The last DP stage's list is completed at level 2NT (row 0, real part) with the forwarded
@@ -168,12 +169,13 @@ Last-level and LLR unit
 
 First children and loops (``vtm_llr_unit``)
    The context is split into three queues: row 0 for the FC block (two vectors), the sizes for the
-   loops (six) and the tag for the output (twelve: about 3K + 20 cycles of vectors at an interval
-   of 4). K_(2NT-1) enters a two-entry input register (``vtm_fifo``, registered ready, one
-   cycle), then ``vtm_kb_fc`` (row 0, real part) and ``vtm_kb_sorter``: the block's products
-   start from flops, not from the port. Two ``vtm_kb_nc`` loops take the vectors in turn, each
-   started with k = 2K-1, so a loop announces E = min(2K-1, n M) paths in key order and has two
-   intervals per vector. The unit tracks which loop receives the sorter's pairwise hand-over.
+   loops (six) and the tag for the output (ten: about 3K + 20 cycles of vectors at an interval of 4;
+   the constellations for the relaxed fill nine; section "Queue depths"). K_(2NT-1) enters a
+   two-entry input register (``vtm_fifo``, registered ready, one cycle), then ``vtm_kb_fc`` (row 0,
+   real part) and ``vtm_kb_sorter``: the block's products start from flops, not from the port. Two
+   ``vtm_kb_nc`` loops take the vectors in turn, each started with k = 2K-1, so a loop announces E =
+   min(2K-1, n M) paths in key order and has two intervals per vector. The unit tracks which loop
+   receives the sorter's pairwise hand-over.
 
 Registered events
    No decision computed in a cycle drives the enables of a large register in that cycle. The
@@ -316,6 +318,50 @@ Throughput, latency and buffering
   table of DP-bound combinations is the set of sizes with W > 2I (recomputed from its bound
   formula for every NT, constellation and K while writing this page; the list agrees). The lane
   test measures the interval only for sizes that are not DP-bound.
+
+Queue depths
+------------
+
+The depths of the DP unit's and the LLR unit's queues (``vtm_fifo``) are measured bounds. A probe
+(a throw-away module bound to every ``vtm_fifo`` of a copy of the lane test build in the build
+folder, not a make target) recorded each queue's highest fill level after reset over the 16
+lane tests (``make run-tb_lane_<test>`` and ``make run-tb_lane_tc_<test>`` for sizes, streams,
+interval, corners, ties, pressure, latency and dp_hold, each on its fixed seed) and the combined
+test (``+TEST=all``, seeds 1 and 7, 12,199 vectors each), on the RTL before the change. Each new
+depth is that level plus one (the largest over the queues of one kind and both parameter sets),
+so no queue was full in any of those runs, and every one of them runs cycle for cycle as with
+the old depths (checked: section "Checks run").
+
+========================================  ===============  =============  =============
+queue (instance)                          before           highest mc/tc  after
+========================================  ===============  =============  =============
+slices (``u_slc_fifo``)                   8                2 / 2          3
+K-Best side sizes (``u_kbi_fifo``)        8                1 / 1          2
+list side sizes (``u_lsi_fifo``)          8                3 / 3          4
+K-Best tokens (``u_nbo.u_kbq_fifo``)      6                3 / 3          4
+tokens (``u_nbo.u_tok_fifo``)             2                2 / 2          2
+completed pairs (``u_cmp_fifo``)          13 (mc), 9 (tc)  7 / 6          8
+discarded paths (``u_dp_fifo``)           15               11 / 6         12 (mc), 7 (tc)
+last-level slices (``u_fin_slc_fifo``)    8                4 / 4          5
+LLR tags (``u_tag_fifo``)                 12               9 / 9          10
+LLR constellations (``u_dpm_fifo``)       12               8 / 7          9
+LLR sizes, rows, survivors, K_(2NT-1)     6, 2, 3, 2       6, 2, 3, 2     unchanged
+========================================  ===============  =============  =============
+
+(mc: K_MAX = 16, 256-QAM; tc: K_MAX = 4, 64-QAM; the DP queue's depth is 12 for K_MAX > 4 and
+7 otherwise, the completed-pair queue's min(ceil(LIST_MAX/2), 8).) Flop bits of the DP unit's
+queues by ``make stat-lane-dp``: 19,177 before, 11,956 after (section "Size of the DP unit").
+
+What this does not show: the tests draw random SNRs, so their chosen-DP lists are short
+(``tb_lane_dp_hold``: longest lists 7 to 10 entries where the bound W allows up to 25). A
+vector with a list near W can now fill the completed-pair queue (8 pairs where its list has up
+to 13) and stall its stage's ZF for a few cycles, and a run of such vectors can fill the size
+and token queues (three or four vectors) and stall the level stage, where the old depths gave
+more room; the old completed-pair queue was itself one list deep, not a bound either. Whether
+this lengthens the interval of a size that is not DP-bound was not measured (no test drives
+lists at their bound). Back-pressure cannot deadlock at any depth of one or more (section
+"Throughput, latency and buffering": every queue is in vector order and no block waits for a
+later vector), so a shallower queue can cost cycles, not correctness.
 
 Decisions
 ---------
@@ -479,6 +525,37 @@ the merge's multiplexers include the layers below the row, which are constant 0 
 inputs: the same count on the flattened unit (a throw-away Yosys run, not a make target) gave
 10,836 multiplexer bits in the packers against 20,952.
 
+Second area step (queue depths, packers, row setup). ``make stat-lane-dp`` before (the RTL of
+the table above) and after: the queues by the measured bounds of section "Queue depths"; the
+packers hold layers ROW .. NT_MAX-1 only (``vtm_dp_pack`` has the stage's ROW as a parameter;
+before, each packer held all four layers and the hierarchical synthesis could not remove the
+constant ones, 1,727 cells per packer); the row setups of the completions build d alone
+(``vtm_kb_row`` with ``DMUL_ALL = 0``: the completion makes its multiples of d itself and never
+read the others); the completions' first stage reads the row's coefficients from the row setup
+with every pair instead of keeping a copy (the user holds the row until the vector's last pair
+is accepted, as ``vtm_dp_zf``'s header always required)::
+
+   kind          inst      flop bits       arith bits        mux bits
+   fifo tok         6     660     660      42      42     1002     1002
+   fifo kbq         6    1668    1122     108      84     3846     2232
+   dp_pack         12    2376    1836      96      96    20952    20952
+   dp_tag           6     390     390    2136    2136     1404     1404
+   fifo dp          6    4248    3420     144     144     8754     7926
+   dp_nbo           6     786     786    6372    6372     3996     3996
+   fifo cmp         5    6915    4275     120     100    15390     8540
+   dp_zf            6    5954    5570    8216    8216     4794     4410
+   kb_row           6       0       0    1266      36      474      474
+   fifo slc         5    3979    1504     100      50     7948     2515
+   fifo lsi         6     474     258     120      84      936      504
+   fifo kbi         6     186      60     120      42      360      102
+   dp_sort          1    3321    3321    1015    1015    10446    10446
+   fifo fin_slc     1    1047     657      20      16     2092     1184
+   dp_stage         6       6       6      54      54    16175    16175
+   total                32010   23865   19929   18487    98569    81862
+
+(The packers' multiplexer bits are counted before Yosys removes the constant inputs, so they do
+not move in this count; their flop bits do.)
+
 Checks run
 ----------
 
@@ -563,3 +640,21 @@ Checks run
   ``a_lst_low`` stops the run at stage index 2; (2) the sorter writes path[1]'s symbols at
   path[0]'s DP id: scoreboard errors in the first vector's LLRs, TEST FAILED.
 
+- Second area step (queue depths, packers, row setups, the completions' row copy; sections
+  "Queue depths" and "Size of the DP unit"): lint (``make lint-verilator-<top>
+  lint-slang-<top>`` for ``vtm_dp_unit``, ``vtm_llr_unit`` and ``vtm_lane``) and the Verible
+  format check of the changed files, clean. The 16 lane tests and the combined test on seeds 1
+  and 7, on a copy of the RTL with the new depths (before the row copy was removed) with the
+  FIFO probe bound: all TEST PASSED with 0 scoreboard errors, and each run's output (every
+  interval, latency, hold count and vector count) the same line for line as on the RTL before;
+  no queue whose depth changed was full in any run. On the final RTL, each lane test by its own
+  make target (``make run-tb_lane_<test>``, ``make run-tb_lane_tc_<test>``) and ``make
+  run-tb_lane`` (seed 1): all 17 TEST PASSED, 0 scoreboard errors (12,199 vectors in the combined
+  test), every output line the same as on the RTL before; ``make elab-vtm_dp_unit
+  elab-vtm_llr_unit`` clean.
+- Planted slip, in a copy of ``rtl/lane`` in the build folder run by ``make
+  run-tb_lane_tc_sizes`` with ``TB_LANE_RTL_F`` and ``TB_LANE_BUILD`` pointing at it: the
+  packers' output drops the symbol of the stage's own row (``path_ext`` of ``vtm_dp_pack``
+  restoring layers ROW + 1 .. NT_MAX-1 only): TEST FAILED, 433 scoreboard errors in 318 vectors
+  (LLR bytes and counters). No bound checker stopped it: ``a_lst_low`` looks at the layers below
+  the row, not at the row's own symbol.

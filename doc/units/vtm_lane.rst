@@ -92,6 +92,19 @@ a free slot (both were held by top-level testbench builds) and was withdrawn bef
 because it could not have finished in the time left (the last-level unit alone, 261,873 cells,
 took 89 minutes on the same machine). It gave no figure either.
 
+Test-chip lane by its own parameters (``make syn-unit UNIT=vtm_lane SYN_UNIT_HIER=1
+SYN_UNIT_PARAMS="K_MAX 4 MOD_MAX vtm_pkg::MOD_QAM64 IN_DEPTH 2" SYN_UNIT_TAG=tc``: the values that
+``vtm_top_testchip`` gives its lane, ``LANE_DEPTH = 2`` being the lane's IN_DEPTH there, not the 1
+of the lane test's test-chip set; ``SYN_UNIT_PARAMS`` is passed to the flow's
+``VERILOG_TOP_PARAMS``, ``dv/mk/syn.mk``), on the RTL before the DP and LLR units' second area
+step (:doc:`lane_dp_llr`): no figure. A first run with ``MOD_MAX 2`` stopped in the front end
+after 20 s (slang takes no integer for the enumerated parameter; the option's help now gives the
+value by its package name). The run with the value by name waited for a synthesis slot from 22:25
+to 23:11 UTC (all three held by other units' runs) and was withdrawn so that the DP unit's run
+could take the next slot; it could not have finished by the end of this work (the macro-cell
+lane's hierarchical synthesis alone took 2 h 14 min). No cell count, macro count, slack or peak
+memory of the test-chip lane is measured.
+
 A second run at the macro-cell parameters (same RTL, same target, ``JOBS=2``, at low priority,
 12 GB address-space limit) got through the coarse and fine passes in about 56 minutes and was
 stopped by the out-of-memory killer at 7.4 GB resident when ABC's technology mapping of the
