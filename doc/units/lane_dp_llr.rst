@@ -556,6 +556,36 @@ is accepted, as ``vtm_dp_zf``'s header always required)::
 (The packers' multiplexer bits are counted before Yosys removes the constant inputs, so they do
 not move in this count; their flop bits do.)
 
+``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1`` on the RTL of this step (run from a copy of
+the tree in the build folder, so that the run's RTL is fixed while it waits for a slot):
+182,740 cells after synthesis (the flow's ``synth_stat.txt``), no RAM macro, against 238,846 on
+the RTL of ``0852136`` (the table of the first step): 56,106 fewer (23 %). The target PASSED: 180,917 cells and no RAM macro in its report (the
+floorplanned database; 225,593 before), worst setup slack at 2 ns +63.6 ps at WC (register to
+register, from the sorter's ``wsel_q`` to the DP queue of stage index 6, logic depth 44; +205.2
+ps before, on a path of the same start) and +985.4 ps at BC, hold +80.0 ps (WC) and +37.1 ps
+(BC), no failing endpoint; 37 min of wall time, 1.27 GB peak (``/usr/bin/time``). By kind
+(own cells of each kept module; with the smaller queues and packers more of them fall below the
+platform's keep size and are flattened into ``vtm_dp_stage`` than before, so the stage, its
+packers and its small queues are one row)::
+
+   kind                                              before     after
+   vtm_dp_zf (6)                                     75,367    75,062
+   completed-pair queues (5)                         34,508    20,169
+   vtm_dp_sort                                       28,585    28,356
+   vtm_dp_stage with its packers, slice, size and    75,060    38,774
+     DP queues and row setups (dp_stage 21,857,
+     dp_pack 20,724, fifo slc 13,132, fifo dp
+     12,183, kb_row 7,164 before; dp_stage 32,247,
+     the two packers and the DP queue of stage
+     index 6 still kept, 2,746 and 3,781, after)
+   vtm_dp_nbo with its token queues (6)              16,069    12,758
+   vtm_dp_tag (6)                                     4,332     4,331
+   last-level slice queue, row setup, unit logic      4,917     3,290
+   total                                            238,846   182,740
+
+The ZF completions (75,062, 41 % of the unit) and the sorter (28,356) are unchanged and are now
+most of the unit; the queues and packers gave the whole saving.
+
 Checks run
 ----------
 
