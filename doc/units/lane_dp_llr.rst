@@ -556,17 +556,17 @@ is accepted, as ``vtm_dp_zf``'s header always required)::
 (The packers' multiplexer bits are counted before Yosys removes the constant inputs, so they do
 not move in this count; their flop bits do.)
 
-``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1`` on the RTL of this step (run from a copy of
-the tree in the build folder, so that the run's RTL is fixed while it waits for a slot):
-182,740 cells after synthesis (the flow's ``synth_stat.txt``), no RAM macro, against 238,846 on
-the RTL of ``0852136`` (the table of the first step): 56,106 fewer (23 %). The target PASSED: 180,917 cells and no RAM macro in its report (the
-floorplanned database; 225,593 before), worst setup slack at 2 ns +63.6 ps at WC (register to
-register, from the sorter's ``wsel_q`` to the DP queue of stage index 6, logic depth 44; +205.2
-ps before, on a path of the same start) and +985.4 ps at BC, hold +80.0 ps (WC) and +37.1 ps
-(BC), no failing endpoint; 37 min of wall time, 1.27 GB peak (``/usr/bin/time``). By kind
-(own cells of each kept module; with the smaller queues and packers more of them fall below the
-platform's keep size and are flattened into ``vtm_dp_stage`` than before, so the stage, its
-packers and its small queues are one row)::
+``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1`` on the RTL of this step (run from a copy of the
+tree in the build folder, so that the run's RTL is fixed while it waits for a slot): 182,740 cells
+after synthesis (the flow's ``synth_stat.txt``), no RAM macro, against 238,846 on the RTL of
+``0852136`` (the table of the first step): 56,106 fewer (23 %). The target PASSED: 180,917 cells
+and no RAM macro in its report (the floorplanned database; 225,593 before), worst setup slack at 2
+ns +63.6 ps at WC (register to register, from the sorter's ``wsel_q`` to the DP queue of stage
+index 6, logic depth 44; +205.2 ps before on the same path, depth 41) and +985.4 ps at BC, hold
++80.0 ps (WC) and +37.1 ps (BC), no failing endpoint; 37 min of wall time, 1.27 GB peak
+(``/usr/bin/time``). By kind (own cells of each kept module; with the smaller queues and packers
+more of them fall below the platform's keep size and are flattened into ``vtm_dp_stage`` than
+before, so the stage, its packers and its small queues are one row)::
 
    kind                                              before     after
    vtm_dp_zf (6)                                     75,367    75,062
