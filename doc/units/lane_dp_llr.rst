@@ -459,6 +459,15 @@ checked by ``syn/check_timing.sh``; work folder ``build/rtl-lane-dp/syn``.
   widths): 26,951 flop bits and 3,584 memory bits (the queues' buffers) on the RTL measured
   above, 24,628 and 3,594 with the compact table (2,313 bits fewer, mostly the four 64-entry
   tables), 24,247 and 3,344 with the survivor paths stored in 52 bits (631 fewer again).
+- Second area step of the LLR unit: the tag queue (12 to 10 vectors) and the relaxed fill's
+  constellation queue (12 to 9) by the measured bounds of section "Queue depths", and the row
+  setup building d alone (``DMUL_ALL = 0``; ``vtm_kb_fc`` reads only ``dmul[1]``). About 200
+  flop bits; the lists, loops and first-child block (``vtm_kb_sorter``, ``vtm_kb_nc``,
+  ``vtm_kb_fc``, most of the unit) are the level stage's modules and were not changed here.
+  ``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1`` was not run on this RTL nor on the one
+  before it (queued at the start of this work and withdrawn after 50 minutes without a free
+  synthesis slot, so that the DP unit's run could take one): the unit's last cell figure is
+  still 239,049 (RTL before the key-and-slot lists of the level stage's modules).
 
 Size of the DP unit
 -------------------
