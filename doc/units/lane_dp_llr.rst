@@ -465,8 +465,8 @@ checked by ``syn/check_timing.sh``; work folder ``build/rtl-lane-dp/syn``.
   flop bits; the lists, loops and first-child block (``vtm_kb_sorter``, ``vtm_kb_nc``,
   ``vtm_kb_fc``, most of the unit) are the level stage's modules and were not changed here.
   ``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1`` was not run on this RTL nor on the one
-  before it (queued at the start of this work and withdrawn after 50 minutes without a free
-  synthesis slot, so that the DP unit's run could take one): the unit's last cell figure is
+  before it (both queued and withdrawn before a synthesis slot was free, to leave the scarce
+  slots to the DP unit's and the test-chip lane's runs): the unit's last cell figure is
   still 239,049 (RTL before the key-and-slot lists of the level stage's modules).
 
 Size of the DP unit
