@@ -464,10 +464,19 @@ checked by ``syn/check_timing.sh``; work folder ``build/rtl-lane-dp/syn``.
   setup building d alone (``DMUL_ALL = 0``; ``vtm_kb_fc`` reads only ``dmul[1]``). About 200
   flop bits; the lists, loops and first-child block (``vtm_kb_sorter``, ``vtm_kb_nc``,
   ``vtm_kb_fc``, most of the unit) are the level stage's modules and were not changed here.
-  ``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1`` was not run on this RTL nor on the one
-  before it (both queued and withdrawn before a synthesis slot was free, to leave the scarce
-  slots to the DP unit's and the test-chip lane's runs): the unit's last cell figure is
-  still 239,049 (RTL before the key-and-slot lists of the level stage's modules).
+  ``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1`` on this RTL (from a copy of the tree in
+  the build folder): 238,839 cells after synthesis (the flow's ``synth_stat.txt``), against
+  239,049 on the RTL before the level stage's key-and-slot lists (no run on the RTL just before
+  this step: it was queued and withdrawn to leave the synthesis slots to the DP unit's and the
+  test-chip lane's runs). By submodule, that run's figure first: the NC loops 35,154 and 35,083
+  -> 45,854 and 45,903 (each with its ``vtm_kb_sib`` of 1,456; the key-and-slot loop is larger,
+  as in the level stage), the sorter 39,518 -> 33,247, the LLR block 39,864 -> 39,434, the
+  first-child block 24,391 -> 17,311, the fill 19,630 -> 17,463, the banks 8,657 and 8,889 ->
+  7,007 and 7,015, the survivor queue 9,295 -> 9,295, the tag queue 5,987 -> 5,110, the unit's
+  own logic (its small queues and the row setup) 8,288. The target PASSED: 206,179 cells and no
+  RAM macro in its report (the floorplanned database), worst setup slack at 2 ns +382.1 ps at WC
+  (register to register, inside ``u_fc``, depth 31) and +1,082.6 ps at BC, hold +80.4 ps (WC)
+  and +37.2 ps (BC); 30 min of wall time, 1.39 GB peak.
 
 Size of the DP unit
 -------------------
