@@ -64,11 +64,11 @@ module vtm_dp_stage
   localparam int unsigned KBI_DEPTH = 2;  // sizes of the K-Best side (1)
   localparam int unsigned LSI_DEPTH = 4;  // sizes of the list side (3)
   localparam int unsigned KBQ_DEPTH = 4;  // K-Best tokens waiting for their list (3)
-  // Completed pairs (7 at K_MAX = 16, 6 at K_MAX = 4; a vector's whole list is
-  // ceil(LIST_MAX/2)).
-  localparam int unsigned CMP_DEPTH = ((LIST_MAX + 1) / 2 < 8) ? (LIST_MAX + 1) / 2 : 8;
-  // Discarded paths (11 at K_MAX = 16, 6 at K_MAX = 4).
-  localparam int unsigned DP_DEPTH = (K_MAX > 4) ? 12 : 7;
+  // Completed pairs: a vector's whole list, ceil(LIST_MAX/2) pairs, and discarded paths,
+  // K_LIMIT - 1: these two hold lists whose length depends on the data, so they keep the
+  // structural depths (the tests' highest fills, 7 and 11, are no bound).
+  localparam int unsigned CMP_DEPTH = (LIST_MAX + 1) / 2;
+  localparam int unsigned DP_DEPTH = K_LIMIT - 1;
   localparam logic [LVL_W-1:0] LVL_TWO = 2;  // the first DP level
 
   if ((ST < 1) || (ST >= KB_STAGES)) begin : gen_st_check
