@@ -164,9 +164,9 @@ on cores 0 and 1 (wall and CPU seconds): `make lint JOBS=2` 100 s, 183 CPU s; `m
 for every elaboration top but `vtm_top_macro` 173 s, 272 CPU s; the 73 tests other than the
 top-level ones (`run_suite.py --jobs 2`, as `make test` runs it), with their builds, 902 s and 1,614
 CPU s before, 1,181 CPU s for their simulator builds plus 195 for the suite after; the top-level
-test runs, each alone on one core, 1,430 CPU s (`top_dbg_trace` 527 of them).
-Again on 2 cores with the suite of dc8b713 (clean clone, empty HOME, `taskset -c 0,1`; the other six cores busy with
-`make synth`, unit syntheses, simulator builds and tests, load 18 to 27): 2,743 s (46 minutes),
+test runs, each alone on one core, 1,430 CPU s (`top_dbg_trace` 527 of them). Again on 2 cores
+with the suite of dc8b713 (clean clone, empty HOME, `taskset -c 0,1`; the other six cores busy
+with `make synth`, unit syntheses, simulator builds and tests, load 18 to 27): 2,743 s (46 minutes),
 green, `207 passed, 3 failed` (the three listed then); `make test` 2,743 s, 4,283 CPU s, its
 shared simulators 2,171 s (the macro-cell top 1,282 s at -j 2, the test chip 726 s at -j 1);
 beside it `make lint` 487 s, `make elab` 584 s, `make formal` 330 s. The build work's targets, 12
