@@ -385,7 +385,8 @@ SYN_UNIT_HIER=1``)                                           lists); 1 h 29 min,
 ``vtm_rz_dist`` (``make       123,497,    64,391,    40,000  +265.8 ps
 syn-unit UNIT=vtm_rz_dist``)  12 macros   24 macros
 ``vtm_rot_replay`` (``make    240,409     139,033,   120,000 +425.0 ps; 1 h 3 min, 0.97 GB
-syn-unit UNIT=vtm_rot_replay``)           4 macros
+syn-unit                                  4 macros
+UNIT=vtm_rot_replay``)
 ``vtm_lane`` (whole lane)     1,569,447   not run    500,000 the flat run did not fit the time
 ============================= =========== ========== ======= =================================
 
@@ -398,6 +399,50 @@ the last announcement cost more than the list saved. LLR unit by submodule (afte
 39,518, the two NC loops 35,154 and 35,083, LLR calculation 39,864, first-child block 24,391,
 fill 19,630, banks 8,657 and 8,889, survivor queue 9,295, tag queue 5,987. DP unit by
 submodule: :doc:`units/lane_dp_llr`. Rotation replay: :doc:`units/vtm_rot_replay`.
+
+Second area pass
+~~~~~~~~~~~~~~~~
+
+The same kind of runs on the RTL of the second pass (each unit's page gives the submodules and
+what was run); "before" is the RTL of ``dc8b713`` measured with the same target, unless said.
+
+============================= =========== ========== ======= =================================
+unit (make target)            before      after      budget  after: WC setup, notes
+============================= =========== ========== ======= =================================
+``vtm_kb_level`` stage 6      111,723     79,499     (lane)  +70.6 ps; sorter 34,308 to
+(``make syn-lane-level                                       17,759, NC loop 46,236 to 28,821,
+SYN_LANE_HIER=1``)                                           first-child block 16,567 to 17,587
+``vtm_dp_unit`` (``make       238,846     182,740    (lane)  +63.6 ps; 37 min, 1.27 GB; with
+syn-unit UNIT=vtm_dp_unit                                    every queue at its tests' highest
+SYN_UNIT_HIER=1``)                                           fill plus one (see below)
+``vtm_llr_unit`` (same,       not run     238,839    (lane)  +382.1 ps; 30 min, 1.39 GB; before
+``UNIT=vtm_llr_unit``)                                       the level stage's second pass
+``vtm_rot_replay`` (``make    139,447,    119,387,   120,000 +374.1 ps (after the floorplan;
+syn-unit                      4 macros    4 macros           118,978 after synthesis); latency
+UNIT=vtm_rot_replay``)                                       116 cycles (124 before)
+``vtm_tile_buf`` (``make      90,007      19,525,    25,000  +84.7 ps; row RAMs with a write
+syn-unit UNIT=vtm_tile_buf                8 macros           mask, one copy per read path
+SYN_UNIT_HIER=1``)
+``vtm_rz_dist`` (same,        64,391,     35,127,    40,000  +29.8 ps; R of each engine in one
+``UNIT=vtm_rz_dist``)         24 macros   36 macros          RAM
+``vtm_qr_proc3d`` (``make     32,613      18,916     (QR)    +462.5 ps; folded: 17
+syn-unit                                                     micro-rotations twice through 9
+UNIT=vtm_qr_proc3d``)                                        stages
+``vtm_qr_proc2d`` (S4)        16,663      16,413     (QR)    +472.8 ps
+``vtm_qr_proc4d``             not run     60,632     (QR)    +432.5 ps
+``vtm_qr_engine`` (``make     247,564     not run    130,000 two runs stopped after about 70
+syn-qr``; before: ``make                                     minutes in technology mapping
+synth``, hierarchical)                                       on the loaded machine
+============================= =========== ========== ======= =================================
+
+The DP unit's figure is of the RTL on which every queue was at the highest fill its lane tests
+reached plus one. Two of those queues, the completed pairs and the discarded paths, hold lists
+whose length depends on the data, so the integrated RTL gives them their structural depths again
+(a vector's whole list, ceil(LIST_MAX / 2) pairs, and K_LIMIT - 1 paths); the DP unit with those
+two depths restored was synthesized once more (figure below if the run finished, else not
+measured). The vector-count queues keep the measured depths: a shallower one can cost cycles
+when several vectors with long lists follow each other, never a result (every queue is in vector
+order), and no test drives lists at the bound.
 
 Layout of units (make pnr-unit)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

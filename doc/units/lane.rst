@@ -434,7 +434,7 @@ indices (``7225f08``, the RTL of this page; the ``5b2010f`` run was made on that
 two casts in ``kb_pl_mask`` and its source formatting, the same logic):
 
 =========================================  ==========  ==========  ==========
-submodule                                  ``dc8b713`` ``5b2010f`` ``7225f08``
+submodule                                  dc8b713     5b2010f     7225f08
 =========================================  ==========  ==========  ==========
 ``vtm_kb_level`` itself (queue)            5,721       5,721       5,721
 ``u_fc``                                   16,567      16,410      17,587

@@ -232,7 +232,7 @@ Area
    ``vtm_tb_beat_wr``            1,204       1,300
    ``vtm_tile_buf`` itself (with 78,101      7,772
    the read schedule, output
-   queue and header multiplexers)
+   queue, header multiplexers)
    RAM wrappers                  in the top  4 x 2 macros
    total (synthesis report)      89,648      19,190
    total after the floorplan     90,007      19,525
