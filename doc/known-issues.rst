@@ -76,19 +76,28 @@ Limits of the design as built
   derived from the schedule (measured before S4's operand register, which added up to 3
   cycles; the 24-cycle margin covers them, the table was not measured again); smaller sizes back to back now go at 15 to 40 cycles per tile
   (10 to 35 with the earlier rule), for which no target exists.
-- QR engine size (target not met): the target is at most 130,000 cells for one engine in
-  ``make syn-qr``; the macro-cell configuration has two engines. Best figure: 276,017 cells
-  (``make syn-qr`` on rtl/qr of e2b3cd7, WC setup +105.8 ps; 277,987 on the RTL before its last
-  timing change; 382,900 before this round, 389,903 with a bank per stage). The changes: one read port per bank slot instead of reads of
-  any column of any slot in every stage, five bank slots (the output controller holds what it
-  still sends), four normalisation units, 3-bit tags, no flops for record bits no size sets,
-  direction registers sized per processor. The 277,987-cell run missed 2 ns at the slow
-  corner (WC setup -299.1 ps, through the read ports); with the one-hot request registers of
-  their own the engine meets it (+105.8 ps). The admission change of the global controller
-  that followed was not synthesized. The processors alone are 156,725 of the 277,987 cells and three
-  of them are busy 70 to 90% of each 40-cycle interval, so the target needs smaller processors
-  and less storage than this architecture allows by local changes (:doc:`units/vtm_qr_engine`,
-  "Area").
+- QR engine size (target not met after the attempts of three releases): the target is at most
+  130,000 cells for one engine in ``make syn-qr``; the macro-cell configuration has two engines.
+  Best figures: 276,017 cells flat (``make syn-qr`` on rtl/qr of e2b3cd7, WC setup +105.8 ps)
+  and QR_SYNTH_FIGURE. The changes of the earlier attempts: one read port per bank slot instead
+  of reads of any column of any slot in every stage, five bank slots, four normalisation units,
+  3-bit tags, no flops for record bits no size sets, direction registers sized per processor, the
+  shared micro-rotation module. This release: gain compensation in one register stage with digit
+  terms that need no sign extension (``vtm_qr_csd``, exhaustive test ``tb_qr_csd``); record bits
+  read from the stages' direction registers instead of carried down the pipeline (S2, S3, S4);
+  the Householder 3D processor folded (17 micro-rotations twice through 9 stages,
+  ``vtm_qr_mrot3s``; ``make syn-unit UNIT=vtm_qr_proc3d`` 32,613 to 18,916 cells, WC +462.5 ps).
+  The engine with these changes was not synthesized whole (two ``make syn-qr`` runs were stopped
+  after about 70 minutes in technology mapping on the loaded machine); by Yosys's generic gates
+  (``synth -noabc``) it went from 199,392 to 184,480. Two chained four-operand micro-rotations
+  per register stage miss 2 ns (``make syn-unit UNIT=vtm_qr_proc4d``: WC -271.7 ps) and were
+  taken back. What keeps it above the target: the micro-rotation adders are about three quarters
+  of each processor and S1, S2 and S4 are 70 to 90 % busy, so they cannot be folded; the
+  register bank (71,000 cells in the last measured run, 10,090 flops with enables and a
+  four-writer select) needs four write ports, which the RAM wrappers do not give. Not tried:
+  moving IM 1 of NR = 4 from S2 to an unfolded S3 with a 2D mode and folding the 4D processor
+  (about half of its 63,000 gates; it changes the pass table and the stage controllers).
+  ``make netlist-qr`` was not run on this RTL.
 - Detection lane latency margin: the level pipeline takes exactly K + 6 cycles per level. The
   last-level and LLR unit takes about 3K + 16 cycles, above its share 2K + 25 of the
   specification's lane formula for K above 9, because the 2K - 1 last-level announcements start
@@ -111,6 +120,29 @@ Limits of the design as built
 - Output reorder entries: 128 in the macro cell (was 64) so that a K = 10 stream at the target
   rate fits (:doc:`performance`); this doubles the reorder RAM. The test chip keeps 16 for its
   one lane; no test measures whether 16 sustain that lane's rate.
+
+- DP and LLR unit queue depths: the vector-count queues of the DP unit (slices 3, K-Best side
+  sizes 2, list side sizes 4, K-Best tokens 4, last-level slices 5) and of the LLR unit (tags
+  10, constellations 9) are the highest fill their lane tests reached plus one, not bounds
+  (:doc:`units/lane_dp_llr`, "Queue depths"). A run of vectors with chosen-DP lists near the
+  bound W, which no test drives (the tests' longest lists have 7 to 10 entries where W allows
+  25), can fill them and stall a level stage for some cycles, where the earlier depths gave more
+  room; whether that lengthens the interval of a size that is not DP-bound was not measured.
+  Results cannot change (every queue is in vector order). The two queues that hold lists (the
+  completed pairs, the discarded paths) keep their structural depths.
+- Rotation replay arithmetic: ``vtm_rep_mrot`` and ``vtm_rep_csd`` (``rtl/replay``) compute
+  what ``vtm_qr_mrot`` and ``vtm_qr_csd`` (``rtl/qr``) compute, with a word-width parameter,
+  rotate-only lanes without idle gating and a Brent-Kung carry network (``vtm_rep_add``) that
+  the engine's modules do not have; the replay was moved to them for area (139,447 to 119,387
+  cells, :doc:`synthesis`, "Second area pass"). The architecture asks for one rotation
+  micro-stage module that the engine and the replay share; the two are bit-exact with each other
+  by the replay tests against the model, but they are two modules, and giving the engine's
+  module those parameters (and the engine the carry network) is not done.
+- Tile buffer storage: the banks are masked 1R1W row RAMs (even and odd rows of all slots, one
+  copy per read path, ``vtm_ram_1r1w_wm``), not one RAM per bank across the slots: a bank across
+  the 12 slots is 3,072 bits, below the layout flow's 4,096-bit macro threshold, and a beat writes
+  its lanes into two rows. The architecture's tile-buffer section says no write mask is needed;
+  this design needs one (:doc:`units/vtm_tile_buf`).
 
 Specification and package
 -------------------------
@@ -210,22 +242,34 @@ Targets not met and checks not run
   never leaves its unit keeps that unit's clock on (power only). At a low rate a ring's descriptor
   read needs its own cost plus the largest tile cost in tokens (23 beats on the macro cell, 39 on
   the test chip), so a throttled ring's jobs run one after another.
-- Detection lane area (not met): target at most 500,000 cells per lane (``make syn-unit
-  UNIT=vtm_lane``, flat, K_MAX = 16, 256-QAM). Best figure: 1,569,447 cells (``make synth``, the
-  lane before the redesign). The redesign of this release (key-and-slot lists with payload tables in
-  the sorter and NC loop, packed R/z rows kept only as far as a stage needs them, row constants made
-  once per vector, a slimmer first-child block and DP context, a smaller DP unit, compact LLR
-  tables) is in the RTL and passes every lane test, but the whole lane was not synthesized again:
-  the flat run is several hours and, before, was stopped by the out-of-memory killer at 5.9 and 7.4
-  GB. Its parts, measured: one level stage (``make syn-lane-level SYN_LANE_HIER=1``, stage 6)
-  111,723 cells (136,474 before), WC setup +55.9 ps; the DP unit (``make syn-unit UNIT=vtm_dp_unit
-  SYN_UNIT_HIER=1``) 238,846 cells (406,039 before), WC +205.2 ps; the LLR unit 239,049 cells
-  (``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1``, 285,560 before; its branch's RTL without the
-  key-and-slot lists), WC +291.6 ps. From these, seven stages and the DP and LLR units are still
-  above 1 million cells per lane: the level stages' sorter (34,308) and NC loop (46,236, larger than
-  the 36,206 before: its payload table and head register cost more than the narrower list saves)
-  dominate. Not tried: one list per stage shared by the sorter and NC loop, payload tables in RAM
-  wrappers, fewer DP FIFO entries. One attempt made in this release.
+- Detection lane area (not met after two attempts): target at most 500,000 cells per lane
+  (``make syn-unit UNIT=vtm_lane``, flat, K_MAX = 16, 256-QAM). Best measured whole-lane figure:
+  LANE_SYNTH_FIGURE. First attempt (the release before): key-and-slot lists with payload tables
+  in the sorter and NC loop, packed R/z rows kept only as far as a stage needs them, row
+  constants made once per vector, a slimmer first-child block and DP context, a smaller DP unit,
+  compact LLR tables. Second attempt: no payload read by slot between the sorter, the NC loop
+  and the DP store (the loop copies each handed-over payload from the same sorter slot, the DP
+  store keeps a copy of the slots' symbols), narrower payloads (the frontier's error saturated
+  at 2^15, undecided parent symbols not stored, the next child held in the frontier), constant
+  select indices in the sorter; the DP and LLR units' vector-count queues at their measured
+  depths, packers and row setups that keep only what their row reads. Parts, measured: one level
+  stage 79,499 cells (``make syn-lane-level SYN_LANE_HIER=1``, stage 6; 111,723 before the second
+  attempt, 136,474 before the first), WC setup +70.6 ps; the DP unit 182,740 (``make syn-unit
+  UNIT=vtm_dp_unit SYN_UNIT_HIER=1``, 238,846 before; with every queue at its measured depth, see
+  :doc:`synthesis`, "Second area pass", for the two queues given back their structural depths);
+  the LLR unit 238,839 (``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1``, before the level
+  stage's second pass). Seven stages and the two units add up to about 980,000 cells. What
+  keeps the stage above its share (about 45,000): the sorter and the NC loop each hold a table of
+  18 slots of 162 bits, both needed at once (the loop works on one vector while the next one's
+  first children arrive), with the loop table's three-source write per slot and a 162-bit read
+  port for its head; in the DP unit the twelve ZF completions (75,062 cells) and the sorter
+  (28,356), unchanged. Not tried: storing each parent's first child and its error instead of
+  the Schnorr-Euchner frontier (about 40 bits per slot, a multiply in series with the
+  replacement path), a ZF pool (by computation it needs 7 completions per cycle against 12
+  today, or a change of the specification's interval rule), one list shared by the sorter and
+  the NC loop. The test-chip lane (K_MAX = 4, 64-QAM; ``make syn-unit UNIT=vtm_lane
+  SYN_UNIT_PARAMS=...``) was not synthesized: its run waited for a synthesis slot and was
+  withdrawn.
 - Detection lane timing: the failing paths of ``make synth`` (-337.2 ps, 8,334 endpoints, all
   from the LLR calculation's chunk counter ``u_calc/ch_q`` through the issue and hand-over logic
   to the enables of the sorter's list, the LLR tables and the fill results) are addressed in the
