@@ -141,7 +141,7 @@ Limits of the design as built
 - Tile buffer storage: the banks are masked 1R1W row RAMs (even and odd rows of all slots, one
   copy per read path, ``vtm_ram_1r1w_wm``), not one RAM per bank across the slots: a bank across
   the 12 slots is 3,072 bits, below the layout flow's 4,096-bit macro threshold, and a beat writes
-  its lanes into two rows. The architecture's tile-buffer section says no write mask is needed;
+  its lanes into two rows. The architecture's units section (tile buffer) has no write mask;
   this design needs one (:doc:`units/vtm_tile_buf`).
 
 Specification and package
