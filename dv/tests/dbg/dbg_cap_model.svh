@@ -66,7 +66,7 @@ class dbg_cap_model;
     n_unknown = 0;
     for (int i = 0; i < 5; i++) n_miss[i] = 0;
     for (int i = 0; i < 8; i++) n_reads[i] = 0;
-    in_known = 0;
+    in_known  = 0;
     out_known = 0;
     reset();
   endfunction
@@ -103,22 +103,22 @@ class dbg_cap_model;
     cls = 7;
     if (req.addr[1:0] != 2'b00) hit = 0;
     else if (off == 'h00) begin
-      ro = 0;
+      ro  = 0;
       cls = 0;
     end else if (off == 'h04) begin
-      d = {26'b0, 2'(lane), killed, done, pending, armed};
+      d   = {26'b0, 2'(lane), killed, done, pending, armed};
       cls = 1;
     end else if (off == 'h08) begin
-      d = ring;
-      ro = 0;
+      d   = ring;
+      ro  = 0;
       cls = 1;
     end else if (off == 'h0C) begin
-      d = tag;
-      ro = 0;
+      d   = tag;
+      ro  = 0;
       cls = 1;
     end else if (off == 'h10) begin
-      d = vec;
-      ro = 0;
+      d   = vec;
+      ro  = 0;
       cls = 1;
     end else if (off == 'h14 || off == 'h1C) begin
       d = (off == 'h14) ? params_w : seq_w;
@@ -213,7 +213,7 @@ class dbg_cap_model;
     if ((arm || disarm) && out_m) n_cancel_out++;
     if (disarm) begin
       n_disarm++;
-      armed = 0;
+      armed   = 0;
       pending = 0;
     end else if (arm) begin
       n_arm++;

@@ -54,8 +54,8 @@ class dbg_evt_model;
     rd_out = 0;
     wr_out = 0;
     for (int unsigned e = 0; e < NUM_QR; e++) begin
-      tb_occ[e] = 0;
-      qr_occ[e] = 0;
+      tb_occ[e]   = 0;
+      qr_occ[e]   = 0;
       rep_held[e] = 0;
     end
     for (int unsigned l = 0; l < NUM_LANES; l++) lane_occ[l] = 0;
@@ -79,16 +79,16 @@ class dbg_evt_model;
       cmd_n += ev.eng[e].jm_tb_cmd_valid && ev.eng[e].jm_tb_cmd_ready;
     end
     // Global counters.
-    inc[0] = 1;
-    inc[1] = r_t;
-    inc[2] = w_t;
-    inc[3] = (rd_out > 0) || ev.m_axi_arvalid;
-    inc[4] = (rd_out == RdIds);
-    inc[5] = ev.m_axi_arvalid && !ev.m_axi_arready;
-    inc[6] = (wr_out > 0) || ev.m_axi_awvalid || ev.m_axi_wvalid;
-    inc[7] = (wr_out == WrIds);
-    inc[8] = ev.m_axi_awvalid && !ev.m_axi_awready;
-    inc[9] = ev.m_axi_wvalid && !ev.m_axi_wready;
+    inc[0]  = 1;
+    inc[1]  = r_t;
+    inc[2]  = w_t;
+    inc[3]  = (rd_out > 0) || ev.m_axi_arvalid;
+    inc[4]  = (rd_out == RdIds);
+    inc[5]  = ev.m_axi_arvalid && !ev.m_axi_arready;
+    inc[6]  = (wr_out > 0) || ev.m_axi_awvalid || ev.m_axi_wvalid;
+    inc[7]  = (wr_out == WrIds);
+    inc[8]  = ev.m_axi_awvalid && !ev.m_axi_awready;
+    inc[9]  = ev.m_axi_wvalid && !ev.m_axi_wready;
     inc[10] = dist_n;
     inc[11] = ev.dist_no_credit;
     inc[12] = ev.dist_no_slot;
@@ -99,16 +99,16 @@ class dbg_evt_model;
       int unsigned b = 16 + 16 * e;
       vtm_dbg_eng_evt_t g = ev.eng[e];
       bit tb_busy = (tb_occ[e] > 0);
-      inc[b+0] = tb_busy;
-      inc[b+1] = tb_busy && !g.tb_qr_valid && !g.tb_rep_valid;
-      inc[b+2] = (qr_occ[e] > 0);
-      inc[b+3] = tb_busy && g.tb_qr_ready && !g.tb_qr_valid;
-      inc[b+4] = g.qr_dist_valid && !g.qr_dist_ready;
-      inc[b+5] = g.qr_rep_valid && !g.qr_rep_ready;
-      inc[b+6] = (rep_held[e] > 0);
-      inc[b+7] = g.tb_rep_ready && !g.tb_rep_valid;
-      inc[b+8] = g.rep_dist_valid && !g.rep_dist_ready;
-      inc[b+9] = g.qr_dist_valid && g.qr_dist_ready && g.qr_dist_last;
+      inc[b+0]  = tb_busy;
+      inc[b+1]  = tb_busy && !g.tb_qr_valid && !g.tb_rep_valid;
+      inc[b+2]  = (qr_occ[e] > 0);
+      inc[b+3]  = tb_busy && g.tb_qr_ready && !g.tb_qr_valid;
+      inc[b+4]  = g.qr_dist_valid && !g.qr_dist_ready;
+      inc[b+5]  = g.qr_rep_valid && !g.qr_rep_ready;
+      inc[b+6]  = (rep_held[e] > 0);
+      inc[b+7]  = g.tb_rep_ready && !g.tb_rep_valid;
+      inc[b+8]  = g.rep_dist_valid && !g.rep_dist_ready;
+      inc[b+9]  = g.qr_dist_valid && g.qr_dist_ready && g.qr_dist_last;
       inc[b+10] = g.gated;
     end
     // Lanes: index 48 + 8 * l + n.

@@ -133,7 +133,7 @@ dbg_cap_model model;
     vtm_lane_in_t d = rnd_in();
     d.params.nt = NT_W'(1 + rnd() % 4);
     d.params.nr = NR_W'(d.params.nt + rnd() % (5 - d.params.nt));
-    d.params.k = K_W'(1 + rnd() % K_MAX);
+    d.params.k  = K_W'(1 + rnd() % K_MAX);
     for (int unsigned i = 0; i < 4; i++) begin
       for (int unsigned j = 0; j < 4; j++) if (i >= d.params.nt || j >= d.params.nt) d.r[i][j] = '0;
       if (i >= d.params.nt) d.z[i] = '0;
@@ -159,7 +159,7 @@ dbg_cap_model model;
   // A lane output: LLR bytes at and above NT * m of the captured vector are 0, survivor
   // entries at and above its K are 0 (the lane's contract).
   function automatic void gen_out(int unsigned l, bit hit);
-    logic [OutBits+31:0] b;
+    logic [ OutBits+31:0] b;
     logic [SurvBits+31:0] s;
     for (int unsigned i = 0; i < OutBits; i += 32) b[i+:32] = rnd();
     for (int unsigned i = 0; i < SurvBits; i += 32) s[i+:32] = rnd();
@@ -176,7 +176,7 @@ dbg_cap_model model;
   endfunction
 
   function automatic void gen_inputs();
-    dv = '0;
+    dv  = '0;
     din = rnd_in();
     if (force_in || pm(in_pm)) begin
       bit hit = force_in || pm(hit_pm);
@@ -187,7 +187,7 @@ dbg_cap_model model;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       bit cap_lane = (l == model.lane) && model.pending;
       bit hit = (force_out && cap_lane) || pm(ohit_pm);
-      ov[l] = (force_out && cap_lane) || pm(ov_pm);
+      ov[l]   = (force_out && cap_lane) || pm(ov_pm);
       ordy[l] = (force_out && cap_lane) || pm(rdy_pm);
       gen_out(l, hit);
     end

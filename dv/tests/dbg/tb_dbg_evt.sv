@@ -130,11 +130,11 @@ dbg_evt_model model;
       end
       g.tb_rep_valid = pm(p_v);
       g.tb_rep_ready = pm(p_r) && model.rep_held[e] < 10;
-      g.tb_rep_last = pm(p_l);
+      g.tb_rep_last  = pm(p_l);
       if (g.tb_rep_valid && g.tb_rep_ready && g.tb_rep_last && lasts == 0) g.tb_rep_last = 1'b0;
       g.qr_dist_valid = pm(p_v);
       g.qr_dist_ready = pm(p_r);
-      g.qr_dist_last = pm(p_l);
+      g.qr_dist_last  = pm(p_l);
       if (g.qr_dist_valid && g.qr_dist_ready && model.qr_occ[e] == 0) g.qr_dist_last = 1'b0;
       g.qr_rep_valid = pm(p_v);
       g.qr_rep_ready = pm(p_r);
@@ -265,7 +265,7 @@ dbg_evt_model model;
     case (test_name)
       "phases": test_phases();
       "random": test_random(200);
-      default: fail($sformatf("unknown test %s", test_name));
+      default:  fail($sformatf("unknown test %s", test_name));
     endcase
     run(4, 0, 0, 0, 0);
     begin
@@ -276,8 +276,12 @@ dbg_evt_model model;
         n_mapped++;
         if (model.n_nonzero[i] == 0 || (i != 0 && model.n_zero[i] == 0)) begin
           n_unseen++;
-          fail($sformatf("counter %0d: increment above 0 in %0d cycles, 0 in %0d", i,
-                         model.n_nonzero[i], model.n_zero[i]));
+          fail($sformatf(
+               "counter %0d: increment above 0 in %0d cycles, 0 in %0d",
+               i,
+               model.n_nonzero[i],
+               model.n_zero[i]
+               ));
         end
       end
       for (int unsigned l = 0; l < NUM_LANES; l++) begin

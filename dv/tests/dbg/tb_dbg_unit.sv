@@ -97,10 +97,10 @@ module tb_dbg_unit #(
   `include "dbg_trace_model.svh"
   `include "dbg_cap_model.svh"
 
-dbg_evt_model emodel;
-  dbg_cnt_model cmodel;
+  dbg_evt_model   emodel;
+  dbg_cnt_model   cmodel;
   dbg_trace_model tmodel;
-  dbg_cap_model pmodel;
+  dbg_cap_model   pmodel;
   int unsigned cycle, watchdog, errors, rng_state, checks, resets;
   string test_name;
   int unsigned p_v, p_r, p_l, p_s, p_job;
@@ -189,11 +189,11 @@ dbg_evt_model emodel;
       end
       g.tb_rep_valid = pm(p_v);
       g.tb_rep_ready = pm(p_r) && emodel.rep_held[e] < 10;
-      g.tb_rep_last = pm(p_l);
+      g.tb_rep_last  = pm(p_l);
       if (g.tb_rep_valid && g.tb_rep_ready && g.tb_rep_last && lasts == 0) g.tb_rep_last = 1'b0;
       g.qr_dist_valid = pm(p_v);
       g.qr_dist_ready = pm(p_r);
-      g.qr_dist_last = pm(p_l);
+      g.qr_dist_last  = pm(p_l);
       if (g.qr_dist_valid && g.qr_dist_ready && emodel.qr_occ[e] == 0) g.qr_dist_last = 1'b0;
       g.qr_rep_valid = pm(p_v);
       g.qr_rep_ready = pm(p_r);
@@ -248,8 +248,8 @@ dbg_evt_model emodel;
     desc_beat = vtm_desc_beat_t'(b[AXI_DW+:$bits(vtm_desc_beat_t)]);
     if (!d_active && pm(p_job * 2)) begin
       d_active = 1'b1;
-      d_beat = 0;
-      d_ring = rnd() % NUM_RINGS;
+      d_beat   = 0;
+      d_ring   = rnd() % NUM_RINGS;
     end
     if (d_active && pm(700)) begin
       desc_valid = 1'b1;
@@ -292,7 +292,7 @@ dbg_evt_model emodel;
       din.tag.capture = 1'b0;  // the table entry is undefined: never a match in doubt
     end
     din.params.nt = NT_W'(1 + rnd() % 4);
-    din.params.k = K_W'(1 + rnd() % K_MAX);
+    din.params.k  = K_W'(1 + rnd() % K_MAX);
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       fill(b, $bits(vtm_lane_out_t));
       od[l] = vtm_lane_out_t'(b[$bits(vtm_lane_out_t)-1:0]);
@@ -392,10 +392,10 @@ dbg_evt_model emodel;
 
   function automatic void src_reset();
     for (int unsigned r = 0; r < NUM_RINGS; r++) begin
-      st_prev[r] = RING_IDLE;
+      st_prev[r]  = RING_IDLE;
       thr_prev[r] = 1'b0;
-      rstate[r] = RING_IDLE;
-      abort_q[r] = 1'b0;
+      rstate[r]   = RING_IDLE;
+      abort_q[r]  = 1'b0;
     end
     sv_q = '0;
     d_active = 1'b0;
@@ -428,8 +428,15 @@ dbg_evt_model emodel;
         k = pmodel.rsp_data_known;
       end
       if (rsp.slverr !== e || (k && rsp.rdata !== d)) begin
-        fail($sformatf("answer of 0x%03h (%s): data 0x%08h err %b, model 0x%08h err %b", req.addr,
-                       req.write ? "write" : "read", rsp.rdata, rsp.slverr, d, e));
+        fail($sformatf(
+             "answer of 0x%03h (%s): data 0x%08h err %b, model 0x%08h err %b",
+             req.addr,
+             req.write ? "write" : "read",
+             rsp.rdata,
+             rsp.slverr,
+             d,
+             e
+             ));
       end
     end
   endfunction
@@ -443,56 +450,56 @@ dbg_evt_model emodel;
     req.wdata = rnd();
     if (c < 40) begin
       req.write = 1'b1;
-      req.addr = 12'h400;
+      req.addr  = 12'h400;
       req.wdata = (rnd() % 8 == 0) ? 32'h2 : 32'h1;
-      req.strb = 4'hF;
+      req.strb  = 4'hF;
     end else if (c < 200) req.addr = APB_AW'(12'h500 + 4 * (rnd() % 88));
     else if (c < 220) begin
       req.write = 1'b1;
-      req.addr = APB_AW'(12'h500 + 4 * (rnd() % 88));
+      req.addr  = APB_AW'(12'h500 + 4 * (rnd() % 88));
       req.wdata = 32'hFFFF_FF00 | rnd() % 256;
-      req.strb = 4'hF;
+      req.strb  = 4'hF;
     end else if (c < 260) req.addr = APB_AW'(12'h400 + 4 * (rnd() % 256));
     else if (c < 280) begin
       req.write = 1'b1;
-      req.addr = 12'h800;
+      req.addr  = 12'h800;
       req.wdata = 32'h1 | (rnd() & 32'h6);
-      req.strb = 4'hF;
+      req.strb  = 4'hF;
     end else if (c < 290) begin
       req.write = 1'b1;
-      req.addr = 12'h804;
+      req.addr  = 12'h804;
       req.wdata = (rnd() % 2) ? 32'h00FF_03FF : rnd();
-      req.strb = 4'(rnd());
+      req.strb  = 4'(rnd());
     end else if (c < 450) req.addr = APB_AW'(12'h820 + 4 * (rnd() % 3));
     else if (c < 500) req.addr = APB_AW'(12'h800 + 4 * (rnd() % 12));
     else if (c < 520) begin
       req.write = 1'b1;
-      req.addr = 12'h818;
-      req.strb = 4'(rnd());
+      req.addr  = 12'h818;
+      req.strb  = 4'(rnd());
     end else if (c < 560) begin
       req.write = 1'b1;
-      req.addr = 12'hC00;
+      req.addr  = 12'hC00;
       req.wdata = (rnd() % 4 == 0) ? 32'h2 : 32'h1;
-      req.strb = 4'hF;
+      req.strb  = 4'hF;
     end else if (c < 600) begin
       req.write = 1'b1;
-      req.addr = APB_AW'(12'hC08 + 4 * (rnd() % 3));
+      req.addr  = APB_AW'(12'hC08 + 4 * (rnd() % 3));
       req.wdata = rnd() % 4;
-      req.strb = 4'hF;
+      req.strb  = 4'hF;
     end else if (c < 620) begin
       req.write = 1'b1;
-      req.addr = 12'hC0C;
+      req.addr  = 12'hC0C;
       req.wdata = ctx_tag[rnd()%CTX_LIMIT];
-      req.strb = 4'hF;
+      req.strb  = 4'hF;
     end else if (c < 800) req.addr = APB_AW'(12'hC00 + 4 * (rnd() % 256));
     else if (c < 850) begin
       req.write = pm(500);
-      req.addr = APB_AW'(rnd() % 1024);
-      req.strb = 4'(rnd());
+      req.addr  = APB_AW'(rnd() % 1024);
+      req.strb  = 4'(rnd());
     end else if (c < 870) begin
       req.write = 1'b1;
-      req.addr = APB_AW'(12'h400 + rnd() % 3072);
-      req.strb = 4'(rnd());
+      req.addr  = APB_AW'(12'h400 + rnd() % 3072);
+      req.strb  = 4'(rnd());
     end else v = 1'b0;
     if (!req.write) req.strb = 4'h0;
   endfunction
@@ -572,7 +579,7 @@ dbg_evt_model emodel;
         // State kept for the next cycle: tags, previous levels.
         for (int unsigned r = 0; r < NUM_RINGS; r++) begin
           if (jm[r].start) begin
-            ctx_tag[jm[r].start_ctx] = jm[r].start_tag;
+            ctx_tag[jm[r].start_ctx]   = jm[r].start_tag;
             ctx_known[jm[r].start_ctx] = 1'b1;
           end
           st_prev[r]  = rstate[r];
@@ -631,10 +638,10 @@ dbg_evt_model emodel;
     started = 1'b1;
     if (test_name != "random") fail($sformatf("unknown test %s", test_name));
     for (int unsigned k = 0; k < 60; k++) begin
-      p_v = rnd() % 1001;
-      p_r = rnd() % 1001;
-      p_l = rnd() % 1001;
-      p_s = rnd() % 1001;
+      p_v   = rnd() % 1001;
+      p_r   = rnd() % 1001;
+      p_l   = rnd() % 1001;
+      p_s   = rnd() % 1001;
       p_job = rnd() % 60;
       repeat (200 + rnd() % 800) @(negedge clk);
       if (rnd() % 12 == 0) begin
@@ -651,8 +658,7 @@ dbg_evt_model emodel;
     $display("  JM_TILES cycles %0d, QR_TILES %0d, ARM %0d, matches %0d, near misses %0d %0d %0d",
              emodel.n_nonzero[13], emodel.n_nonzero[25], pmodel.n_arm, pmodel.n_in_match,
              pmodel.n_miss[0], pmodel.n_miss[1], pmodel.n_miss[3]);
-    $display("  ABORT events dropped (ring not ABORTING) %0d; events per class:",
-             n_abort_dropped);
+    $display("  ABORT events dropped (ring not ABORTING) %0d; events per class:", n_abort_dropped);
     for (int unsigned c = 0; c < NCLS; c++) $display("    class %0d: %0d", c, n_cls[c]);
     if (checks == 0 || cmodel.n_reads == 0 || tmodel.n_data == 0) fail("too few answers");
     if (pmodel.n_in_match == 0 || pmodel.n_out_match == 0) fail("no capture");
