@@ -24,7 +24,8 @@ TB_JM_VL_FLAGS = -j 2 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 $(TB_JM_
 # Bound checkers of the unit (each bind statement is at the end of its file): the job manager's
 # checker and the state-table properties of each ring controller (the proof's own module, also
 # run in simulation); a test fails without them.
-TB_JM_CHK := $(wildcard dv/checkers/vtm_job_mgr_chk.sv) dv/formal/vtm_ring_ctrl_fv.sv
+TB_JM_CHK := $(wildcard dv/checkers/vtm_job_mgr_chk.sv) dv/formal/vtm_ring_ctrl_fv.sv \
+  $(wildcard dv/checkers/vtm_job_mgr_disp_chk.sv)
 # Token bucket checker (vtm_jm_bw_bucket; bind at the end of the file).
 TB_JM_BW_CHK := $(wildcard dv/checkers/vtm_job_mgr_bw_chk.sv)
 
