@@ -3,11 +3,11 @@
 // Function: per ring, the number of tiles of other rings taken on an engine that the ring's
 //   offered tile could use (a TILE_Y tile: its group's engine; a TILE_H tile opening a group:
 //   an engine with a free record entry in that cycle; a single-tile group: any engine) while
-//   the tile waits with its tokens (or with its tokens being checked) is at most BOUND. The
-//   count restarts when the ring's tile is taken, when the ring has no tile left and while it
-//   is throttled. BOUND: the dispatcher's starvation threshold (STARVE_TAKES, twice the
-//   weighted round-robin's wait bound (NUM_RINGS-1) * (2^WEIGHT_W - 1)) plus one take per ring
-//   (the rings served before it by the same engine's reservation).
+//   the tile waits with its tokens (or with its tokens being checked) is at most BOUND, the
+//   weighted round-robin's wait bound for a ring that keeps requesting, (NUM_RINGS - 1) *
+//   (2^WEIGHT_W - 1) (descriptor chapter, "Weighted round-robin": rings with tiles left request;
+//   the dispatcher keeps the request of a tile that waits only for a slot). The count restarts
+//   when the ring's tile is taken, when the ring has no tile left and while it is throttled.
 // Trace: +JM_DISP_TRACE=<ring> prints, for that ring, one line per taken tile of another ring
 //   while the ring's tile waits (its head tile: kind, context, group_last, group engine; the
 //   free slots and record entries per engine; whether the ring's tile could go, whether the
@@ -16,32 +16,30 @@ module vtm_job_mgr_disp_chk
   import vtm_pkg::*;
   import vtm_jm_pkg::*;
 #(
-    parameter int unsigned NUM_RINGS = 8,
-    parameter int unsigned NUM_QR    = 2,
-    parameter int unsigned SLOTS     = 2,
-    localparam int EngIdxW = (NUM_QR > 1) ? $clog2(NUM_QR) : 1
+    parameter  int unsigned NUM_RINGS = 8,
+    parameter  int unsigned NUM_QR    = 2,
+    parameter  int unsigned SLOTS     = 2,
+    localparam int          EngIdxW   = (NUM_QR > 1) ? $clog2(NUM_QR) : 1
 ) (
-    input logic                                          clk_i,
-    input logic                                          rst_ni,
-    input logic         [NUM_RINGS-1:0]                  tile_req_i,
-    input logic         [NUM_RINGS-1:0]                  tile_valid_i,
-    input vtm_jm_tile_t [NUM_RINGS-1:0]                  tile_i,
-    input logic         [NUM_RINGS-1:0]                  tile_bw_ok_i,
-    input logic         [NUM_RINGS-1:0]                  tile_bw_wait_i,
-    input logic         [NUM_RINGS-1:0]                  tile_take_o,
-    input logic                                          take,
-    input logic         [  EngIdxW-1:0]                  eng_idx,
-    input logic         [   NUM_QR-1:0][      SLOTS-1:0] slot_free_q,
-    input logic         [   NUM_QR-1:0]                  rec_avail,
-    input logic         [CTX_LIMIT-1:0][    EngIdxW-1:0] grp_eng,
-    input logic         [NUM_RINGS-1:0]                  ring_ok,
-    input logic         [NUM_RINGS-1:0]                  ring_req,
-    input logic         [NUM_RINGS-1:0]                  prio_mask_q
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic         [NUM_RINGS-1:0]              tile_req_i,
+    input logic         [NUM_RINGS-1:0]              tile_valid_i,
+    input vtm_jm_tile_t [NUM_RINGS-1:0]              tile_i,
+    input logic         [NUM_RINGS-1:0]              tile_bw_ok_i,
+    input logic         [NUM_RINGS-1:0]              tile_bw_wait_i,
+    input logic         [NUM_RINGS-1:0]              tile_take_o,
+    input logic                                      take,
+    input logic         [  EngIdxW-1:0]              eng_idx,
+    input logic         [   NUM_QR-1:0][  SLOTS-1:0] slot_free_q,
+    input logic         [   NUM_QR-1:0]              rec_avail,
+    input logic         [CTX_LIMIT-1:0][EngIdxW-1:0] grp_eng,
+    input logic         [NUM_RINGS-1:0]              ring_ok,
+    input logic         [NUM_RINGS-1:0]              ring_req,
+    input logic         [NUM_RINGS-1:0]              prio_mask_q
 );
 
-  localparam int unsigned WrrBound = (NUM_RINGS - 1) * ((1 << WEIGHT_W) - 1);
-  localparam int unsigned StarveTakes = 2 * WrrBound;
-  localparam int unsigned BOUND = StarveTakes + NUM_RINGS;
+  localparam int unsigned BOUND = (NUM_RINGS - 1) * ((1 << WEIGHT_W) - 1);
 
   int unsigned cnt_q[NUM_RINGS];
   logic [NUM_RINGS-1:0] pend;
@@ -105,16 +103,18 @@ module vtm_job_mgr_disp_chk
       st_pend <= 0;
       st_thr  <= 0;
       st_take <= 0;
-    end else if ( trace_ring >= 0 && trace_ring < int'(NUM_RINGS)) begin
-      st_req  <= st_req + longint'(tile_req_i[trace_ring]);
-      st_val  <= st_val + longint'(tile_req_i[trace_ring] & tile_valid_i[trace_ring]);
+    end else if (trace_ring >= 0 && trace_ring < int'(NUM_RINGS)) begin
+      st_req <= st_req + longint'(tile_req_i[trace_ring]);
+      st_val <= st_val + longint'(tile_req_i[trace_ring] & tile_valid_i[trace_ring]);
       st_pend <= st_pend + longint'(pend[trace_ring]);
       st_thr  <= st_thr + longint'(tile_req_i[trace_ring] & tile_valid_i[trace_ring] &
                                    ~tile_bw_ok_i[trace_ring] & ~tile_bw_wait_i[trace_ring]);
       st_take <= st_take + longint'(tile_take_o[trace_ring]);
       if (cyc_q % 5000 == 4999) begin
-        $display("jm-disp-trace cyc %0d ring %0d summary req %0d offered %0d pend %0d throttled %0d taken %0d",
-                 cyc_q, trace_ring, st_req, st_val, st_pend, st_thr, st_take);
+        $display("%s", $sformatf(
+                           {"jm-disp-trace cyc %0d ring %0d summary req %0d offered %0d pend %0d ",
+                            "throttled %0d taken %0d"}, cyc_q, trace_ring, st_req, st_val, st_pend,
+                             st_thr, st_take));
       end
     end
   end
@@ -123,13 +123,17 @@ module vtm_job_mgr_disp_chk
   always_ff @(posedge clk_i) begin
     if (rst_ni && trace_ring >= 0 && trace_ring < int'(NUM_RINGS)) begin
       if (take && pend[trace_ring] && !tile_take_o[trace_ring]) begin
-        $display("jm-disp-trace cyc %0d ring %0d kind %s ctx %0d last %0d geng %0d ok %0d bwok %0d bwwait %0d req %0d turn %0d free %b rec %b taker %0d eng %0d cnt %0d",
-                 cyc_q, trace_ring, (tile_i[trace_ring].hdr.kind == TILE_Y) ? "Y" : "H",
-                 tile_i[trace_ring].hdr.ctx, tile_i[trace_ring].hdr.group_last,
-                 grp_eng[tile_i[trace_ring].hdr.ctx], ring_ok[trace_ring],
-                 tile_bw_ok_i[trace_ring], tile_bw_wait_i[trace_ring],
-                 ring_req[trace_ring], turn[trace_ring], slot_free_q, rec_avail,
-                 $clog2(int'(tile_take_o)), eng_idx, cnt_q[trace_ring]);
+        $display(
+            "%s",
+            $sformatf(
+                {"jm-disp-trace cyc %0d ring %0d kind %s ctx %0d last %0d geng %0d ok %0d bwok %0d ",
+                 "bwwait %0d req %0d turn %0d free %b rec %b taker %0d eng %0d cnt %0d"}, cyc_q,
+                  trace_ring, (tile_i[trace_ring].hdr.kind == TILE_Y) ? "Y" : "H",
+                  tile_i[trace_ring].hdr.ctx, tile_i[trace_ring].hdr.group_last,
+                  grp_eng[tile_i[trace_ring].hdr.ctx], ring_ok[trace_ring],
+                  tile_bw_ok_i[trace_ring], tile_bw_wait_i[trace_ring], ring_req[trace_ring],
+                  turn[trace_ring], slot_free_q, rec_avail, $clog2(int'(tile_take_o)), eng_idx,
+                  cnt_q[trace_ring]));
       end
       if (tile_take_o[trace_ring]) begin
         $display("jm-disp-trace cyc %0d ring %0d TAKEN kind %s ctx %0d last %0d eng %0d after %0d",
@@ -143,8 +147,19 @@ module vtm_job_mgr_disp_chk
   for (genvar r = 0; r < NUM_RINGS; r++) begin : gen_ring
     a_progress :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_q[r] <= BOUND)
-    else $error("vtm_job_mgr_disp_chk: ring %0d's tile waited while %0d tiles of other rings took an engine it could use (bound %0d)",
-                r, cnt_q[r], BOUND);
+    else
+      $error(
+          "%s",
+          $sformatf(
+              {
+                "vtm_job_mgr_disp_chk: ring %0d's tile waited while %0d tiles of ",
+                "other rings took an engine it could use (bound %0d)"
+              },
+              r,
+              cnt_q[r],
+              BOUND
+          )
+      );
   end
 
 endmodule

@@ -70,7 +70,7 @@ TEST_BUILDS += tb-jm-build-jm_macro tb-jm-build-jm_tc
 # Test names and fixed seeds (macro-cell, then test chip). tb_jm_sim's last arguments stay on
 # the line of the call: a line break inside a call adds a space to the argument after it.
 TB_JM_TESTS := desc:401:411 ring:402:412 wrr:403:413 tiles:404:414 ring_abort_end:405:415 \
-  bw:406:416
+  bw:406:416 starve:407:417
 tb_jm_w = $(word $(2),$(subst :, ,$(1)))
 tb_jm_def = $(eval $(call tb_jm_sim,tb_jobmgr_$(1)$(2),$(3),jm_$(1),$(4)))
 tb_jm_n = $(call tb_jm_w,$(1),1)

@@ -3,11 +3,11 @@
 //   ring's offered tile when the issue register is free and the tile-order FIFO has room, among
 //   rings whose tile can go now: a TILE_H tile needs an engine with a free slot (and, if it opens
 //   a group, a free record entry of that engine), a TILE_Y tile a free slot of its group's
-//   engine; a ring whose tile cannot go does not hold the turn while another ring's tile can
-//   go. A ring whose bandwidth regulation holds its tile (too few tokens, tile_bw_ok_i low) is
-//   treated as one whose tile cannot go; while its tokens are being checked (tile_bw_wait_i) it
-//   keeps its turn as while its generator computes a tile. The engine of a TILE_H tile is
-//   chosen round-robin among the eligible engines (vtm_rr_arb); the TILE_Y tiles of its group
+//   engine. A ring whose tile waits only for a slot (a TILE_Y tile, a tile that opens a group
+//   while an engine has a free entry) keeps requesting, so it keeps its turn; one whose tile
+//   waits for a record entry, or is throttled (tile_bw_ok_i low), leaves it while another
+//   ring's tile can go; while its tokens are checked (tile_bw_wait_i) it keeps it. A TILE_H
+//   tile's engine is round robin among the eligible ones (vtm_rr_arb); its group's TILE_Y tiles
 //   go to the same engine. The slot is the engine's lowest free one (free bit vector, set again
 //   by the tile buffer's free report with the slot index); the record entry comes from
 //   vtm_jm_rec_alloc. The tile's engine and kind are queued in the tile-order FIFO. The issue
@@ -84,6 +84,7 @@ module vtm_tile_disp
   logic            [NUM_RINGS-1:0]                ring_req;
   logic            [NUM_RINGS-1:0]                ring_ok;
   logic            [NUM_RINGS-1:0]                ring_hold;
+  logic            [NUM_RINGS-1:0]                ring_slot_wait;
   logic            [NUM_RINGS-1:0]                ring_go;
   logic            [NUM_RINGS-1:0]                ring_grant;
   logic            [ RingIdxW-1:0]                ring_idx;
@@ -151,10 +152,10 @@ module vtm_tile_disp
 
   // ---------------------------------------------------------------------------------------------
   // Which rings' tiles can go. A ring with tiles left requests while its generator computes the
-  // next tile (it keeps its weighted turn); an offered tile that cannot go (a TILE_H tile
-  // waiting for a record entry or a slot) drops the request while another ring's tile can go,
-  // so the other rings' tiles (among them the TILE_Y tiles that free entries) flow. A ring that
-  // dropped out is served with its full weight at its next turn.
+  // next tile (it keeps its weighted turn); an offered tile that waits for a record entry drops
+  // the request while another ring's tile can go, so the other rings' tiles (among them the
+  // TILE_Y tiles that free entries) flow. A ring that dropped out is served with its full
+  // weight at its next turn.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned r = 0; r < NUM_RINGS; r++) begin
@@ -168,13 +169,25 @@ module vtm_tile_disp
     end
   end
 
-  // A ring whose offered tile cannot go gives up its turn only while another ring's tile can go
-  // (so a group's TILE_Y tiles pass a TILE_H tile waiting for a record entry). When no offered
-  // tile can go (every slot in use), every ring keeps requesting and the holder keeps its turn,
-  // so the shares follow the weights when the tile buffers are the bottleneck. A throttled ring
-  // (tile_bw_ok_i low, tokens checked) is one whose tile cannot go: the other rings take its
-  // turns. With regulation off tile_bw_ok_i is 1 and tile_bw_wait_i 0: the rule is unchanged.
-  assign ring_hold = ~ring_ok | (~tile_bw_ok_i & ~tile_bw_wait_i);
+  // A ring whose offered tile waits for a record entry gives up its turn while another ring's
+  // tile can go (so a group's TILE_Y tiles, which free entries, pass it). A tile that waits only
+  // for a slot (a TILE_Y tile for its group's engine, a group's opening tile while an engine
+  // has a free entry, a single-tile group while every slot is in use) keeps requesting: the
+  // dispatched tiles drain and free slots without any further dispatch, so holding the turn
+  // cannot deadlock, and a ring that dropped out whenever its engine had no free slot could
+  // lose every turn to rings whose tiles take any engine. When no offered tile can go, every
+  // ring keeps requesting and the holder keeps its turn, so the shares follow the weights when
+  // the tile buffers are the bottleneck. A throttled ring (tile_bw_ok_i low, tokens checked) is
+  // one whose tile cannot go: the other rings take its turns. With regulation off tile_bw_ok_i
+  // is 1 and tile_bw_wait_i 0: the rule is unchanged.
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      ring_slot_wait[r] = (tile_i[r].hdr.kind == TILE_Y) | tile_i[r].hdr.group_last |
+          (rec_avail != '0);
+    end
+  end
+
+  assign ring_hold = (~ring_ok & ~ring_slot_wait) | (~tile_bw_ok_i & ~tile_bw_wait_i);
   assign ring_go   = tile_req_i & tile_valid_i & ring_ok & tile_bw_ok_i;
   assign can_take  = ~busy_q & order_ready;
   assign ring_req  = tile_req_i & ~(tile_valid_i & ring_hold &{NUM_RINGS{ring_go != '0}});

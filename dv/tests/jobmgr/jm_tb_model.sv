@@ -10,6 +10,8 @@
 //   ready and never while dist_hold; it then hands the tile's vectors to the write DMA model
 //   (tb_jobmgr_pkg::ret_q) and, for the last tile of a group with a record entry (TILE_Y with
 //   group_last), reports the entry free a few cycles later.
+//   With out_gap_i above 0 an engine reads a slot out at most once per out_gap_i cycles (an
+//   engine that takes that long per tile, so its slots fill); 0 leaves the read-out unpaced.
 // Checks: a command for a slot that is busy or not below SLOTS, more elements fetched into a
 //   slot than its command announced, a fetch into a slot without a command.
 // Latency: slot read out 4 to 30 cycles after its last fetch; record free 1 to 8 cycles after
@@ -43,6 +45,7 @@ module jm_tb_model
     output vtm_rec_free_t                               rec_free_o,
     // Controls
     input  int unsigned                                 cmd_pct_i,
+    input  int unsigned                                 out_gap_i,
     input  logic                                        tb_hold_i,
     input  logic                                        dist_hold_i,
     output int unsigned                                 busy_slots_o,
@@ -66,6 +69,7 @@ module jm_tb_model
   vtm_rec_free_t rf_q     [     $];
   longint        rf_due   [     $];
   longint        cycle;
+  longint        last_out [NUM_QR];
 
   function automatic void clear();
     for (int e = 0; e < NUM_QR; e++) begin
@@ -87,6 +91,7 @@ module jm_tb_model
   initial begin
     errors_o = 0;
     cycle = 0;
+    for (int e = 0; e < NUM_QR; e++) last_out[e] = 0;
     clear();
     cmd_ready_o = '0;
     slot_free_o = '0;
@@ -158,8 +163,10 @@ module jm_tb_model
           if (busy[e][s]) nbusy++;
           if (busy[e][s] && due[e][s] >= 0 && due[e][s] <= cycle) cand.push_back(s);
         end
-        if (cand.size() != 0) begin
+        if (cand.size() != 0 && (out_gap_i == 0 || cycle - last_out[e] >= longint'(out_gap_i)))
+        begin
           int unsigned s;
+          last_out[e] = cycle;
           s = cand[$urandom%cand.size()];
           busy[e][s] = 1'b0;
           due[e][s] = -1;

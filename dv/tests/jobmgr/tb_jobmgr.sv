@@ -90,6 +90,7 @@ module tb_jobmgr
   int unsigned                                    rd_errors;
   int unsigned                                    tb_cmd_pct;
   logic                                           tb_hold;
+  int unsigned                                    tb_out_gap;
   logic                                           dist_hold;
   int unsigned                                    tb_busy_slots;
   int unsigned                                    tb_errors;
@@ -191,6 +192,7 @@ module tb_jobmgr
       .rec_free_valid_o(rec_free_valid),
       .rec_free_o      (rec_free),
       .cmd_pct_i       (tb_cmd_pct),
+      .out_gap_i       (tb_out_gap),
       .tb_hold_i       (tb_hold),
       .dist_hold_i     (dist_hold),
       .busy_slots_o    (tb_busy_slots),
@@ -230,6 +232,7 @@ module tb_jobmgr
   `include "jm_test_wrr.svh"
   `include "jm_test_tiles.svh"
   `include "jm_test_bw.svh"
+  `include "jm_test_starve.svh"
 
   // Cycle watchdog: a test still running after max_cycles clock cycles fails.
   initial begin
@@ -253,6 +256,7 @@ module tb_jobmgr
     rd_err_arm = 1'b0;
     tb_cmd_pct = 80;
     tb_hold = 1'b0;
+    tb_out_gap = 0;
     dist_hold = 1'b0;
     wr_hold = 1'b0;
     st_pct = 70;
@@ -283,6 +287,7 @@ module tb_jobmgr
       "jm_wrr": test_wrr();
       "jm_tiles": test_tiles();
       "jm_bw": test_bw();
+      "jm_starve": test_starve();
       default: begin
         $display("TEST ERROR: unknown test %s", name);
         errors++;
