@@ -38,12 +38,12 @@ Contract
      commitment. A TILE_H tile that needs a record entry waits while no engine with a free slot
      has a free entry; a TILE_Y tile waits for a slot of its engine.
    - Weighted round-robin between rings at tile granularity, WEIGHT tiles per turn (0 as 1); a
-     ring whose offered tile cannot go does not hold the turn while another ring's tile can go.
-     So the rings' tile shares are those of their weights while no ring leaves its turn early:
-     when every ring's offered tile has the same eligibility (single-tile groups, which need a
-     free slot of either engine), or slots and record entries are to spare. A ring whose tile
-     waits for a record entry or for a slot of its group's engine leaves its turn, and no share
-     is specified for it.
+     ring whose offered tile waits for a record entry does not hold the turn while another
+     ring's tile can go; a ring whose tile waits only for a slot (a TILE_Y tile for its group's
+     engine, a group's opening tile while an engine has a free entry) keeps requesting and so
+     keeps its turn. So the rings' tile shares are those of their weights while no ring waits
+     for a record entry, and a ring with tiles and tokens is granted within the round-robin's
+     bound of (NUM_RINGS - 1) * 15 tiles of other rings unless it waits for a record entry.
    - Bandwidth regulation per ring (register map, "Bandwidth regulation"): a token bucket in AXI
      data beats; a regulated ring's tile or descriptor read goes only with its tokens, a
      throttled ring takes no turn and never holds another ring; regulation off changes nothing,
@@ -110,9 +110,18 @@ Dispatch
    computes the next tile, so it keeps its turn; once its tile is offered it requests only if the
    tile can go now: a TILE_H tile that closes its group (G <= 4, or the job's last vectors) needs
    an engine with a free slot, one that opens a group an engine with a free slot and a free
-   record entry, a TILE_Y tile a free slot of its group's engine. A ring that cannot go drops its
-   request, the arbiter serves the others (the TILE_Y tiles that free entries among them), and
-   the ring is served with its full weight at its next turn. The granted ring's tile is taken
+   record entry, a TILE_Y tile a free slot of its group's engine. A ring whose tile waits for a
+   record entry drops its request while another ring's tile can go, the arbiter serves the
+   others (the TILE_Y tiles that free entries among them), and the ring is served with its full
+   weight at its next turn. A ring whose tile waits only for a slot keeps requesting: at its
+   turn the dispatcher waits for that slot (dispatched tiles drain without further dispatch, so
+   the wait ends). Before this rule such a ring dropped out too, and beside rings whose tiles
+   take either engine it could lose every turn (traced in "What was run (bandwidth regulation)"
+   below). The bound checker ``dv/checkers/vtm_job_mgr_disp_chk.sv`` counts, per ring, the other
+   rings' tiles taken on an engine its waiting tile could use and fails above (NUM_RINGS - 1) *
+   15; ``+JM_DISP_TRACE=<ring>`` prints the ring's waits (head tile kind, context, group engine,
+   free slots and entries per engine, whether it could go, whether the pointer was at it, the
+   taking ring and engine). The granted ring's tile is taken
    when the issue register is free and the tile-order FIFO (``vtm_fifo``) has room. The engine of
    a TILE_H tile is chosen round-robin among the eligible engines (``vtm_rr_arb``, advanced per
    TILE_H tile); a TILE_Y tile goes to its group's engine. Slots: a free bit per slot and engine,
@@ -299,14 +308,31 @@ What was run (bandwidth regulation)
    RING_DONE is the register map's. A checkpoint now compares a ring's events only once the ring
    has completed what the model predicts, and carries them until then; events still carried at
    the end of a test fail it). ``run-top_bw_step_err`` (test chip) tests single-step, a bad
-   descriptor and a read error on a throttled ring. ``run-top_bw_share`` fails on the macro cell:
-   ring 0, regulated, G = 12, gets no tile in 40,000 cycles beside six backlogged unregulated
-   rings with single-tile groups although it holds its tokens (:doc:`../known-issues`, "Tests
-   that fail"); the unregulated rings' shares follow their weights with no turn shorter than
-   WEIGHT. This is against the deadlock-freedom argument of "Record entries" above, which
-   assumes that a group's TILE_Y tile eventually goes: a TILE_Y tile can go only to its group's
-   engine, and a ring whose turn always comes when only the other engine has a free slot drops
-   out at every turn. Not fixed.
+   descriptor and a read error on a throttled ring. ``run-top_bw_share`` failed on the macro cell
+   before the dispatch change above: ring 0, regulated, G = 12, got no tile in windows A and B
+   beside six backlogged unregulated rings with single-tile groups although it held its tokens.
+   Trace (``+JM_DISP_TRACE=0`` on the macro-cell simulator of that design, seed 131, the
+   arguments of ``make run-top_bw_share``): ring 0 took 19 tiles in cycles 2,189 to 2,250 (its
+   BURST), one at 2,585, then none until cycle 53,510, after regulation was turned off; its
+   THROTTLED cycles (533) all lie before cycle 5,000. From 2,585 on its offered tile was one and
+   the same TILE_Y tile (context 0, not the group's last, group engine 1), with its tokens, while
+   4,053 tiles of other rings were taken. Of the 3,951 taken in cycles 4,200 to 53,600, 1,975
+   took a slot of engine 1 while ring 0's tile could go (ring 0 requesting, the pointer at
+   another ring), 1,647 a slot of engine 0 while it could not, and 329 were taken at ring 0's
+   turn (the pointer at ring 0): at every one of them engine 0 had one free slot and engine 1
+   none, so ring 0's tile could not go, it dropped its request and the next ring took engine 0's
+   slot. The slots are the bottleneck (one free slot at a time, taken at once) and the traffic
+   is periodic, so ring 0's turn never met a free slot of engine 1: a liveness defect of the
+   dispatch, against the deadlock-freedom argument of "Record entries" above, which assumes that
+   a group's TILE_Y tile eventually goes. The progress checker (then with a bound of 218, twice
+   the present one plus 8) fails on that design at 16.8 us of simulated time (219 other tiles on
+   engine 1 while ring 0 waited; the count reached 3,898), and it stops the test run without the
+   trace there. With the change a tile that waits only for a slot keeps its ring's request; see
+   :doc:`../known-issues` for the runs on this design. The unit test ``jm_starve`` (``make
+   run-tb_jobmgr_starve``, ``_tc``: a G = 12 ring beside single-tile rings with the tile model's
+   engines paced at one read-out per 16 cycles, then ring 0 regulated at 1 % and ring 1 at rate
+   0) passes on both designs: the unit's tile model does not reproduce the top level's periodic
+   slot pattern, so it is a progress test of the rule, not a test of this defect.
    Regulation off against no regulation: a copy whose buckets are always eligible and never
    charge, and the product with regulation off, give identical logs in ``make
    run-top_throughput`` (10,310 cycles for 4,096 vectors at the lanes), ``run-top_latency``
