@@ -150,32 +150,31 @@ the design as it is now.
   first vector a lane takes) would need that wait hidden, which the tile order of the
   distributor does not allow.
 
-- ``top_bw_share`` (seed 131): fails on the macro cell because the regulated ring 0 gets no tile at
-  all in windows A and B (0 beats where 1 % and 2.5 % of the bus are expected), although it holds
-  its tokens (its THROTTLED counter reads 533 cycles from the start to the end of window C, about
-  53,000 cycles). The six unregulated rings' shares follow their weights exactly (window A: 401, 399
-  tiles for WEIGHT 3, 267, 266 for WEIGHT 2, 134, 133 for WEIGHT 1; no turn shorter than WEIGHT),
-  ring 1 at rate 0 has no beat, and every job completes bit-exact (``make run-top_bw_share``, the
-  macro cell run on this design; the test-chip run passes). Ring 0's job has G = 12; the unregulated
-  rings' jobs have single-tile groups, so every tile of theirs goes to whichever engine has a free
-  slot. A TILE_H tile that opens a group has the unregulated rings' eligibility while record entries
-  are free (only rings 0 and 1 hold any, one open group each at most), so ring 0's waiting tile is
-  taken to be a TILE_Y tile, which can go only to its group's engine: if at each of ring 0's turns
-  the free slot is on the other engine (the other rings' identical tiles make the traffic periodic),
-  ring 0 drops out at every turn. That its waiting tile was a TILE_Y tile was inferred so and not
-  traced; nor were the short turns of the earlier G = 12 runs counted. The dispatch rule itself is
-  the specified one (a ring whose tile cannot go does not hold the turn while another ring's tile
-  can go), but the job manager's deadlock-freedom argument ("the group completes and its entry
-  returns") assumes that such a tile eventually goes, and here it did not while the other rings had
-  work: this is a liveness defect of the dispatch, not fixed. Before this release's change to the
+- ``top_bw_share`` (seed 131) failed on the macro cell because the regulated ring 0 (G = 12) got
+  no tile at all in windows A and B beside six backlogged unregulated rings with single-tile
+  groups, although it held its tokens (THROTTLED 533 cycles, all before cycle 5,000). Traced with
+  the dispatcher checker's ``+JM_DISP_TRACE=0`` (:doc:`units/vtm_job_mgr`, "What was run
+  (bandwidth regulation)"): from cycle 2,585 to 53,510 ring 0's offered tile was one TILE_Y tile
+  of a group on engine 1; at all 329 of its turns engine 0 had the one free slot and engine 1
+  none, so the tile could not go, ring 0 dropped its request and the next ring took the slot;
+  between turns engine 1's free slots (1,975 times while ring 0 could go) went to the ring at
+  the pointer. A liveness defect of the dispatch, now fixed: a tile that waits only for a slot
+  (a TILE_Y tile, a group's opening tile while an engine has a free record entry) keeps its
+  ring's request, so at its turn the dispatcher waits for that slot; a tile waiting for a record
+  entry still leaves the turn (deadlock freedom of the entries). The new bound checker
+  ``vtm_job_mgr_disp_chk`` fails on the old design (219 other tiles on engine 1 while ring 0
+  waited, against its bound then of 218; 3,898 at most). On this design ``make
+  run-top_bw_share`` passes on the macro cell: ring 0 moved 203 beats in A (199.9 +- 68
+  expected) and 499 in B (499.9 +- 74); the unregulated rings took 1,579 tiles in A (1,600
+  before), shared by their weights with no turn shorter than WEIGHT. Ring 0's own turns are
+  shorter than its WEIGHT 3 (61 of 61 in A): it is throttled after about one tile. The test-chip
+  run: see the job manager page and below. Before this release's change to the
   test, every ring had G = 12 and the test failed on the unregulated rings' shares (window A, 2,978
   tiles: WEIGHT 3 rings 589 and 563, WEIGHT 2 rings 618 and 527, WEIGHT 1 rings 363 and 318). That
-  expectation was not the specification's: the weighted round-robin (:doc:`descriptor`, "Weighted
-  round-robin", and the job manager's contract) gives a ring WEIGHT tiles per turn only while it
-  keeps requesting, and a ring whose tile waits for a record entry or for a slot of its group's
-  engine leaves its turn, so no share is specified for such rings. The test now gives its
-  unregulated rings single-tile groups, whose tiles all have the same eligibility, so the weights
-  decide the shares, and it also checks that none of their turns ends short.
+  expectation was not the specification's: a ring whose tile waited for a record entry or (then)
+  for a slot of its group's engine left its turn. The test gives its unregulated rings
+  single-tile groups, whose tiles all have the same eligibility, so the weights decide the
+  shares, and it also checks that none of their turns ends short.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 
