@@ -167,8 +167,10 @@ the design as it is now.
   run-top_bw_share`` passes on the macro cell: ring 0 moved 203 beats in A (199.9 +- 68
   expected) and 499 in B (499.9 +- 74); the unregulated rings took 1,579 tiles in A (1,600
   before), shared by their weights with no turn shorter than WEIGHT. Ring 0's own turns are
-  shorter than its WEIGHT 3 (61 of 61 in A): it is throttled after about one tile. The test-chip
-  run: see the job manager page and below. Before this release's change to the
+  shorter than its WEIGHT 3 (61 of 61 in A): it is throttled after about one tile. With the
+  trace on this design ring 0's waiting tile saw at most 10 other tiles on an engine it could
+  use (bound 105). The test-chip run passes as before (ring 0: 200 beats in A, 498 in B). Before
+  this release's change to the
   test, every ring had G = 12 and the test failed on the unregulated rings' shares (window A, 2,978
   tiles: WEIGHT 3 rings 589 and 563, WEIGHT 2 rings 618 and 527, WEIGHT 1 rings 363 and 318). That
   expectation was not the specification's: a ring whose tile waited for a record entry or (then)

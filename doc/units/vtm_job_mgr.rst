@@ -327,8 +327,16 @@ What was run (bandwidth regulation)
    a group's TILE_Y tile eventually goes. The progress checker (then with a bound of 218, twice
    the present one plus 8) fails on that design at 16.8 us of simulated time (219 other tiles on
    engine 1 while ring 0 waited; the count reached 3,898), and it stops the test run without the
-   trace there. With the change a tile that waits only for a slot keeps its ring's request; see
-   :doc:`../known-issues` for the runs on this design. The unit test ``jm_starve`` (``make
+   trace there. With the change a tile that waits only for a slot keeps its ring's request. On
+   this design (macro cell and test chip built in the build folder, the fixed seeds of the make
+   targets): ``run-top_bw_share`` passes on both (macro cell: ring 0 203 beats in A, 499 in B;
+   with the trace its waiting tile saw at most 10 other tiles on an engine it could use, bound
+   105), and so do ``run-top_random_jobs``, ``run-top_replay_random``, ``run-top_ring_drain``
+   (both) and ``run-top_latency`` (worst 602 cycles); ``run-top_throughput`` gives 10,310 cycles
+   at the lanes as before (one ring: the rule changes nothing there) and fails on its rate as
+   before. ``make run-tb_jobmgr_*`` (14 tests) and ``run-tb_jm_bucket_*`` pass. Not run:
+   ``run-top_bw_drain_abort``, ``run-top_bw_step_err``, ``run-top_cg_compare`` and the other
+   top-level tests with several rings. The unit test ``jm_starve`` (``make
    run-tb_jobmgr_starve``, ``_tc``: a G = 12 ring beside single-tile rings with the tile model's
    engines paced at one read-out per 16 cycles, then ring 0 regulated at 1 % and ring 1 at rate
    0) passes on both designs: the unit's tile model does not reproduce the top level's periodic
