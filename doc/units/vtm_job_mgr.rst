@@ -334,9 +334,9 @@ What was run (bandwidth regulation)
    105), and so do ``run-top_random_jobs``, ``run-top_replay_random``, ``run-top_ring_drain``
    (both) and ``run-top_latency`` (worst 602 cycles); ``run-top_throughput`` gives 10,310 cycles
    at the lanes as before (one ring: the rule changes nothing there) and fails on its rate as
-   before. ``make run-tb_jobmgr_*`` (14 tests) and ``run-tb_jm_bucket_*`` pass. Not run:
-   ``run-top_bw_drain_abort``, ``run-top_bw_step_err``, ``run-top_cg_compare`` and the other
-   top-level tests with several rings. The unit test ``jm_starve`` (``make
+   before; ``run-top_ring_wrr``, ``run-top_bw_drain_abort`` (both) and ``run-top_bw_step_err``
+   pass. ``make run-tb_jobmgr_*`` (14 tests) and ``run-tb_jm_bucket_*`` pass. Not run:
+   ``run-top_cg_compare`` and the other top-level tests. The unit test ``jm_starve`` (``make
    run-tb_jobmgr_starve``, ``_tc``: a G = 12 ring beside single-tile rings with the tile model's
    engines paced at one read-out per 16 cycles, then ring 0 regulated at 1 % and ring 1 at rate
    0) passes on both designs: the unit's tile model does not reproduce the top level's periodic
