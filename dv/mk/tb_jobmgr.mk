@@ -24,7 +24,8 @@ TB_JM_VL_FLAGS = -j 2 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 $(TB_JM_
 # Bound checkers of the unit (each bind statement is at the end of its file): the job manager's
 # checker and the state-table properties of each ring controller (the proof's own module, also
 # run in simulation); a test fails without them.
-TB_JM_CHK := $(wildcard dv/checkers/vtm_job_mgr_chk.sv) dv/formal/vtm_ring_ctrl_fv.sv
+TB_JM_CHK := $(wildcard dv/checkers/vtm_job_mgr_chk.sv) dv/formal/vtm_ring_ctrl_fv.sv \
+  $(wildcard dv/checkers/vtm_job_mgr_disp_chk.sv)
 # Token bucket checker (vtm_jm_bw_bucket; bind at the end of the file).
 TB_JM_BW_CHK := $(wildcard dv/checkers/vtm_job_mgr_bw_chk.sv)
 
@@ -69,7 +70,7 @@ TEST_BUILDS += tb-jm-build-jm_macro tb-jm-build-jm_tc
 # Test names and fixed seeds (macro-cell, then test chip). tb_jm_sim's last arguments stay on
 # the line of the call: a line break inside a call adds a space to the argument after it.
 TB_JM_TESTS := desc:401:411 ring:402:412 wrr:403:413 tiles:404:414 ring_abort_end:405:415 \
-  bw:406:416
+  bw:406:416 starve:407:417
 tb_jm_w = $(word $(2),$(subst :, ,$(1)))
 tb_jm_def = $(eval $(call tb_jm_sim,tb_jobmgr_$(1)$(2),$(3),jm_$(1),$(4)))
 tb_jm_n = $(call tb_jm_w,$(1),1)
