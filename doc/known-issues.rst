@@ -144,6 +144,17 @@ Limits of the design as built
   its lanes into two rows. The architecture's units section (tile buffer) has no write mask;
   this design needs one (:doc:`units/vtm_tile_buf`).
 
+- Dispatch turns: a ring whose offered tile waits only for a tile slot (a TILE_Y tile for its
+  group's engine, a group's opening tile while an engine has a free record entry) keeps its
+  weighted turn, and the dispatcher takes no other ring's tile until the slot frees (the fix of
+  a starvation that ``top_bw_share`` found: a TILE_Y tile of a group on engine 1 lost every turn
+  while engine 0 had the one free slot; :doc:`units/vtm_job_mgr`). In ``top_bw_share``'s
+  window A the unregulated rings took 1,579 tiles instead of 1,600; ``top_throughput`` is
+  unchanged (10,310 cycles). A ring whose tile waits for a record entry still leaves its turn
+  (the entries' deadlock freedom), and other rings' opening tiles may take a freed entry first,
+  so its progress is not guaranteed by a bound; the bound checker ``vtm_job_mgr_disp_chk``
+  bounds only the waits for a slot.
+
 Specification and package
 -------------------------
 
@@ -181,34 +192,6 @@ the design as it is now.
   job manager holds that engine's TILE_H tiles; whether that costs cycles was not traced. Meeting 2.5 as measured (from the
   first vector a lane takes) would need that wait hidden, which the tile order of the
   distributor does not allow.
-
-- ``top_bw_share`` (seed 131) failed on the macro cell because the regulated ring 0 (G = 12) got
-  no tile at all in windows A and B beside six backlogged unregulated rings with single-tile
-  groups, although it held its tokens (THROTTLED 533 cycles, all before cycle 5,000). Traced with
-  the dispatcher checker's ``+JM_DISP_TRACE=0`` (:doc:`units/vtm_job_mgr`, "What was run
-  (bandwidth regulation)"): from cycle 2,585 to 53,510 ring 0's offered tile was one TILE_Y tile
-  of a group on engine 1; at all 329 of its turns engine 0 had the one free slot and engine 1
-  none, so the tile could not go, ring 0 dropped its request and the next ring took the slot;
-  between turns engine 1's free slots (1,975 times while ring 0 could go) went to the ring at
-  the pointer. A liveness defect of the dispatch, now fixed: a tile that waits only for a slot
-  (a TILE_Y tile, a group's opening tile while an engine has a free record entry) keeps its
-  ring's request, so at its turn the dispatcher waits for that slot; a tile waiting for a record
-  entry still leaves the turn (deadlock freedom of the entries). The new bound checker
-  ``vtm_job_mgr_disp_chk`` fails on the old design (219 other tiles on engine 1 while ring 0
-  waited, against its bound then of 218; 3,898 at most). On this design ``make
-  run-top_bw_share`` passes on the macro cell: ring 0 moved 203 beats in A (199.9 +- 68
-  expected) and 499 in B (499.9 +- 74); the unregulated rings took 1,579 tiles in A (1,600
-  before), shared by their weights with no turn shorter than WEIGHT. Ring 0's own turns are
-  shorter than its WEIGHT 3 (61 of 61 in A): it is throttled after about one tile. With the
-  trace on this design ring 0's waiting tile saw at most 10 other tiles on an engine it could
-  use (bound 105). The test-chip run passes as before (ring 0: 200 beats in A, 498 in B). Before
-  this release's change to the
-  test, every ring had G = 12 and the test failed on the unregulated rings' shares (window A, 2,978
-  tiles: WEIGHT 3 rings 589 and 563, WEIGHT 2 rings 618 and 527, WEIGHT 1 rings 363 and 318). That
-  expectation was not the specification's: a ring whose tile waited for a record entry or (then)
-  for a slot of its group's engine left its turn. The test gives its unregulated rings
-  single-tile groups, whose tiles all have the same eligibility, so the weights decide the
-  shares, and it also checks that none of their turns ends short.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 
