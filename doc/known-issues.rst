@@ -446,4 +446,7 @@ Verification not written
   renaming those wires breaks the build of the testbench; the replay probes connect to ports of
   ``vtm_rz_dist`` and ``vtm_job_mgr``. The abort tests check the aborted ring themselves,
   because the system model has no abort.
+- Mutation survivor ``di02`` (the distributor chooses a lane only when it holds all its
+  credits): ``tb_dist_rate`` does not kill it (its rate check does not see the lane choice), on
+  this RTL and the one before; no test written for it (:doc:`testplan`, "Mutation run").
 - Only one seed per test runs in ``make test``.

@@ -545,7 +545,8 @@ and rules); results:
   simulators of the copy without the top-level build lock.
 - ``ln02`` (the level sorter takes an entry with its list full): survived ``tb_lane_streams``
   and ``tb_lane_pressure``, in which the list never filled while an entry was offered (their
-  output ready is drawn per cycle, so the output is never held for long). The list can fill: with K = K_MAX and every level holding K parents, a stage whose loop is held
+  output ready is drawn per cycle, so the output is never held for long). The list can fill:
+  with K = K_MAX and every level holding K parents, a stage whose loop is held
   by a stalled output keeps taking the next vector's first children behind the complete one,
   K_MAX + 2 places in all. ``tb_lane_sorter_full`` and ``tb_lane_tc_sorter_full`` (added to
   its row; the stimulus is written from the lane's contract and sizes, not from the sorter's
@@ -554,6 +555,17 @@ and rules); results:
   (``vtm_kb_sorter_chk`` ``a_alloc``: a new entry without exactly one free slot, the level
   stage of ST = 1); with the sorter's checker left out of the build, the test-chip run fails
   at cycle 74 on the NC loop's checker (``vtm_kb_nc_chk`` ``a_head_src``).
+
+Faults added or rewritten with this release's area work, each run once on a copy (``make
+mutant-<id>``) and not in a second drawn run: ``tb04`` (wrapped lanes at the first row's word)
+killed by ``tb_tilebuf``, ``tb05`` (replay lanes from one row RAM) by ``tb_tilebuf_y``,
+``cm07`` (the masked RAM's write mask ignored) by its depth-48 cell test, ``di01`` rewritten
+for the distributor's R RAM (the vector-0 condition dropped: R written and a tile counted by
+every vector) killed by ``tb_dist_random``, ``rp03`` (the replay's carry network skipping
+every other node) by ``tb_replay_random``, ``ln01`` rewritten on the sorter's hand-over slot by
+``tb_lane_sizes``. ``di02`` (a lane chosen only when it holds all its credits) survives
+``tb_dist_rate`` on this RTL and on the RTL before the distributor's change: the test's rate
+check does not see the lane choice; no test kills it (listed in :doc:`known-issues`).
 
 Code coverage
 -------------
