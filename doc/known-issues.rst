@@ -62,42 +62,41 @@ Limits of the design as built
   1 each (0.5 %); 4 x 4 64-QAM K = 3 and NT = 3 64-QAM K = 4: none. No vector of either run
   came near the worst case ceil(W / 2) of its size (largest 6 cycles where the bound allows
   6 to 13).
-- QR engine latency: the specification's schedule estimate was about 181 cycles from the first
-  input element to the first output vector (4 x 4, four y). Measured by ``make run-tb_qr_perf``
-  (seed 205, unit level, with the operand register that S4's 2D processor got for timing):
-  178 cycles for an isolated 4 x 4 tile with four y, up to 199 cycles on a 40-cycle grid of
-  such tiles and in a back-to-back stream (one tile every 40.00 cycles); at the top level
-  (``make run-top_qr_interval``) H-in to R-out at most 199 cycles. Both are within the targets
-  (200 cycles, 40 cycles), with 1 cycle of latency margin (175 and 196 before that register). The
-  engine spaces first elements by the largest of the tile's busiest-stage operation count and
-  ceil(L / 5) of each tile inside (L a per-size latency bound), so that its count of five tiles
-  never holds a tile offered at the 40-cycle interval (:doc:`units/vtm_qr_engine`, "Global
-  controller"). The bounds L are latencies measured by ``tb_qr_perf`` plus 24 cycles, not
-  derived from the schedule (measured before S4's operand register, which added up to 3
-  cycles; the 24-cycle margin covers them, the table was not measured again); smaller sizes back to back now go at 15 to 40 cycles per tile
-  (10 to 35 with the earlier rule), for which no target exists.
+- QR engine latency: the specification's schedule estimate was about 181 cycles from the first input
+  element to the first output vector (4 x 4, four y). Measured by ``make run-tb_qr_perf`` (seed 205,
+  unit level, with the operand register that S4's 2D processor got for timing): 178 cycles for an
+  isolated 4 x 4 tile with four y, up to 199 cycles on a 40-cycle grid of such tiles and in a
+  back-to-back stream (one tile every 40.00 cycles); at the top level (``make run-top_qr_interval``)
+  H-in to R-out at most 199 cycles. Both are within the targets (200 cycles, 40 cycles), with 1
+  cycle of latency margin (175 and 196 before that register). The engine spaces first elements by
+  the largest of the tile's busiest-stage operation count and ceil(L / 5) of each tile inside (L a
+  per-size latency bound), so that its count of five tiles never holds a tile offered at the
+  40-cycle interval (:doc:`units/vtm_qr_engine`, "Global controller"). The bounds L are latencies
+  measured by ``tb_qr_perf`` plus 24 cycles, not derived from the schedule (measured before S4's
+  operand register, which added up to 3 cycles; the 24-cycle margin covers them, the table was not
+  measured again); smaller sizes back to back now go at 15 to 40 cycles per tile (10 to 35 with the
+  earlier rule), for which no target exists.
 - QR engine size (target not met after the attempts of three releases): the target is at most
   130,000 cells for one engine in ``make syn-qr``; the macro-cell configuration has two engines.
-  Best figures: 276,017 cells flat (``make syn-qr`` on rtl/qr of e2b3cd7, WC setup +105.8 ps)
-  and QR_SYNTH_FIGURE. The changes of the earlier attempts: one read port per bank slot instead
-  of reads of any column of any slot in every stage, five bank slots, four normalisation units,
-  3-bit tags, no flops for record bits no size sets, direction registers sized per processor, the
-  shared micro-rotation module. This release: gain compensation in one register stage with digit
-  terms that need no sign extension (``vtm_qr_csd``, exhaustive test ``tb_qr_csd``); record bits
-  read from the stages' direction registers instead of carried down the pipeline (S2, S3, S4);
-  the Householder 3D processor folded (17 micro-rotations twice through 9 stages,
-  ``vtm_qr_mrot3s``; ``make syn-unit UNIT=vtm_qr_proc3d`` 32,613 to 18,916 cells, WC +462.5 ps).
-  The engine with these changes was not synthesized whole (two ``make syn-qr`` runs were stopped
-  after about 70 minutes in technology mapping on the loaded machine); by Yosys's generic gates
-  (``synth -noabc``) it went from 199,392 to 184,480. Two chained four-operand micro-rotations
-  per register stage miss 2 ns (``make syn-unit UNIT=vtm_qr_proc4d``: WC -271.7 ps) and were
-  taken back. What keeps it above the target: the micro-rotation adders are about three quarters
-  of each processor and S1, S2 and S4 are 70 to 90 % busy, so they cannot be folded; the
-  register bank (71,000 cells in the last measured run, 10,090 flops with enables and a
-  four-writer select) needs four write ports, which the RAM wrappers do not give. Not tried:
-  moving IM 1 of NR = 4 from S2 to an unfolded S3 with a 2D mode and folding the 4D processor
-  (about half of its 63,000 gates; it changes the pass table and the stage controllers).
-  ``make netlist-qr`` was not run on this RTL.
+  Best figures: 276,017 cells flat (``make syn-qr`` on rtl/qr of e2b3cd7, WC setup +105.8 ps) and
+  247,564 hierarchical (``make synth``, RTL of ``dc8b713``). The changes of the earlier attempts:
+  one read port per bank slot instead of reads of any column of any slot in every stage, five bank
+  slots, four normalisation units, 3-bit tags, no flops for record bits no size sets, direction
+  registers sized per processor, the shared micro-rotation module. This release: gain compensation
+  in one register stage with digit terms that need no sign extension (``vtm_qr_csd``, exhaustive
+  test ``tb_qr_csd``); record bits read from the stages' direction registers instead of carried down
+  the pipeline (S2, S3, S4); the Householder 3D processor folded (17 micro-rotations twice through 9
+  stages, ``vtm_qr_mrot3s``; ``make syn-unit UNIT=vtm_qr_proc3d`` 32,613 to 18,916 cells, WC +462.5
+  ps). The engine with these changes was not synthesized whole (two ``make syn-qr`` runs were
+  stopped after about 70 minutes in technology mapping on the loaded machine); by Yosys's generic
+  gates (``synth -noabc``) it went from 199,392 to 184,480. Two chained four-operand micro-rotations
+  per register stage miss 2 ns (``make syn-unit UNIT=vtm_qr_proc4d``: WC -271.7 ps) and were taken
+  back. What keeps it above the target: the micro-rotation adders are about three quarters of each
+  processor and S1, S2 and S4 are 70 to 90 % busy, so they cannot be folded; the register bank
+  (71,000 cells in the last measured run, 10,090 flops with enables and a four-writer select) needs
+  four write ports, which the RAM wrappers do not give. Not tried: moving IM 1 of NR = 4 from S2 to
+  an unfolded S3 with a 2D mode and folding the 4D processor (about half of its 63,000 gates; it
+  changes the pass table and the stage controllers). ``make netlist-qr`` was not run on this RTL.
 - Detection lane latency margin: the level pipeline takes exactly K + 6 cycles per level. The
   last-level and LLR unit takes about 3K + 16 cycles, above its share 2K + 25 of the
   specification's lane formula for K above 9, because the 2K - 1 last-level announcements start
@@ -170,28 +169,26 @@ reports them without failing. Figures from each test's make target (``make run-<
 the design as it is now.
 
 - ``top_throughput`` (seed 111): the specified job (4 x 4 64-QAM K = 10, 4,096 vectors, 12
-  subcarriers per H) completes bit-exact, and the lanes take one vector every 2.518 cycles
-  (target 2.5: 4,096 vectors in 10,310 cycles from the first one a lane took, in the
-  ``.ci/run`` rehearsal of 3373239; 10,304 before this release's area work and bandwidth
-  regulation, 10,302 before the QR admission change; which change costs the 6 cycles was not
-  traced (the output reorder's lane entries add a cycle to each vector's path, the level
-  stages' context queues have three entries instead of four, the replay's latency is 124
-  cycles instead of 127); four lanes that
-  never wait need 10,233, and the target allows 10,237). Read utilisation 53.4 % and write
-  60.0 % at the target rate are below their targets (60 %, 75 %). It was 3.242 cycles per
-  vector: a per-cycle trace showed the distributor waiting for a reorder slot in 8,987 of the
-  13,278 cycles, because the vectors of a K = 10 stream hold their slot about 190 cycles (64
-  slots allow one vector per 3 cycles) and because the lowest-index lane choice queued runs of
-  consecutive vectors in lane 0 while the other lanes were idle (:doc:`performance`, "Output
-  reorder entries and the lane choice"); the macro cell now has 128 reorder entries and the
-  distributor chooses lanes round robin, preferring a lane with all its credits. What is left:
-  the lanes wait at the start of the job for the first group's TILE_Y vectors, which leave the
-  replay about 129 cycles after the group's record (estimate of :doc:`performance`, "Start of
-  a job"; the 69 cycles were not traced on this design). In the same run each engine had all
-  8 record entries in use for about 3,000 cycles (the test's report line), during which the
-  job manager holds that engine's TILE_H tiles; whether that costs cycles was not traced. Meeting 2.5 as measured (from the
-  first vector a lane takes) would need that wait hidden, which the tile order of the
-  distributor does not allow.
+  subcarriers per H) completes bit-exact, and the lanes take one vector every 2.518 cycles (target
+  2.5: 4,096 vectors in 10,310 cycles from the first one a lane took, in the ``.ci/run`` rehearsal
+  of 3373239; 10,304 before this release's area work and bandwidth regulation, 10,302 before the QR
+  admission change; which change costs the 6 cycles was not traced (the output reorder's lane
+  entries add a cycle to each vector's path, the level stages' context queues have three entries
+  instead of four, the replay's latency is 124 cycles instead of 127); four lanes that never wait
+  need 10,233, and the target allows 10,237). Read utilisation 53.4 % and write 60.0 % at the target
+  rate are below their targets (60 %, 75 %). It was 3.242 cycles per vector: a per-cycle trace
+  showed the distributor waiting for a reorder slot in 8,987 of the 13,278 cycles, because the
+  vectors of a K = 10 stream hold their slot about 190 cycles (64 slots allow one vector per 3
+  cycles) and because the lowest-index lane choice queued runs of consecutive vectors in lane 0
+  while the other lanes were idle (:doc:`performance`, "Output reorder entries and the lane
+  choice"); the macro cell now has 128 reorder entries and the distributor chooses lanes round
+  robin, preferring a lane with all its credits. What is left: the lanes wait at the start of the
+  job for the first group's TILE_Y vectors, which leave the replay about 129 cycles after the
+  group's record (estimate of :doc:`performance`, "Start of a job"; the 69 cycles were not traced on
+  this design). In the same run each engine had all 8 record entries in use for about 3,000 cycles
+  (the test's report line), during which the job manager holds that engine's TILE_H tiles; whether
+  that costs cycles was not traced. Meeting 2.5 as measured (from the first vector a lane takes)
+  would need that wait hidden, which the tile order of the distributor does not allow.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 
@@ -226,34 +223,35 @@ Targets not met and checks not run
   never leaves its unit keeps that unit's clock on (power only). At a low rate a ring's descriptor
   read needs its own cost plus the largest tile cost in tokens (23 beats on the macro cell, 39 on
   the test chip), so a throttled ring's jobs run one after another.
-- Detection lane area (not met after two attempts): target at most 500,000 cells per lane
-  (``make syn-unit UNIT=vtm_lane``, flat, K_MAX = 16, 256-QAM). Best measured whole-lane figure:
-  LANE_SYNTH_FIGURE. First attempt (the release before): key-and-slot lists with payload tables
-  in the sorter and NC loop, packed R/z rows kept only as far as a stage needs them, row
-  constants made once per vector, a slimmer first-child block and DP context, a smaller DP unit,
-  compact LLR tables. Second attempt: no payload read by slot between the sorter, the NC loop
-  and the DP store (the loop copies each handed-over payload from the same sorter slot, the DP
-  store keeps a copy of the slots' symbols), narrower payloads (the frontier's error saturated
-  at 2^15, undecided parent symbols not stored, the next child held in the frontier), constant
-  select indices in the sorter; the DP and LLR units' vector-count queues at their measured
-  depths, packers and row setups that keep only what their row reads. Parts, measured: one level
-  stage 79,499 cells (``make syn-lane-level SYN_LANE_HIER=1``, stage 6; 111,723 before the second
-  attempt, 136,474 before the first), WC setup +70.6 ps; the DP unit 182,740 (``make syn-unit
-  UNIT=vtm_dp_unit SYN_UNIT_HIER=1``, 238,846 before; with every queue at its measured depth, see
-  :doc:`synthesis`, "Second area pass", for the two queues given back their structural depths);
-  the LLR unit 238,839 (``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1``, before the level
-  stage's second pass). Seven stages and the two units add up to about 980,000 cells. What
-  keeps the stage above its share (about 45,000): the sorter and the NC loop each hold a table of
-  18 slots of 162 bits, both needed at once (the loop works on one vector while the next one's
-  first children arrive), with the loop table's three-source write per slot and a 162-bit read
+- Detection lane area (not met after two attempts): target at most 500,000 cells per lane (``make
+  syn-unit UNIT=vtm_lane``, flat, K_MAX = 16, 256-QAM). Best measured whole-lane figure: 1,230,431
+  cells, the lane of the first attempt (RTL of ``dc8b713``) in ``make synth`` (hierarchical, keep
+  size 10,000; 1,569,447 before the first attempt); the lane of the second attempt was not
+  synthesized whole, flat or hierarchical. First attempt (the release before): key-and-slot lists
+  with payload tables in the sorter and NC loop, packed R/z rows kept only as far as a stage needs
+  them, row constants made once per vector, a slimmer first-child block and DP context, a smaller DP
+  unit, compact LLR tables. Second attempt: no payload read by slot between the sorter, the NC loop
+  and the DP store (the loop copies each handed-over payload from the same sorter slot, the DP store
+  keeps a copy of the slots' symbols), narrower payloads (the frontier's error saturated at 2^15,
+  undecided parent symbols not stored, the next child held in the frontier), constant select indices
+  in the sorter; the DP and LLR units' vector-count queues at their measured depths, packers and row
+  setups that keep only what their row reads. Parts, measured: one level stage 79,499 cells (``make
+  syn-lane-level SYN_LANE_HIER=1``, stage 6; 111,723 before the second attempt, 136,474 before the
+  first), WC setup +70.6 ps; the DP unit 182,740 (``make syn-unit UNIT=vtm_dp_unit
+  SYN_UNIT_HIER=1``, 238,846 before) with every queue at its measured depth, 201,356 with the two
+  list queues given back their structural depths as integrated, WC +65.8 ps (:doc:`synthesis`,
+  "Second area pass"); the LLR unit 238,839 (``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1``,
+  before the level stage's second pass). Seven stages and the two units add up to about 1.0 million
+  cells. What keeps the stage above its share (about 45,000): the sorter and the NC loop each hold a
+  table of 18 slots of 162 bits, both needed at once (the loop works on one vector while the next
+  one's first children arrive), with the loop table's three-source write per slot and a 162-bit read
   port for its head; in the DP unit the twelve ZF completions (75,062 cells) and the sorter
-  (28,356), unchanged. Not tried: storing each parent's first child and its error instead of
-  the Schnorr-Euchner frontier (about 40 bits per slot, a multiply in series with the
-  replacement path), a ZF pool (by computation it needs 7 completions per cycle against 12
-  today, or a change of the specification's interval rule), one list shared by the sorter and
-  the NC loop. The test-chip lane (K_MAX = 4, 64-QAM; ``make syn-unit UNIT=vtm_lane
-  SYN_UNIT_PARAMS=...``) was not synthesized: its run waited for a synthesis slot and was
-  withdrawn.
+  (28,356), unchanged. Not tried: storing each parent's first child and its error instead of the
+  Schnorr-Euchner frontier (about 40 bits per slot, a multiply in series with the replacement path),
+  a ZF pool (by computation it needs 7 completions per cycle against 12 today, or a change of the
+  specification's interval rule), one list shared by the sorter and the NC loop. The test-chip lane
+  (K_MAX = 4, 64-QAM; ``make syn-unit UNIT=vtm_lane SYN_UNIT_PARAMS=...``) was not synthesized: its
+  run waited for a synthesis slot and was withdrawn.
 - Detection lane timing: the failing paths of ``make synth`` (-337.2 ps, 8,334 endpoints, all
   from the LLR calculation's chunk counter ``u_calc/ch_q`` through the issue and hand-over logic
   to the enables of the sorter's list, the LLR tables and the fill results) are addressed in the
@@ -278,11 +276,11 @@ Targets not met and checks not run
   UNIT=vtm_llr_unit SYN_UNIT_HIER=1``, 285,560 before). Not changed: the QR engine's processors and the tile buffer's
   storage (one RAM wrapper per bank across the slots needs a write port and two read ports, or
   a schedule of the three accesses, per bank; not designed).
-- Top-level timing margin: with the lanes by their timing models the block met 2 ns before
-  placement with +8.3 ps at the slow corner (``make synth`` run 4), on a path from one lane's
+- Top-level timing margin: with the lanes by their timing models the block met 2 ns before placement
+  with +8.3 ps at the slow corner (``make synth`` run 4), on a path from one lane's
   ``lane_rob_valid_o`` through the output reorder's arbitration to another lane's
-  ``lane_rob_ready_i``. The reorder now has an entry register per lane, so a lane's ready
-  depends only on flops (:doc:`units/vtm_out_reorder`); ``make synth`` was not run again.
+  ``lane_rob_ready_i``. The reorder now has an entry register per lane, so a lane's ready depends
+  only on flops (:doc:`units/vtm_out_reorder`); ``make synth`` was not run again.
 - Unit synthesis (``make syn-unit``, :doc:`synthesis`, "Results"): the job manager, write DMA,
   tile buffer, distributor, rotation replay, debug unit, register file and APB crossing were
   synthesized again on the RTL of the start of this release's work; the read DMA and the output
@@ -428,19 +426,19 @@ Targets not met and checks not run
 Verification not written
 ------------------------
 
-- Unit tests: the register file with the APB crossing, the job manager, the read DMA, the write
-  DMA, the output reorder and the distributor have unit tests now (``tb_regs_*``,
-  ``tb_jobmgr_*``, ``tb_rddma_*``, ``tb_wrdma_*``, ``tb_reorder_*``, ``tb_dist_*``), with these
-  limits: no reset under traffic in the write DMA, distributor and job manager tests; the job
-  manager's share of tiles between rings is checked exactly only for single-tile groups (a
-  tile that waits for a record entry may lose its turn, and no share is specified then), the
-  lowest free tile slot and record-entry exhaustion are not targeted, errors while ABORTING
-  are not sent, and the register driver does not emulate PSTRB; transfers after a reset of one domain alone are not
-  checked (that reset is not supported, :doc:`integration`); the debug window above 0x400 is
-  checked for forwarding only; the read DMA's beat order across descriptors of one ring and the
-  data on invalid lanes are not compared; the write DMA's AXI attributes change per seed, not
-  during a run; the distributor's stimulus lets TILE_Y vectors arrive before their group's
-  TILE_H vectors, which the replay cannot produce.
+- Unit tests: the register file with the APB crossing, the job manager, the read DMA, the write DMA,
+  the output reorder and the distributor have unit tests now (``tb_regs_*``, ``tb_jobmgr_*``,
+  ``tb_rddma_*``, ``tb_wrdma_*``, ``tb_reorder_*``, ``tb_dist_*``), with these limits: no reset
+  under traffic in the write DMA, distributor and job manager tests; the job manager's share of
+  tiles between rings is checked exactly only for single-tile groups (a tile that waits for a record
+  entry may lose its turn, and no share is specified then), the lowest free tile slot and
+  record-entry exhaustion are not targeted, errors while ABORTING are not sent, and the register
+  driver does not emulate PSTRB; transfers after a reset of one domain alone are not checked (that
+  reset is not supported, :doc:`integration`); the debug window above 0x400 is checked for
+  forwarding only; the read DMA's beat order across descriptors of one ring and the data on invalid
+  lanes are not compared; the write DMA's AXI attributes change per seed, not during a run; the
+  distributor's stimulus lets TILE_Y vectors arrive before their group's TILE_H vectors, which the
+  replay cannot produce.
 - The top-level tests read internal handshakes through bound probe modules
   (``dv/tb/vtm_probe_bind.sv``): ``vtm_top_probe`` connects to wires of ``vtm_top`` by name, so
   renaming those wires breaks the build of the testbench; the replay probes connect to ports of

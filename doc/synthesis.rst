@@ -439,8 +439,11 @@ The DP unit's figure is of the RTL on which every queue was at the highest fill 
 reached plus one. Two of those queues, the completed pairs and the discarded paths, hold lists
 whose length depends on the data, so the integrated RTL gives them their structural depths again
 (a vector's whole list, ceil(LIST_MAX / 2) pairs, and K_LIMIT - 1 paths); the DP unit with those
-two depths restored was synthesized once more (figure below if the run finished, else not
-measured). The vector-count queues keep the measured depths: a shallower one can cost cycles
+two depths restored was synthesized once more (``make syn-unit UNIT=vtm_dp_unit
+SYN_UNIT_HIER=1`` on the integrated RTL: 201,356 cells in the synthesis report, 198,804 after the
+floorplan, no RAM macro; WC setup +65.8 ps, from the sorter's ``wsel_q`` into stage 6's
+discarded-path queue, depth 43; BC setup +985.4 ps; hold +80.0 ps (WC) and +37.1 ps (BC); 1.4
+GB). The vector-count queues keep the measured depths: a shallower one can cost cycles
 when several vectors with long lists follow each other, never a result (every queue is in vector
 order), and no test drives lists at the bound.
 
