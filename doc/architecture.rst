@@ -71,8 +71,9 @@ vtm_rd_dma
    unused lanes invalid, keeps up to 16 bursts in flight with one read ID each, and steers every
    returning beat to its destination by a per-ID table. Reports RRESP errors to the owning job.
 vtm_tile_buf
-   Per QR engine, SLOTS tile slots in single-port RAM banks, one bank per complex element of a
-   beat, per slot. Accepts beats in any order; presents a TILE_H tile one complex sample per
+   Per QR engine, SLOTS tile slots in 1R1W row RAMs with a bit write mask: the even rows of all
+   slots in one RAM and the odd rows in another, one copy of each per read path (a beat writes
+   its lanes into at most two rows; :doc:`units/vtm_tile_buf`). Accepts beats in any order; presents a TILE_H tile one complex sample per
    cycle to the QR engine in the input schedule of the thesis, Appendix C, Table C.1, and a
    TILE_Y tile one y vector per transfer to the rotation replay, on separate read paths.
 vtm_qr_engine
@@ -81,10 +82,11 @@ vtm_qr_engine
    Algorithm: ``spec/qr``.
 vtm_rot_replay
    Stores the direction bits of each H and applies the same rotations to further y vectors of the
-   group. Not built in this release step (see :doc:`known-issues`).
+   group (:doc:`units/vtm_rot_replay`).
 vtm_rz_dist
    Takes QR engine and rotation replay outputs in tile order (engine and kind from the tile
-   order FIFO), keeps each group's R for its TILE_Y vectors, allocates the global sequence
+   order FIFO), keeps each group's R for its TILE_Y vectors (one RAM per engine: the group's
+   record entry, or a FIFO region for single-tile groups), allocates the global sequence
    number and the output reorder slot of each vector, reads the kill mask, and sends R, z and
    the tag to a lane with a credit, chosen round robin among the lanes that hold all their
    credits, else among those that hold one.
