@@ -277,9 +277,43 @@ Tests that exist
        the fraction's carry lost, RATE held while throttled (not ``_rates``), reset to an empty
        bucket, RATE's integer bit ignored (``_rates``, ``_wrap``); the tile charge also with the
        checker left out
-     - in the suite; ``_rates`` and ``_tc_rates`` pass, the other ten fail on the RTL as built
-       (the cap and a tile taken after a descriptor read; all twelve pass on a copy with both
-       corrected)
+     - in the suite; all twelve pass since the bucket's two fixes (the cap with the same
+       cycle's fraction carry, a tile judged against the level minus the previous cycle's
+       charges); on the RTL before them ``_rates`` and ``_tc_rates`` passed and the other ten
+       failed
+   * - ``top_bw_share``, ``top_bw_drain_abort`` (both configurations), ``top_bw_step_err``
+       (test chip) (``dv/mk/dv_top_bw.mk``, ``dv/tests/top``)
+     - bandwidth regulation with every ring backlogged, against the system model and the
+       register map: a regulated ring's beats in windows of 20,000 and 6,000 cycles within 2 %
+       of RATE plus BURST, a ring at rate 0 moving no beat, a rate changed at run time, the
+       unregulated rings (single-tile groups) sharing the rest by WEIGHT with no turn shorter
+       than its weight; drain and abort of a throttled ring (STATE, CONS, DONE_COUNT, ERR_CODE,
+       BW_LEVEL, the THROTTLE trace entries); single-step, a bad descriptor and a read error on
+       a throttled ring (one tile per STEP, BW_LEVEL falling by the tile's cost). The job
+       manager's dispatcher checker ``vtm_job_mgr_disp_chk`` bounds how many other tiles a
+       ring's tile waiting for a slot sees (it fails on the dispatcher before its starvation
+       fix, :doc:`units/vtm_job_mgr`)
+     - in the suite
+   * - ``top_cg_compare`` (both configurations), ``tb_cg_ctrl``
+     - coarse clock gating: each configuration runs a random job mix twice with one seed,
+       gating on and with CTRL.CG_DIS = 1; both runs pass against the model and print the same
+       signature (every AXI handshake with its cycle, the bytes written, the end cycle); the
+       gate controller alone (two instances) against the integration chapter's rule in every
+       cycle (work held or offered in the last HANG cycles, wake, CG_DIS, test mode, reset)
+     - in the suite
+   * - ``tb_dbg_evt_phases``, ``_random``, ``tb_dbg_cap_directed``, ``_random``, ``_reset``,
+       ``tb_dbg_unit_random`` and the ``_tc`` of each (``dv/mk/tb_dbg.mk``, ``dv/tests/dbg``)
+     - the debug unit's event map (every mapped counter increment compared each cycle with a
+       model typed in from the register map's counter tables), the capture block (every
+       capture-window answer against a model of the register map, reset values included) and
+       ``vtm_dbg`` whole (the counter, trace and capture models with a trace-source model; all
+       three windows and both interrupt pulses every cycle; ``vtm_dbg_chk`` bound). Breaks
+       caught on copies are listed on :doc:`units/vtm_dbg`
+     - in the suite
+   * - ``tb_qr_csd`` (``dv/mk/tb_qr.mk``)
+     - the gain compensation and normalisation cell ``vtm_qr_csd``: every input code of every
+       configuration the engine and its output stage use, against the specification's formula
+     - in the suite
    * - ``top_e2e_4x4_qam64``, ``top_random_jobs``, ``top_unaligned``, ``top_backpressure``,
        ``top_reset_traffic``, ``top_rand_init``, ``top_errors`` (both configurations) and
        ``top_latency`` (macro-cell) (``dv/mk/dv_top.mk``, ``dv/tests/top``, environment in
