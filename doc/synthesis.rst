@@ -617,6 +617,58 @@ defects found by the new unit tests were fixed in the same RTL (:doc:`testplan`)
 controller lost an ABORT written in the cycle in which a drain ended, and a register write of a
 ring's SIZE with PSTRB = 0 cleared PROD.
 
+Run 5 of ``make synth``, on the RTL of ``dc8b713`` (the units before this release's second area
+pass: the lane of the first attempt, the tile buffer with flop banks, the distributor with flop
+R-word queues, the replay of 139,033 cells), from an empty folder, ``SYN_MACRO_PAR=3``, on the
+shared machine beside the helpers' syntheses and simulations: 3 h 7 min in all (the lane's own
+hierarchical synthesis about 2 h 50 min of it), peak 6.5 GB (the lane's timing models). Cells of
+each unit instance (the top's timing report; the lane from its synthesis report):
+
+=========================== ========= ========== ====== ==================================
+unit                        instances cells each macros budget (cells)
+=========================== ========= ========== ====== ==================================
+``vtm_lane``                4         1,230,431  0      500,000
+``vtm_qr_engine``           2         247,564    0      130,000
+``vtm_rot_replay``          2         152,632    4      120,000
+``vtm_tile_buf``            2         89,742     0      25,000
+``vtm_dbg``                 1         74,946     32
+``vtm_job_mgr``             1         63,893     0
+``vtm_rz_dist``             1         63,098     24     40,000
+``vtm_wr_dma``              1         15,635     4
+rest of the top             1         29,818     10     the block's count less the units
+=========================== ========= ========== ====== ==================================
+
+The block: 1,227,266 standard cells outside the lanes and 4 x 1,230,431 in them, 6.15 million
+cells in all (budget 3,000,000; run 4: 7.76 million), and 78 RAM macros. The unit figures of the
+second pass ("Second area pass": tile buffer 19,525, distributor 35,127, replay 119,387, level
+stage 79,499 instead of 111,723, DP unit 201,356) were not in this run; by those figures the block
+would be about 5.2 million cells, an estimate, not a measurement.
+
+Timing of run 5, before placement, ideal clocks:
+
+- Inside each lane (``abstract/vtm_lane_WC.rpt``, ``_BC.rpt``): worst register-to-register setup
+  +163.6 ps at WC (level stage 7's ``q_fc_q`` into its first-child block's ``s1_q``), +1,122.6 ps
+  at BC, no failing endpoint: the LLR unit's registered start, take and hand-over removed the
+  -337.2 ps paths of run 4. Hold +79.3 ps (WC), +36.7 ps (BC).
+- The top (lanes by their models): fails. 7,174 setup endpoints fail at both corners, worst
+  -44,694.6 ps at WC and -17,319.2 ps at BC, all on one net: the core reset (``u_core_rst_sync``'s
+  output, and ``test_mode_i`` through its test-mode multiplexer) into the RAM enables of the
+  distributor's ``vtm_fifo_ram`` queues and on into their pointers. ``vtm_fifo_ram`` (new in
+  this release) uses its reset as a data input (``ram_we = rst_ni & push & ...``, no RAM access
+  while in reset); before placement the reset net is not buffered and drives every reset pin of
+  the block, so its transition time is tens of nanoseconds and every data path through it fails.
+  Not fixed: a guard flop in place of the reset term (set at the first clock edge after reset)
+  keeps the ports' behaviour after reset, but a RAM read before the first reset edge of a
+  simulation is then possible and ``vtm_ram_1r1w_chk`` stops ``tb_dist_rate`` on it; the RTL was
+  left as it is. Setup elsewhere is not visible behind these paths in this run.
+- The six clock gates map to the platform's ICG cells; worst clock-gating setup +1,188.6 ps (WC)
+  and +1,299.1 ps (BC), from ``test_mode_i``; hold +140.4 ps (WC) and +68.2 ps (BC), from a
+  lane gate's hang-over counter.
+- The APB crossing: 51 and 35 endpoints, all bounded, worst slack against the bound 1,849.8 and
+  1,850.8 ps (WC).
+- Hold -1.9 ps at BC into a RAM macro's write-data pin, as in run 4 (not checked before the clock
+  tree).
+
 Netlist simulation
 ------------------
 
