@@ -252,35 +252,32 @@ Targets not met and checks not run
   specification's interval rule), one list shared by the sorter and the NC loop. The test-chip lane
   (K_MAX = 4, 64-QAM; ``make syn-unit UNIT=vtm_lane SYN_UNIT_PARAMS=...``) was not synthesized: its
   run waited for a synthesis slot and was withdrawn.
-- Detection lane timing: the failing paths of ``make synth`` (-337.2 ps, 8,334 endpoints, all
-  from the LLR calculation's chunk counter ``u_calc/ch_q`` through the issue and hand-over logic
-  to the enables of the sorter's list, the LLR tables and the fill results) are addressed in the
-  RTL: the loop start, the bank take and the hand-over to the LLR block are each a flop whose
-  input is decided a cycle ahead (``vtm_llr_unit``, lane latency unchanged). Not measured: the
-  redesigned lane was not synthesized as ``make synth`` builds it, nor flat, so whether it meets
-  2 ns inside is open; the level stage alone meets it (+55.9 ps).
-- Size of the block (not met): budget 3,000,000 cells (the architecture's area section); last
-  measured 7.76 million cells on asap7 (``make synth`` run 4), of which the four lanes 6.28
-  million (1,569,447 each), the two QR engines 0.50 million (247,690 each, budget 130,000), the
-  two rotation replays 0.52 million (budget 120,000 each), the two tile buffers 0.18 million
-  (89,742 each, budget 25,000) and the distributor 122,980 (budget 40,000). ``make synth`` was
-  not run again in this release's area work (the lane synthesis alone did not fit the time).
-  Unit figures since: the distributor 64,391 cells with 24 RAM macros (``make syn-unit
-  UNIT=vtm_rz_dist``, was 123,497 with 12; its QR, R-word and replay queues are now
-  ``vtm_fifo_ram`` RAM-backed FIFOs; the R-word and replay queues' RAMs are below the layout
-  flow's 4,096-bit macro threshold and stay flops, which is what keeps it above 40,000: with
-  the threshold at 1,024 bits, on a copy, 36,835 cells and 60 macros); the rotation replay
-  139,033 cells and 4 macros (``make syn-unit UNIT=vtm_rot_replay``, budget 120,000: missed;
-  240,409 before; four shared rotation processors built from the QR engine's micro-rotation
-  module; latency 124 cycles from 127); the LLR unit 239,049 (``make syn-unit
-  UNIT=vtm_llr_unit SYN_UNIT_HIER=1``, 285,560 before). Not changed: the QR engine's processors and the tile buffer's
-  storage (one RAM wrapper per bank across the slots needs a write port and two read ports, or
-  a schedule of the three accesses, per bank; not designed).
-- Top-level timing margin: with the lanes by their timing models the block met 2 ns before placement
-  with +8.3 ps at the slow corner (``make synth`` run 4), on a path from one lane's
-  ``lane_rob_valid_o`` through the output reorder's arbitration to another lane's
-  ``lane_rob_ready_i``. The reorder now has an entry register per lane, so a lane's ready depends
-  only on flops (:doc:`units/vtm_out_reorder`); ``make synth`` was not run again.
+- Detection lane timing: the failing paths of ``make synth`` run 4 (-337.2 ps, 8,334 endpoints,
+  from the LLR calculation's chunk counter through the issue and hand-over logic) are gone: in
+  run 5 (RTL of ``dc8b713``, with the registered start, take and hand-over of ``vtm_llr_unit``)
+  the lane's worst register-to-register setup is +163.6 ps at WC and +1,122.6 ps at BC, no failing
+  endpoint (:doc:`synthesis`, "make synth"). The lane of the second area pass was not timed whole;
+  its level stage (+70.6 ps), DP unit (+65.8 ps) and LLR unit (+382.1 ps) meet 2 ns alone.
+- Size of the block (not met): budget 3,000,000 cells (the architecture's area section). ``make
+  synth`` run 5, on the RTL of ``dc8b713`` (before this release's second area pass): 6.15
+  million cells (7.76 million in run 4), of which the four lanes 4.92 million (1,230,431 each),
+  the two QR engines 495,128 (247,564 each, budget 130,000), the two rotation replays 305,264
+  (152,632 each), the two tile buffers 179,484 (89,742 each) and the distributor 63,098; 78 RAM
+  macros. The second pass's unit figures (:doc:`synthesis`, "Second area pass") are within
+  budget for the tile buffer (19,525), the distributor (35,127) and the replay (119,387 flat);
+  with them and the second pass's level stage and DP unit the block would be about 5.2 million,
+  an estimate: ``make synth`` was not run on that RTL.
+- Top-level timing (fails): ``make synth`` run 5 fails at the top, 7,174 setup endpoints at both
+  corners (worst -44,694.6 ps at WC), all through the core reset net into the RAM enables of the
+  distributor's ``vtm_fifo_ram`` queues: that cell uses its reset as a data input (no RAM access
+  while in reset), and before placement the reset net, which drives every reset pin of the
+  block, is not buffered. Not fixed: a guard flop set at the first clock edge after reset would
+  take the reset out of the data paths and keeps the cell's ports cycle for cycle after reset,
+  but lets a RAM read with undefined pointers happen at a simulation's first clock edge, which
+  ``vtm_ram_1r1w_chk`` stops (``tb_dist_rate``); the change was taken back. Behind these paths
+  the rest of the top's setup is not visible in run 5. Run 4's worst top-level path (+8.3 ps,
+  from one lane's ``lane_rob_valid_o`` through the reorder's arbitration to another lane's ready)
+  is removed by the reorder's per-lane entry registers.
 - Unit synthesis (``make syn-unit``, :doc:`synthesis`, "Results"): the job manager, write DMA,
   tile buffer, distributor, rotation replay, debug unit, register file and APB crossing were
   synthesized again on the RTL of the start of this release's work; the read DMA and the output
@@ -291,17 +288,19 @@ Targets not met and checks not run
   distributor, the DP unit, one level stage, the rotation replay and the LLR unit were
   synthesized again (:doc:`synthesis`, "Area work"), the job manager (bandwidth regulation), the
   debug unit (GATED and THROTTLED counters), the output reorder (lane entries), the QR engine
-  (shared micro-rotation module) and the whole lane were not.
-- ``make synth`` (macro-cell top): run 4 (bottom up) finished its top-level timing with no
-  failing path at either corner and fails on the lanes' internal paths (above). Its lane netlist
-  is that of ``make syn-unit UNIT=vtm_lane SYN_UNIT_HIER=1`` with the same settings on the same
-  lane RTL (the run's own lane synthesis was stopped in ABC to land in time); hold is reported,
-  not checked, before the clock tree (-1.9 ps at the fast corner into a RAM macro's write-data
-  pin). ``make pnr`` (test-chip top through the layout flow) has not been run. Layout of units
-  (``make pnr-unit``, :doc:`synthesis`, "Layout of units"): ``vtm_job_mgr`` routed and passes
-  at both corners, but on its RTL before the bandwidth regulation; ``vtm_dbg`` only to the
-  clock tree (an estimate), and at the test chip's parameters it has no trace macro, so macro
-  placement, halo and macro power grids are not exercised by any routed unit.
+  (shared micro-rotation module) and the whole lane were not. ``make synth`` run 5 then
+  synthesized every unit at the RTL of ``dc8b713`` (cells above); after it, the second area
+  pass's tile buffer, distributor, replay, level stage, DP and LLR units, three QR processors
+  and ``vtm_cg_ctrl`` were synthesized alone; the job manager with its dispatch fix, the capture
+  block with its reset fix, the QR engine whole and the lane whole were not.
+- ``make synth`` (macro-cell top): run 5 is the latest (above; :doc:`synthesis`, "make synth");
+  hold is reported, not checked, before the clock tree (-1.9 ps at BC into a RAM macro's
+  write-data pin). ``make pnr`` (test-chip top through the layout flow) has not been run. Layout
+  of units (``make pnr-unit``, :doc:`synthesis`, "Layout of units"): ``vtm_job_mgr`` routed and
+  passes at both corners, but on its RTL before the bandwidth regulation; ``vtm_rz_dist`` at the
+  test chip's parameters to the clock tree with 6 RAM macros (macro placement with its halo and
+  the macro power grids exercised; passes at both corners; not routed: about 52,000 cells);
+  ``vtm_dbg`` only to the clock tree. No routed unit has a RAM macro.
 - Gate-level simulation: ``make netlist-qr`` (the QR unit tests on a Yosys gate netlist of the
   engine) and ``make netlist-lane`` (one lane test on a word-level netlist of the test-chip lane)
   pass (:doc:`synthesis`, "Netlist simulation"); the lane's gate netlist does not build in
