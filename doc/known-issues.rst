@@ -401,26 +401,22 @@ Targets not met and checks not run
   caught by ``top_replay_random`` through the LLRs), and each was caught; they are not kept as a
   make target.
 
-- CI time: the aim is ten minutes and the target of the build work was ``.ci/run`` within 12
-  minutes on 8 cores and within 45 on 2. Not met on 2 cores: 3,007 s (50 minutes, green, 95
-  passed and the 2 listed known failures) on a clean clone of 8d1ce28 with an empty HOME,
-  ``taskset -c 0,1``, the other six cores and most of the memory busy with other builds; the
-  README's build section gives the parts. On 8 cores: 1,689 s (28 minutes, green, 99 passed
-  and the listed known failure) on a clean clone of a3db43e with an empty HOME, two syntheses
-  at low priority beside it (before the build changes: 2,122 s, clean clone of d187015); with
-  the unit tests added since, 971 s (16 minutes, green, 166 passed and the listed known
-  failure) on a clean clone of e6c27d3, empty HOME, with ``make synth`` and a lane synthesis
-  beside it (a less loaded machine than the 1,689 s run had), and 868 s (14.5 minutes, green,
-  the same counts) on a clean clone of 606f050; the 2-core run was not repeated with those
-  tests. Two attempts made; both targets are missed. What bounds the
-  run: on 2 cores the CPU time of all checks together (about 5,800 CPU seconds, of which the
-  macro-cell simulator build 1,540 and the top-level test runs about 1,430); on 8 cores the
-  macro-cell build (Verilator writes 258 MB of C++ for it, the four lanes' code once per lane
-  because it is scheduled per instance) followed by ``top_dbg_trace`` on that build (527 CPU
-  seconds alone; 855 s and 832 s in the 8-core run). The lane could not be verilated as a hierarchical block (Verilator refuses
-  ``--lib-create`` with ``--timing`` when the testbench packages have delays). ``make elab``
-  checks each distinct module of ``vtm_top_macro`` once (1,375 instance modules merged into
-  327): 334 CPU seconds instead of about 1,200.
+- CI time: the aim is ten minutes and the target of the build work was ``.ci/run`` within 12 minutes
+  on 8 cores and within 45 on 2. Latest figures: on 8 cores 1,072 s (18 minutes, green, 238 passed
+  and the listed ``top_throughput``) on a clean clone of cb643bc with an empty HOME, the last steps
+  of ``make synth`` and a unit synthesis beside it; on 2 cores 2,743 s (46 minutes, green, 207
+  passed and the 3 failures listed then) on a clean clone of dc8b713 with an empty HOME, ``taskset
+  -c 0,1``, the other six cores busy with ``make synth``, unit syntheses and simulations (load 18 to
+  27). The 2-core run is within the aim of 60 minutes and the 120-minute limit of one CI run, above
+  the 45-minute target; its suite had 210 tests, 29 fewer than cb643bc's, which was not run on 2
+  cores. Earlier figures are in the README's build section. Both build-work targets are missed (two
+  attempts made). What bounds the run: on 2 cores the CPU time of all checks together (about 4,500
+  CPU seconds in the dc8b713 run, of which the macro-cell simulator build 1,054); on 8 cores the
+  macro-cell build (710 s at -j 8 in the cb643bc run; Verilator writes the four lanes' code once per
+  lane because it is scheduled per instance) followed by the longest top-level tests. The lane could
+  not be verilated as a hierarchical block (Verilator refuses ``--lib-create`` with ``--timing``
+  when the testbench packages have delays). ``make elab`` checks each distinct module of
+  ``vtm_top_macro`` once (1,375 instance modules merged into 327).
 
 Verification not written
 ------------------------

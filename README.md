@@ -169,10 +169,15 @@ with the suite of dc8b713 (clean clone, empty HOME, `taskset -c 0,1`; the other 
 with `make synth`, unit syntheses, simulator builds and tests, load 18 to 27): 2,743 s (46 minutes),
 green, `207 passed, 3 failed` (the three listed then); `make test` 2,743 s, 4,283 CPU s, its
 shared simulators 2,171 s (the macro-cell top 1,282 s at -j 2, the test chip 726 s at -j 1);
-beside it `make lint` 487 s, `make elab` 584 s, `make formal` 330 s. The build work's targets, 12
-minutes on 8 cores and 45 on 2, are not met (27 minutes on a loaded 8-core machine with 3373239;
-46 minutes on 2 cores with dc8b713); the 2-core run is inside the 120-minute limit of one CI run
-and the aim of 60 minutes.
+beside it `make lint` 487 s, `make elab` 584 s, `make formal` 330 s. On 8 cores with this
+release's tests (clean clone of cb643bc, empty HOME; `make synth`'s last steps and a unit
+synthesis ran beside it): 1,072 s (18 minutes), green, `238 passed, 1 failed` (the listed
+`top_throughput`); `make test` 1,072 s, 4,139 CPU s, its shared simulators 893 s (the macro-cell
+top 710 s at -j 8, the test chip 358 s at -j 4); beside it `make lint` 176 s, `make elab` 216 s,
+`make formal` 89 s. The build work's targets, 12 minutes on 8 cores and 45 on 2, are not met (18
+minutes on 8 cores with cb643bc; 46 minutes on 2 cores with dc8b713, whose suite had 210 tests
+against 239 now); the 2-core run is inside the 120-minute limit of one CI run and the aim of 60
+minutes.
 
 ## Measured results
 
