@@ -410,8 +410,9 @@ Targets not met and checks not run
   27). The 2-core run is within the aim of 60 minutes and the 120-minute limit of one CI run, above
   the 45-minute target; its suite had 210 tests, 29 fewer than cb643bc's, which was not run on 2
   cores. Earlier figures are in the README's build section. Both build-work targets are missed (two
-  attempts made). What bounds the run: on 2 cores the CPU time of all checks together (about 4,500
-  CPU seconds in the dc8b713 run, of which the macro-cell simulator build 1,054); on 8 cores the
+  attempts made). What bounds the run: on 2 cores the CPU time of all checks together (about 5,200
+  CPU seconds in the dc8b713 run: ``make test`` 4,509 with the macro-cell simulator build 1,083,
+  ``make lint`` 256, ``make elab`` 355, ``make formal`` 137); on 8 cores the
   macro-cell build (710 s at -j 8 in the cb643bc run; Verilator writes the four lanes' code once per
   lane because it is scheduled per instance) followed by the longest top-level tests. The lane could
   not be verilated as a hierarchical block (Verilator refuses ``--lib-create`` with ``--timing``
