@@ -81,6 +81,8 @@ module vtm_fifo_ram #(
   logic [     PtrW-1:0] wr_ptr_d;
   logic [     PtrW-1:0] rd_ptr_q;
   logic [     PtrW-1:0] rd_ptr_d;
+  logic [     PtrW-1:0] ram_waddr;
+  logic [     PtrW-1:0] ram_raddr;
   logic [RamCountW-1:0] ram_count_q;
   logic [RamCountW-1:0] ram_count_d;
   // Fill level and input ready.
@@ -95,16 +97,17 @@ module vtm_fifo_ram #(
   // Where the push goes, when the read data moves on and when the RAM reads. The RAM is read
   // whenever its read data is free, so while the RAM holds an entry the read data holds one too
   // (from the cycle after the first write on) and the RAM never needs more than DEPTH - 3.
-  // No RAM access while rst_ni is low: the control flops are reset only then (a simulation
-  // starts them undefined, and a pointer before its reset may lie outside the RAM).
+  // The reset is not used as data here: in reset the counts are 0, so neither enable is high
+  // unless the input pushes. Before its first reset a simulation starts the flops undefined and
+  // may access the RAM; the addresses below stay inside it in every state.
   always_comb begin
     stage_keep = 2'(head_valid_q) + 2'(next_valid_q) - 2'(pop);
     arr_ram    = rd_valid_q & (stage_keep < 2'd2);
     // Into the stage: nothing older in the RAM or its read data, and room left after the pop
     // and the read data.
     arr_in     = push & ram_empty & ((stage_keep + 2'(rd_valid_q)) < 2'd2);
-    ram_we     = rst_ni & push & ~arr_in;
-    ram_re     = rst_ni & ~ram_empty & (~rd_valid_q | arr_ram);
+    ram_we     = push & ~arr_in;
+    ram_re     = ~ram_empty & (~rd_valid_q | arr_ram);
     rd_valid_d = (rd_valid_q & ~arr_ram) | ram_re;
   end
 
@@ -160,6 +163,17 @@ module vtm_fifo_ram #(
     end
   end
 
+  // RAM addresses: the pointers lie in 0..RamDepth-1 from their reset on. Only an undefined
+  // pointer before the first reset can lie above that (RamDepth not a power of two); it is
+  // read as entry 0 so that no state addresses outside the RAM.
+  if ((1 << PtrW) == RamDepth) begin : gen_addr_pow2
+    assign ram_waddr = wr_ptr_q;
+    assign ram_raddr = rd_ptr_q;
+  end else begin : gen_addr_clamp
+    assign ram_waddr = (wr_ptr_q > PtrLast) ? '0 : wr_ptr_q;
+    assign ram_raddr = (rd_ptr_q > PtrLast) ? '0 : rd_ptr_q;
+  end
+
   // Fill level of the whole FIFO; the input is ready while the next level is below DEPTH.
   always_comb begin
     count_d = count_q;
@@ -211,10 +225,10 @@ module vtm_fifo_ram #(
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (ram_we),
-      .waddr_i(wr_ptr_q),
+      .waddr_i(ram_waddr),
       .wdata_i(in_data_i),
       .re_i   (ram_re),
-      .raddr_i(rd_ptr_q),
+      .raddr_i(ram_raddr),
       .rdata_o(ram_rdata)
   );
 
