@@ -23,7 +23,7 @@ Block diagram
 ::
 
    APB4 --> vtm_apb_cdc --> vtm_regs <------------------------ vtm_dbg (counters, trace,
-                              |                            capture; not built)
+                              |                            capture; observes the units)
                               v
                          vtm_job_mgr ---- fetch commands ----> vtm_rd_dma <== AXI AR / R ==>
                           |   |   |                               |  beats by read ID
@@ -32,7 +32,7 @@ Block diagram
                           |   |                            |  H and first y vectors   | further y
                           |   |                            v                          v
                           |   |                     vtm_qr_engine[e] --records--> vtm_rot_replay[e]
-                          |   |                            |  R, z        (not built) | z
+                          |   |                            |  R, z                    | z
                           |   | tile order FIFO            v                          v
                           |   +-----------------------> vtm_rz_dist  (sequence numbers, reorder
                           |   kill mask                    |          slots, lane credits)
@@ -47,10 +47,12 @@ Block diagram
                           +----- status write --------->
 
 ``e`` runs over the QR engines (NUM_QR). The read DMA and the write DMA share the single AXI4
-manager port (read and write channels are independent in AXI4). The rotation replay and the
-debug unit are not built (:doc:`known-issues`): the QR engines' record ports are tied ready and
-unread, the tile buffers have no y-only port, and the register windows of the debug unit answer
-PSLVERR.
+manager port (read and write channels are independent in AXI4). Each QR engine sends the
+direction record of every TILE_H tile, with the tile's header, to its rotation replay; the tile
+buffer sends the TILE_Y tiles' y vectors to the replay on a read path of their own. The debug
+unit observes the handshakes between the units (gathered in ``vtm_top``) and the job manager's
+events, drives no ready and no credit, and answers the register windows at and above 0x400
+through ``vtm_regs`` (:doc:`registers`).
 
 Units and their contracts
 -------------------------
@@ -61,8 +63,10 @@ vtm_job_mgr
    NUM_RINGS descriptor rings with doorbells; weighted round-robin between rings at tile
    granularity; descriptor prefetch into a one-descriptor buffer per ring and validation; two job
    contexts per ring (context number ``ctx = ring * 2 + slot``); one tile generator per ring
-   (tile generation by accumulating strides); dispatch of tiles to QR engines with
-   two slot credits per engine; drain, abort and error handling per ring; completion in ring
+   (tile generation by accumulating strides); dispatch of tiles to QR engines, each tile into
+   the lowest free one of the engine's SLOTS tile-buffer slots (a free bit per slot, set again
+   by the tile buffer's free report) and, for a group of more than one tile, a record entry of
+   the engine; drain, abort and error handling per ring; completion in ring
    order with one status write-back per ring at a time; interrupt events; a token bucket per
    ring for bandwidth regulation.
 vtm_rd_dma
@@ -73,16 +77,19 @@ vtm_rd_dma
 vtm_tile_buf
    Per QR engine, SLOTS tile slots in 1R1W row RAMs with a bit write mask: the even rows of all
    slots in one RAM and the odd rows in another, one copy of each per read path (a beat writes
-   its lanes into at most two rows; :doc:`units/vtm_tile_buf`). Accepts beats in any order; presents a TILE_H tile one complex sample per
-   cycle to the QR engine in the input schedule of the thesis, Appendix C, Table C.1, and a
-   TILE_Y tile one y vector per transfer to the rotation replay, on separate read paths.
+   its lanes into at most two rows; :doc:`units/vtm_tile_buf`). Accepts beats in any order;
+   presents a TILE_H tile one complex sample per cycle to the QR engine in the input schedule
+   of the thesis, Appendix C, Table C.1, and a TILE_Y tile one y vector per transfer to the
+   rotation replay, on separate read paths.
 vtm_qr_engine
    QR decomposition by CORDIC Givens rotations (the thesis, sections 5.4 to 5.6) of one H with up
    to four y vectors every 40 cycles; R scaled by the constellation normalisation constant.
    Algorithm: ``spec/qr``.
 vtm_rot_replay
-   Stores the direction bits of each H and applies the same rotations to further y vectors of the
-   group (:doc:`units/vtm_rot_replay`).
+   Stores the direction record of each group's H (REC_DEPTH entries per engine, at the group's
+   record entry) and applies the same rotations to the group's further y vectors, the TILE_Y
+   tiles, bit-exact with the QR engine's own y path, one vector every 4 cycles
+   (:doc:`units/vtm_rot_replay`).
 vtm_rz_dist
    Takes QR engine and rotation replay outputs in tile order (engine and kind from the tile
    order FIFO), keeps each group's R for its TILE_Y vectors (one RAM per engine: the group's
@@ -106,8 +113,11 @@ vtm_apb_cdc
    The only clock-domain crossing of the block: APB4 subordinate in the APB domain, register
    request and response carried by toggle handshakes.
 vtm_dbg
-   Performance counters, trace and capture. Not built in this release step. Single-step is built
-   in the job manager's tile generators and the ring CTRL register.
+   Performance counters (window 0x400), the trace RAM of time-stamped job and tile events
+   (window 0x800, TRACE_DEPTH entries) and the capture of one chosen vector (window 0xC00),
+   from observed handshakes only; counter overflow and trace full are interrupt events to
+   ``vtm_regs``. Single-step is in the job manager's tile generators and the ring CTRL
+   register.
 
 Data flow of one job
 --------------------
@@ -127,8 +137,11 @@ Data flow of one job
 5. For each tile the job manager takes a free slot of the chosen engine, sends the tile command
    to that engine's tile buffer, issues the H fetch (TILE_H) and the y fetches, and pushes engine
    and kind into the tile order FIFO.
-6. The QR engine produces one ``vtm_qr_vec_t`` per y vector. The distributor assigns sequence
-   number and reorder slot and sends the vector to a lane.
+6. The QR engine produces one ``vtm_qr_vec_t`` per y vector of a TILE_H tile and the direction
+   record of its H; the rotation replay applies that record to the y vectors of the group's
+   TILE_Y tiles and produces one ``vtm_rep_vec_t`` per vector. The distributor takes the tiles
+   in dispatch order, assigns sequence number and reorder slot and sends each vector, with its
+   group's R, to a lane.
 7. The lane writes its result into the reorder buffer at the vector's slot; the reorder buffer
    releases it in sequence order to the write DMA, which writes the LLR bytes.
 8. On each B response the write DMA reports the number of vectors retired for the context. When
@@ -155,11 +168,11 @@ Reorder slot reserved before dispatch
    vector in flight can always complete.
 Credits
    Lanes accept vectors by credit (one credit per free entry of the lane's input FIFO, returned
-   one per pop); the distributor sends only with a credit. The job manager holds two slot credits
-   per QR engine and issues a tile's fetches only after it has taken a slot credit, so every
-   returning read beat has a destination and the read data channel is never blocked by a full
-   tile buffer. A ring issues a descriptor fetch only when its descriptor buffer is empty, so
-   descriptor beats always have a destination.
+   one per pop); the distributor sends only with a credit. The job manager keeps a free bit per
+   tile-buffer slot of each QR engine and issues a tile's fetches only after it has taken a free
+   slot, so every returning read beat has a destination and the read data channel is never
+   blocked by a full tile buffer. A ring issues a descriptor fetch only when its descriptor
+   buffer is empty, so descriptor beats always have a destination.
 Every dispatched vector retires exactly once
    Every vector the job manager dispatches (every y vector of every tile sent to a tile buffer)
    reaches the write DMA and is counted once in a ``vtm_retire_t`` report, whether it was written,
@@ -181,7 +194,8 @@ Ring order
    all of the job's LLR writes have been answered.
 No interface drops data
    Every interface is valid/ready, credit based, or a single-cycle pulse that the receiver always
-   accepts (:doc:`interfaces`). Trace and counters, when built, never back-pressure the datapath.
+   accepts (:doc:`interfaces`). The debug unit's counters, trace and capture only observe: they
+   never back-pressure the datapath.
 Independence of rings
    Drain, abort, errors and single-step of one ring affect only that ring's contexts. Other rings
    keep their round-robin turns and their vectors in flight.
@@ -190,8 +204,10 @@ Bandwidth regulation
    registers BW_RATE and BW_BURST, :doc:`registers`). A descriptor read, and a tile with its H
    and y fetches, its LLR bytes and its job's status write, are charged in beats when they are
    dispatched, so the regulation needs no feedback from the AXI side. A ring whose bucket is
-   below the cost of its next item takes no turn in the round-robin; nothing in flight is held
-   and no other ring waits for it. Regulation is off at reset, and off it changes no cycle.
+   below the cost of its next tile (for a descriptor read: its cost plus the ring's largest tile
+   cost, since a tile may be charged in the same cycle) takes no turn in the round-robin;
+   nothing in flight is held and no other ring waits for it. Regulation is off at reset, and
+   off it changes no cycle.
 Clock gating
    The QR engines with their replays and the lanes run on coarsely gated clocks, on while the
    unit holds or is offered work and for a hang-over after it (:doc:`integration`, "Clock

@@ -29,39 +29,43 @@ Derived widths used below: ``CTX_W`` 4, ``RING_W`` 3, ``QR_IDX_W`` 1, ``TB_ELEM_
 Summary
 -------
 
-=====================  ================  ===================  ==============  ======================
-Struct                 Driver            Receiver             Flow control    Order
-=====================  ================  ===================  ==============  ======================
-vtm_fetch_cmd_t        vtm_job_mgr       vtm_rd_dma           valid/ready     issue order
-vtm_tb_beat_t, data    vtm_rd_dma        vtm_tile_buf[e]      pulse           in order per read ID
-vtm_desc_beat_t, data  vtm_rd_dma        vtm_job_mgr          valid/ready     in order per ring
-vtm_rd_err_t           vtm_rd_dma        vtm_job_mgr          pulse           once per failing burst
-vtm_tile_cmd_t         vtm_job_mgr       vtm_tile_buf[e]      valid/ready     slot order
-slot free (slot)       vtm_tile_buf[e]   vtm_job_mgr          pulse           release order
-vtm_dist_order_t       vtm_job_mgr       vtm_rz_dist          valid/ready     tile dispatch order
-vtm_rec_free_t         vtm_rz_dist       vtm_job_mgr          pulse           group end order
-vtm_qr_in_t            vtm_tile_buf[e]   vtm_qr_engine[e]     valid/ready     input schedule
-vtm_rep_in_t           vtm_tile_buf[e]   vtm_rot_replay[e]    valid/ready     TILE_Y tile order
-vtm_qr_vec_t           vtm_qr_engine[e]  vtm_rz_dist          valid/ready     tile order
-record, vtm_tile_hdr_t vtm_qr_engine[e]  vtm_rot_replay[e]    valid/ready     TILE_H tile order
-vtm_rep_vec_t          vtm_rot_replay[e] vtm_rz_dist          valid/ready     y arrival order
-vtm_lane_in_t          vtm_rz_dist       vtm_lane[l]          credit          sequence order
-lane credit            vtm_lane[l]       vtm_rz_dist          pulse (credit)  pop order
-vtm_lane_out_t         vtm_lane[l]       vtm_out_reorder      valid/ready     any
-vtm_wr_vec_t           vtm_out_reorder   vtm_wr_dma           valid/ready     sequence order
-vtm_retire_t           vtm_wr_dma        vtm_job_mgr          pulse           AW order of bursts
-vtm_status_wr_t        vtm_job_mgr       vtm_wr_dma           valid/ready     ring order
-vtm_status_ack_t       vtm_wr_dma        vtm_job_mgr          pulse           B response order
-vtm_ctx_mask_t         vtm_job_mgr       dist, lanes, wr DMA  level           none
-=====================  ================  ===================  ==============  ======================
+======================  =================  ===================  ============  ====================
+Struct                  Driver             Receiver             Flow control  Order
+======================  =================  ===================  ============  ====================
+vtm_fetch_cmd_t         vtm_job_mgr        vtm_rd_dma           valid/ready   issue order
+vtm_tb_beat_t, data     vtm_rd_dma         vtm_tile_buf[e]      pulse         in order per read ID
+vtm_desc_beat_t, data   vtm_rd_dma         vtm_job_mgr          valid/ready   in order per ring
+vtm_rd_err_t            vtm_rd_dma         vtm_job_mgr          pulse         once per failing burst
+vtm_tile_cmd_t          vtm_job_mgr        vtm_tile_buf[e]      valid/ready   slot order
+slot free (slot)        vtm_tile_buf[e]    vtm_job_mgr          pulse         release order
+vtm_dist_order_t        vtm_job_mgr        vtm_rz_dist          valid/ready   tile dispatch order
+vtm_rec_free_t          vtm_rz_dist        vtm_job_mgr          pulse         group end order
+vtm_qr_in_t             vtm_tile_buf[e]    vtm_qr_engine[e]     valid/ready   input schedule
+vtm_rep_in_t            vtm_tile_buf[e]    vtm_rot_replay[e]    valid/ready   TILE_Y tile order
+vtm_qr_vec_t            vtm_qr_engine[e]   vtm_rz_dist          valid/ready   tile order
+record, vtm_tile_hdr_t  vtm_qr_engine[e]   vtm_rot_replay[e]    valid/ready   TILE_H tile order
+vtm_rep_vec_t           vtm_rot_replay[e]  vtm_rz_dist          valid/ready   y arrival order
+vtm_lane_in_t           vtm_rz_dist        vtm_lane[l]          credit        sequence order
+lane credit             vtm_lane[l]        vtm_rz_dist          credit pulse  pop order
+vtm_lane_out_t          vtm_lane[l]        vtm_out_reorder      valid/ready   any
+vtm_wr_vec_t            vtm_out_reorder    vtm_wr_dma           valid/ready   sequence order
+vtm_retire_t            vtm_wr_dma         vtm_job_mgr          pulse         AW order of bursts
+vtm_status_wr_t         vtm_job_mgr        vtm_wr_dma           valid/ready   ring order
+vtm_status_ack_t        vtm_wr_dma         vtm_job_mgr          pulse         B response order
+vtm_ctx_mask_t          vtm_job_mgr        dist, lanes, wr DMA  level         none
+======================  =================  ===================  ============  ====================
 
 The register file and the job manager exchange ring configuration, control pulses, state and
 interrupt events over the structs of ``rtl/regs/vtm_regs_pkg.sv`` (``vtm_ring_cfg_t``,
-``vtm_ring_cmd_t``, ``vtm_ring_stat_t``, ``vtm_ring_evt_t``), fixed by the designs of those units;
-the debug unit, which would add its events there, is not built. The same holds for the register
-request and response between ``vtm_apb_cdc`` and ``vtm_regs``, and for the direction record
-between a QR engine and its rotation replay (``vtm_qr_pkg::vtm_dirrec_t``, defined with the QR
-engine, with the header of its TILE_H tile beside it on ``qr_rep_hdr_o``).
+``vtm_ring_cmd_t``, ``vtm_ring_stat_t``, ``vtm_ring_evt_t``), fixed by the designs of those units.
+The same holds for the register request and response between ``vtm_apb_cdc`` and ``vtm_regs``
+(``vtm_reg_req_t``, ``vtm_reg_rsp_t``; the debug unit sees the same request and answers the
+windows at and above 0x400 with a ``vtm_reg_rsp_t`` that ``vtm_regs`` selects), for the
+direction record between a QR engine and its rotation replay (``vtm_qr_pkg::vtm_dirrec_t``,
+defined with the QR engine, valid/ready, with the header of its TILE_H tile beside it on
+``qr_rep_hdr_o``), and for the events the debug unit observes (``vtm_dbg_pkg::vtm_dbg_evt_t``,
+gathered in ``vtm_top`` from the handshakes between the units, and the job manager's
+``vtm_jm_pkg::vtm_jm_dbg_evt_t``): the debug unit drives no ready and no credit.
 
 Common sub-structs
 ------------------
@@ -85,8 +89,9 @@ vtm_tile_hdr_t
    ``ctx``, ``ring``, ``kind`` (``TILE_H`` or ``TILE_Y``), ``params``, ``nvec`` (y vectors in the
    tile, 1 .. Y_PER_TILE), ``vec_first`` (job index of the tile's first vector), ``llr_addr``
    (LLR byte address of the tile's first vector), ``llr_bytes`` (NT * m), ``group_last`` (last
-   tile of its H group), ``job_last`` (last tile of the job), ``capture`` (descriptor capture
-   flag).
+   tile of its H group), ``rec`` (the group's record entry of the engine, used when the group has
+   more than one tile, else 0), ``rec_gen`` (generation bit of that entry's allocation),
+   ``job_last`` (last tile of the job), ``capture`` (descriptor capture flag).
 vtm_vec_tag_t
    ``ctx``, ``ring``, ``seq`` (global sequence number), ``vec_index`` (index in the job),
    ``llr_addr`` (LLR byte address of this vector), ``llr_bytes``, ``job_last`` (last vector of
@@ -151,6 +156,14 @@ vtm_qr_in_t: vtm_tile_buf to vtm_qr_engine, valid/ready
 vtm_qr_vec_t: vtm_qr_engine to vtm_rz_dist, valid/ready
    ``hdr``, ``vec`` (0 .. nvec-1), ``last`` (last vector of the tile), ``err``, ``r`` (repeated
    with every vector of the tile), ``z``. Tiles leave an engine in the order they entered it.
+vtm_rep_in_t: vtm_tile_buf to vtm_rot_replay, valid/ready
+   ``hdr``, ``vec`` (0 .. nvec-1), ``last`` (last vector of the tile), ``err``, ``y`` (y[i] for
+   i < NR, zero above). One whole y vector of a TILE_Y tile per transfer, the tile's vectors in
+   order.
+vtm_rep_vec_t: vtm_rot_replay to vtm_rz_dist, valid/ready
+   ``hdr``, ``vec``, ``last``, ``err``, ``z``. No R: the distributor keeps the group's R at entry
+   ``hdr.rec`` of the engine since the group's TILE_H tile. Vectors leave the replay in the order
+   they arrived.
 vtm_lane_in_t: vtm_rz_dist to vtm_lane, credit
    ``tag`` (``vtm_vec_tag_t``), ``params``, ``r``, ``z``. The distributor sends a vector only when
    it holds a reorder slot for it and a credit of the target lane; it chooses the lane round robin

@@ -514,13 +514,13 @@ TRACE_CTRL (0x800, RW and W1P)
    emptied; reads 0. [31:3] reserved. The RAM contents are not cleared.
 
 TRACE_FILTER (0x804, RW, reset 0x00FF_01FF)
-   [15:0] KINDS: bit k = 1 records events of kind k (kinds 0 - 9, below; bits 15:10 are stored
-   and have no effect). The reset value records kinds 0 - 8 and not THROTTLE (kind 9): a
-   regulated ring enters and leaves the throttled state about once per item, so with the bit
-   set at reset its events would fill the trace and crowd out the job events; software that
-   studies the regulation sets bit 9. [23:16] RINGS: bit r = 1 records events of ring r. [31:24] reserved. An
-   event is recorded when both its kind bit and its ring bit are 1. The filter applies when the
-   event happens; it never removes an entry.
+   [15:0] KINDS: bit k = 1 records events of kind k (kinds 0 - 9, below; bits 15:10 are stored and
+   have no effect). The reset value records kinds 0 - 8 and not THROTTLE (kind 9): a regulated ring
+   enters and leaves the throttled state about once per item, so with the bit set at reset its
+   events would fill the trace and crowd out the job events; software that studies the regulation
+   sets bit 9. [23:16] RINGS: bit r = 1 records events of ring r. [31:24] reserved. An event is
+   recorded when both its kind bit and its ring bit are 1. The filter applies when the event
+   happens; it never removes an entry.
 
 TRACE_STATUS (0x808, RO)
    [0] FULL: TRACE_COUNT equals TRACE_DEPTH. [1] WRAPPED: in wrap mode an entry was
@@ -550,11 +550,11 @@ TRACE_DATA0 (0x820, RO)
    modulo 2^32.
 
 TRACE_DATA1 (0x824, RO)
-   [3:0] KIND (below); [6:4] RING; [7] ENGINE (QR engine of kinds TILE, QR_DONE and
-   REP_DONE, else 0); [15:8] reserved (0); [31:16] TAG: bits 15:0 of the job's descriptor word
-   JOB_TAG (0 for kinds ABORT, STATE and THROTTLE). For DESC and for the ERROR of a failed descriptor
-   the TAG is the JOB_TAG word as the descriptor read returned it (after ST_DESC_ERR, whatever
-   the failing read returned for that word).
+   [3:0] KIND (below); [6:4] RING; [7] ENGINE (QR engine of kinds TILE, QR_DONE and REP_DONE, else
+   0); [15:8] reserved (0); [31:16] TAG: bits 15:0 of the job's descriptor word JOB_TAG (0 for kinds
+   ABORT, STATE and THROTTLE). For DESC and for the ERROR of a failed descriptor the TAG is the
+   JOB_TAG word as the descriptor read returned it (after ST_DESC_ERR, whatever the failing read
+   returned for that word).
 
 TRACE_DATA2 (0x828, RO)
    [19:0] ARGUMENT (below); [31:20] reserved (0). Reading it advances TRACE_RPTR.
@@ -591,15 +591,15 @@ descriptor comes when it fails validation or its read while the ring is RUNNING 
 pending; a descriptor that arrives after DRAIN, ABORT or an error is discarded and has no ERROR
 event.
 
-Events that happen in one cycle. The events fall into classes, each with one queue register:
-DESC, START, END (DONE and ERROR of a job that completed), ABORT (ABORT, and ERROR of a
-descriptor that failed: the two never fall in one cycle of one ring), TILE, QR_DONE of each
-engine, REP_DONE of each engine, STATE and THROTTLE. A round-robin arbiter writes one queued event per
-cycle into the RAM, so a queue register waits at most one cycle per class. An event whose class
-register is still full, or a second event of the same class in the same cycle (for example two
-rings changing state together: the lowest ring is queued), is dropped and counted in
-TRACE_DROPPED. Entries are written in the order the arbiter takes them; within a cycle's events
-the timestamps are equal. Tracing never holds any unit.
+Events that happen in one cycle. The events fall into classes, each with one queue register: DESC,
+START, END (DONE and ERROR of a job that completed), ABORT (ABORT, and ERROR of a descriptor that
+failed: the two never fall in one cycle of one ring), TILE, QR_DONE of each engine, REP_DONE of each
+engine, STATE and THROTTLE. A round-robin arbiter writes one queued event per cycle into the RAM, so
+a queue register waits at most one cycle per class. An event whose class register is still full, or
+a second event of the same class in the same cycle (for example two rings changing state together:
+the lowest ring is queued), is dropped and counted in TRACE_DROPPED. Entries are written in the
+order the arbiter takes them; within a cycle's events the timestamps are equal. Tracing never holds
+any unit.
 
 Capture
 -------

@@ -451,6 +451,7 @@ format check on every ``.sv`` and ``.svh`` file; the tops run in parallel (``LIN
   ``make lint``;
 - ``make elab-selftest`` (part of ``make elab``): the script must find a loop through two levels
   of hierarchy in a small design it writes, and report none when a flip-flop breaks the path.
+
 Internal signals reach the top-level tests only through bound probe modules
 (``dv/tb/vtm_probe_bind.sv``): ``vtm_top_probe`` in ``vtm_top`` (tile commands, QR engine ports,
 distributor-to-lane, lane-to-reorder and reorder-to-write-DMA handshakes, retire pulses, kill
@@ -490,36 +491,36 @@ Back-to-back jobs changing NT, constellation and K in the same pipeline
    jobs behind one doorbell, each changing NT, constellation, K and G from the one before, so
    that they meet in the same pipeline (and, in the test chip, in its one lane).
 A read error on a descriptor in the middle of a ring while the reorder buffer is full
-   ``top_desc_err_rob_full`` (in the suite). Five jobs; job 2's vectors fill the reorder buffer while
-   the write channel is held; the descriptor read of job 3 returns SLVERR. Checks: jobs 1 and 2
-   complete ST_OK, the ring halts with ST_DESC_ERR, ERR_ADDR descriptor 3, CONS 2; descriptors 4
+   ``top_desc_err_rob_full`` (in the suite). Five jobs; job 2's vectors fill the reorder buffer
+   while the write channel is held; the descriptor read of job 3 returns SLVERR. Checks: jobs 1 and
+   2 complete ST_OK, the ring halts with ST_DESC_ERR, ERR_ADDR descriptor 3, CONS 2; descriptors 4
    and 5 are not read; after re-enabling, jobs 3 to 5 complete ST_OK.
 
 Netlist simulation
 ------------------
 
-Unit tests run on the Yosys netlist of their unit instead of its RTL (``dv/mk/netlist.mk``), so
-that a construct that the synthesis front end (``read_slang``) and the simulator (Verilator)
-read differently fails a test; such a construct is known: a bit-select, part-select or cast of a
-signed typedef'd vector, which ``read_slang`` sign-extends where SystemVerilog (and Verilator)
+Unit tests run on the Yosys netlist of their unit instead of its RTL (``dv/mk/netlist.mk``), so that
+a construct that the synthesis front end (``read_slang``) and the simulator (Verilator) read
+differently fails a test; such a construct is known: a bit-select, part-select or cast of a signed
+typedef'd vector, which ``read_slang`` sign-extends where SystemVerilog (and Verilator)
 zero-extends. ``dv/scripts/vtm_netlist.py`` reads the unit's file lists as the layout flow does
-(``syn/flist.sh``; ``read_slang`` with the flow's options), with the parameters of the test's
-RTL build, and writes a flat netlist (``write_verilog -noattr``) of Yosys's generic gates
-(level ``gates``: ``synth -flatten -noabc``) or of word-level cells (level ``words``: the same
-front end and synth's coarse passes, no gate mapping; :doc:`synthesis`, "Netlist simulation",
-says why and what each level covers); the RAM wrappers of ``rtl/common`` are black boxes there
-and are simulated from their RTL (neither unit has one today). A wrapper in ``dv/netlist`` gives the netlist the unit's name,
-parameters (compared with those the netlist was synthesized with: another value stops the
-build) and ports, so that the testbench, its scoreboard and the reference model are the unit
-test's own. The tests run through the unit's own make rules, with the design list pointed at
-the netlist and the checker list cut to the checkers of the unit's ports.
+(``syn/flist.sh``; ``read_slang`` with the flow's options), with the parameters of the test's RTL
+build, and writes a flat netlist (``write_verilog -noattr``) of Yosys's generic gates (level
+``gates``: ``synth -flatten -noabc``) or of word-level cells (level ``words``: the same front end
+and synth's coarse passes, no gate mapping; :doc:`synthesis`, "Netlist simulation", says why and
+what each level covers); the RAM wrappers of ``rtl/common`` are black boxes there and are simulated
+from their RTL (neither unit has one today). A wrapper in ``dv/netlist`` gives the netlist the
+unit's name, parameters (compared with those the netlist was synthesized with: another value stops
+the build) and ports, so that the testbench, its scoreboard and the reference model are the unit
+test's own. The tests run through the unit's own make rules, with the design list pointed at the
+netlist and the checker list cut to the checkers of the unit's ports.
 
 ``netlist-qr``
-   ``vtm_qr_engine`` at MOD_MAX 256-QAM, level ``gates``: ``tb_qr_directed``, ``tb_qr_random``, ``tb_qr_stall``,
-   ``tb_qr_corner``, ``tb_qr_perf``, ``tb_qr_reset`` on their seeds. Bound: ``vtm_qr_engine_chk``
-   (all three ports) and the handshake checkers of the testbench top. Left out:
-   ``vtm_qr_engine_stage_chk`` and ``vtm_qr_engine_bank_chk``, which bind to ``vtm_qr_stage`` and
-   ``vtm_qr_bank`` and read their internal signals; the flat netlist has neither module.
+   ``vtm_qr_engine`` at MOD_MAX 256-QAM, level ``gates``: ``tb_qr_directed``, ``tb_qr_random``,
+   ``tb_qr_stall``, ``tb_qr_corner``, ``tb_qr_perf``, ``tb_qr_reset`` on their seeds. Bound:
+   ``vtm_qr_engine_chk`` (all three ports) and the handshake checkers of the testbench top. Left
+   out: ``vtm_qr_engine_stage_chk`` and ``vtm_qr_engine_bank_chk``, which bind to ``vtm_qr_stage``
+   and ``vtm_qr_bank`` and read their internal signals; the flat netlist has neither module.
 ``netlist-qr-mod64``
    The same at MOD_MAX 64-QAM with the ``_mod64`` tests.
 ``netlist-lane``
@@ -536,8 +537,8 @@ the netlist and the checker list cut to the checkers of the unit's ports.
 ``netlist-selftest``
    ``dv/netlist/selftest``: a module that widens a bit-select and a part-select of a signed
    typedef'd vector. Its test (every input, against the zero-extended value) must pass on the RTL
-   and fail on the netlist at both levels; then the netlist script must fail, and leave no netlist, when Yosys
-   fails or exits without writing one.
+   and fail on the netlist at both levels; then the netlist script must fail, and leave no netlist,
+   when Yosys fails or exits without writing one.
 
 A Yosys error, a finding of ``check -assert`` on the netlist, a missing netlist, a failed test or
 a port checker that is not in the simulator build fails the target. None of these targets is in
@@ -647,30 +648,29 @@ the package functions among them, ``tb_qr_pkg_fn`` and ``tb_rep_pkg_fn`` take ev
 check it against the reference model; :doc:`known-issues` gives, for the others, the count of
 the arm derived from the function's block and fall-through counts.
 
-Measured (``make coverage-report`` on the data of the run below; RTL of dc8b713, whose
-``rtl/`` later commits of the lane, QR engine, replay, tile buffer and distributor change).
-The run was made in parts, all with ``COVERAGE=1``: the 180 unit tests of ``make test`` at
-dc8b713 (177 data files; ``model_det``, ``model_qr`` and ``sw_driver`` run no design), all
-passing, then ``tb_qr_pkg_fn`` and ``tb_rep_pkg_fn`` (179 data files; the figures did not
-change: the arms they take are the uncounted kind), then the twelve unit tests of the debug
-unit (``tb_dbg_evt_*``, ``tb_dbg_cap_*``, ``tb_dbg_unit_random`` and ``_tc_random``,
-``dv/mk/tb_dbg.mk``; 191 data files; ``tb_dbg_cap_reset`` and ``tb_dbg_cap_tc_reset`` fail,
-see :doc:`known-issues`, and their data are in the figures), the data files copied into one
-folder with the builds' file lists and merged by ``make coverage-report COV_BUILD=<folder>``, then the top-level tests on the
-macro cell. ``make coverage-part COV_PART=top`` built the macro cell's coverage simulator (2,887
-s, about 35 minutes of them waiting in the large-build lock); its test chip build was then waiting in the
-lock again and was stopped unbuilt, for lack of time, so ``make test``'s runner never ran the
-top-level tests. The 29 macro-cell runs (every ``dv_top_test`` of ``dv/mk`` with the macro
-configuration; ``top_cg_compare``, which has its own recipe, not run) were run directly on
-that simulator with the arguments of the ``dv_top_test`` recipe (its seed,
-``+verilator+rand+reset+2``, ``+verilator+coverage+file+``): 26 passed and wrote data;
-``top_throughput``, ``top_bw_share`` and ``top_bw_drain_abort`` failed as listed in
-``dv/known_failures.txt`` and stopped without data. 191 unit data files and 26 top-level ones;
-RTL of dc8b713 (the top-level testbench unchanged since). Not in it: the test chip's half of
-the top-level tests (its simulator was never built under coverage). On these data the report
-passes (exit status 0): every unit at or above the target and every file with data. Points
-that only the test chip's configuration reaches were not measured, and ``make coverage`` as a
-whole (the suite's own runner over both configurations) was not run.
+Measured (``make coverage-report`` on the data of the run below; RTL of dc8b713, whose ``rtl/``
+later commits of the lane, QR engine, replay, tile buffer and distributor change). The run was made
+in parts, all with ``COVERAGE=1``: the 180 unit tests of ``make test`` at dc8b713 (177 data files;
+``model_det``, ``model_qr`` and ``sw_driver`` run no design), all passing, then ``tb_qr_pkg_fn`` and
+``tb_rep_pkg_fn`` (179 data files; the figures did not change: the arms they take are the uncounted
+kind), then the twelve unit tests of the debug unit (``tb_dbg_evt_*``, ``tb_dbg_cap_*``,
+``tb_dbg_unit_random`` and ``_tc_random``, ``dv/mk/tb_dbg.mk``; 191 data files; ``tb_dbg_cap_reset``
+and ``tb_dbg_cap_tc_reset`` fail, see :doc:`known-issues`, and their data are in the figures), the
+data files copied into one folder with the builds' file lists and merged by ``make coverage-report
+COV_BUILD=<folder>``, then the top-level tests on the macro cell. ``make coverage-part
+COV_PART=top`` built the macro cell's coverage simulator (2,887 s, about 35 minutes of them waiting
+in the large-build lock); its test chip build was then waiting in the lock again and was stopped
+unbuilt, for lack of time, so ``make test``'s runner never ran the top-level tests. The 29
+macro-cell runs (every ``dv_top_test`` of ``dv/mk`` with the macro configuration;
+``top_cg_compare``, which has its own recipe, not run) were run directly on that simulator with the
+arguments of the ``dv_top_test`` recipe (its seed, ``+verilator+rand+reset+2``,
+``+verilator+coverage+file+``): 26 passed and wrote data; ``top_throughput``, ``top_bw_share`` and
+``top_bw_drain_abort`` failed as listed in ``dv/known_failures.txt`` and stopped without data. 191
+unit data files and 26 top-level ones; RTL of dc8b713 (the top-level testbench unchanged since). Not
+in it: the test chip's half of the top-level tests (its simulator was never built under coverage).
+On these data the report passes (exit status 0): every unit at or above the target and every file
+with data. Points that only the test chip's configuration reaches were not measured, and ``make
+coverage`` as a whole (the suite's own runner over both configurations) was not run.
 
 =======  =========  ========  ============================================================
 unit     lines      branches  files or points below the figure

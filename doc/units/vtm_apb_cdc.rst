@@ -30,9 +30,9 @@ APB side (pclk_i)
    cycle with PREADY high. PSTRB travels with a write request (0 on a read); PPROT is not used.
 
 Crossings
-   Request (write, address, write data, byte strobes: 49 bits) through one ``vtm_cdc_handshake`` from pclk_i to
-   clk_i; response (read data, slverr: 33 bits) through a second one back. Each holds its payload
-   in a source register and crosses only a toggle through ``vtm_sync_2ff``.
+   Request (write, address, write data, byte strobes: 49 bits) through one ``vtm_cdc_handshake``
+   from pclk_i to clk_i; response (read data, slverr: 33 bits) through a second one back. Each holds
+   its payload in a source register and crosses only a toggle through ``vtm_sync_2ff``.
 
 Core side (clk_i)
    The request crossing's destination valid is the one-cycle request to ``vtm_regs``; a flop delays
