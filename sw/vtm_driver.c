@@ -4,9 +4,6 @@
  */
 #include "vtm_driver.h"
 
-/* Descriptors with G above this are rejected by the block until the rotation replay is built. */
-#define VTM_DRV_G_LIMIT VTM_Y_PER_TILE
-
 static int rd(vtm_dev_t *dev, uint32_t off, uint32_t *v) {
   return dev->ops.reg_read(dev->ops.ctx, off, v) ? VTM_E_BUS : VTM_OK;
 }
@@ -128,7 +125,7 @@ int vtm_desc_encode(const vtm_dev_t *dev, const vtm_job_t *j, uint32_t w[VTM_DES
   if (j->nr < j->nt || j->nr > VTM_NR_MAX) return VTM_E_ARG;
   if (j->modu > dev->mod_max) return VTM_E_ARG;
   if (j->k < 1 || j->k > dev->k_max) return VTM_E_ARG;
-  if (j->g < 1 || j->g > VTM_G_MAX || j->g > VTM_DRV_G_LIMIT) return VTM_E_ARG;
+  if (j->g < 1 || j->g > VTM_G_MAX) return VTM_E_ARG;
   if (j->count < 1 || j->count > VTM_VCOUNT_MAX) return VTM_E_ARG;
   if (j->llr_scale > 0xFFFFu) return VTM_E_ARG;
   if (j->llr_clip < 1 || j->llr_clip > VTM_LLR_CLIP_MAX) return VTM_E_ARG;

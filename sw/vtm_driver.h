@@ -44,7 +44,7 @@ typedef struct {
   unsigned nr;          /* nt..4 */
   unsigned modu;        /* VTM_MOD_* */
   unsigned k;           /* 1..K_MAX */
-  unsigned g;           /* subcarriers per H, 1..4096 (1..4 until the rotation replay) */
+  unsigned g;           /* subcarriers per H, 1..4096 (above 4: TILE_Y tiles, replay) */
   uint32_t count;       /* vectors, 1..2^20-1 */
   uint32_t llr_scale;   /* unsigned Q8.8 */
   uint32_t llr_clip;    /* 1..127 */
@@ -97,7 +97,7 @@ typedef struct {
 
 /* Reads ID, VERSION major, CONFIG and CONFIG2. */
 int vtm_init(vtm_dev_t *dev, const vtm_ops_t *ops);
-/* CTRL.LLR_INV; applies to jobs dispatched after the write. CTRL.CG_DIS keeps its value. */
+/* CTRL.LLR_INV; applies to jobs that start after the write. CTRL.CG_DIS keeps its value. */
 int vtm_set_llr_invert(vtm_dev_t *dev, int invert);
 /* CTRL.CG_DIS = !enable: coarse clock gating on (the reset state) or off. LLR_INV keeps its
  * value. Gating changes no result and no cycle count, only power and the GATED counters. */

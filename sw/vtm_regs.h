@@ -341,7 +341,7 @@
 #define VTM_NR_MAX                 4u
 #define VTM_K_LIMIT                16u
 #define VTM_G_MAX                  4096u
-#define VTM_Y_PER_TILE             4u /* G limit until the rotation replay is built */
+#define VTM_Y_PER_TILE             4u /* y vectors per tile */
 #define VTM_VCOUNT_MAX             0xFFFFFu
 #define VTM_LLR_CLIP_MAX           127u
 #define VTM_ADDR_BITS              40u

@@ -92,7 +92,7 @@ static void start(int cfg) {
   {
     const exp_t e[] = {{'R', 0x000, 0x56544D31u}, {'R', 0x004, 0x00010000u},
                        {'R', 0x008, cfg ? 0x06324411u : 0x0B487042u},
-                       {'R', 0x00C, cfg ? 0x10u : 0x40u}};
+                       {'R', 0x00C, cfg ? 0x10u : 0x80u}};
     EXPECT_SEQ("init", from, e);
   }
 }
@@ -289,8 +289,10 @@ static void test_macro(void) {
   /* Jobs the block would reject are refused without any access. */
   from = fk.nlog;
   j = job(1, 0);
-  j.g = 5;
-  CHECK(vtm_submit(&dev, 1, &j) == VTM_E_ARG, "G above 4 refused");
+  j.g = 4097;
+  CHECK(vtm_submit(&dev, 1, &j) == VTM_E_ARG, "G above 4096 refused");
+  j.g = 0;
+  CHECK(vtm_submit(&dev, 1, &j) == VTM_E_ARG, "G 0 refused");
   j = job(1, 0);
   j.k = 17;
   CHECK(vtm_submit(&dev, 1, &j) == VTM_E_ARG, "K above K_MAX refused");
@@ -323,6 +325,15 @@ static void test_testchip(void) {
   CHECK(vtm_desc_encode(&dev, &j, w) == VTM_OK, "K 4, 64-QAM legal on the test chip");
   j.modu = VTM_MOD_QAM256;
   CHECK(vtm_desc_encode(&dev, &j, w) == VTM_E_ARG, "256-QAM above the test-chip MOD_MAX");
+  /* Every G from 1 to 4096 is legal (groups above 4 go through the rotation replay). */
+  j = job(1, 0);
+  j.k = 4;
+  j.g = 5;
+  CHECK(vtm_desc_encode(&dev, &j, w) == VTM_OK && w[2] == 0x5u, "G 5 legal, word 2 0x%x", w[2]);
+  j.g = 4096;
+  CHECK(vtm_desc_encode(&dev, &j, w) == VTM_OK && w[2] == 0x1000u, "G 4096 legal, word 2 0x%x",
+        w[2]);
+  CHECK(fk.nlog == from, "descriptor encoding made %u register accesses", fk.nlog - from);
 }
 
 

@@ -30,7 +30,7 @@ void fake_init(fake_t *f, int cfg) {
   memset(f, 0, sizeof *f);
   if (cfg == 0) { /* macro-cell: QR 2, lanes 4, K 16, 256-QAM, rings 8, 16-byte beats, 2048 */
     f->config = 0x0B487042u;
-    f->config2 = 64;
+    f->config2 = 128;
     f->num_rings = 8;
     f->k_max = 16;
     f->mod_max = 3;
@@ -115,7 +115,7 @@ static uint32_t outstanding(const fake_ring_t *r) {
   return (r->prod >= r->cons) ? r->prod - r->cons : r->prod + r->size - r->cons;
 }
 
-/* Descriptor validation, chapter "Descriptors and rings", rules 1 to 10. */
+/* Descriptor validation, chapter "Descriptors and rings", rules 1 to 9. */
 static int desc_valid(const fake_t *f, uint64_t a) {
   uint32_t w0 = fake_mem_word(f, a + 0), w2 = fake_mem_word(f, a + 8);
   uint32_t w3 = fake_mem_word(f, a + 12), w4 = fake_mem_word(f, a + 16);
@@ -131,7 +131,6 @@ static int desc_valid(const fake_t *f, uint64_t a) {
        fake_mem_word(f, a + 40)) & 3)
     return 0;
   if (fake_mem_word(f, a + 48) | fake_mem_word(f, a + 52) | fake_mem_word(f, a + 60)) return 0;
-  if (g > 4) return 0; /* until the rotation replay is built */
   return 1;
 }
 
