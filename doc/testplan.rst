@@ -42,7 +42,8 @@ Tests that exist
        ``common_rr_arb_n1``, ``_n5``, ``common_wrr_arb_n3``, ``_n4``,
        ``common_credit_cnt_m4``, ``_m5``, ``common_cdc_slow_dst``, ``common_cdc_fast_dst``,
        ``common_sync_2ff``, ``common_rst_sync``, ``common_ram_1p``, ``common_ram_1r1w``,
-       ``common_clk_gate`` (``dv/mk/common.mk``, ``dv/tests/common``)
+       ``common_ram_1r1w_wm_d48``, ``_d7``, ``common_clk_gate`` (``dv/mk/common.mk``,
+       ``dv/tests/common``)
      - each ``rtl/common`` cell against a behavioural model in its testbench, at the parameter
        values in the test name, with the cell's bound checker
      - in the suite
@@ -120,11 +121,18 @@ Tests that exist
        ``-Wall -Wextra -Werror -Wpedantic`` and run against a C model of the register block
        written from :doc:`registers` (no RTL involved)
      - in the suite
-   * - ``tb_tilebuf``, ``tb_tilebuf_perf``, ``tb_tilebuf_reset`` and the same three with
-       ``_dw64`` (``dv/mk/tb_qr.mk``, ``dv/tests/tilebuf``)
+   * - ``tb_tilebuf``, ``tb_tilebuf_perf``, ``tb_tilebuf_reset``, ``tb_tilebuf_y``,
+       ``tb_tilebuf_y_reset`` and the same five with ``_dw64`` (``dv/mk/tb_qr.mk``,
+       ``dv/tests/tilebuf``)
      - the tile buffer at AXI_DW 128 and 64: element stream against a model of the input
        schedule written from the specification, every size, aligned and unaligned beats, beats
-       in any order, error beats, back-pressure; latency and interval; reset under traffic
+       in any order, error beats, back-pressure; latency and interval; reset under traffic.
+       ``_y`` and ``_y_reset``: TILE_Y tiles mixed with TILE_H tiles in random order, every y
+       vector at the replay port against the model of the slot layout (y[i] of slot element
+       TB_Y_OFFSET + k * NR + i, zero above NR), tiles of one kind in command order, a TILE_Y
+       tile not ahead of an older TILE_H tile, one slot-free pulse per tile; every size of both
+       kinds, y as one run and per vector, stalls on each port alone, commands and beats up to
+       80 cycles apart, back-to-back streams; ``_y_reset`` the same cut by resets under traffic
      - in the suite
    * - ``tb_qr_directed``, ``tb_qr_random``, ``tb_qr_stall``, ``tb_qr_corner``, ``tb_qr_perf``,
        ``tb_qr_reset`` (MOD_MAX 256-QAM) and ``tb_qr_mod64``, ``tb_qr_directed_mod64``,
@@ -259,7 +267,8 @@ Tests that exist
        ``_tc_queue``), a trace-full pulse on every wrap, the ring filter ignored. ``_sat`` runs
        17.8 million cycles (``make run-tb_dbg_trace_sat``: 1,773 s wall with its build, machine
        load about 16)
-     - in the suite
+     - in the suite; ``tb_dbg_trace_sat`` defined, not in ``TESTS`` (its run time;
+       :doc:`known-issues`)
    * - ``tb_jm_bucket_rates``, ``_burst``, ``_change``, ``_wrap``, ``_reset``, ``_random`` and
        the ``_tc`` of each (AXI_DW 64; ``dv/mk/tb_jm_bucket.mk``, ``dv/tests/jobmgr``)
      - ``vtm_jm_bw_bucket`` alone with its bound checker ``vtm_job_mgr_bw_chk``: configuration,
@@ -419,6 +428,48 @@ Tests that exist
        8), the tag of the ERROR entry of a descriptor whose read failed (the register map takes
        it from a descriptor whose content is not used), and a STEP written while STEP_MODE is 0
        and the ring has no job
+     - in the suite
+   * - ``tb_replay_directed``, ``_random``, ``_late``, ``_gen``, ``_stall``, ``_reset``,
+       ``_perf`` and the ``_rd4`` of each (REC_DEPTH 8 and 4; ``dv/mk/tb_replay.mk``,
+       ``dv/tests/replay``)
+     - ``vtm_rot_replay`` alone with its bound checker and the handshake checker on all three
+       ports, a job-manager model allocating record entries with their generation bits: every z
+       (and hdr, vec, last, err) against ``vtm_model_replay`` and, for the same y, the QR
+       model's own y path, in arrival order; no z before its group's record, the input held
+       while the entry holds another generation or no record. Every NR x NT with G = 5, 8, 12,
+       13 and every stimulus kind (``_directed``); random groups, G 5 to 204, records up to 300
+       cycles late, gaps and back-pressure, groups cut short (``_random``); records 100 to 400
+       cycles after their vectors (``_late``); entries reused across generations with the
+       stale record still stored (``_gen``); output stalls of up to 3,000 cycles with records
+       taken meanwhile, gaps on both inputs (``_stall``); resets of 1 to 8 cycles under traffic
+       with random generation bits after them (``_reset``); at least one vector per 4 cycles at
+       both ports for every size, one group and interleaved groups (``_perf``)
+     - in the suite
+   * - ``tb_jobmgr_bw``, ``tb_jobmgr_bw_tc`` (``dv/mk/tb_jobmgr.mk``, ``dv/tests/jobmgr``)
+     - the job manager's bandwidth regulation, beats counted at the unit's ports by the register
+       map's rule (fetch commands by address and length, tile commands by LLR address and
+       bytes, one beat for a job's last tile with status write-back), independently of the
+       design's cost logic: a regulated ring's beats never above BURST plus the rates written,
+       at least 80 % of its rate over a long job; an unregulated ring's job as fast beside a
+       ring at 1/32 beat per cycle (within 10 % plus 100 cycles); a rate raised mid-job; DRAIN
+       and ABORT of a throttled ring; regulation off again (BW_LEVEL reads BURST); the
+       scoreboard of the other job-manager tests meanwhile
+     - in the suite
+   * - ``tb_jobmgr_starve``, ``tb_jobmgr_starve_tc`` (``dv/mk/tb_jobmgr.mk``,
+       ``dv/tests/jobmgr``)
+     - progress of a ring with multi-tile groups (ring 0, weight 1, G = 12) beside rings of
+       single-tile groups (weight 4, backlogged), with the tile buffers' slots the bottleneck
+       (a slot read out at most once per 16 cycles): ring 0's 60 tiles complete within twice
+       its weighted share while the other rings still have tiles, each wait bounded by the
+       dispatcher's progress checker ``vtm_job_mgr_disp_chk``; every tile checked by the
+       scoreboard
+     - in the suite
+   * - ``tb_lane_dp_hold``, ``tb_lane_tc_dp_hold`` (``dv/mk/tb_lane.mk``, ``dv/tests/lane``)
+     - every DP-bound NT x constellation x K of the detection specification's table that the
+       configuration has, 200 random-SNR vectors each streamed alone, against the model (LLRs,
+       counters, survivor list, paths): each vector's chosen-DP list leaves the DP unit in
+       max(1, ceil(A/2)) transfers for A chosen DPs, never more than the size's worst-case
+       interval; per size, how many vectors hold a DP place beyond I = max(K, 4), printed
      - in the suite
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
