@@ -18,7 +18,7 @@ Word  Name          Bits     Field                                       Legal v
 0                   20:16    K, paths kept per level                     1 .. K_MAX
 1     FLAGS         0        interrupt on done                           0, 1
 1                   1        status write-back                           0, 1
-1                   2        capture (capture not built: ignored)        0, 1
+1                   2        capture: the job's vectors may be captured  0, 1
 1                   3        single-step: each tile of this job waits    0, 1
                              for a STEP write to the ring's CTRL
 2     GROUP         12:0     G, subcarriers (vectors) per H              1 .. 4096

@@ -68,17 +68,18 @@ Resets
 Clock domain crossing
 ---------------------
 
-``vtm_apb_cdc`` is the only block that crosses between the domains; no other signal crosses.
-It captures one APB transfer (address, write flag, write data) in the APB domain, holds it stable
-and passes a toggle request to the core domain through a two-flop synchroniser
-(``vtm_cdc_handshake``). The core-domain register file answers in one cycle; the response (read
-data, PSLVERR) returns by the same mechanism. PREADY is low until the response has arrived, so
-every access has wait states; a register access takes about 10 core cycles plus a few APB
-cycles. One transfer is in flight at a time. ``syn/vtm.sdc`` bounds the crossing's toggle and
-held-payload paths at one core clock period of data-path delay with no hold check, and declares
-every other path between the domains false; this relies on the payload being held stable while
-the toggles pass their two-flop synchronisers (:doc:`synthesis`, "Constraints"). An integrator's
-SDC needs the same bound on these paths.
+``vtm_apb_cdc`` is the only block that crosses between the domains; no other signal crosses. It
+captures one APB transfer (address, write flag, write data) in the APB domain, holds it stable and
+passes a toggle request to the core domain through a two-flop synchroniser (``vtm_cdc_handshake``).
+The core-domain register file answers in one cycle; the response (read data, PSLVERR) returns by the
+same mechanism. PREADY is low until the response has arrived, so every access has wait states: about
+3 core cycles for the request, 1 in the register file and about 3 APB cycles for the response, about
+6 APB cycles from the setup phase to PREADY at 100 MHz and 500 MHz (:doc:`units/vtm_apb_cdc`). One
+transfer is in flight at a time. ``syn/vtm.sdc`` bounds the crossing's toggle and held-payload paths
+at one core clock period of data-path delay with no hold check, and declares every other path
+between the domains false; this relies on the payload being held stable while the toggles pass their
+two-flop synchronisers (:doc:`synthesis`, "Constraints"). An integrator's SDC needs the same bound
+on these paths.
 
 Interrupts
 ----------
@@ -87,7 +88,8 @@ Interrupts
 active high, each the output of a flop in the core domain (IRQ_STATUS and IRQ_ENABLE of
 :doc:`registers`), so they are glitch-free. They stay high until software clears the status bit
 or the enable bit. An interrupt controller in another clock domain synchronises them.
-``irq_cnt_ovf_o`` and ``irq_trace_full_o`` stay low: counters and trace are not built.
+``irq_cnt_ovf_o`` follows a performance counter overflow and ``irq_trace_full_o`` a full trace
+RAM (the debug unit's events, :doc:`registers`).
 
 Test mode
 ---------
@@ -226,5 +228,6 @@ Software
 
 ``sw/vtm_regs.h`` gives the register offsets, fields and encodings as C macros; ``sw/vtm_driver.h``
 and ``sw/vtm_driver.c`` are a small driver (ring set-up, descriptor write, doorbell, completion by
-polling or interrupt status, status read, abort and drain) that accesses registers and memory
-only through callbacks supplied by the caller.
+polling or interrupt status, status read, abort and drain, bandwidth regulation, counters,
+trace read-out and capture) that accesses registers and memory only through callbacks supplied
+by the caller; ``make run-sw_driver`` checks both (:doc:`testplan`).

@@ -104,7 +104,7 @@ CONFIG (0x008, RO)
    ====== ========= =====================================================
 
    Macro-cell configuration: 0x0B48_7042. Test-chip configuration: 0x0632_4411.
-   The TRACE field gives the parameter value whether or not the trace is built.
+   The TRACE field gives log2 of the trace RAM's entries (TRACE_DEPTH).
 
 CONFIG2 (0x00C, RO)
    [7:0] REORDER_DEPTH (macro-cell 128: 0x0000_0080; test-chip 16: 0x0000_0010); [31:8] reserved.

@@ -19,7 +19,7 @@ Contract
      valid in the same cycle. An entry waits at most NUM_LANES - 1 cycles for its grant.
    - Releases the entry of the next sequence number as soon as it is present; killed vectors pass
      through like the others.
-   - RAM through ``vtm_ram_1p`` (with a read/write arbiter) or ``vtm_ram_1r1w``.
+   - The slots are one ``vtm_ram_1r1w`` (one write port, one read port).
 
 Microarchitecture
 -----------------

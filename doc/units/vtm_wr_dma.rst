@@ -17,7 +17,9 @@ Interfaces
 Contract
    - Packs consecutive vectors of the same context with contiguous LLR addresses into beats and
      bursts of up to 16 beats, never across 4 KB, WSTRB on partial beats; closes a burst when the
-     next vector is of another context, not contiguous, or the burst is full.
+     next vector is of another context or not contiguous, when the burst is full or reaches the
+     end of a 4 KB page, after a job's last vector or a status write, and after IDLE_CLOSE (16)
+     cycles without an item.
    - Up to 8 bursts outstanding, one AWID each; W data after or with its AW; W beats in AW order.
    - Each burst records how many vectors' last byte it carries and reports them in one
      ``vtm_retire_t`` on its B response, with ``err`` for SLVERR or DECERR.
