@@ -204,10 +204,10 @@ Bandwidth regulation
    registers BW_RATE and BW_BURST, :doc:`registers`). A descriptor read, and a tile with its H
    and y fetches, its LLR bytes and its job's status write, are charged in beats when they are
    dispatched, so the regulation needs no feedback from the AXI side. A ring whose bucket is
-   below the cost of its next tile (for a descriptor read: its cost plus the ring's largest tile
-   cost, since a tile may be charged in the same cycle) takes no turn in the round-robin;
-   nothing in flight is held and no other ring waits for it. Regulation is off at reset, and
-   off it changes no cycle.
+   below the cost of its next tile (for a descriptor read: its cost plus the configuration's
+   largest tile cost, since a tile may be charged in the same cycle) takes no turn in the
+   round-robin; nothing in flight is held and no other ring waits for it. Regulation is off at
+   reset, and off it changes no cycle.
 Clock gating
    The QR engines with their replays and the lanes run on coarsely gated clocks, on while the
    unit holds or is offered work and for a hang-over after it (:doc:`integration`, "Clock
