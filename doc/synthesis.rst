@@ -371,24 +371,28 @@ RTL before this release's area work. Cells as in the table above (the flow's syn
 the hierarchical runs count each kept submodule's cells).
 
 ============================= =========== ========== ======= =================================
-unit (make target)            before      after      budget  after: WC setup, notes
+unit                          before      after      budget  after: WC setup, notes
 ============================= =========== ========== ======= =================================
 ``vtm_kb_level`` stage 6      136,474     111,723    (lane)  +55.9 ps; peak 0.8 GB, 21 min
-(``make syn-lane-level
-SYN_LANE_HIER=1``)
-``vtm_dp_unit`` (``make       406,039     238,846    (lane)  +205.2 ps (RTL one commit before
-syn-unit UNIT=vtm_dp_unit                                    the last product recoding)
-SYN_UNIT_HIER=1``)
-``vtm_llr_unit`` (``make      285,560     239,049    (lane)  +291.6 ps (LLR changes alone: the
-syn-unit UNIT=vtm_llr_unit                                   branch before the key-and-slot
-SYN_UNIT_HIER=1``)                                           lists); 1 h 29 min, 1.6 GB
-``vtm_rz_dist`` (``make       123,497,    64,391,    40,000  +265.8 ps
-syn-unit UNIT=vtm_rz_dist``)  12 macros   24 macros
-``vtm_rot_replay`` (``make    240,409     139,033,   120,000 +425.0 ps; 1 h 3 min, 0.97 GB
-syn-unit                                  4 macros
-UNIT=vtm_rot_replay``)
+``vtm_dp_unit``               406,039     238,846    (lane)  +205.2 ps (RTL one commit before
+                                                             the last product recoding)
+``vtm_llr_unit``              285,560     239,049    (lane)  +291.6 ps (LLR changes alone: the
+                                                             branch before the key-and-slot
+                                                             lists); 1 h 29 min, 1.6 GB
+``vtm_rz_dist``               123,497,    64,391,    40,000  +265.8 ps
+                              12 macros   24 macros
+``vtm_rot_replay``            240,409     139,033,   120,000 +425.0 ps; 1 h 3 min, 0.97 GB
+                                          4 macros
 ``vtm_lane`` (whole lane)     1,569,447   not run    500,000 the flat run did not fit the time
 ============================= =========== ========== ======= =================================
+
+Make targets of the rows:
+
+- ``vtm_kb_level`` stage 6: ``make syn-lane-level SYN_LANE_HIER=1``
+- ``vtm_dp_unit``: ``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1``
+- ``vtm_llr_unit``: ``make syn-unit UNIT=vtm_llr_unit SYN_UNIT_HIER=1``
+- ``vtm_rz_dist``: ``make syn-unit UNIT=vtm_rz_dist``
+- ``vtm_rot_replay``: ``make syn-unit UNIT=vtm_rot_replay``
 
 Level stage 6 by submodule (after): sorter 34,308 (41,604 before), NC loop 46,236 (36,206),
 first-child block 16,567 (25,541), DP store 5,102 (5,102), context queue and the stage's own
@@ -407,33 +411,43 @@ The same kind of runs on the RTL of the second pass (each unit's page gives the 
 what was run); "before" is the RTL of ``dc8b713`` measured with the same target, unless said.
 
 ============================= =========== ========== ======= =================================
-unit (make target)            before      after      budget  after: WC setup, notes
+unit                          before      after      budget  after: WC setup, notes
 ============================= =========== ========== ======= =================================
 ``vtm_kb_level`` stage 6      111,723     79,499     (lane)  +70.6 ps; sorter 34,308 to
-(``make syn-lane-level                                       17,759, NC loop 46,236 to 28,821,
-SYN_LANE_HIER=1``)                                           first-child block 16,567 to 17,587
-``vtm_dp_unit`` (``make       238,846     182,740    (lane)  +63.6 ps; 37 min, 1.27 GB; with
-syn-unit UNIT=vtm_dp_unit                                    every queue at its tests' highest
-SYN_UNIT_HIER=1``)                                           fill plus one (see below)
-``vtm_llr_unit`` (same,       not run     238,839    (lane)  +382.1 ps; 30 min, 1.39 GB; before
-``UNIT=vtm_llr_unit``)                                       the level stage's second pass
-``vtm_rot_replay`` (``make    139,447,    119,387,   120,000 +374.1 ps (after the floorplan;
-syn-unit                      4 macros    4 macros           118,978 after synthesis); latency
-UNIT=vtm_rot_replay``)                                       116 cycles (124 before)
-``vtm_tile_buf`` (``make      90,007      19,525,    25,000  +84.7 ps; row RAMs with a write
-syn-unit UNIT=vtm_tile_buf                8 macros           mask, one copy per read path
-SYN_UNIT_HIER=1``)
-``vtm_rz_dist`` (same,        64,391,     35,127,    40,000  +29.8 ps; R of each engine in one
-``UNIT=vtm_rz_dist``)         24 macros   36 macros          RAM
-``vtm_qr_proc3d`` (``make     32,613      18,916     (QR)    +462.5 ps; folded: 17
-syn-unit                                                     micro-rotations twice through 9
-UNIT=vtm_qr_proc3d``)                                        stages
+                                                             17,759, NC loop 46,236 to 28,821,
+                                                             first-child block 16,567 to 17,587
+``vtm_dp_unit``               238,846     182,740    (lane)  +63.6 ps; 37 min, 1.27 GB; with
+                                                             every queue at its tests' highest
+                                                             fill plus one (see below)
+``vtm_llr_unit``              not run     238,839    (lane)  +382.1 ps; 30 min, 1.39 GB; before
+                                                             the level stage's second pass
+``vtm_rot_replay``            139,447,    119,387,   120,000 +374.1 ps (after the floorplan;
+                              4 macros    4 macros           118,978 after synthesis); latency
+                                                             116 cycles (124 before)
+``vtm_tile_buf``              90,007      19,525,    25,000  +84.7 ps; row RAMs with a write
+                                          8 macros           mask, one copy per read path
+``vtm_rz_dist``               64,391,     35,127,    40,000  +29.8 ps; R of each engine in one
+                              24 macros   36 macros          RAM
+``vtm_qr_proc3d``             32,613      18,916     (QR)    +462.5 ps; folded: 17
+                                                             micro-rotations twice through 9
+                                                             stages
 ``vtm_qr_proc2d`` (S4)        16,663      16,413     (QR)    +472.8 ps
 ``vtm_qr_proc4d``             not run     60,632     (QR)    +432.5 ps
-``vtm_qr_engine`` (``make     247,564     not run    130,000 two runs stopped after about 70
-syn-qr``; before: ``make                                     minutes in technology mapping
-synth``, hierarchical)                                       on the loaded machine
+``vtm_qr_engine``             247,564     not run    130,000 two runs stopped after about 70
+                                                             minutes in technology mapping
+                                                             on the loaded machine
 ============================= =========== ========== ======= =================================
+
+Make targets of the rows:
+
+- ``vtm_kb_level`` stage 6: ``make syn-lane-level SYN_LANE_HIER=1``
+- ``vtm_dp_unit``: ``make syn-unit UNIT=vtm_dp_unit SYN_UNIT_HIER=1``
+- ``vtm_llr_unit``: same target, ``UNIT=vtm_llr_unit``
+- ``vtm_rot_replay``: ``make syn-unit UNIT=vtm_rot_replay``
+- ``vtm_tile_buf``: ``make syn-unit UNIT=vtm_tile_buf SYN_UNIT_HIER=1``
+- ``vtm_rz_dist``: same target, ``UNIT=vtm_rz_dist``
+- ``vtm_qr_proc3d``: ``make syn-unit UNIT=vtm_qr_proc3d``
+- ``vtm_qr_engine``: ``make syn-qr``; before: ``make synth``, hierarchical
 
 The DP unit's figure is of the RTL on which every queue was at the highest fill its lane tests
 reached plus one. Two of those queues, the completed pairs and the discarded paths, hold lists
