@@ -148,13 +148,18 @@ Slot reservation
    reserved set is computed each cycle from the waiting tile (no reservation state), the same
    set the bound checker ``vtm_job_mgr_disp_chk`` calls the engines the tile could use. While
    the issue register is free, the grant holder's tile goes first whenever it can go; in a
-   cycle in which it cannot, the dispatcher may take one tile of another ring (round robin
-   among the other rings, ``vtm_rr_arb``, advanced per such take) whose tile, with its tokens,
-   can go on an engine that is not reserved: a TILE_Y tile whose group's engine is not
-   reserved, a tile that opens a group on an unreserved engine with a free slot and a free
-   entry, a single-tile group on an unreserved engine with a free slot (the engine round robin
-   among those). Such a tile is outside the weighted turns: it does not advance the weighted
-   round-robin, counts against no ring's weight and leaves the grant where it is. So the next
+   cycle in which it cannot, the dispatcher may take the tile of the ring whose tile was taken
+   last (if that is not the holder) when that tile, with its tokens, can go on an engine that
+   is not reserved: a TILE_Y tile whose group's engine is not reserved, a tile that opens a
+   group on an unreserved engine with a free slot and a free entry, a single-tile group on an
+   unreserved engine with a free slot (the engine round robin among those). Such a tile is
+   outside the weighted turns: it does not advance the weighted round-robin, counts against no
+   ring's weight and leaves the grant where it is. Only the last taker may go, so a tile taken
+   outside the turns extends the run of tile commands that ended before the holder's turn and
+   never starts a run of a third ring: every run of a ring that is not the holder still has
+   its weight or more (what ``top_bw_share`` checks of the unregulated rings' turns); when the
+   holder took the last tile itself (it waits in the middle of its turn), nothing goes outside
+   the turns. So the next
    free slot of a reserved engine is taken by the waiting ring: in the cycle after the tile
    buffer reports it, unless the issue register still sends an unreserved tile (at most 6
    cycles plus one). No reservation is made while the grant holder's tokens are being checked

@@ -4,8 +4,8 @@
 //   rings whose tile can go: a TILE_H tile needs an engine with a free slot (and, opening a
 //   group, a free record entry there), a TILE_Y tile a free slot of its group's engine. A ring
 //   whose tile waits only for a slot keeps its turn and reserves the engines its tile can use;
-//   meanwhile another ring's tile that goes on an unreserved engine is taken outside the turns
-//   (vtm_rr_arb, the weighted pointer not advanced). A tile waiting for a record entry, or a
+//   meanwhile the last taker's tile, if it goes on an unreserved engine, is taken outside the
+//   turns (the weighted pointer not advanced). A tile waiting for a record entry, or a
 //   throttled one (tile_bw_ok_i low), leaves the turn while another can go; tokens being checked
 //   (tile_bw_wait_i) keep it. A TILE_H tile's engine is round robin among the eligible ones; its
 //   group's TILE_Y tiles go there. Slot: the engine's lowest free one; record entry from
@@ -97,8 +97,9 @@ module vtm_tile_disp
   logic            [   NUM_QR-1:0]                fill_slot_avail;
   logic            [NUM_RINGS-1:0]                fill_ok;
   logic            [NUM_RINGS-1:0]                fill_go;
-  logic            [NUM_RINGS-1:0]                fill_grant;
-  logic            [ RingIdxW-1:0]                fill_idx;
+  logic            [NUM_RINGS-1:0]                last_ring;
+  logic            [ RingIdxW-1:0]                last_idx_q;
+  logic                                           last_valid_q;
   logic                                           turn_take;
   logic                                           fill_take;
   logic            [ RingIdxW-1:0]                sel_idx;
@@ -224,10 +225,10 @@ module vtm_tile_disp
 
   // Slot reservation. The grant holder's tile, with its tokens, waits only for a slot: it
   // reserves the engines it can use (its group's engine; for an opening tile the engines with a
-  // free record entry; for a single-tile group every engine), and another ring's tile that can
-  // go on an unreserved engine is taken meanwhile, outside the weighted turns (the holder's
-  // tile cannot go in such a cycle, so it never loses a slot it could take). No state: the
-  // reserved set follows the holder's tile and the free entries cycle by cycle.
+  // free record entry; for a single-tile group every engine), and the last taker's tile, if it
+  // can go on an unreserved engine, is taken meanwhile, outside the weighted turns (the holder's
+  // tile cannot go in such a cycle, so it never loses a slot it could take). The reserved set
+  // has no state: it follows the holder's tile and the free entries cycle by cycle.
   always_comb begin
     resv_hdr = tile_i[ring_idx].hdr;
     if (resv_hdr.kind == TILE_Y) begin
@@ -253,22 +254,27 @@ module vtm_tile_disp
         fill_ok[r] = ((fill_slot_avail & rec_avail) != '0);
       end
     end
-    fill_go = tile_req_i & tile_valid_i & tile_bw_ok_i & fill_ok & ~ring_grant &
+    last_ring = '0;
+    last_ring[last_idx_q] = last_valid_q;
+    fill_go = tile_req_i & tile_valid_i & tile_bw_ok_i & fill_ok & ~ring_grant & last_ring &
         {NUM_RINGS{resv_on}};
   end
 
-  vtm_rr_arb #(
-      .N(NUM_RINGS)
-  ) u_fill_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (fill_go),
-      .grant_o    (fill_grant),
-      .grant_idx_o(fill_idx),
-      .advance_i  (fill_take)
-  );
+  // The ring whose tile was taken last: only it may take a tile outside the turns, so such a
+  // tile extends the run of tiles that ended before the holder's turn (a run that had its turn)
+  // and never splits a turn of a third ring; when the holder itself took the last tile, no tile
+  // goes outside the turns.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_idx_q   <= '0;
+    end else if (take) begin
+      last_valid_q <= 1'b1;
+      last_idx_q   <= sel_idx;
+    end
+  end
 
-  assign sel_idx = resv_on ? fill_idx : ring_idx;
+  assign sel_idx = resv_on ? last_idx_q : ring_idx;
 
   // The selected ring's tile (the grant holder's, or the one taken outside the turns) and its
   // group.
@@ -484,6 +490,6 @@ module vtm_tile_disp
     end
   end
 
-  assign tile_take_o = turn_take ? ring_grant : (fill_take ? fill_grant : '0);
+  assign tile_take_o = turn_take ? ring_grant : (fill_take ? fill_go : '0);
 
 endmodule
