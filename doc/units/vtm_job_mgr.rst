@@ -41,12 +41,9 @@ Contract
      ring whose offered tile waits for a record entry does not hold the turn while another
      ring's tile can go; a ring whose tile waits only for a slot (a TILE_Y tile for its group's
      engine, a group's opening tile while an engine has a free entry) keeps requesting and so
-     keeps its turn. While it waits at its turn it reserves the engines its tile can use, and
-     other rings' tiles that go on an engine it does not reserve are taken meanwhile, outside
-     the weighted turns ("Slot reservation" below). So the rings' tile shares are those of
-     their weights while no ring waits for a record entry or a slot, and a ring with tiles and
-     tokens is granted within the round-robin's bound of (NUM_RINGS - 1) * 15 tiles of other
-     rings on the engines it can use unless it waits for a record entry.
+     keeps its turn. So the rings' tile shares are those of their weights while no ring waits
+     for a record entry, and a ring with tiles and tokens is granted within the round-robin's
+     bound of (NUM_RINGS - 1) * 15 tiles of other rings unless it waits for a record entry.
    - Bandwidth regulation per ring (register map, "Bandwidth regulation"): a token bucket in AXI
      data beats; a regulated ring's tile or descriptor read goes only with its tokens, a
      throttled ring takes no turn and never holds another ring; regulation off changes nothing,
@@ -117,9 +114,8 @@ Dispatch
    record entry drops its request while another ring's tile can go, the arbiter serves the
    others (the TILE_Y tiles that free entries among them), and the ring is served with its full
    weight at its next turn. A ring whose tile waits only for a slot keeps requesting: at its
-   turn it keeps the turn until that slot frees (dispatched tiles drain without further
-   dispatch, so the wait ends), and meanwhile it reserves the engines its tile can use ("Slot
-   reservation" below). Before this rule such a ring dropped out too, and beside rings whose tiles
+   turn the dispatcher waits for that slot (dispatched tiles drain without further dispatch, so
+   the wait ends). Before this rule such a ring dropped out too, and beside rings whose tiles
    take either engine it could lose every turn (traced in "What was run (bandwidth regulation)"
    below). The bound checker ``dv/checkers/vtm_job_mgr_disp_chk.sv`` counts, per ring, the other
    rings' tiles taken on an engine its waiting tile could use and fails above (NUM_RINGS - 1) *
@@ -139,40 +135,6 @@ Dispatch
    (TILE_Y, y run) to 6 cycles plus one idle cycle, and a ring offers a tile every two cycles at
    most: one tile every 3 to 7 cycles, against one tile per 10 cycles at the macro-cell's
    throughput target (three tiles per twelve vectors at 2.5 cycles per vector).
-
-Slot reservation
-   The rule: when the round-robin's grant is at a ring whose offered tile has its tokens
-   (``tile_bw_ok_i``) and waits only for a slot, the ring keeps the grant and reserves the
-   engines its tile can use: a TILE_Y tile its group's engine; a tile that opens a group the
-   engines that have a free record entry in that cycle; a single-tile group every engine. The
-   reserved set is computed each cycle from the waiting tile (no reservation state), the same
-   set the bound checker ``vtm_job_mgr_disp_chk`` calls the engines the tile could use. While
-   the issue register is free, the grant holder's tile goes first whenever it can go; in a
-   cycle in which it cannot, the dispatcher may take the tile of the ring whose tile was taken
-   last (if that is not the holder) when that tile, with its tokens, can go on an engine that
-   is not reserved: a TILE_Y tile whose group's engine is not reserved, a tile that opens a
-   group on an unreserved engine with a free slot and a free entry, a single-tile group on an
-   unreserved engine with a free slot (the engine round robin among those). Such a tile is
-   outside the weighted turns: it does not advance the weighted round-robin, counts against no
-   ring's weight and leaves the grant where it is. Only the last taker may go, so a tile taken
-   outside the turns extends the run of tile commands that ended before the holder's turn and
-   never starts a run of a third ring: every run of a ring that is not the holder still has
-   its weight or more (what ``top_bw_share`` checks of the unregulated rings' turns); when the
-   holder took the last tile itself (it waits in the middle of its turn), nothing goes outside
-   the turns. So the next
-   free slot of a reserved engine is taken by the waiting ring: in the cycle after the tile
-   buffer reports it, unless the issue register still sends an unreserved tile (at most 6
-   cycles plus one). No reservation is made while the grant holder's tokens are being checked
-   (``tile_bw_wait_i``), while its generator computes its next tile, or while its tile waits
-   for a record entry (it then leaves the turn, as above). Progress: a tile taken outside the
-   turns never takes an engine the waiting ring reserves, so while the ring waits at its turn
-   no tile of another ring takes an engine its tile could use, and outside its turn the
-   weighted round-robin's bound holds as before; the bound checker's count (other rings' tiles
-   taken on an engine the waiting tile could use) keeps its bound of (NUM_RINGS - 1) * 15. A
-   tile that opens a group reserves the engines with a free entry; an unreserved engine then
-   has no free entry, so no opening tile is taken outside the turns while such a tile waits,
-   and an engine whose entry frees during the wait joins the reserved set in that cycle. With
-   one ring, or when no other ring offers a tile, nothing changes cycle for cycle.
 
 Bandwidth regulation (``vtm_jm_bw_bucket``)
    One token bucket per ring. Its level is BW_BURST_W (16) whole and BW_FRAC_W (16) fraction bits

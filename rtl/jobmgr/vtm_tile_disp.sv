@@ -1,16 +1,18 @@
 // vtm_tile_disp: tile dispatcher of the job manager.
 // Function: a weighted round-robin arbiter (vtm_wrr_arb, weight = tiles per turn) picks one
 //   ring's offered tile when the issue register is free and the tile-order FIFO has room, among
-//   rings whose tile can go: a TILE_H tile needs an engine with a free slot (and, opening a
-//   group, a free record entry there), a TILE_Y tile a free slot of its group's engine. A ring
-//   whose tile waits only for a slot keeps its turn and reserves the engines its tile can use;
-//   meanwhile the last taker's tile, if it goes on an unreserved engine, is taken outside the
-//   turns (the weighted pointer not advanced). A tile waiting for a record entry, or a
-//   throttled one (tile_bw_ok_i low), leaves the turn while another can go; tokens being checked
-//   (tile_bw_wait_i) keep it. A TILE_H tile's engine is round robin among the eligible ones; its
-//   group's TILE_Y tiles go there. Slot: the engine's lowest free one; record entry from
-//   vtm_jm_rec_alloc; engine and kind go into the tile-order FIFO. The issue register sends the
-//   tile command, then the fetches: H (TILE_H only), the y vectors as one run or one per vector.
+//   rings whose tile can go now: a TILE_H tile needs an engine with a free slot (and, if it opens
+//   a group, a free record entry of that engine), a TILE_Y tile a free slot of its group's
+//   engine. A ring whose tile waits only for a slot (a TILE_Y tile, a tile that opens a group
+//   while an engine has a free entry) keeps requesting, so it keeps its turn; one whose tile
+//   waits for a record entry, or is throttled (tile_bw_ok_i low), leaves it while another
+//   ring's tile can go; while its tokens are checked (tile_bw_wait_i) it keeps it. A TILE_H
+//   tile's engine is round robin among the eligible ones (vtm_rr_arb); its group's TILE_Y tiles
+//   go to the same engine. The slot is the engine's lowest free one (free bit vector, set again
+//   by the tile buffer's free report with the slot index); the record entry comes from
+//   vtm_jm_rec_alloc. The tile's engine and kind are queued in the tile-order FIFO. The issue
+//   register then sends the tile command and the fetch commands: H (elem 0, NR * NT * 4 bytes,
+//   TILE_H only), then the y vectors as one run (Y_STRIDE == NR * 4) or one fetch per vector.
 // Latency: tile taken to tile command one cycle; one fetch command per cycle after it; a new
 //   tile is taken in the cycle after the last command of the previous one (2 to 6 cycles plus
 //   one per tile, against one tile per 10 cycles at the macro-cell's throughput target).
@@ -86,23 +88,6 @@ module vtm_tile_disp
   logic            [NUM_RINGS-1:0]                ring_go;
   logic            [NUM_RINGS-1:0]                ring_grant;
   logic            [ RingIdxW-1:0]                ring_idx;
-  // Slot reservation: engines the grant holder's waiting tile can use, the other rings' tiles
-  // that can go on the others, the one taken outside the turns.
-  // Only kind, context and group_last of the holder's header are read.
-  // verilator lint_off UNUSEDSIGNAL
-  vtm_tile_hdr_t                                  resv_hdr;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                           resv_on;
-  logic            [   NUM_QR-1:0]                resv_eng;
-  logic            [   NUM_QR-1:0]                fill_slot_avail;
-  logic            [NUM_RINGS-1:0]                fill_ok;
-  logic            [NUM_RINGS-1:0]                fill_go;
-  logic            [NUM_RINGS-1:0]                last_ring;
-  logic            [ RingIdxW-1:0]                last_idx_q;
-  logic                                           last_valid_q;
-  logic                                           turn_take;
-  logic                                           fill_take;
-  logic            [ RingIdxW-1:0]                sel_idx;
   vtm_jm_tile_t                                   tile_sel;
   logic                                           sel_opens;
   logic                                           sel_closes;
@@ -206,9 +191,7 @@ module vtm_tile_disp
   assign ring_go   = tile_req_i & tile_valid_i & ring_ok & tile_bw_ok_i;
   assign can_take  = ~busy_q & order_ready;
   assign ring_req  = tile_req_i & ~(tile_valid_i & ring_hold &{NUM_RINGS{ring_go != '0}});
-  assign turn_take = can_take & ((ring_grant & ring_go) != '0);
-  assign fill_take = can_take & resv_on & (fill_go != '0);
-  assign take      = turn_take | fill_take;
+  assign take      = can_take & ((ring_grant & ring_go) != '0);
 
   vtm_wrr_arb #(
       .N       (NUM_RINGS),
@@ -220,75 +203,18 @@ module vtm_tile_disp
       .weight_i   (weight_i),
       .grant_o    (ring_grant),
       .grant_idx_o(ring_idx),
-      .advance_i  (turn_take)
+      .advance_i  (take)
   );
 
-  // Slot reservation. The grant holder's tile, with its tokens, waits only for a slot: it
-  // reserves the engines it can use (its group's engine; for an opening tile the engines with a
-  // free record entry; for a single-tile group every engine), and the last taker's tile, if it
-  // can go on an unreserved engine, is taken meanwhile, outside the weighted turns (the holder's
-  // tile cannot go in such a cycle, so it never loses a slot it could take). The reserved set
-  // has no state: it follows the holder's tile and the free entries cycle by cycle.
+  // The granted ring's tile and its group.
   always_comb begin
-    resv_hdr = tile_i[ring_idx].hdr;
-    if (resv_hdr.kind == TILE_Y) begin
-      resv_eng = '0;
-      resv_eng[grp_eng[resv_hdr.ctx]] = 1'b1;
-    end else if (resv_hdr.group_last) begin
-      resv_eng = '1;
-    end else begin
-      resv_eng = rec_avail;
-    end
-    resv_on = ((ring_grant & tile_req_i & tile_valid_i & tile_bw_ok_i & ~ring_ok &
-                ring_slot_wait) != '0);
-    fill_slot_avail = slot_avail & ~resv_eng;
-  end
-
-  always_comb begin
-    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
-      if (tile_i[r].hdr.kind == TILE_Y) begin
-        fill_ok[r] = fill_slot_avail[grp_eng[tile_i[r].hdr.ctx]];
-      end else if (tile_i[r].hdr.group_last) begin
-        fill_ok[r] = (fill_slot_avail != '0);
-      end else begin
-        fill_ok[r] = ((fill_slot_avail & rec_avail) != '0);
-      end
-    end
-    last_ring = '0;
-    last_ring[last_idx_q] = last_valid_q;
-    fill_go = tile_req_i & tile_valid_i & tile_bw_ok_i & fill_ok & ~ring_grant & last_ring &
-        {NUM_RINGS{resv_on}};
-  end
-
-  // The ring whose tile was taken last: only it may take a tile outside the turns, so such a
-  // tile extends the run of tiles that ended before the holder's turn (a run that had its turn)
-  // and never splits a turn of a third ring; when the holder itself took the last tile, no tile
-  // goes outside the turns.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_valid_q <= 1'b0;
-      last_idx_q   <= '0;
-    end else if (take) begin
-      last_valid_q <= 1'b1;
-      last_idx_q   <= sel_idx;
-    end
-  end
-
-  assign sel_idx = resv_on ? last_idx_q : ring_idx;
-
-  // The selected ring's tile (the grant holder's, or the one taken outside the turns) and its
-  // group.
-  always_comb begin
-    tile_sel    = tile_i[sel_idx];
+    tile_sel    = tile_i[ring_idx];
     sel_opens   = (tile_sel.hdr.kind == TILE_H) & ~tile_sel.hdr.group_last;
     sel_closes  = tile_sel.hdr.group_last;
     sel_grp_eng = grp_eng[tile_sel.hdr.ctx];
     sel_grp_rec = grp_rec[tile_sel.hdr.ctx];
     sel_grp_gen = grp_gen[tile_sel.hdr.ctx];
     eng_elig    = sel_opens ? (slot_avail & rec_avail) : slot_avail;
-    if (resv_on) begin
-      eng_elig = eng_elig & ~resv_eng;
-    end
   end
 
   // Engine of a TILE_H tile: round robin among the eligible engines, advanced per group.
@@ -490,6 +416,6 @@ module vtm_tile_disp
     end
   end
 
-  assign tile_take_o = turn_take ? ring_grant : (fill_take ? fill_go : '0);
+  assign tile_take_o = take ? ring_grant : '0;
 
 endmodule
