@@ -22,13 +22,13 @@ engine and of the lane are in the next section.
        sustained over a 4,096-vector job with 12 subcarriers per H, with read utilization below
        60% and write utilization below 75% against a 40-cycle memory model."
      - ``make run-top_throughput``
-     - **not met** (seed 111): the lanes take the 4,096 vectors in 10,302 cycles from the first
-       to the last, 2.516 cycles per vector (target 2.5); doorbell to interrupt 10,941 cycles.
+     - **not met** (seed 111): the lanes take the 4,096 vectors in 10,303 cycles from the first
+       to the last, 2.516 cycles per vector (target 2.5); doorbell to interrupt 10,936 cycles.
        Read 1.335 beats per vector, 53.4 % at the target rate (49.8 % of the cycles measured):
        met. Write 1.500 beats per vector, 60.0 % at the target rate (56.0 % measured): met.
-       Before the lane choice and the 128 reorder entries (below): 3.242 cycles per vector. What
-       is left is the start of the job ("Start of a job" below). The test fails
-       (:doc:`known-issues`).
+       (RTL of ``10d4e32``; 10,302 and 10,941 cycles on earlier RTL.) Before the lane choice and
+       the 128 reorder entries (below): 3.242 cycles per vector. What is left is the start of
+       the job, traced ("Start of a job" below). The test fails (:doc:`known-issues`).
    * - "Each QR engine keeps its 40-cycle interval, with H-in to R-out latency within 200
        cycles."
      - ``make run-top_qr_interval``
@@ -197,17 +197,42 @@ Output reorder entries and the lane choice
 
 Start of a job
    The lanes' rate in ``make run-top_throughput`` is measured from the first vector a lane
-   takes. The first group's TILE_Y vectors leave its replay about 129 cycles after its record,
-   which leaves the QR engine with the TILE_H tile's vectors, and the tiles after them wait in
-   tile order: the lanes take the first four vectors and then wait about 120 cycles. The four
-   lanes at K = 10 take 4,096 vectors in at least 1,023 x 10 + 3 = 10,233 cycles, 4.5 cycles
-   inside 2.5 x 4,095; with that wait the figure is about (10,233 + 120) / 4,095 = 2.53 even if
-   nothing else stalls (estimate). Only a distributor that could send later groups' TILE_H
-   vectors ahead of the first group's TILE_Y vectors would shorten this, and the two QR engines
-   alone give one vector per 4.9 cycles, so part of the wait would remain. Measured after the
-   lane choice and the 128 reorder entries: 10,302 cycles, 69 above the 10,233 of four lanes
-   that never wait, so the wait at the start is shorter than this estimate (where the 69 cycles
-   go was not traced); 2.5 cycles per vector as measured allows 4.5.
+   takes. The four lanes at K = 10 take 4,096 vectors in at least 1,023 x 10 + 3 = 10,233 cycles
+   if they never wait, 4.5 cycles inside 2.5 x 4,095 = 10,237.5. Traced on the RTL of
+   ``10d4e32`` (seed 111, 10,303 cycles from cycle 870 to 11,173; a per-cycle probe bound into
+   vtm_top in the build folder, not in the product: lane valids and credit pulses, the
+   distributor's order head, source queues, reorder and lane credits and sends, the QR engines'
+   and replays' outputs, the tile commands, the tile buffers' outputs and slot reports, the AXI
+   read channels), every lane wait lies in the first 330 cycles:
+
+   - The first group (engine 0) has its record at cycle 864; the distributor sends its TILE_H
+     vectors in cycles 868 to 871 and the lanes take them in 870 to 873. Then the distributor
+     waits 109 cycles (872 to 980) for replay 0's first TILE_Y vector, which leaves the replay
+     115 cycles after the record (the replay's latency, :doc:`units/vtm_rot_replay`); engine 1's
+     first TILE_H vectors are queued from cycle 883 but wait behind them in tile order. Each
+     lane's second pop comes 113 to 122 cycles after its first.
+   - Up to about cycle 1,175 the TILE_Y tiles of engine 0's groups leave replay 0 at its pace of
+     one vector per 4 cycles while the distributor is in step with it (a group of 12 then takes
+     at least 8 x 4 cycles: 0.375 vectors per cycle, below the lanes' 0.4): the lanes wait 12
+     to 16 cycles between pops, four to eight times each. From then on the replays run ahead of
+     the distributor (their two-tile queues filled) and no lane waits again. Of the cycles in
+     which the distributor did not send, it waited for replay 0 in 202 and for replay 1 in 8,
+     all before cycle 1,180, for a QR engine's vector in 1 (cycle 867) and for a tile-order
+     entry in 2 (the job's end); in the other 5,998 for a lane credit; never for a reorder slot.
+     So neither the QR engines nor what feeds them (tile slots, record entries, read DMA) held
+     a vector that the distributor waited for.
+
+   Per lane, the pop gaps above the 10-cycle interval sum to 129 to 147 cycles, all before
+   cycle 1,200; the run ends 70 cycles above 10,233. Neither part is in the job manager, tile
+   buffer, read DMA or distributor: the wait is the replay's latency and pace at the first
+   groups. Estimates of what would remove it (not built): sending later groups' TILE_H vectors
+   ahead of the first group's TILE_Y vectors (sequence numbers in tile order, the reorder
+   window checked per vector) would give the lanes the 16 such vectors queued by cycle 980,
+   against about 44 the lanes take in that time, so about half the first wait would remain; a
+   replay latency shorter by L cycles shortens the first wait by L, and the pace of one vector
+   per 4 cycles per replay still costs the second part; holding the first vectors back until
+   the TILE_Y vectors are there only moves the start of the measurement (doorbell to interrupt
+   unchanged) and is not done.
 
 Lane FIFO depth
    LANE_DEPTH 2: a lane's next vector arrives 5 cycles after its pop (credit pulse, credit

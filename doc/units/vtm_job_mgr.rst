@@ -136,6 +136,25 @@ Dispatch
    most: one tile every 3 to 7 cycles, against one tile per 10 cycles at the macro-cell's
    throughput target (three tiles per twelve vectors at 2.5 cycles per vector).
 
+Slot reservation (tried, not in the design)
+   A variant in which a ring waiting at its turn only for a slot reserves the engines its tile
+   can use while tiles for the other engine go outside the weighted turns (the grant and the
+   turn's count stay; the holder's tile goes first whenever it can) was built and run on the
+   macro cell. With such tiles taken from any other ring, every one of them would be a run of
+   tile commands shorter than its ring's WEIGHT, which ``top_bw_share`` fails (its turn
+   check), so they were taken only from the ring that took the last tile (its run goes on).
+   ``tb_jobmgr_*`` (14 tests) passed with it (one tile outside the turns in ``jm_starve``, none
+   in the others), and a copy giving such tiles priority over the holder failed ``jm_starve``,
+   ``jm_starve`` (test chip) and ``jm_wrr`` on ``vtm_job_mgr_disp_chk``'s bound (106 of 105, 16
+   of 15). ``make run-top_bw_share`` (macro cell, seed 131) failed: in window B ring 7, whose
+   turn precedes ring 0's, took 300 of the unregulated rings' 1,548 tiles (share 258, limit
+   1.05 x 258 + 12); in window A the unregulated rings took 1,580 tiles, against 1,579 without
+   the variant: the tile slots bound the total, so the tiles taken outside the turns were
+   taken from the other rings' turns. In ``top_throughput`` (10,303 cycles, fails on its rate
+   as listed), ``top_latency`` (worst 596 cycles), ``top_qr_interval``, ``top_e2e_4x4_qam64``
+   and ``top_random_jobs`` (these pass) no tile was taken outside the turns (a counter bound in
+   the build folder), so they ran as without the variant. The dispatch keeps the rule above.
+
 Bandwidth regulation (``vtm_jm_bw_bucket``)
    One token bucket per ring. Its level is BW_BURST_W (16) whole and BW_FRAC_W (16) fraction bits
    of an AXI data beat, unsigned, never negative and never above BURST; BW_LEVEL reads it.
