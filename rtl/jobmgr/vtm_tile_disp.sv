@@ -13,9 +13,8 @@
 //   vtm_jm_rec_alloc. The tile's engine and kind are queued in the tile-order FIFO. The issue
 //   register then sends the tile command and the fetch commands: H (elem 0, NR * NT * 4 bytes,
 //   TILE_H only), then the y vectors as one run (Y_STRIDE == NR * 4) or one fetch per vector.
-// Latency: tile taken to tile command one cycle; one fetch command per cycle after it; a new
-//   tile is taken in the cycle after the last command of the previous one (2 to 6 cycles plus
-//   one per tile, against one tile per 10 cycles at the macro-cell's throughput target).
+// Latency: tile taken to tile command one cycle, then one fetch command per cycle; the next
+//   tile is taken in the cycle after the previous one's last command (3 to 7 cycles a tile).
 // Handshakes: tile offers are taken by tile_take_o; tile and fetch commands and the order FIFO
 //   output are valid/ready; slot-free, record-free and context-free are pulses.
 // Reset: control state, free vectors and slot state reset; command registers have enables.
