@@ -148,8 +148,10 @@ Limits of the design as built
   weighted turn, and the dispatcher takes no other ring's tile until the slot frees (the fix of
   a starvation that ``top_bw_share`` found: a TILE_Y tile of a group on engine 1 lost every turn
   while engine 0 had the one free slot; :doc:`units/vtm_job_mgr`). In ``top_bw_share``'s
-  window A the unregulated rings took 1,579 tiles instead of 1,600; ``top_throughput`` is
-  unchanged (10,310 cycles). A ring whose tile waits for a record entry still leaves its turn
+  window A the unregulated rings took 1,579 tiles (the 1,600 before the fix were measured while
+  ring 0 starved; ring 0 now takes 60 tiles there, and a variant with slot reservation, tried and
+  not kept, took 1,580 and failed the test's share check: :doc:`units/vtm_job_mgr`, "Slot
+  reservation"); ``top_throughput`` is unchanged. A ring whose tile waits for a record entry still leaves its turn
   (the entries' deadlock freedom), and other rings' opening tiles may take a freed entry first,
   so its progress is not guaranteed by a bound; the bound checker ``vtm_job_mgr_disp_chk``
   bounds only the waits for a slot.
@@ -182,13 +184,17 @@ the design as it is now.
   cycles) and because the lowest-index lane choice queued runs of consecutive vectors in lane 0
   while the other lanes were idle (:doc:`performance`, "Output reorder entries and the lane
   choice"); the macro cell now has 128 reorder entries and the distributor chooses lanes round
-  robin, preferring a lane with all its credits. What is left: the lanes wait at the start of the
-  job for the first group's TILE_Y vectors, which leave the replay about 129 cycles after the
-  group's record (estimate of :doc:`performance`, "Start of a job"; the 69 cycles were not traced on
-  this design). In the same run each engine had all 8 record entries in use for about 3,000 cycles
-  (the test's report line), during which the job manager holds that engine's TILE_H tiles; whether
-  that costs cycles was not traced. Meeting 2.5 as measured (from the first vector a lane takes)
-  would need that wait hidden, which the tile order of the distributor does not allow.
+  robin, preferring a lane with all its credits. What is left was traced on the RTL of
+  ``10d4e32`` (10,303 cycles; a per-cycle probe in a build folder, :doc:`performance`, "Start of
+  a job"): every lane wait lies in the job's first 330 cycles. After the first group's four
+  TILE_H vectors the distributor waits 109 cycles for replay 0's first TILE_Y vector (the
+  replay's latency after the record) while engine 1's TILE_H vectors wait behind it in tile
+  order; then, up to about cycle 1,175, engine 0's groups come at the replay's pace of one
+  vector per 4 cycles (0.375 vectors per cycle, below the lanes' 0.4). After that no lane waits;
+  the record entries, tile slots and read DMA never held a vector the distributor waited for.
+  Meeting 2.5 as measured would need that start hidden: a shorter replay latency, or later
+  groups' TILE_H vectors sent ahead of the first group's TILE_Y vectors (about half the first
+  wait, estimate); neither is built.
 
 ``tb_lane`` (every lane test on one seed, for interactive use) is not in ``make test``.
 
