@@ -48,6 +48,9 @@ module vtm_tile_buf_chk
     // Row RAMs (index: row parity): lanes written, write address, QR and replay copies' reads
     input logic          [          1:0][Lanes-1:0] row_lane_we,
     input logic          [          1:0][RowAw-1:0] row_waddr,
+    // The RAMs' write ports (the write register): [parity][copy], copy 0 QR, 1 replay
+    input logic          [          1:0][      1:0] row_ram_we,
+    input logic [1:0][1:0][RowAw-1:0] row_ram_waddr,
     input logic          [          1:0]            row_qr_re,
     input logic          [          1:0][RowAw-1:0] row_qr_raddr,
     input logic          [          1:0]            row_rep_re,
@@ -304,12 +307,12 @@ module vtm_tile_buf_chk
   for (genvar p = 0; p < 2; p++) begin : gen_row_chk
     a_row_qr_rdw :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_lane_we[p] != '0 && row_qr_re[p] |-> row_waddr[p] != row_qr_raddr[p])
+      row_ram_we[p][0] && row_qr_re[p] |-> row_ram_waddr[p][0] != row_qr_raddr[p])
     else $error("%m: row RAM %0d (QR copy) reads the word it writes", p);
 
     a_row_rep_rdw :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_lane_we[p] != '0 && row_rep_re[p] |-> row_waddr[p] != row_rep_raddr[p])
+      row_ram_we[p][1] && row_rep_re[p] |-> row_ram_waddr[p][1] != row_rep_raddr[p])
     else $error("%m: row RAM %0d (replay copy) reads the word it writes", p);
   end
 
@@ -360,6 +363,8 @@ bind vtm_tile_buf vtm_tile_buf_chk #(
     .order_fifo_in_ready   (u_slot_ctrl.h_order_in_ready & u_slot_ctrl.y_order_in_ready),
     .row_lane_we           ({gen_par[1].par_lane_we, gen_par[0].par_lane_we}),
     .row_waddr             ({gen_par[1].par_waddr, gen_par[0].par_waddr}),
+    .row_ram_we            ({gen_par[1].par_we_q, gen_par[0].par_we_q}),
+    .row_ram_waddr         ({gen_par[1].par_waddr_q, gen_par[0].par_waddr_q}),
     .row_qr_re             ({gen_par[1].par_qr_re, gen_par[0].par_qr_re}),
     .row_qr_raddr          ({gen_par[1].par_qr_raddr, gen_par[0].par_qr_raddr}),
     .row_rep_re            ({gen_par[1].par_rep_re, gen_par[0].par_rep_re}),

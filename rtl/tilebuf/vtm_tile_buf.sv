@@ -10,8 +10,8 @@
 //   older TILE_H tile streams, and a TILE_H tile starts while older TILE_Y tiles wait for their
 //   record. Each released slot is reported with its index.
 // Latency: from the cycle a slot's last beat is presented to tb_qr_valid_o of its first element,
-//   5 cycles when the QR path is idle; elements then flow at one per cycle. To tb_rep_valid_o of
-//   a TILE_Y tile's first vector, 5 cycles when the replay path is idle; then one per cycle.
+//   6 cycles when the QR path is idle; elements then flow at one per cycle. To tb_rep_valid_o of
+//   a TILE_Y tile's first vector, 6 cycles when the replay path is idle; then one per cycle.
 // Handshakes: jm_tb_cmd valid/ready; rd_tb beats always accepted; tb_qr and tb_rep valid/ready
 //   with the payload held while valid && !ready; tb_jm_slot_free_o single-cycle pulse with
 //   tb_jm_slot_free_slot_o, one per cycle (a second release in a cycle is reported next cycle).
@@ -87,6 +87,12 @@ module vtm_tile_buf
   logic          [TB_SLOT_W-1:0]             wr_fill_slot;
   logic          [ FillCntW-1:0]             wr_fill_count;
   logic                                      wr_fill_err;
+  // Write register: the beat's fill report and data one cycle on, beside the RAM writes.
+  logic                                      fill_valid_q;
+  logic          [TB_SLOT_W-1:0]             fill_slot_q;
+  logic          [ FillCntW-1:0]             fill_count_q;
+  logic                                      fill_err_q;
+  vtm_sample_t   [    Lanes-1:0]             wr_data_q;
   // Slot state and read schedule.
   logic                                      slot_h_valid;
   logic          [TB_SLOT_W-1:0]             slot_h_slot;
@@ -148,6 +154,27 @@ module vtm_tile_buf
       .wr_fill_err_o  (wr_fill_err)
   );
 
+  // Write register. The RAMs' write pins (enable, mask, address, data) come straight from flops
+  // (the mask bits of a lane drive 32 pins of each RAM copy), and the slot counts the beat in
+  // the cycle its elements are written, as without the register: a slot is complete only once
+  // every element is in the RAMs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= wr_fill_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_fill_valid) begin
+      fill_slot_q  <= wr_fill_slot;
+      fill_count_q <= wr_fill_count;
+      fill_err_q   <= wr_fill_err;
+      wr_data_q    <= wr_bank_data;
+    end
+  end
+
   vtm_tb_slot_ctrl #(
       .SLOTS     (SLOTS),
       .FILL_CNT_W(FillCntW)
@@ -157,10 +184,10 @@ module vtm_tile_buf
       .jm_tb_cmd_valid_i      (jm_tb_cmd_valid_i),
       .jm_tb_cmd_ready_o      (jm_tb_cmd_ready_o),
       .jm_tb_cmd_i            (jm_tb_cmd_i),
-      .wr_fill_valid_i        (wr_fill_valid),
-      .wr_fill_slot_i         (wr_fill_slot),
-      .wr_fill_count_i        (wr_fill_count),
-      .wr_fill_err_i          (wr_fill_err),
+      .wr_fill_valid_i        (fill_valid_q),
+      .wr_fill_slot_i         (fill_slot_q),
+      .wr_fill_count_i        (fill_count_q),
+      .wr_fill_err_i          (fill_err_q),
       .slot_h_valid_o         (slot_h_valid),
       .slot_h_pop_i           (slot_sched_ready),
       .slot_h_slot_o          (slot_h_slot),
@@ -243,7 +270,12 @@ module vtm_tile_buf
     logic [ RowAw-1:0]              par_waddr;
     logic [ RowAw-1:0]              par_qr_raddr;
     logic [ RowAw-1:0]              par_rep_raddr;
-    logic [ Lanes-1:0][SampleW-1:0] par_wmask;
+    logic                           par_we;
+    // Write register of this parity, one copy per RAM copy (0: QR path, 1: replay path).
+    logic [       1:0]              par_we_q;
+    logic [       1:0][  Lanes-1:0] par_lane_q;
+    logic [       1:0][  RowAw-1:0] par_waddr_q;
+    logic [       1:0][   RowW-1:0] par_wmask;
     logic [  RowW-1:0]              par_qr_rdata;
     logic [  RowW-1:0]              par_rep_rdata;
     // Lane b is written into this RAM when its row has this parity.
@@ -255,7 +287,31 @@ module vtm_tile_buf
           lane_we = lane_we | wr_bank_we[s][b];
         end
         par_lane_we[b] = lane_we && (wr_bank_addr[b][0] == Par);
-        par_wmask[b]   = {SampleW{par_lane_we[b]}};
+      end
+    end
+    assign par_we = (par_lane_we != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        par_we_q <= '0;
+      end else begin
+        par_we_q <= {2{par_we}};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (par_we) begin
+        par_lane_q  <= {2{par_lane_we}};
+        par_waddr_q <= {2{par_waddr}};
+      end
+    end
+
+    // Each lane's write-enable bit repeated over its sample's bits.
+    always_comb begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        for (int unsigned b = 0; b < Lanes; b++) begin
+          par_wmask[c][b*SampleW+:SampleW] = {SampleW{par_lane_q[c][b]}};
+        end
       end
     end
     // The last lane is always at the beat's first row, lane 0 at that row or the next: the row
@@ -274,10 +330,10 @@ module vtm_tile_buf
         .DEPTH(RowDepth)
     ) u_qr_row (
         .clk_i  (clk_i),
-        .we_i   (par_lane_we != '0),
-        .waddr_i(par_waddr),
-        .wmask_i(RowW'(par_wmask)),
-        .wdata_i(RowW'(wr_bank_data)),
+        .we_i   (par_we_q[0]),
+        .waddr_i(par_waddr_q[0]),
+        .wmask_i(par_wmask[0]),
+        .wdata_i(RowW'(wr_data_q)),
         .re_i   (par_qr_re),
         .raddr_i(par_qr_raddr),
         .rdata_o(par_qr_rdata)
@@ -288,10 +344,10 @@ module vtm_tile_buf
         .DEPTH(RowDepth)
     ) u_rep_row (
         .clk_i  (clk_i),
-        .we_i   (par_lane_we != '0),
-        .waddr_i(par_waddr),
-        .wmask_i(RowW'(par_wmask)),
-        .wdata_i(RowW'(wr_bank_data)),
+        .we_i   (par_we_q[1]),
+        .waddr_i(par_waddr_q[1]),
+        .wmask_i(par_wmask[1]),
+        .wdata_i(RowW'(wr_data_q)),
         .re_i   (par_rep_re),
         .raddr_i(par_rep_raddr),
         .rdata_o(par_rep_rdata)

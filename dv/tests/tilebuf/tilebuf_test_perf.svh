@@ -13,7 +13,7 @@ class tilebuf_test_perf extends tilebuf_test_base;
 
   function new(virtual tb_tilebuf_if vif, int unsigned lanes, int unsigned slots);
     super.new(vif, lanes, slots);
-    lat_target = 5;
+    lat_target = 6;  // unit contract: beat register, write register, then as before
     interval_target = 40;
   endfunction
 
