@@ -210,9 +210,10 @@ RAM cell ``vtm_ram_1r1w_wm`` (``rtl/common``)
    1R1W RAM with a bit write mask: a write changes only the bits whose ``wmask_i`` bit is high;
    a read in the cycle of a write to its address returns the old word; read latency one cycle,
    the read data held until the next read; no reset. Its layout-flow view
-   (``syn/ram/vtm_ram_1r1w_wm.sv``) maps an array over 4,096 bits to the same register-file
-   macros as ``vtm_ram_1r1w`` (whose write mask it ties to all ones), with the mask on the
-   macros' per-bit ``wmask_in``; smaller arrays stay in flops. Checker
+   (``syn/ram/vtm_ram_1r1w_wm.sv``) maps an array over 4,096 bits to the platform's
+   register-file macros, with the mask on the macros' per-bit ``wmask_in``; smaller arrays stay
+   in flops. ``vtm_ram_1r1w`` is this cell with its parameter MASKED = 0 and the mask tied high,
+   in both views (the whole word written, every ``wmask_in`` bit high). Checker
    ``dv/common/vtm_ram_1r1w_wm_chk.sv`` (bound into every instance): addresses inside the RAM,
    a known mask, known data in the masked bits. Test: ``make run-common_ram_1r1w_wm_d48``,
    ``run-common_ram_1r1w_wm_d7``.

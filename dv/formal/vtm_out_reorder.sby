@@ -18,12 +18,13 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -G NUM_LANES=2 -G DEPTH=4 --top vtm_out_reorder vtm_pkg.sv vtm_ram_1r1w.sv vtm_fifo.sv vtm_rr_arb.sv vtm_out_reorder.sv vtm_out_reorder_fv.sv
+read_slang -G NUM_LANES=2 -G DEPTH=4 --top vtm_out_reorder vtm_pkg.sv vtm_ram_1r1w.sv vtm_ram_1r1w_wm.sv vtm_fifo.sv vtm_rr_arb.sv vtm_out_reorder.sv vtm_out_reorder_fv.sv
 prep -top vtm_out_reorder
 
 [files]
 ../../rtl/pkg/vtm_pkg.sv
 ../../rtl/common/vtm_ram_1r1w.sv
+../../rtl/common/vtm_ram_1r1w_wm.sv
 ../../rtl/common/vtm_fifo.sv
 ../../rtl/common/vtm_rr_arb.sv
 ../../rtl/reorder/vtm_out_reorder.sv

@@ -16,12 +16,13 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang -G NUM_QR=1 -G REC_DEPTH=2 -G NUM_LANES=2 -G LANE_DEPTH=2 -G REORDER_DEPTH=4 --top vtm_rz_dist vtm_pkg.sv vtm_ram_1r1w.sv vtm_fifo.sv vtm_fifo_ram.sv vtm_rr_arb.sv vtm_credit_cnt.sv vtm_rz_dist.sv vtm_rz_dist_fv.sv
+read_slang -G NUM_QR=1 -G REC_DEPTH=2 -G NUM_LANES=2 -G LANE_DEPTH=2 -G REORDER_DEPTH=4 --top vtm_rz_dist vtm_pkg.sv vtm_ram_1r1w.sv vtm_ram_1r1w_wm.sv vtm_fifo.sv vtm_fifo_ram.sv vtm_rr_arb.sv vtm_credit_cnt.sv vtm_rz_dist.sv vtm_rz_dist_fv.sv
 prep -top vtm_rz_dist
 
 [files]
 ../../rtl/pkg/vtm_pkg.sv
 ../../rtl/common/vtm_ram_1r1w.sv
+../../rtl/common/vtm_ram_1r1w_wm.sv
 ../../rtl/common/vtm_fifo.sv
 ../../rtl/common/vtm_fifo_ram.sv
 ../../rtl/common/vtm_rr_arb.sv

@@ -20,13 +20,14 @@ timeout 800
 smtbmc yices
 
 [script]
-read_slang -G AXI_DW=64 --top vtm_wr_dma vtm_pkg.sv vtm_wr_pkg.sv vtm_ram_1r1w.sv vtm_fifo.sv vtm_skid.sv vtm_wr_align.sv vtm_wr_pack.sv vtm_wr_burst_tab.sv vtm_wr_dma.sv vtm_wr_dma_fv.sv
+read_slang -G AXI_DW=64 --top vtm_wr_dma vtm_pkg.sv vtm_wr_pkg.sv vtm_ram_1r1w.sv vtm_ram_1r1w_wm.sv vtm_fifo.sv vtm_skid.sv vtm_wr_align.sv vtm_wr_pack.sv vtm_wr_burst_tab.sv vtm_wr_dma.sv vtm_wr_dma_fv.sv
 prep -top vtm_wr_dma
 
 [files]
 ../../rtl/pkg/vtm_pkg.sv
 ../../rtl/wrdma/vtm_wr_pkg.sv
 ../../rtl/common/vtm_ram_1r1w.sv
+../../rtl/common/vtm_ram_1r1w_wm.sv
 ../../rtl/common/vtm_fifo.sv
 ../../rtl/common/vtm_skid.sv
 ../../rtl/wrdma/vtm_wr_align.sv

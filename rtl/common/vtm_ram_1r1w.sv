@@ -1,7 +1,9 @@
 // vtm_ram_1r1w: RAM wrapper with one write port and one read port on the same clock.
 // Function: write when we_i, read when re_i, both in one cycle allowed; a read of the address
-//   written in the same cycle returns the old data. No write mask. Behavioural model; the layout
-//   flow replaces it with the platform's 1R1W register-file macro.
+//   written in the same cycle returns the old data. No write mask: the cell is vtm_ram_1r1w_wm
+//   with MASKED = 0 and the mask tied high, which also checks the parameters. The layout flow
+//   reads this file as it is, with its own view of vtm_ram_1r1w_wm (syn/ram/vtm_ram_1r1w_wm.sv,
+//   the platform's 1R1W register-file macro for an array over 4,096 bits).
 // Latency: rdata_o holds the read data one cycle after a read and keeps it until the next read.
 // Handshakes: none. No reset: the contents are undefined until written.
 module vtm_ram_1r1w #(
@@ -20,29 +22,19 @@ module vtm_ram_1r1w #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-  if (WIDTH < 1) begin : gen_width_check
-    $error("vtm_ram_1r1w: WIDTH must be at least 1");
-  end
-  if (DEPTH < 2) begin : gen_depth_check
-    $error("vtm_ram_1r1w: DEPTH must be at least 2");
-  end
-
-  logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [WIDTH-1:0] rdata_q;
-
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
-    end
-  end
-
-  // Non-blocking update: a read in the cycle of a write to the same address sees the old data.
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_q <= mem_q[raddr_i];
-    end
-  end
-
-  assign rdata_o = rdata_q;
+  vtm_ram_1r1w_wm #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .MASKED(1'b0)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .we_i   (we_i),
+      .waddr_i(waddr_i),
+      .wmask_i('1),
+      .wdata_i(wdata_i),
+      .re_i   (re_i),
+      .raddr_i(raddr_i),
+      .rdata_o(rdata_o)
+  );
 
 endmodule

@@ -23,8 +23,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros: the layout-flow views of the RAM wrappers (syn/ram/vtm_ram_1p.sv,
-# syn/ram/vtm_ram_1r1w.sv) replace rtl/common's behavioural ones and map every array over
-# 4,096 bits to these platform macros; smaller arrays stay in flops. syn/ram also holds a
+# syn/ram/vtm_ram_1r1w_wm.sv) replace rtl/common's behavioural ones and map every array over
+# 4,096 bits to these platform macros; smaller arrays stay in flops. rtl/common/vtm_ram_1r1w.sv
+# is read as it is (vtm_ram_1r1w_wm with MASKED = 0: here its flow view). syn/ram also holds a
 # simulation model of each macro, which synthesis treats as a black box (Liberty view).
 VTM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
   fakeram7_256x32 fakeram7_2048x39
@@ -45,7 +46,7 @@ VTM_FLIST := $(shell $(VTM_ROOT)/syn/flist.sh $(VTM_LISTS) || echo VTM_FLIST_FAI
 ifneq ($(filter VTM_FLIST_FAILED,$(VTM_FLIST)),)
   $(error layout flow: cannot expand the file lists $(VTM_LISTS))
 endif
-VTM_BEHAVIOURAL_RAMS = $(VTM_ROOT)/rtl/common/vtm_ram_1p.sv $(VTM_ROOT)/rtl/common/vtm_ram_1r1w.sv \
+VTM_BEHAVIOURAL_RAMS = $(VTM_ROOT)/rtl/common/vtm_ram_1p.sv \
   $(VTM_ROOT)/rtl/common/vtm_ram_1r1w_wm.sv
 # Clock gates: the behavioural vtm_clk_gate is swapped for its flow view (syn/cg), which is the
 # platform's integrated clock gate cell through the flow's OPENROAD_CLKGATE map (the define

@@ -1,15 +1,25 @@
 // vtm_ram_1r1w_wm (layout flow view): replaces rtl/common/vtm_ram_1r1w_wm.sv in the layout flow
-//   only; same parameters, ports and behaviour (see that file).
-// Function: as syn/ram/vtm_ram_1r1w.sv (the same macro choice, columns and depth banks), with
-//   the write mask passed to the macros' per-bit write mask (wmask_in) instead of all ones; pad
-//   bits of the last column are masked off. An array of up to MacroMinBits (4,096) bits stays in
-//   flops, with the behavioural model's masked write.
-// Latency: one cycle read, as the behavioural model; rdata_o holds until the next read.
+//   only; same parameters, ports and behaviour (see that file); also the body of vtm_ram_1r1w
+//   (rtl/common/vtm_ram_1r1w.sv, read by the flow as it is: MASKED = 0, mask tied high).
+// Function: an array of up to MacroMinBits (4,096) bits stays in flops, as in the behavioural
+//   model. A larger one becomes columns of the asap7 platform's 1R1W register-file macro, side
+//   by side, each column holding MacroW bits of every word: fakeregfile_32x46 up to 32 words,
+//   fakeregfile_64x64 up to 64, fakeregfile_128x64 up to 128. A deeper array is split by depth
+//   into banks of 128 words (address bits above the low 7 select the bank): a write or read
+//   enables only its bank's macros, and the bank of the last read, registered with it, selects
+//   the bank's read data. The write mask goes to the macros' per-bit write mask (wmask_in), pad
+//   bits of the last column masked off; with MASKED = 0 every wmask_in bit is high (unused
+//   macro bits are written with zero and not read) and the flops write the whole word.
+// Latency: one cycle read, as the behavioural model; the macro's clock-to-output delay (and, for
+//   a banked array, the bank multiplexer) lands in the first stage after the read, which the
+//   timing runs measure. rdata_o holds until the next read: only the bank read changes its
+//   output, and the bank select changes only with a read.
 // Handshakes: none. No reset: the contents are undefined until written.
 module vtm_ram_1r1w_wm #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64,
-    localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 64,
+    parameter  bit          MASKED = 1'b1,
+    localparam int          AddrW  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
     // Write port
@@ -45,9 +55,17 @@ module vtm_ram_1r1w_wm #(
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
-    always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= (mem_q[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
+    if (MASKED) begin : gen_masked
+      always_ff @(posedge clk_i) begin
+        if (we_i) begin
+          mem_q[waddr_i] <= (mem_q[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
+        end
+      end
+    end else begin : gen_unmasked
+      always_ff @(posedge clk_i) begin
+        if (we_i) begin
+          mem_q[waddr_i] <= wdata_i;
+        end
       end
     end
 
@@ -69,7 +87,7 @@ module vtm_ram_1r1w_wm #(
     logic [      BankW-1:0] rbank_sel;
 
     assign wdata_pad = (Cols * MacroW)'(wdata_i);
-    assign wmask_pad = (Cols * MacroW)'(wmask_i);
+    assign wmask_pad = MASKED ? (Cols * MacroW)'(wmask_i) : '1;
     assign waddr_pad = MacroAw'(waddr_i);
     assign raddr_pad = MacroAw'(raddr_i);
 
