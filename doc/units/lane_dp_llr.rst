@@ -9,7 +9,10 @@ word length are fixed by :doc:`../spec/detect`; the interfaces to the level stag
 Files
    ``vtm_dp_pkg.sv`` (bit-occurrence flags, inverse bit mapping, DP list pair, row slice),
    ``vtm_dp_zf.sv``, ``vtm_dp_nbo.sv``, ``vtm_dp_tag.sv``, ``vtm_dp_pack.sv``,
-   ``vtm_dp_stage.sv``, ``vtm_dp_sort.sv``, ``vtm_dp_unit.sv``; ``vtm_llr_pkg.sv`` (table,
+   ``vtm_dp_stage.sv``, ``vtm_dp_sort.sv``, ``vtm_dp_unit.sv``, ``vtm_dp_spath.svh`` (the paths
+   as the packer's and the stage's registers and queues hold them, layers ROW .. NT_MAX-1, with
+   their conversions; included inside ``vtm_dp_pack`` and ``vtm_dp_stage``, found through the
+   include folder that ``lane.f`` names); ``vtm_llr_pkg.sv`` (table,
    survivor list, block interfaces), ``vtm_llr_bank.sv``, ``vtm_llr_fill.sv``,
    ``vtm_llr_calc.sv``, ``vtm_llr_unit.sv``. The LLR unit also instantiates the level stage's
    ``vtm_kb_row``, ``vtm_kb_fc``, ``vtm_kb_sorter`` and ``vtm_kb_nc``; the DP unit uses

@@ -26,7 +26,8 @@ DV_TOP_CHK_UNITS := vtm_apb_cdc vtm_regs vtm_job_mgr vtm_rd_dma vtm_tile_buf vtm
 DV_TOP_UNIT_CHK := $(foreach u,$(DV_TOP_CHK_UNITS),$(if $(filter %/$(u).sv,$(DV_TOP_RTL_LIST)),\
   $(sort $(wildcard dv/checkers/$(u)_*.sv))))
 DV_TOP_DEPS := $(filter-out %.py,$(wildcard dv/tb/* dv/tests/top/* dv/checkers/*.sv dv/common/*.sv \
-  dv/common/*.f dv/model/*.cpp dv/model/*.h rtl/*.f rtl/*/*.f rtl/*/*.sv)) $(DV_TOP_RTL_F)
+  dv/common/*.f dv/model/*.cpp dv/model/*.h rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)) \
+  $(DV_TOP_RTL_F)
 # Compile jobs of one top-level build, per configuration (make test's shared-build stage gives
 # the macro cell, the longest build, all of JOBS and the test chip half of it). The generated C++
 # is compiled in DV_TOP_GROUPS groups of files whatever the number of jobs: fewer groups cost

@@ -22,6 +22,7 @@ TB_LANE_CHK_F ?= dv/tests/lane/tb_lane_chk.f
 TB_LANE_SRC = -f $(PKG_F) -f rtl/common/common.f -f $(TB_LANE_RTL_F) -f dv/common/common_chk.f \
   -f $(TB_LANE_CHK_F) -f dv/tests/lane/tb_lane.f
 TB_LANE_DEPS = $(wildcard rtl/pkg/*.sv rtl/common/*.sv $(dir $(TB_LANE_RTL_F))*.sv \
+  $(dir $(TB_LANE_RTL_F))*.svh \
   $(TB_LANE_RTL_F) dv/common/*.sv dv/checkers/vtm_lane_*.sv dv/checkers/vtm_kb_*.sv \
   dv/checkers/vtm_dp_unit_*.sv dv/checkers/vtm_llr_unit_*.sv dv/checkers/lane_dp_llr_chk.f \
   dv/tests/lane/* $(MODEL_DET_SRC) $(MODEL_DET_HDR))

@@ -1,5 +1,7 @@
 // Detection lane: packages, the level stage (vtm_kb_*), the discarded-path unit (vtm_dp_*), the
-// last-level/LLR unit (vtm_llr_*) and the lane top.
+// last-level/LLR unit (vtm_llr_*) and the lane top. The include folder is for vtm_dp_spath.svh
+// (included inside vtm_dp_pack and vtm_dp_stage; not a source file of its own).
++incdir+rtl/lane
 rtl/lane/vtm_lane_pkg.sv
 rtl/lane/vtm_dp_pkg.sv
 rtl/lane/vtm_llr_pkg.sv

@@ -35,37 +35,9 @@ module vtm_dp_pack
     output vtm_dp_pair_t out_o
 );
 
-  // Entries as the registers hold them: layers ROW .. NT_MAX-1 only.
-  typedef struct packed {
-    logic [PED_W-1:0]         ped;
-    vtm_csym_t [NT_MAX-1:ROW] sym;
-  } spath_t;
-
-  typedef struct packed {
-    logic [VID_W-1:0] vid;
-    logic [1:0]       valid;
-    logic             last;
-    spath_t [1:0]     path;
-  } spair_t;
-
-  function automatic spath_t path_cut(vtm_path_t p);
-    spath_t o;
-    o.ped = p.ped;
-    for (int unsigned j = ROW; j < NT_MAX; j++) begin
-      o.sym[j] = p.sym[j];
-    end
-    return o;
-  endfunction
-
-  function automatic vtm_path_t path_ext(spath_t p);
-    vtm_path_t o;
-    o     = '0;
-    o.ped = p.ped;
-    for (int unsigned j = ROW; j < NT_MAX; j++) begin
-      o.sym[j] = p.sym[j];
-    end
-    return o;
-  endfunction
+  // Entries as the registers hold them: layers ROW .. NT_MAX-1 only (spath_t, spair_t,
+  // path_cut, path_ext).
+  `include "vtm_dp_spath.svh"
 
   logic                     out_valid_q;
   spair_t                   out_q;

@@ -99,37 +99,9 @@ module vtm_dp_stage
   } slc_hdr_t;
 
   // Paths as the stage's queues hold them: layers ROW .. NT_MAX-1 (no path of this level or of
-  // the list completed to it decides a layer below ROW; the bound checker asserts it).
-  typedef struct packed {
-    logic [PED_W-1:0]         ped;
-    vtm_csym_t [NT_MAX-1:ROW] sym;
-  } spath_t;
-
-  typedef struct packed {
-    logic [VID_W-1:0] vid;
-    logic [1:0]       valid;
-    logic             last;
-    spath_t [1:0]     path;
-  } spair_t;
-
-  function automatic spath_t path_cut(vtm_path_t p);
-    spath_t o;
-    o.ped = p.ped;
-    for (int unsigned j = ROW; j < NT_MAX; j++) begin
-      o.sym[j] = p.sym[j];
-    end
-    return o;
-  endfunction
-
-  function automatic vtm_path_t path_ext(spath_t p);
-    vtm_path_t o;
-    o     = '0;
-    o.ped = p.ped;
-    for (int unsigned j = ROW; j < NT_MAX; j++) begin
-      o.sym[j] = p.sym[j];
-    end
-    return o;
-  endfunction
+  // the list completed to it decides a layer below ROW; the bound checker asserts it): spath_t,
+  // spair_t, path_cut, path_ext.
+  `include "vtm_dp_spath.svh"
 
   localparam int unsigned HDR_W = $bits(slc_hdr_t);
   localparam int unsigned COL_W = $bits(vtm_rz_cplx_t);
