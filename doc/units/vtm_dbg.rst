@@ -219,7 +219,11 @@ What was run
    is ABORTING in the next cycle, STATE, THROTTLE, DESC with its JOB_TAG word, TILE, QR_DONE,
    REP_DONE with their context's tag); both pass. Coverage with these tests (``make
    coverage-report``): ``vtm_dbg``, ``vtm_dbg_evt`` and ``vtm_dbg_cap`` at 100 % of lines and
-   branches.
+   branches. The five testbenches share one driver file, ``dv/tests/dbg/dbg_tb_drv.svh``
+   (included beside their models): the test name, seed and watchdog, the random source, the
+   error count, the comparison of a window answer with its model's, the item queue of the
+   window benches (requests, idle runs, resets, knobs) and, for ``tb_dbg_evt`` and
+   ``tb_dbg_unit``, the generator of the observed handshakes.
 
    Not run on this tree: ``make elab-vtm_top_macro`` and the other top-level tests. The
    replay status inputs (counters 5 to 8 of each engine, REP_DONE) are checked only with jobs

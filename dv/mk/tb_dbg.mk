@@ -2,6 +2,7 @@
 # vtm_dbg_trace alone, their window requests, increments and events driven directly, every
 # answer and output compared in every cycle with a reference model written from the register
 # map (dv/tests/dbg/dbg_cnt_model.svh, dbg_trace_model.svh), the rtl/common cells' checkers bound.
+# Every testbench includes the shared driver frame dv/tests/dbg/dbg_tb_drv.svh.
 #   make run-tb_dbg_cnt_<test>       NUM_QR 2, NUM_LANES 4, NUM_RINGS 8 (macro cell)
 #   make run-tb_dbg_cnt_tc_<test>    NUM_QR 1, NUM_LANES 1, NUM_RINGS 2 (test chip)
 #   make run-tb_dbg_trace_<test>     NCLS 11, NUM_RINGS 8, DEPTH 2048 (macro cell with THROTTLE)

@@ -22,8 +22,6 @@ module tb_dbg_cnt #(
   import vtm_regs_pkg::*;
   import vtm_dbg_pkg::*;
 
-  localparam int unsigned MaxErrors = 20;
-
   logic clk;
   logic rst_n;
   logic win_valid;
@@ -46,15 +44,12 @@ module tb_dbg_cnt #(
       .cnt_ovf_o  (cnt_ovf)
   );
 
+  `include "dbg_tb_drv.svh"
   `include "dbg_cnt_model.svh"
 
-dbg_cnt_model model;
-  int unsigned cycle;
-  int unsigned watchdog;
-  int unsigned errors;
-  int unsigned rng_state;
+dbg_tb_drv drv;
+  dbg_cnt_model model;
   int unsigned checks;
-  string test_name;
   // Increment knobs: per mille of counters with an increment each cycle, per mille of those
   // with a random multi-bit increment (else 1), the largest increment forced (per mille).
   int unsigned inc_pm;
@@ -64,67 +59,24 @@ dbg_cnt_model model;
   int unsigned force_idx;
   int unsigned force_val;
 
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic void fail(string msg);
-    errors++;
-    $display("ERROR cycle %0d (%s): %s", cycle, test_name, msg);
-    if (errors >= MaxErrors) begin
-      $display("TEST FAILED");
-      $fatal(1, "tb_dbg_cnt: too many errors");
-    end
-  endfunction
-
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
-  // The test sequence pushes items; the driver below takes one per cycle.
-  typedef enum int unsigned {
-    IT_REQ,    // a request in one cycle
-    IT_IDLE,   // n cycles without a request
-    IT_KNOBS,  // new increment knobs (takes no cycle)
-    IT_FORCE,  // an increment of one counter in the next cycle (takes no cycle)
-    IT_RESET   // n cycles of reset
-  } item_kind_e;
-  typedef struct {
-    item_kind_e   kind;
-    vtm_reg_req_t req;
-    int unsigned  n;
-    int unsigned  a;
-    int unsigned  b;
-    int unsigned  c;
-  } item_t;
-  item_t items[$];
-  int unsigned idle_left;
-  int unsigned reset_left;
+  // The test sequence pushes items (dbg_tb_drv; IT_KNOBS: new increment knobs, IT_AUX: an
+  // increment of one counter in the next cycle); the driver below takes them.
   bit reset_first;  // the first cycle of a reset (asserted at this falling edge)
   bit started;  // the test sequence has begun
 
   // Outputs of this cycle against the model.
   function automatic void check_outputs();
     if (cnt_ovf !== model.pulse) begin
-      fail($sformatf("cnt_ovf_o %b, model %b", cnt_ovf, model.pulse));
+      drv.fail($sformatf("cnt_ovf_o %b, model %b", cnt_ovf, model.pulse));
     end
     if (model.rsp_due) begin
       checks++;
-      if (rsp.slverr !== model.rsp_err || rsp.rdata !== model.rsp_data) begin
-        fail($sformatf(
-             "answer of 0x%03h (%s): data 0x%08h err %b, model 0x%08h err %b",
-             req.addr,
-             req.write ? "write" : "read",
-             rsp.rdata,
-             rsp.slverr,
-             model.rsp_data,
-             model.rsp_err
-             ));
-      end
+      drv.check_answer(req, rsp, model.rsp_data, model.rsp_err, 1'b1);
     end
   endfunction
 
@@ -132,9 +84,9 @@ dbg_cnt_model model;
     logic [CNT_NUM-1:0][CNT_INC_W-1:0] v;
     for (int unsigned i = 0; i < CNT_NUM; i++) begin
       v[i] = '0;
-      if (rnd() % 1000 < inc_pm) begin
-        if (rnd() % 1000 < max_pm) v[i] = '1;
-        else if (rnd() % 1000 < wide_pm) v[i] = CNT_INC_W'(rnd());
+      if (drv.rnd() % 1000 < inc_pm) begin
+        if (drv.rnd() % 1000 < max_pm) v[i] = '1;
+        else if (drv.rnd() % 1000 < wide_pm) v[i] = CNT_INC_W'(drv.rnd());
         else v[i] = 1;
       end
     end
@@ -145,126 +97,76 @@ dbg_cnt_model model;
   // Driver: after each falling edge, the outputs of the cycle are checked, the inputs of the
   // cycle driven and the model stepped.
   always @(negedge clk) begin
-    bit v;
-    item_t it;
+    bit v, more;
+    dbg_item_t it;
     v = 1'b0;
-    // A reset ends at the falling edge after its last cycle (never in the edge that starts it).
-    if (!rst_n && reset_left == 0) rst_n = 1'b1;
-    if (started && reset_left == 0 && idle_left == 0) begin
-      while (items.size() > 0 && (items[0].kind == IT_KNOBS || items[0].kind == IT_FORCE)) begin
-        if (items[0].kind == IT_KNOBS) begin
-          inc_pm  = items[0].a;
-          wide_pm = items[0].b;
-          max_pm  = items[0].c;
-        end else begin
-          force_idx = items[0].a;
-          force_val = items[0].b;
-        end
-        void'(items.pop_front());
-      end
-      if (items.size() > 0) begin
-        it = items.pop_front();
+    if (started) begin
+      // A reset ends at the falling edge after its last cycle (never in the edge that starts it).
+      if (!rst_n && drv.reset_left == 0) rst_n = 1'b1;
+      more = drv.next_item(it);
+      while (more) begin
         case (it.kind)
+          IT_KNOBS: begin
+            inc_pm  = it.k[0];
+            wide_pm = it.k[1];
+            max_pm  = it.k[2];
+          end
+          IT_AUX: begin
+            force_idx = it.k[0];
+            force_val = it.k[1];
+          end
           IT_REQ: begin
             v   = 1'b1;
             req = it.req;
           end
-          IT_IDLE: idle_left = it.n;
           IT_RESET: begin
-            reset_left = it.n;
             reset_first = 1'b1;
             rst_n = 1'b0;
             model.reset();
           end
           default: ;
         endcase
+        // Knobs and patterns take no cycle; a request, idle run or reset ends the cycle's items.
+        more = (it.kind == IT_KNOBS || it.kind == IT_AUX) && drv.next_item(it);
       end
-    end
-    if (started) cycle++;
-    if (cycle > watchdog) begin
-      $display("ERROR (%s): watchdog, test not finished after %0d cycles", test_name, watchdog);
-      $display("TEST FAILED");
-      $fatal(1, "tb_dbg_cnt: watchdog");
-    end
-    if (reset_left > 0) begin
-      // In reset: the registered output is 0; nothing is requested.
-      if (cnt_ovf !== 1'b0 && !reset_first) fail("cnt_ovf_o not 0 in reset");
-      reset_first = 1'b0;
-      reset_left--;
-      win_valid = 1'b0;
-      inc = gen_inc();
-    end else if (started) begin
-      if (idle_left > 0) idle_left--;
-      check_outputs();
-      win_valid = v;
-      inc = gen_inc();
-      force_idx = CNT_NUM;
-      model.step(v, req, inc);
+      drv.tick();
+      if (drv.in_reset()) begin
+        // In reset: the registered output is 0; nothing is requested.
+        if (cnt_ovf !== 1'b0 && !reset_first) drv.fail("cnt_ovf_o not 0 in reset");
+        reset_first = 1'b0;
+        win_valid = 1'b0;
+        inc = gen_inc();
+      end else begin
+        check_outputs();
+        win_valid = v;
+        inc = gen_inc();
+        force_idx = CNT_NUM;
+        model.step(v, req, inc);
+      end
     end
   end
 
-  function automatic void push(item_kind_e k, vtm_reg_req_t r, int unsigned n, int unsigned a,
-                               int unsigned b, int unsigned c);
-    item_t it;
-    it.kind = k;
-    it.req = r;
-    it.n = n;
-    it.a = a;
-    it.b = b;
-    it.c = c;
-    items.push_back(it);
-  endfunction
-
-  function automatic void idle(int unsigned n);
-    if (n > 0) push(IT_IDLE, '0, n, 0, 0, 0);
-  endfunction
-
   function automatic void knobs(int unsigned inc_p, int unsigned wide_p, int unsigned max_p);
-    push(IT_KNOBS, '0, 0, inc_p, wide_p, max_p);
+    drv.push(IT_KNOBS, 0, inc_p, wide_p, max_p);
   endfunction
 
   function automatic void force_inc(int unsigned idx, int unsigned val);
-    push(IT_FORCE, '0, 0, idx, val, 0);
-  endfunction
-
-  // A request; then one or two idle cycles unless back is set (the answer is checked in the
-  // cycle after the request).
-  function automatic void access (bit wr, int unsigned addr, logic [31:0] data, logic [3:0] strb,
-                                  bit back = 1'b0);
-    vtm_reg_req_t r;
-    r.write = wr;
-    r.addr  = APB_AW'(addr);
-    r.wdata = data;
-    r.strb  = wr ? strb : 4'h0;
-    push(IT_REQ, r, 0, 0, 0, 0);
-    if (!back) idle(1 + rnd() % 2);
-  endfunction
-
-  function automatic void rd(int unsigned addr);
-    access (1'b0, addr, rnd(), 4'h0);
-  endfunction
-
-  function automatic void wr(int unsigned addr, logic [31:0] data, logic [3:0] strb = 4'hF);
-    access (1'b1, addr, data, strb);
-  endfunction
-
-  function automatic void do_reset(int unsigned cycles);
-    push(IT_RESET, '0, cycles, 0, 0, 0);
+    drv.push(IT_AUX, 0, idx, val);
   endfunction
 
   // Waits until every pushed item has been driven.
   task automatic drain();
-    while (items.size() > 0 || idle_left > 0 || reset_left > 0) @(negedge clk);
+    while (drv.busy()) @(negedge clk);
     @(negedge clk);
   endtask
 
   // Every counter and flag register read.
   function automatic void read_all();
-    for (int unsigned i = 0; i < dbg_cnt_model::NCnt; i++) rd(12'h500 + 4 * i);
-    rd(12'h410);
-    rd(12'h414);
-    rd(12'h418);
-    rd(12'h400);
+    for (int unsigned i = 0; i < dbg_cnt_model::NCnt; i++) drv.rd(12'h500 + 4 * i);
+    drv.rd(12'h410);
+    drv.rd(12'h414);
+    drv.rd(12'h418);
+    drv.rd(12'h400);
   endfunction
 
   function automatic int unsigned mapped_count();
@@ -281,38 +183,38 @@ dbg_cnt_model model;
     // Reset values, with increments offered (RUN is 0 after reset).
     read_all();
     // Every offset of the window, aligned and not.
-    for (int unsigned a = 12'h400; a < 12'h800; a++) rd(a);
+    for (int unsigned a = 12'h400; a < 12'h800; a++) drv.rd(a);
     // Writes with random strobes at every aligned offset but CNT_CTRL, each value read back.
     for (int unsigned a = 12'h404; a < 12'h800; a += 4) begin
-      wr(a, rnd(), 4'(rnd()));
-      rd(a);
+      drv.wr(a, drv.rnd(), 4'(drv.rnd()));
+      drv.rd(a);
     end
     // Misaligned writes change nothing.
     for (int unsigned i = 0; i < 64; i++) begin
-      int unsigned a = 12'h400 + (rnd() % 1024);
-      if (a % 4 == 0) a += 1 + rnd() % 3;
-      wr(a, rnd());
+      int unsigned a = 12'h400 + (drv.rnd() % 1024);
+      if (a % 4 == 0) a += 1 + drv.rnd() % 3;
+      drv.wr(a, drv.rnd());
     end
     read_all();
     // Run, freeze, run, clear.
-    wr(12'h400, 32'h1);
-    idle(50);
+    drv.wr(12'h400, 32'h1);
+    drv.idle(50);
     read_all();
-    wr(12'h400, 32'h0);
-    idle(50);
+    drv.wr(12'h400, 32'h0);
+    drv.idle(50);
     read_all();
-    wr(12'h400, 32'h1, 4'he);  // byte 0 not written: RUN stays 0
-    idle(20);
-    rd(12'h400);
+    drv.wr(12'h400, 32'h1, 4'he);  // byte 0 not written: RUN stays 0
+    drv.idle(20);
+    drv.rd(12'h400);
     read_all();
-    wr(12'h400, 32'h3);  // CLEAR and RUN in one write
-    idle(10);
+    drv.wr(12'h400, 32'h3);  // CLEAR and RUN in one write
+    drv.idle(10);
     read_all();
-    wr(12'h400, 32'h2);  // CLEAR, RUN 0
-    idle(10);
+    drv.wr(12'h400, 32'h2);  // CLEAR, RUN 0
+    drv.idle(10);
     read_all();
     drain();
-    if (model.n_frozen == 0) fail("no increment offered while RUN was 0");
+    if (model.n_frozen == 0) drv.fail("no increment offered while RUN was 0");
   endtask
 
   task automatic test_ovf();
@@ -321,104 +223,98 @@ dbg_cnt_model model;
     for (int unsigned i = 0; i < dbg_cnt_model::NCnt; i++) if (model.mapped(i)) idx.push_back(i);
     // Phase 1: every counter preloaded near 2^32, increments of 1 and wide ones; RUN.
     knobs(0, 0, 0);
-    foreach (idx[k]) wr(12'h500 + 4 * idx[k], 32'hFFFF_FFFF - (rnd() % 24));
-    wr(12'h400, 32'h1);
+    foreach (idx[k]) drv.wr(12'h500 + 4 * idx[k], 32'hFFFF_FFFF - (drv.rnd() % 24));
+    drv.wr(12'h400, 32'h1);
     knobs(700, 300, 50);
-    idle(200);
+    drv.idle(200);
     read_all();
     // Phase 2: W1C of a flag in the cycle in which its counter carries (the flag stays set);
     // read; then the flag cleared alone.
     knobs(0, 0, 0);
     foreach (idx[k]) begin
       int unsigned i = idx[k];
-      wr(12'h500 + 4 * i, 32'hFFFF_FFFF);
+      drv.wr(12'h500 + 4 * i, 32'hFFFF_FFFF);
       force_inc(i, 1);
-      access (1'b1, 12'h410 + 4 * (i / 32), 32'h1 << (i % 32), 4'hF, 1'b1);
-      idle(1);
-      rd(12'h410 + 4 * (i / 32));
-      wr(12'h410 + 4 * (i / 32), 32'h1 << (i % 32));
-      rd(12'h410 + 4 * (i / 32));
+      drv.request(1'b1, 12'h410 + 4 * (i / 32), 32'h1 << (i % 32), 4'hF, 1'b1);
+      drv.idle(1);
+      drv.rd(12'h410 + 4 * (i / 32));
+      drv.wr(12'h410 + 4 * (i / 32), 32'h1 << (i % 32));
+      drv.rd(12'h410 + 4 * (i / 32));
     end
     // Phase 3: a write of the counter in the cycle in which its increment would carry (no
     // flag), and a CLEAR in such a cycle (everything 0).
     foreach (idx[k]) begin
       int unsigned i = idx[k];
       if (k % 4 != 0 && k != idx.size() - 1) continue;
-      wr(12'h500 + 4 * i, 32'hFFFF_FFFF);
-      force_inc(i, 1 + rnd() % 255);
-      access (1'b1, 12'h500 + 4 * i, rnd(), 4'(rnd()), 1'b1);
-      idle(1);
-      rd(12'h500 + 4 * i);
-      rd(12'h410 + 4 * (i / 32));
-      wr(12'h500 + 4 * i, 32'hFFFF_FFFF - (rnd() % 2));
+      drv.wr(12'h500 + 4 * i, 32'hFFFF_FFFF);
+      force_inc(i, 1 + drv.rnd() % 255);
+      drv.request(1'b1, 12'h500 + 4 * i, drv.rnd(), 4'(drv.rnd()), 1'b1);
+      drv.idle(1);
+      drv.rd(12'h500 + 4 * i);
+      drv.rd(12'h410 + 4 * (i / 32));
+      drv.wr(12'h500 + 4 * i, 32'hFFFF_FFFF - (drv.rnd() % 2));
       force_inc(i, 2);
-      access (1'b1, 12'h400, (k % 8 == 0) ? 32'h3 : 32'h2, 4'h1, 1'b1);  // CLEAR, RUN 1 or 0
-      idle(1);
-      rd(12'h500 + 4 * i);
-      rd(12'h410 + 4 * (i / 32));
-      wr(12'h400, 32'h1);
+      drv.request(1'b1, 12'h400, (k % 8 == 0) ? 32'h3 : 32'h2, 4'h1, 1'b1);  // CLEAR, RUN 1 or 0
+      drv.idle(1);
+      drv.rd(12'h500 + 4 * i);
+      drv.rd(12'h410 + 4 * (i / 32));
+      drv.wr(12'h400, 32'h1);
     end
     // Phase 4: the largest increment from 2^32 - 1 - j on every counter at once.
-    foreach (idx[k]) wr(12'h500 + 4 * idx[k], 32'hFFFF_FFFF - (rnd() % 300));
+    foreach (idx[k]) drv.wr(12'h500 + 4 * idx[k], 32'hFFFF_FFFF - (drv.rnd() % 300));
     knobs(1000, 0, 1000);
-    idle(4);
+    drv.idle(4);
     knobs(0, 0, 0);
     read_all();
     drain();
     foreach (idx[k]) begin
       if (model.n_carry[idx[k]] < 2) begin
-        fail($sformatf("counter %0d carried %0d times", idx[k], model.n_carry[idx[k]]));
+        drv.fail($sformatf("counter %0d carried %0d times", idx[k], model.n_carry[idx[k]]));
       end
     end
-    if (model.n_w1c_same == 0) fail("no W1C in a carry cycle");
-    if (model.n_clear_carry == 0) fail("no CLEAR in a carry cycle");
-    if (model.n_wr_lost == 0) fail("no counter write in an increment cycle");
+    if (model.n_w1c_same == 0) drv.fail("no W1C in a carry cycle");
+    if (model.n_clear_carry == 0) drv.fail("no CLEAR in a carry cycle");
+    if (model.n_wr_lost == 0) drv.fail("no counter write in an increment cycle");
   endtask
 
   task automatic test_random(int unsigned n);
     int unsigned resets = 0;
     knobs(400, 200, 20);
     for (int unsigned k = 0; k < n; k++) begin
-      int unsigned c = rnd() % 1000;
-      int unsigned i = rnd() % dbg_cnt_model::NCnt;
-      if (c < 300) rd(12'h500 + 4 * i);
-      else if (c < 450) wr(12'h500 + 4 * i, 32'hFFFF_FFFF - (rnd() % 512), 4'(rnd() | 1));
-      else if (c < 500) wr(12'h500 + 4 * i, rnd(), 4'(rnd()));
-      else if (c < 600) rd(12'h410 + 4 * (rnd() % 3));
-      else if (c < 650) wr(12'h410 + 4 * (rnd() % 3), rnd(), 4'(rnd()));
-      else if (c < 700) rd(12'h400);
+      int unsigned c = drv.rnd() % 1000;
+      int unsigned i = drv.rnd() % dbg_cnt_model::NCnt;
+      if (c < 300) drv.rd(12'h500 + 4 * i);
+      else if (c < 450)
+        drv.wr(12'h500 + 4 * i, 32'hFFFF_FFFF - (drv.rnd() % 512), 4'(drv.rnd() | 1));
+      else if (c < 500) drv.wr(12'h500 + 4 * i, drv.rnd(), 4'(drv.rnd()));
+      else if (c < 600) drv.rd(12'h410 + 4 * (drv.rnd() % 3));
+      else if (c < 650) drv.wr(12'h410 + 4 * (drv.rnd() % 3), drv.rnd(), 4'(drv.rnd()));
+      else if (c < 700) drv.rd(12'h400);
       else if (c < 760) begin
-        wr(12'h400, 32'(rnd() % 2) | ((rnd() % 8 == 0) ? 32'h2 : 32'h0), 4'(rnd()));
-      end else if (c < 770) rd(12'h400 + (rnd() % 1024));
-      else if (c < 775) wr(12'h400 + (rnd() % 1024), rnd(), 4'(rnd()));
+        drv.wr(12'h400, 32'(drv.rnd() % 2) | ((drv.rnd() % 8 == 0) ? 32'h2 : 32'h0), 4'(drv.rnd()));
+      end else if (c < 770) drv.rd(12'h400 + (drv.rnd() % 1024));
+      else if (c < 775) drv.wr(12'h400 + (drv.rnd() % 1024), drv.rnd(), 4'(drv.rnd()));
       else if (c < 777) begin
-        do_reset(1 + rnd() % 3);
+        drv.do_reset(1 + drv.rnd() % 3);
         resets++;
-        wr(12'h400, 32'h1);
-      end else idle(1 + rnd() % 8);
-      if (items.size() > 64) drain();
+        drv.wr(12'h400, 32'h1);
+      end else drv.idle(1 + drv.rnd() % 8);
+      if (drv.items.size() > 64) drain();
     end
     read_all();
     drain();
-    if (resets == 0) fail("no reset");
-    if (model.n_w1c_same + model.n_ovf_clr == 0) fail("no flag cleared");
+    if (resets == 0) drv.fail("no reset");
+    if (model.n_w1c_same + model.n_ovf_clr == 0) drv.fail("no flag cleared");
   endtask
 
   initial begin
-    errors = 0;
     started = 1'b0;
-    cycle = 0;
     checks = 0;
-    idle_left = 0;
     force_idx = CNT_NUM;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
-    if (!$value$plusargs("SEED=%d", rng_state)) rng_state = 1;
-    if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 2_000_000;
-    rng_state = rng_state * 2654435761 + 12345;
-    if (rng_state == 0) rng_state = 1;
+    drv = new("tb_dbg_cnt", 2_000_000);
     if (CNT_NUM != dbg_cnt_model::NCnt || CNT_WIDTH != 32) begin
-      fail($sformatf(
-           "package: CNT_NUM %0d CNT_WIDTH %0d, register map 88 and 32", CNT_NUM, CNT_WIDTH));
+      drv.fail($sformatf(
+               "package: CNT_NUM %0d CNT_WIDTH %0d, register map 88 and 32", CNT_NUM, CNT_WIDTH));
     end
     model = new(NUM_QR, NUM_LANES, NUM_RINGS);
     win_valid = 1'b0;
@@ -429,27 +325,25 @@ dbg_cnt_model model;
     max_pm = 0;
     // Reset from time 0 for three cycles.
     rst_n = 1'b0;
-    reset_left = 3;
+    drv.reset_left = 3;
     reset_first = 1'b1;
     started = 1'b1;
-    case (test_name)
+    case (drv.test_name)
       "map": test_map();
       "ovf": test_ovf();
       "random": test_random(40000);
-      default: fail($sformatf("unknown test %s", test_name));
+      default: drv.fail($sformatf("unknown test %s", drv.test_name));
     endcase
-    idle(4);
+    drv.idle(4);
     drain();
     $display("tb_dbg_cnt %s: %0d cycles, %0d answers checked, %0d of %0d counters mapped,",
-             test_name, cycle, checks, mapped_count(), dbg_cnt_model::NCnt);
+             drv.test_name, drv.cycle, checks, mapped_count(), dbg_cnt_model::NCnt);
     $display("  carries %0d, W1C in carry cycle %0d, CLEAR in carry cycle %0d, write over an",
              model.n_carry.sum(), model.n_w1c_same, model.n_clear_carry);
     $display("  increment %0d, frozen increments %0d, flags cleared %0d, counter reads %0d",
              model.n_wr_lost, model.n_frozen, model.n_ovf_clr, model.n_reads);
-    if (checks == 0) fail("no answer checked");
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    if (checks == 0) drv.fail("no answer checked");
+    drv.finish();
   end
 
 endmodule

@@ -40,7 +40,6 @@ module tb_dbg_unit #(
   import vtm_llr_pkg::*;
   import vtm_dbg_pkg::*;
 
-  localparam int unsigned MaxErrors = 20;
   localparam int unsigned Beats = 512 / AXI_DW;  // beats of a 64-byte descriptor
   localparam int unsigned TagBeat = (11 * 32) / AXI_DW;  // descriptor word 11, JOB_TAG
   localparam int unsigned TagLsb = (11 * 32) % AXI_DW;
@@ -92,17 +91,19 @@ module tb_dbg_unit #(
       .lane_cap_surv_i      (surv)
   );
 
+  `include "dbg_tb_drv.svh"
   `include "dbg_evt_model.svh"
   `include "dbg_cnt_model.svh"
   `include "dbg_trace_model.svh"
   `include "dbg_cap_model.svh"
 
-  dbg_evt_model   emodel;
-  dbg_cnt_model   cmodel;
+dbg_evt_model emodel;
+  dbg_cnt_model cmodel;
   dbg_trace_model tmodel;
-  dbg_cap_model   pmodel;
-  int unsigned cycle, watchdog, errors, rng_state, checks, resets;
-  string test_name;
+  dbg_cap_model pmodel;
+  dbg_tb_drv drv;
+  dbg_tb_hs #(NUM_QR, NUM_LANES, NUM_RINGS) hs;
+  int unsigned checks, resets;
   int unsigned p_v, p_r, p_l, p_s, p_job;
   int unsigned reset_left, idle_left;
   bit started;
@@ -124,99 +125,33 @@ module tb_dbg_unit #(
   // the tag table has no reset value, so every context is written before any event reads it.
   int unsigned preamble;
 
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic bit pm(int unsigned p);
-    return (rnd() % 1000) < p;
-  endfunction
-
-  function automatic void fail(string msg);
-    errors++;
-    $display("ERROR cycle %0d (%s): %s", cycle, test_name, msg);
-    if (errors >= MaxErrors) begin
-      $display("TEST FAILED");
-      $fatal(1, "tb_dbg_unit: too many errors");
-    end
-  endfunction
-
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
   function automatic void fill(ref logic [4095:0] b, input int unsigned n);
-    for (int unsigned i = 0; i < n; i += 32) b[i+:32] = rnd();
+    for (int unsigned i = 0; i < n; i += 32) b[i+:32] = drv.rnd();
   endfunction
 
   // Observed handshakes, within their protocols (as tb_dbg_evt).
   function automatic void gen_evt();
-    int unsigned cmd_e, dl;
     ev = '0;
-    ev.m_axi_arvalid = pm(p_v);
-    ev.m_axi_arready = pm(p_r) && emodel.rd_out < 16;
-    ev.m_axi_rvalid = pm(p_v) && emodel.rd_out > 0;
-    ev.m_axi_rready = pm(p_r);
-    ev.m_axi_rlast = pm(p_l);
-    ev.m_axi_awvalid = pm(p_v);
-    ev.m_axi_awready = pm(p_r) && emodel.wr_out < 8;
-    ev.m_axi_wvalid = pm(p_v);
-    ev.m_axi_wready = pm(p_r);
-    ev.m_axi_bvalid = pm(p_v) && emodel.wr_out > 0;
-    ev.m_axi_bready = pm(p_r);
-    ev.dist_no_credit = pm(p_s);
-    ev.dist_no_slot = pm(p_s);
-    cmd_e = pm(p_v) ? rnd() % NUM_QR : NUM_QR;
-    for (int unsigned e = 0; e < NUM_QR; e++) begin
-      int unsigned lasts = emodel.tb_occ[e];
-      vtm_dbg_eng_evt_t g = '0;
-      g.jm_tb_cmd_valid = (e == cmd_e);
-      g.jm_tb_cmd_ready = pm(p_r) && emodel.tb_occ[e] < 12;
-      g.tb_qr_valid = pm(p_v);
-      g.tb_qr_ready = pm(p_r);
-      g.tb_qr_first = pm(p_l);
-      g.tb_qr_last = pm(p_l);
-      if (g.tb_qr_valid && g.tb_qr_ready) begin
-        if (g.tb_qr_last) begin
-          if (lasts > 0) lasts--;
-          else g.tb_qr_last = 1'b0;
-        end
-        if (g.tb_qr_first && emodel.qr_occ[e] >= 12) g.tb_qr_first = 1'b0;
-      end
-      g.tb_rep_valid = pm(p_v);
-      g.tb_rep_ready = pm(p_r) && emodel.rep_held[e] < 10;
-      g.tb_rep_last  = pm(p_l);
-      if (g.tb_rep_valid && g.tb_rep_ready && g.tb_rep_last && lasts == 0) g.tb_rep_last = 1'b0;
-      g.qr_dist_valid = pm(p_v);
-      g.qr_dist_ready = pm(p_r);
-      g.qr_dist_last  = pm(p_l);
-      if (g.qr_dist_valid && g.qr_dist_ready && emodel.qr_occ[e] == 0) g.qr_dist_last = 1'b0;
-      g.qr_rep_valid = pm(p_v);
-      g.qr_rep_ready = pm(p_r);
-      g.rep_dist_valid = pm(p_v) && emodel.rep_held[e] > 0;
-      g.rep_dist_ready = pm(p_r);
-      g.rep_dist_last = pm(p_l);
-      g.gated = pm(p_s);
-      ev.eng[e] = g;
-    end
-    dl = pm(p_v) ? rnd() % NUM_LANES : NUM_LANES;
-    for (int unsigned l = 0; l < NUM_LANES; l++) begin
-      vtm_dbg_lane_evt_t g = '0;
-      g.dist_lane_valid = (l == dl) && emodel.lane_occ[l] < 20;
-      g.lane_rob_valid = pm(p_v) && emodel.lane_occ[l] > 0;
-      g.lane_rob_ready = pm(p_r);
-      g.dp_used = DP_CNT_W'(rnd());
-      g.relaxed_fills = DP_CNT_W'(rnd());
-      g.starved = pm(p_s);
-      g.dp_hold = pm(p_s);
-      g.gated = pm(p_s);
-      ev.lane[l] = g;
-    end
-    for (int unsigned r = 0; r < NUM_RINGS; r++) ev.throttled[r] = pm(p_s / 4);
+    ev = hs.gen(
+        ev,
+        emodel.rd_out,
+        emodel.wr_out,
+        emodel.tb_occ,
+        emodel.qr_occ,
+        emodel.rep_held,
+        emodel.lane_occ,
+        p_v,
+        p_r,
+        p_l,
+        p_s,
+        p_s / 4,
+        1'b0
+    );
   endfunction
 
   // Job events, ring states, descriptor beats, headers, capture data.
@@ -228,17 +163,17 @@ module tb_dbg_unit #(
       vtm_jm_dbg_evt_t j;
       fill(b, $bits(vtm_jm_dbg_evt_t));
       j = vtm_jm_dbg_evt_t'(b[$bits(vtm_jm_dbg_evt_t)-1:0]);
-      j.start = pm(p_job) || preamble > 0;
-      j.start_ctx = CTX_W'(2 * r + ((preamble > 0) ? preamble - 1 : rnd() % 2));
-      if (pm(500)) j.start_tag = pmodel.tag;  // jobs whose tag the capture is armed with
-      j.done = pm(p_job);
-      j.done_status = pm(500) ? ST_OK : vtm_status_e'(rnd() % 7);
-      j.derr = pm(p_job / 2);
-      j.abort_acc = !j.derr && pm(p_job / 2);
+      j.start = drv.pm(p_job) || preamble > 0;
+      j.start_ctx = CTX_W'(2 * r + ((preamble > 0) ? preamble - 1 : drv.rnd() % 2));
+      if (drv.pm(500)) j.start_tag = pmodel.tag;  // jobs whose tag the capture is armed with
+      j.done = drv.pm(p_job);
+      j.done_status = drv.pm(500) ? ST_OK : vtm_status_e'(drv.rnd() % 7);
+      j.derr = drv.pm(p_job / 2);
+      j.abort_acc = !j.derr && drv.pm(p_job / 2);
       jm[r] = j;
       // Ring state: ABORTING after half of the accepted aborts, else a change now and then.
-      if (abort_q[r] && pm(500)) rstate[r] = RING_ABORTING;
-      else if (pm(p_job / 2)) rstate[r] = vtm_ring_state_e'(rnd() % 6);
+      if (abort_q[r] && drv.pm(500)) rstate[r] = RING_ABORTING;
+      else if (drv.pm(p_job / 2)) rstate[r] = vtm_ring_state_e'(drv.rnd() % 6);
       abort_q[r] = j.abort_acc;
     end
     // Descriptor beats: 64 bytes in order; the last beat raises desc_last.
@@ -246,12 +181,12 @@ module tb_dbg_unit #(
     fill(b, AXI_DW + $bits(vtm_desc_beat_t));
     desc_data = b[AXI_DW-1:0];
     desc_beat = vtm_desc_beat_t'(b[AXI_DW+:$bits(vtm_desc_beat_t)]);
-    if (!d_active && pm(p_job * 2)) begin
+    if (!d_active && drv.pm(p_job * 2)) begin
       d_active = 1'b1;
       d_beat   = 0;
-      d_ring   = rnd() % NUM_RINGS;
+      d_ring   = drv.rnd() % NUM_RINGS;
     end
-    if (d_active && pm(700)) begin
+    if (d_active && drv.pm(700)) begin
       desc_valid = 1'b1;
       desc_beat.ring = RING_W'(d_ring);
       desc_beat.beat = 3'(d_beat);
@@ -263,14 +198,14 @@ module tb_dbg_unit #(
     // Tile headers: contexts of the rings (written by the preamble).
     fill(b, $bits(vtm_tile_hdr_t));
     cmd_hdr = vtm_tile_hdr_t'(b[$bits(vtm_tile_hdr_t)-1:0]);
-    cmd_hdr.ctx = CTX_W'(rnd() % (2 * NUM_RINGS));
+    cmd_hdr.ctx = CTX_W'(drv.rnd() % (2 * NUM_RINGS));
     for (int unsigned e = 0; e < NUM_QR; e++) begin
       fill(b, $bits(vtm_tile_hdr_t));
       qr_hdr[e] = vtm_tile_hdr_t'(b[$bits(vtm_tile_hdr_t)-1:0]);
-      qr_hdr[e].ctx = CTX_W'(rnd() % (2 * NUM_RINGS));
+      qr_hdr[e].ctx = CTX_W'(drv.rnd() % (2 * NUM_RINGS));
       fill(b, $bits(vtm_tile_hdr_t));
       rep_hdr[e] = vtm_tile_hdr_t'(b[$bits(vtm_tile_hdr_t)-1:0]);
-      rep_hdr[e].ctx = CTX_W'(rnd() % (2 * NUM_RINGS));
+      rep_hdr[e].ctx = CTX_W'(drv.rnd() % (2 * NUM_RINGS));
     end
     // The distributor's vector: often one that matches the armed capture.
     fill(b, $bits(vtm_lane_in_t));
@@ -283,22 +218,22 @@ module tb_dbg_unit #(
         c = i;
       end
     end
-    if (found && pm(300)) begin
-      din.tag.capture = pm(900);
-      din.tag.ring = pm(900) ? pmodel.ring : RING_W'(rnd());
-      din.tag.vec_index = pm(900) ? pmodel.vec : VCOUNT_W'(rnd());
+    if (found && drv.pm(300)) begin
+      din.tag.capture = drv.pm(900);
+      din.tag.ring = drv.pm(900) ? pmodel.ring : RING_W'(drv.rnd());
+      din.tag.vec_index = drv.pm(900) ? pmodel.vec : VCOUNT_W'(drv.rnd());
       din.tag.ctx = CTX_W'(c);
     end else if (!ctx_known[din.tag.ctx]) begin
       din.tag.capture = 1'b0;  // the table entry is undefined: never a match in doubt
     end
-    din.params.nt = NT_W'(1 + rnd() % 4);
-    din.params.k  = K_W'(1 + rnd() % K_MAX);
+    din.params.nt = NT_W'(1 + drv.rnd() % 4);
+    din.params.k  = K_W'(1 + drv.rnd() % K_MAX);
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       fill(b, $bits(vtm_lane_out_t));
       od[l] = vtm_lane_out_t'(b[$bits(vtm_lane_out_t)-1:0]);
       fill(b, $bits(vtm_llr_surv_t));
       surv[l] = vtm_llr_surv_t'(b[$bits(vtm_llr_surv_t)-1:0]);
-      if (pm(300)) od[l].tag.seq = pmodel.seq;
+      if (drv.pm(300)) od[l].tag.seq = pmodel.seq;
       if (pmodel.in_known) begin
         for (int unsigned i = pmodel.cap_nt * pmodel.cap_bits; i < LLR_PER_VEC_MAX; i++) begin
           od[l].llr[i] = '0;
@@ -405,10 +340,10 @@ module tb_dbg_unit #(
 
   function automatic void check_outputs();
     if (cnt_ovf !== cmodel.pulse) begin
-      fail($sformatf("cnt_ovf_o %b, model %b", cnt_ovf, cmodel.pulse));
+      drv.fail($sformatf("cnt_ovf_o %b, model %b", cnt_ovf, cmodel.pulse));
     end
     if (trace_full !== tmodel.pulse) begin
-      fail($sformatf("trace_full_o %b, model %b", trace_full, tmodel.pulse));
+      drv.fail($sformatf("trace_full_o %b, model %b", trace_full, tmodel.pulse));
     end
     if (cmodel.rsp_due || tmodel.rsp_due || pmodel.rsp_due) begin
       bit [31:0] d;
@@ -427,79 +362,69 @@ module tb_dbg_unit #(
         e = pmodel.rsp_err;
         k = pmodel.rsp_data_known;
       end
-      if (rsp.slverr !== e || (k && rsp.rdata !== d)) begin
-        fail($sformatf(
-             "answer of 0x%03h (%s): data 0x%08h err %b, model 0x%08h err %b",
-             req.addr,
-             req.write ? "write" : "read",
-             rsp.rdata,
-             rsp.slverr,
-             d,
-             e
-             ));
-      end
+      drv.check_answer(req, rsp, d, e, k);
     end
   endfunction
 
   // A request now and then: the three windows and the window of vtm_regs.
   function automatic void gen_req(output bit v);
-    int unsigned c = rnd() % 1000;
+    int unsigned c = drv.rnd() % 1000;
     v = 1'b1;
     req.write = 1'b0;
     req.strb = 4'h0;
-    req.wdata = rnd();
+    req.wdata = drv.rnd();
     if (c < 40) begin
       req.write = 1'b1;
       req.addr  = 12'h400;
-      req.wdata = (rnd() % 8 == 0) ? 32'h2 : 32'h1;
+      req.wdata = (drv.rnd() % 8 == 0) ? 32'h2 : 32'h1;
       req.strb  = 4'hF;
-    end else if (c < 200) req.addr = APB_AW'(12'h500 + 4 * (rnd() % 88));
+    end else if (c < 200) req.addr = APB_AW'(12'h500 + 4 * (drv.rnd() % 88));
     else if (c < 220) begin
       req.write = 1'b1;
-      req.addr  = APB_AW'(12'h500 + 4 * (rnd() % 88));
-      req.wdata = 32'hFFFF_FF00 | rnd() % 256;
+      req.addr  = APB_AW'(12'h500 + 4 * (drv.rnd() % 88));
+      req.wdata = 32'hFFFF_FF00 | drv.rnd() % 256;
       req.strb  = 4'hF;
-    end else if (c < 260) req.addr = APB_AW'(12'h400 + 4 * (rnd() % 256));
+    end else if (c < 260) req.addr = APB_AW'(12'h400 + 4 * (drv.rnd() % 256));
     else if (c < 280) begin
       req.write = 1'b1;
       req.addr  = 12'h800;
-      req.wdata = 32'h1 | (rnd() & 32'h6);
+      req.wdata = 32'h1 | (drv.rnd() & 32'h6);
       req.strb  = 4'hF;
     end else if (c < 290) begin
       req.write = 1'b1;
       req.addr  = 12'h804;
-      req.wdata = (rnd() % 2) ? 32'h00FF_03FF : rnd();
-      req.strb  = 4'(rnd());
-    end else if (c < 450) req.addr = APB_AW'(12'h820 + 4 * (rnd() % 3));
-    else if (c < 500) req.addr = APB_AW'(12'h800 + 4 * (rnd() % 12));
+      req.wdata = (drv.rnd() % 2) ? 32'h00FF_03FF : drv.rnd();
+      req.strb  = 4'(drv.rnd());
+    end else if (c < 450) req.addr = APB_AW'(12'h820 + 4 * (drv.rnd() % 3));
+    else if (c < 500) req.addr = APB_AW'(12'h800 + 4 * (drv.rnd() % 12));
     else if (c < 520) begin
       req.write = 1'b1;
       req.addr  = 12'h818;
-      req.strb  = 4'(rnd());
+      req.strb  = 4'(drv.rnd());
     end else if (c < 560) begin
       req.write = 1'b1;
       req.addr  = 12'hC00;
-      req.wdata = (rnd() % 4 == 0) ? 32'h2 : 32'h1;
+      req.wdata = (drv.rnd() % 4 == 0) ? 32'h2 : 32'h1;
       req.strb  = 4'hF;
     end else if (c < 600) begin
       req.write = 1'b1;
-      req.addr  = APB_AW'(12'hC08 + 4 * (rnd() % 3));
-      req.wdata = rnd() % 4;
+      req.addr  = APB_AW'(12'hC08 + 4 * (drv.rnd() % 3));
+      req.wdata = drv.rnd() % 4;
       req.strb  = 4'hF;
     end else if (c < 620) begin
       req.write = 1'b1;
       req.addr  = 12'hC0C;
-      req.wdata = ctx_tag[rnd()%CTX_LIMIT];
+      req.wdata = ctx_tag[drv.rnd()%CTX_LIMIT];
       req.strb  = 4'hF;
-    end else if (c < 800) req.addr = APB_AW'(12'hC00 + 4 * (rnd() % 256));
+    end else if (c < 800) req.addr = APB_AW'(12'hC00 + 4 * (drv.rnd() % 256));
     else if (c < 850) begin
-      req.write = pm(500);
-      req.addr  = APB_AW'(rnd() % 1024);
-      req.strb  = 4'(rnd());
+      req.write = drv.pm(500);
+      req.addr  = APB_AW'(drv.rnd() % 1024);
+      req.strb  = 4'(drv.rnd());
     end else if (c < 870) begin
       req.write = 1'b1;
-      req.addr  = APB_AW'(12'h400 + rnd() % 3072);
-      req.strb  = 4'(rnd());
+      req.addr  = APB_AW'(12'h400 + drv.rnd() % 3072);
+      req.strb  = 4'(drv.rnd());
     end else v = 1'b0;
     if (!req.write) req.strb = 4'h0;
   endfunction
@@ -511,12 +436,7 @@ module tb_dbg_unit #(
     logic [NUM_LANES-1:0] dvl, ovl, ordl;
     v = 1'b0;
     if (started) begin
-      cycle++;
-      if (cycle > watchdog) begin
-        $display("ERROR (%s): watchdog, test not finished after %0d cycles", test_name, watchdog);
-        $display("TEST FAILED");
-        $fatal(1, "tb_dbg_unit: watchdog");
-      end
+      drv.tick();
       if (reset_left > 0) begin
         reset_left--;
         rst_n = 1'b0;
@@ -535,7 +455,7 @@ module tb_dbg_unit #(
         if (idle_left > 0) idle_left--;
         else begin
           gen_req(v);
-          if (v) idle_left = 1 + rnd() % 2;
+          if (v) idle_left = 1 + drv.rnd() % 2;
         end
         req_valid = v;
         begin
@@ -600,9 +520,7 @@ module tb_dbg_unit #(
   endfunction
 
   initial begin
-    errors = 0;
     started = 1'b0;
-    cycle = 0;
     checks = 0;
     resets = 0;
     idle_left = 0;
@@ -610,11 +528,8 @@ module tb_dbg_unit #(
     for (int unsigned c = 0; c < NCLS; c++) n_cls[c] = 0;
     for (int unsigned i = 0; i < CTX_LIMIT; i++) ctx_known[i] = 1'b0;
     for (int unsigned r = 0; r < NUM_RINGS; r++) desc_tag[r] = '0;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
-    if (!$value$plusargs("SEED=%d", rng_state)) rng_state = 1;
-    if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 1_000_000;
-    rng_state = rng_state * 2654435761 + 12345;
-    if (rng_state == 0) rng_state = 1;
+    drv = new("tb_dbg_unit", 1_000_000);
+    hs = new(drv);
     emodel = new();
     cmodel = new(NUM_QR, NUM_LANES, NUM_RINGS);
     tmodel = new();
@@ -636,23 +551,23 @@ module tb_dbg_unit #(
     rst_n = 1'b0;
     reset_left = 3;
     started = 1'b1;
-    if (test_name != "random") fail($sformatf("unknown test %s", test_name));
+    if (drv.test_name != "random") drv.fail($sformatf("unknown test %s", drv.test_name));
     for (int unsigned k = 0; k < 60; k++) begin
-      p_v   = rnd() % 1001;
-      p_r   = rnd() % 1001;
-      p_l   = rnd() % 1001;
-      p_s   = rnd() % 1001;
-      p_job = rnd() % 60;
-      repeat (200 + rnd() % 800) @(negedge clk);
-      if (rnd() % 12 == 0) begin
-        reset_left = 1 + rnd() % 3;
+      p_v   = drv.rnd() % 1001;
+      p_r   = drv.rnd() % 1001;
+      p_l   = drv.rnd() % 1001;
+      p_s   = drv.rnd() % 1001;
+      p_job = drv.rnd() % 60;
+      repeat (200 + drv.rnd() % 800) @(negedge clk);
+      if (drv.rnd() % 12 == 0) begin
+        reset_left = 1 + drv.rnd() % 3;
         resets++;
         while (reset_left > 0) @(negedge clk);
       end
     end
     repeat (8) @(negedge clk);
-    $display("tb_dbg_unit %s: %0d cycles, %0d answers checked, %0d resets", test_name, cycle,
-             checks, resets);
+    $display("tb_dbg_unit %s: %0d cycles, %0d answers checked, %0d resets", drv.test_name,
+             drv.cycle, checks, resets);
     $display("  counter reads %0d, trace entries compared %0d, events passed %0d, captures %0d",
              cmodel.n_reads, tmodel.n_data, tmodel.n_passed, pmodel.n_out_match);
     $display("  JM_TILES cycles %0d, QR_TILES %0d, ARM %0d, matches %0d, near misses %0d %0d %0d",
@@ -660,15 +575,13 @@ module tb_dbg_unit #(
              pmodel.n_miss[0], pmodel.n_miss[1], pmodel.n_miss[3]);
     $display("  ABORT events dropped (ring not ABORTING) %0d; events per class:", n_abort_dropped);
     for (int unsigned c = 0; c < NCLS; c++) $display("    class %0d: %0d", c, n_cls[c]);
-    if (checks == 0 || cmodel.n_reads == 0 || tmodel.n_data == 0) fail("too few answers");
-    if (pmodel.n_in_match == 0 || pmodel.n_out_match == 0) fail("no capture");
-    if (n_abort_dropped == 0) fail("no ABORT dropped");
+    if (checks == 0 || cmodel.n_reads == 0 || tmodel.n_data == 0) drv.fail("too few answers");
+    if (pmodel.n_in_match == 0 || pmodel.n_out_match == 0) drv.fail("no capture");
+    if (n_abort_dropped == 0) drv.fail("no ABORT dropped");
     for (int unsigned c = 0; c < NCLS; c++) begin
-      if (n_cls[c] == 0) fail($sformatf("class %0d empty", c));
+      if (n_cls[c] == 0) drv.fail($sformatf("class %0d empty", c));
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    drv.finish();
   end
 
 endmodule
