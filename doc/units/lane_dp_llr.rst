@@ -12,8 +12,11 @@ Files
    ``vtm_dp_stage.sv``, ``vtm_dp_sort.sv``, ``vtm_dp_unit.sv``, ``vtm_dp_spath.svh`` (the paths
    as the packer's and the stage's registers and queues hold them, layers ROW .. NT_MAX-1, with
    their conversions; included inside ``vtm_dp_pack`` and ``vtm_dp_stage``, found through the
-   include folder that ``lane.f`` names); ``vtm_llr_pkg.sv`` (table,
-   survivor list, block interfaces), ``vtm_llr_bank.sv``, ``vtm_llr_fill.sv``,
+   include folder that ``lane.f`` names; the flattened Yosys netlists of ``vtm_dp_stage`` at ST
+   1, 4, 6 with FWD_SLICE, and 3 in the test-chip set were the same as with the definitions in
+   the modules, and ``vtm_dp_pack`` was proven equal, Yosys ``equiv_*``, not a make target);
+   ``vtm_llr_pkg.sv`` (table, survivor list, block interfaces), ``vtm_llr_bank.sv``,
+   ``vtm_llr_fill.sv``,
    ``vtm_llr_calc.sv``, ``vtm_llr_unit.sv``. The LLR unit also instantiates the level stage's
    ``vtm_kb_row``, ``vtm_kb_fc``, ``vtm_kb_sorter`` and ``vtm_kb_nc``; the DP unit uses
    ``vtm_kb_row``. Bound checkers: ``dv/checkers/vtm_dp_unit_chk.sv`` and

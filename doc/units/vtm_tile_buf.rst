@@ -213,7 +213,12 @@ RAM cell ``vtm_ram_1r1w_wm`` (``rtl/common``)
    (``syn/ram/vtm_ram_1r1w_wm.sv``) maps an array over 4,096 bits to the platform's
    register-file macros, with the mask on the macros' per-bit ``wmask_in``; smaller arrays stay
    in flops. ``vtm_ram_1r1w`` is this cell with its parameter MASKED = 0 and the mask tied high,
-   in both views (the whole word written, every ``wmask_in`` bit high). Checker
+   in both views (the whole word written, every ``wmask_in`` bit high). ``make syn-unit
+   UNIT=vtm_tile_buf SYN_UNIT_HIER=1`` and ``UNIT=vtm_rz_dist SYN_UNIT_HIER=1`` gave the same
+   cells per submodule, macros and slacks with this form of the two cells as with the two
+   separate cells before it (19,525 cells and 8 macros; 35,208 cells and 36 macros, with
+   ``vtm_fifo_ram``'s RAM enables free of the reset); only the kept RAM modules' names changed.
+   Checker
    ``dv/common/vtm_ram_1r1w_wm_chk.sv`` (bound into every instance): addresses inside the RAM,
    a known mask, known data in the masked bits. Test: ``make run-common_ram_1r1w_wm_d48``,
    ``run-common_ram_1r1w_wm_d7``.
