@@ -5,10 +5,10 @@
 //   stops at MaxErrors), the cycle count with its watchdog, the comparison of a register answer
 //   with its model's and the result line (TEST PASSED or TEST FAILED). For the benches that
 //   drive a register window it also holds the item queue that the test sequence fills and the
-//   bench's negedge driver empties (next_item): knob and pattern items, which take no cycle, then one
-//   request, run of idle cycles or reset per cycle. dbg_tb_hs (NQ engines, NL lanes, NR rings)
-//   draws the observed handshakes and status levels of vtm_dbg_evt_t within their protocols,
-//   from the occupancies of dbg_evt_model (tb_dbg_evt, tb_dbg_unit).
+//   bench's negedge driver empties (cycle_items): knob and pattern items, which take no cycle,
+//   then one request, run of idle cycles or reset per cycle. dbg_tb_hs (NQ engines, NL lanes,
+//   NR rings) draws the observed handshakes and status levels of vtm_dbg_evt_t within their
+//   protocols, from the occupancies of dbg_evt_model (tb_dbg_evt, tb_dbg_unit).
 // Latency: none (testbench). Handshakes: none.
 
 typedef enum int unsigned {
@@ -40,6 +40,12 @@ class dbg_tb_drv;
   dbg_item_t items[$];
   int unsigned idle_left;
   int unsigned reset_left;
+  // What cycle_items took in this cycle.
+  bit knob_new, aux_new, req_new, reset_new;
+  int unsigned knob[7];
+  int unsigned aux[7];
+  vtm_regs_pkg::vtm_reg_req_t req;
+  bit f_in, f_out;
 
   // tb: the testbench's name (in the messages); watchdog_default: without +WATCHDOG.
   function new(string tb, int unsigned watchdog_default);
@@ -163,18 +169,45 @@ class dbg_tb_drv;
     return items.size() > 0 || idle_left > 0 || reset_left > 0;
   endfunction
 
-  // The next item of this cycle, when no idle run or reset is under way: knob and pattern items
-  // first (the bench applies them and asks again), then one request (the bench asks no more),
-  // idle run or reset (their counts start here).
-  function bit next_item(output dbg_item_t it);
-    if (reset_left > 0 || idle_left > 0 || items.size() == 0) return 1'b0;
-    it = items.pop_front();
-    if (it.kind == IT_IDLE) idle_left = it.n;
-    if (it.kind == IT_RESET) reset_left = it.n;
-    return 1'b1;
+  // The items of this cycle, when no idle run or reset is under way: knob and pattern items
+  // (they take no cycle), then one request, idle run (its count starts) or reset (its count
+  // starts). What was taken: knob_new and aux_new (knob and aux hold the last such item's
+  // values), req_new (req, f_in, f_out), reset_new.
+  function void cycle_items();
+    dbg_item_t it;
+    knob_new  = 1'b0;
+    aux_new   = 1'b0;
+    req_new   = 1'b0;
+    reset_new = 1'b0;
+    while (reset_left == 0 && idle_left == 0 && items.size() > 0) begin
+      it = items.pop_front();
+      case (it.kind)
+        IT_KNOBS: begin
+          knob = it.k;
+          knob_new = 1'b1;
+        end
+        IT_AUX: begin
+          aux = it.k;
+          aux_new = 1'b1;
+        end
+        IT_REQ: begin
+          req = it.req;
+          f_in = it.f_in;
+          f_out = it.f_out;
+          req_new = 1'b1;
+          return;
+        end
+        IT_IDLE: idle_left = it.n;
+        IT_RESET: begin
+          reset_left = it.n;
+          reset_new  = 1'b1;
+        end
+        default: ;
+      endcase
+    end
   endfunction
 
-  // After next_item, once per cycle: 1 in a cycle of reset (counted down), else 0 (an idle cycle
+  // After cycle_items, once per cycle: 1 in a cycle of reset (counted down), else 0 (an idle cycle
   // counted down).
   function bit in_reset();
     if (reset_left > 0) begin

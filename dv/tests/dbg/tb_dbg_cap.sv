@@ -162,39 +162,28 @@ dbg_tb_drv drv;
   endfunction
 
   always @(negedge clk) begin
-    bit v, more;
-    dbg_item_t it;
-    v = 1'b0;
-    force_in = 1'b0;
+    force_in  = 1'b0;
     force_out = 1'b0;
     if (started) begin
       if (!rst_n && drv.reset_left == 0) rst_n = 1'b1;
-      more = drv.next_item(it);
-      while (more) begin
-        case (it.kind)
-          IT_KNOBS: begin
-            in_pm = it.k[0];
-            hit_pm = it.k[1];
-            miss_pm = it.k[2];
-            ov_pm = it.k[3];
-            rdy_pm = it.k[4];
-            ohit_pm = it.k[5];
-            killed_pm = it.k[6];
-          end
-          IT_REQ: begin
-            v = 1'b1;
-            req = it.req;
-            force_in = it.f_in;
-            force_out = it.f_out;
-          end
-          IT_RESET: begin
-            rst_n = 1'b0;
-            model.reset();
-          end
-          default: ;
-        endcase
-        // Knobs take no cycle; a request, idle run or reset ends the cycle's items.
-        more = (it.kind == IT_KNOBS) && drv.next_item(it);
+      drv.cycle_items();
+      if (drv.knob_new) begin
+        in_pm = drv.knob[0];
+        hit_pm = drv.knob[1];
+        miss_pm = drv.knob[2];
+        ov_pm = drv.knob[3];
+        rdy_pm = drv.knob[4];
+        ohit_pm = drv.knob[5];
+        killed_pm = drv.knob[6];
+      end
+      if (drv.req_new) begin
+        req = drv.req;
+        force_in = drv.f_in;
+        force_out = drv.f_out;
+      end
+      if (drv.reset_new) begin
+        rst_n = 1'b0;
+        model.reset();
       end
       drv.tick();
       if (drv.in_reset()) begin
@@ -202,9 +191,9 @@ dbg_tb_drv drv;
         gen_inputs();
       end else begin
         check_outputs();
-        win_valid = v;
+        win_valid = drv.req_new;
         gen_inputs();
-        model.step(v, req, dv, din, ov, ordy, od, surv, ctx_tag);
+        model.step(drv.req_new, req, dv, din, ov, ordy, od, surv, ctx_tag);
       end
     end
   end

@@ -97,37 +97,24 @@ dbg_tb_drv drv;
   // Driver: after each falling edge, the outputs of the cycle are checked, the inputs of the
   // cycle driven and the model stepped.
   always @(negedge clk) begin
-    bit v, more;
-    dbg_item_t it;
-    v = 1'b0;
     if (started) begin
       // A reset ends at the falling edge after its last cycle (never in the edge that starts it).
       if (!rst_n && drv.reset_left == 0) rst_n = 1'b1;
-      more = drv.next_item(it);
-      while (more) begin
-        case (it.kind)
-          IT_KNOBS: begin
-            inc_pm  = it.k[0];
-            wide_pm = it.k[1];
-            max_pm  = it.k[2];
-          end
-          IT_AUX: begin
-            force_idx = it.k[0];
-            force_val = it.k[1];
-          end
-          IT_REQ: begin
-            v   = 1'b1;
-            req = it.req;
-          end
-          IT_RESET: begin
-            reset_first = 1'b1;
-            rst_n = 1'b0;
-            model.reset();
-          end
-          default: ;
-        endcase
-        // Knobs and patterns take no cycle; a request, idle run or reset ends the cycle's items.
-        more = (it.kind == IT_KNOBS || it.kind == IT_AUX) && drv.next_item(it);
+      drv.cycle_items();
+      if (drv.knob_new) begin
+        inc_pm  = drv.knob[0];
+        wide_pm = drv.knob[1];
+        max_pm  = drv.knob[2];
+      end
+      if (drv.aux_new) begin
+        force_idx = drv.aux[0];
+        force_val = drv.aux[1];
+      end
+      if (drv.req_new) req = drv.req;
+      if (drv.reset_new) begin
+        reset_first = 1'b1;
+        rst_n = 1'b0;
+        model.reset();
       end
       drv.tick();
       if (drv.in_reset()) begin
@@ -138,10 +125,10 @@ dbg_tb_drv drv;
         inc = gen_inc();
       end else begin
         check_outputs();
-        win_valid = v;
+        win_valid = drv.req_new;
         inc = gen_inc();
         force_idx = CNT_NUM;
-        model.step(v, req, inc);
+        model.step(drv.req_new, req, inc);
       end
     end
   end

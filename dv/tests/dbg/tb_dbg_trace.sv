@@ -136,36 +136,23 @@ dbg_tb_drv drv;
   // Driver: after each falling edge, the outputs of the cycle are checked, the inputs of the
   // cycle driven and the model stepped.
   always @(negedge clk) begin
-    bit v, more;
-    dbg_item_t it;
-    v = 1'b0;
     if (started) begin
       if (!rst_n && drv.reset_left == 0) rst_n = 1'b1;
-      more = drv.next_item(it);
-      while (more) begin
-        case (it.kind)
-          IT_KNOBS: begin
-            ev_mode  = it.k[0];
-            src_pm   = it.k[1];
-            burst_pm = it.k[2];
-          end
-          IT_AUX: begin
-            shot_cls  = it.k[0];
-            shot_mask = NUM_RINGS'(it.k[1]);
-          end
-          IT_REQ: begin
-            v   = 1'b1;
-            req = it.req;
-          end
-          IT_RESET: begin
-            reset_first = 1'b1;
-            rst_n = 1'b0;
-            model.reset();
-          end
-          default: ;
-        endcase
-        // Knobs and patterns take no cycle; a request, idle run or reset ends the cycle's items.
-        more = (it.kind == IT_KNOBS || it.kind == IT_AUX) && drv.next_item(it);
+      drv.cycle_items();
+      if (drv.knob_new) begin
+        ev_mode  = drv.knob[0];
+        src_pm   = drv.knob[1];
+        burst_pm = drv.knob[2];
+      end
+      if (drv.aux_new) begin
+        shot_cls  = drv.aux[0];
+        shot_mask = NUM_RINGS'(drv.aux[1]);
+      end
+      if (drv.req_new) req = drv.req;
+      if (drv.reset_new) begin
+        reset_first = 1'b1;
+        rst_n = 1'b0;
+        model.reset();
       end
       drv.tick();
       if (drv.in_reset()) begin
@@ -176,10 +163,10 @@ dbg_tb_drv drv;
         shot_cls = NCLS;
       end else begin
         check_outputs();
-        win_valid = v;
+        win_valid = drv.req_new;
         gen_events();
         shot_cls = NCLS;
-        model.step(v, req, ev_valid, ev);
+        model.step(drv.req_new, req, ev_valid, ev);
       end
     end
   end
