@@ -1,5 +1,5 @@
 // fakeregfile_128x64: simulation model of the asap7 platform's 128-word, 64-bit 1R1W
-//   register-file macro, for the layout flow's RAM wrapper syn/ram/vtm_ram_1r1w.sv. The flow
+//   register-file macro, for the layout flow's RAM wrapper syn/ram/vtm_ram_1r1w_wm.sv. The flow
 //   itself takes the macro from its Liberty and LEF views; this model gives the netlist its
 //   function in simulation.
 // Function: write wdata_in at waddr_in on wclk when wen_in (bits with wmask_in high); read
