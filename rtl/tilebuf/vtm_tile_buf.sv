@@ -262,22 +262,22 @@ module vtm_tile_buf
   // same (64 words at SLOTS = 12).
   for (genvar p = 0; p < 2; p++) begin : gen_par
     localparam logic Par = (p == 1);  // the parity of this RAM's rows
-    logic [ Lanes-1:0]              par_lane_we;
-    logic [BankAw-2:0]              par_wr_pair;
-    logic [BankAw-1:0]              par_rep_row;
-    logic                           par_qr_re;
-    logic                           par_rep_re;
-    logic [ RowAw-1:0]              par_waddr;
-    logic [ RowAw-1:0]              par_qr_raddr;
-    logic [ RowAw-1:0]              par_rep_raddr;
-    logic                           par_we;
+    logic [ Lanes-1:0]            par_lane_we;
+    logic [BankAw-2:0]            par_wr_pair;
+    logic [BankAw-1:0]            par_rep_row;
+    logic                         par_qr_re;
+    logic                         par_rep_re;
+    logic [ RowAw-1:0]            par_waddr;
+    logic [ RowAw-1:0]            par_qr_raddr;
+    logic [ RowAw-1:0]            par_rep_raddr;
+    logic                         par_we;
     // Write register of this parity, one copy per RAM copy (0: QR path, 1: replay path).
-    logic [       1:0]              par_we_q;
-    logic [       1:0][  Lanes-1:0] par_lane_q;
-    logic [       1:0][  RowAw-1:0] par_waddr_q;
-    logic [       1:0][   RowW-1:0] par_wmask;
-    logic [  RowW-1:0]              par_qr_rdata;
-    logic [  RowW-1:0]              par_rep_rdata;
+    logic [       1:0]            par_we_q;
+    logic [       1:0][Lanes-1:0] par_lane_q;
+    logic [       1:0][RowAw-1:0] par_waddr_q;
+    logic [       1:0][ RowW-1:0] par_wmask;
+    logic [  RowW-1:0]            par_qr_rdata;
+    logic [  RowW-1:0]            par_rep_rdata;
     // Lane b is written into this RAM when its row has this parity.
     always_comb begin
       for (int unsigned b = 0; b < Lanes; b++) begin
@@ -301,8 +301,8 @@ module vtm_tile_buf
 
     always_ff @(posedge clk_i) begin
       if (par_we) begin
-        par_lane_q  <= {2{par_lane_we}};
-        par_waddr_q <= {2{par_waddr}};
+        par_lane_q  <= '{par_lane_we, par_lane_we};
+        par_waddr_q <= '{par_waddr, par_waddr};
       end
     end
 
