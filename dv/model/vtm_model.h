@@ -3,8 +3,10 @@
 // arrays; each Verilator build compiles the model sources it needs: vtm_model_qr.cpp for the QR
 // tests, vtm_model_det.cpp for the lane tests, both with vtm_model_sys.cpp for the top-level
 // tests) and the NumPy checks (ctypes on build/spec-qr/libvtm_model_qr.so, built by
-// make run-model_qr, and build/spec-det/libvtm_model_det.so, built by make run-model_det).
-// vtm_model_qr and vtm_model_replay are in vtm_model_qr.cpp; vtm_model_detect is in
+// make run-model_qr, build/spec-det/libvtm_model_det.so, built by make run-model_det, and
+// build/spec-ord/libvtm_model_ord.so, all three parts, built by make run-model_ord).
+// vtm_model_qr and vtm_model_replay are in vtm_model_qr.cpp, with the column ordering of the
+// next release (vtm_model_col_order, vtm_model_qr_ord); vtm_model_detect is in
 // vtm_model_det.cpp, whose header vtm_model_det.h adds vtm_model_detect_raw. The job-level
 // transaction model of the top-level tests is vtm_model_sys.h.
 // Complex numbers are two ints, real then imaginary. Matrices are row-major.
@@ -40,6 +42,21 @@ int vtm_model_qr(int nr, int nt, int modu, const int* h, int ny, const int* y, i
 // z: VTM_NT_MAX*2 ints. Returns 0, or -1 when the sizes are illegal or differ from the nr and nt
 // held in the record.
 int vtm_model_replay(int nr, int nt, const int* dirrec, const int* y, int* z);
+
+// Column ordering (next release; the QR chapter, section "Column ordering (next release)").
+// For one H (as in vtm_model_qr): metric[k] = sum over the rows i < nr of |Re H[i][k]| +
+// |Im H[i][k]| of the 16-bit codes (0 .. nr * 65536; 0 for k >= nt), and perm[p] = the column of
+// H at position p of the ordered H (ascending metric, equal metrics by ascending column index;
+// perm[p] = p for p >= nt). metric: VTM_NT_MAX ints, may be null; perm: VTM_NT_MAX ints.
+// Returns 0, or -1 (writing nothing) when the sizes are illegal.
+int vtm_model_col_order(int nr, int nt, const int* h, int* metric, int* perm);
+
+// vtm_model_qr with the descriptor's column-ordering bit: col_order 0 is vtm_model_qr exactly and
+// perm the identity; col_order 1 gives R, z and the direction record of the ordered H (column p
+// is column perm[p] of H, perm from vtm_model_col_order); y is not permuted. perm: VTM_NT_MAX
+// ints, may be null. Returns as vtm_model_qr, and -1 when col_order is not 0 or 1.
+int vtm_model_qr_ord(int nr, int nt, int modu, int col_order, const int* h, int ny, const int* y,
+                     int* r, int* z, int* dirrec, int* perm);
 
 // Soft-output K-Best detection of one vector. r and z as produced by vtm_model_qr (one z vector:
 // VTM_NT_MAX*2 ints). llr: VTM_LLR_PER_VEC_MAX ints (first nt*m used, memory order);

@@ -1,7 +1,9 @@
 // vtm_model_qr.cpp: bit-true reference model of the QR decomposition (vtm_model_qr) and of the
 // rotation replay (vtm_model_replay), written from the specification chapter "QR decomposition
 // by CORDIC" (doc/spec/qr.rst). Integer arithmetic only (int64_t holds every word of the
-// specification: the widest is the 43-bit scaling accumulator).
+// specification: the widest is the 43-bit scaling accumulator). The column ordering of the next
+// release (the chapter's section "Column ordering (next release)": vtm_model_col_order and
+// vtm_model_qr_ord) is a separate entry point; vtm_model_qr and vtm_model_replay do not use it.
 #include <cstdint>
 #include <cstring>
 
@@ -158,6 +160,12 @@ void rot_re(int64_t* v, int m, Proc proc, uint8_t (*dir)[kReDirBits]) {
 int64_t code16(int v) {
   const int64_t u = static_cast<int64_t>(static_cast<uint32_t>(v) & 0xFFFFu);
   return u >= 0x8000 ? u - 0x10000 : u;
+}
+
+// |x| of a 16-bit sample code, 0 .. 32768 (exact: the code -32768 gives 32768).
+int64_t abs16(int v) {
+  const int64_t c = code16(v);
+  return c < 0 ? -c : c;
 }
 
 bool legal_sizes(int nr, int nt) {
@@ -362,4 +370,54 @@ extern "C" int vtm_model_replay(int nr, int nt, const int* dirrec, const int* y,
     for (int part = 0; part < 2; ++part) z[2 * i + part] = (i < nt) ? z_out(yw[i][part]) : 0;
   }
   return 0;
+}
+
+extern "C" int vtm_model_col_order(int nr, int nt, const int* h, int* metric, int* perm) {
+  if (!legal_sizes(nr, nt) || h == nullptr || perm == nullptr) return -1;
+  // Metric of column k: the sum over the rows of |Re H[i][k]| + |Im H[i][k]| of the codes.
+  int64_t m[VTM_NT_MAX] = {};
+  for (int k = 0; k < nt; ++k) {
+    for (int i = 0; i < nr; ++i) {
+      m[k] += abs16(h[2 * (i * nt + k)]) + abs16(h[2 * (i * nt + k) + 1]);
+    }
+  }
+  // Position of column k: the number of columns q that come before it, i.e. with a smaller
+  // metric, or an equal metric and a lower index (ascending metric, ties by column index).
+  // Positions at and above nt keep their own index.
+  int pos[VTM_NT_MAX];
+  for (int k = 0; k < VTM_NT_MAX; ++k) pos[k] = k;
+  for (int k = 0; k < nt; ++k) {
+    int before = 0;
+    for (int q = 0; q < nt; ++q) {
+      if (m[q] < m[k] || (m[q] == m[k] && q < k)) ++before;
+    }
+    pos[k] = before;
+  }
+  for (int k = 0; k < VTM_NT_MAX; ++k) perm[pos[k]] = k;
+  if (metric != nullptr) {
+    for (int k = 0; k < VTM_NT_MAX; ++k) metric[k] = k < nt ? static_cast<int>(m[k]) : 0;
+  }
+  return 0;
+}
+
+extern "C" int vtm_model_qr_ord(int nr, int nt, int modu, int col_order, const int* h, int ny,
+                                const int* y, int* r, int* z, int* dirrec, int* perm) {
+  if (col_order < 0 || col_order > 1 || !legal_sizes(nr, nt) || h == nullptr) return -1;
+  int pm[VTM_NT_MAX];
+  for (int p = 0; p < VTM_NT_MAX; ++p) pm[p] = p;
+  if (col_order == 1 && vtm_model_col_order(nr, nt, h, nullptr, pm) != 0) return -1;
+  // H with its columns in the order pm: column p of the ordered H is column pm[p] of H.
+  int hp[VTM_NR_MAX * VTM_NT_MAX * 2];
+  for (int i = 0; i < nr; ++i) {
+    for (int p = 0; p < nt; ++p) {
+      for (int part = 0; part < 2; ++part) {
+        hp[2 * (i * nt + p) + part] = h[2 * (i * nt + pm[p]) + part];
+      }
+    }
+  }
+  const int rc = vtm_model_qr(nr, nt, modu, hp, ny, y, r, z, dirrec);
+  if (rc == 0 && perm != nullptr) {
+    for (int p = 0; p < VTM_NT_MAX; ++p) perm[p] = pm[p];
+  }
+  return rc;
 }

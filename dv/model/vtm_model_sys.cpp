@@ -6,6 +6,11 @@
 // TILE_Y vector is vtm_model_qr's z for that y with the group's H (the rotation replay is
 // bit-exact with the QR engine's y path); vtm_model_replay with the TILE_H tile's record must
 // give the same z, and a difference counts as a model error.
+// Column ordering (next release, vtm_sys_col_order_cfg): off after vtm_sys_init, as the block is
+// built (descriptor word 13 must be 0). When it is on, a job with word 13 bit 0 (COL_ORDER) set
+// gets one column permutation per H group (vtm_model_qr_ord, for the TILE_H and the TILE_Y tiles
+// of the group alike), is detected in the ordered layer order, and its LLR bytes are put back in
+// the original layer order before they are expected in memory.
 #include "vtm_model_sys.h"
 
 #include <cstdint>
@@ -23,6 +28,7 @@ constexpr int kDescBytes = 64;
 constexpr int kBurstMax = 16;
 constexpr uint64_t k4KB = 4096;
 constexpr int kGMax = 4096;
+constexpr uint32_t kPreprocColOrder = 1u;  // descriptor word 13 bit 0 (next release)
 
 // Status codes (vtm_status_e) and ring states (vtm_ring_state_e) of the package.
 enum Status { ST_PENDING = 0, ST_OK, ST_BAD_DESC, ST_DESC_ERR, ST_RD_ERR, ST_WR_ERR, ST_ABORTED };
@@ -69,6 +75,7 @@ struct Region {
 struct Desc {
   uint32_t w[16];
   int nt, nr, modu, k, g, count, scale, clip, flags, tag;
+  int col_order;  // word 13 bit 0, used only when the model is configured with the ordering
   uint64_t h_base, y_base, llr_base;
   uint32_t h_stride, y_stride;
 };
@@ -91,6 +98,7 @@ struct Job {
   std::vector<std::vector<int>> vec_z;
   std::vector<std::vector<int>> vec_surv;
   std::vector<std::vector<int>> vec_counts;
+  std::vector<std::vector<int>> vec_perm;  // per vector, the column permutation of its group
 };
 
 struct Ring {
@@ -122,6 +130,7 @@ struct Model {
   std::map<uint64_t, Exp> exp;  // every byte the block is expected to write
   std::vector<Exp> exp_flat;    // snapshot for vtm_sys_exp_get
   bool exp_flat_valid = false;
+  bool col_order = false;  // the block of the next release: word 13 bit 0 accepted
 };
 
 Model g_m;
@@ -197,6 +206,7 @@ Desc decode(uint64_t a) {
   d.h_stride = d.w[DW_H_STRIDE];
   d.y_stride = d.w[DW_Y_STRIDE];
   d.tag = int(d.w[DW_JOB_TAG] & 0xFFFF);
+  d.col_order = g_m.col_order ? int(d.w[DW_RSVD_PREPROC] & kPreprocColOrder) : 0;
   return d;
 }
 
@@ -210,7 +220,10 @@ bool valid(const Desc& d) {
   if (d.count == 0) return false;
   if (d.clip == 0) return false;
   if ((d.h_base & 3) || (d.y_base & 3) || (d.h_stride & 3) || (d.y_stride & 3)) return false;
-  if (d.w[DW_RSVD_APRIORI] || d.w[DW_RSVD_PREPROC] || d.w[DW_RSVD_15]) return false;
+  if (d.w[DW_RSVD_APRIORI] || d.w[DW_RSVD_15]) return false;
+  // Word 13: zero as built; with the column ordering, bit 0 is COL_ORDER and the rest zero.
+  const uint32_t preproc_legal = g_m.col_order ? kPreprocColOrder : 0u;
+  if (d.w[DW_RSVD_PREPROC] & ~preproc_legal) return false;
   return true;
 }
 
@@ -273,6 +286,7 @@ void compute_llrs(Job& j, int llr_inv) {
   j.vec_z.assign(size_t(d.count), std::vector<int>());
   j.vec_surv.assign(size_t(d.count), std::vector<int>());
   j.vec_counts.assign(size_t(d.count), std::vector<int>());
+  j.vec_perm.assign(size_t(d.count), std::vector<int>());
   uint64_t h = d.h_base;
   uint64_t y = d.y_base;
   int v = 0;
@@ -287,6 +301,8 @@ void compute_llrs(Job& j, int llr_inv) {
       }
     int r[VTM_NT_MAX * VTM_NT_MAX * 2];
     int rec[VTM_DIRREC_WORDS];
+    int perm[VTM_NT_MAX];
+    for (int p = 0; p < VTM_NT_MAX; ++p) perm[p] = p;
     for (int t0 = 0; t0 < n; t0 += VTM_Y_PER_TILE) {
       const int nv = (n - t0) < VTM_Y_PER_TILE ? (n - t0) : VTM_Y_PER_TILE;
       int yv[VTM_Y_PER_TILE * VTM_NR_MAX * 2];
@@ -294,10 +310,12 @@ void compute_llrs(Job& j, int llr_inv) {
       int rt[VTM_NT_MAX * VTM_NT_MAX * 2];
       int rect[VTM_DIRREC_WORDS];
       for (int t = 0; t < nv; ++t) read_y(y + uint64_t(t) * d.y_stride, d.nr, yv + t * d.nr * 2);
-      // The same H with this tile's y vectors: R and the record are the group's, z per vector.
-      if (vtm_model_qr(d.nr, d.nt, d.modu, hv, nv, yv, t0 == 0 ? r : rt, z, t0 == 0 ? rec : rect) !=
-          0) {
-        std::fprintf(stderr, "vtm_model_sys: vtm_model_qr refused nr=%d nt=%d modu=%d n=%d\n",
+      // The same H with this tile's y vectors: R and the record are the group's, z per vector
+      // (with the column ordering, those of the group's ordered H; y is not permuted).
+      int permt[VTM_NT_MAX];
+      if (vtm_model_qr_ord(d.nr, d.nt, d.modu, d.col_order, hv, nv, yv, t0 == 0 ? r : rt, z,
+                           t0 == 0 ? rec : rect, t0 == 0 ? perm : permt) != 0) {
+        std::fprintf(stderr, "vtm_model_sys: vtm_model_qr_ord refused nr=%d nt=%d modu=%d n=%d\n",
                      d.nr, d.nt, d.modu, nv);
         ++g_model_errors;
       }
@@ -322,20 +340,26 @@ void compute_llrs(Job& j, int llr_inv) {
         }
       }
       for (int t = 0; t < nv; ++t) {
-        int llr[VTM_LLR_PER_VEC_MAX];
+        int llr_det[VTM_LLR_PER_VEC_MAX];
         int surv[VTM_SURV_WORDS];
         int counts[2];
         if (vtm_model_detect(d.nt, d.modu, d.k, d.scale, d.clip, llr_inv, r,
-                             z + t * VTM_NT_MAX * 2, llr, surv, counts) != 0) {
+                             z + t * VTM_NT_MAX * 2, llr_det, surv, counts) != 0) {
           std::fprintf(stderr, "vtm_model_sys: vtm_model_detect refused nt=%d modu=%d k=%d\n",
                        d.nt, d.modu, d.k);
           ++g_model_errors;
         }
+        // Memory order: the bytes of detected layer p (column perm[p] of H) go to the place of
+        // layer perm[p] (the identity without the column ordering).
+        int llr[VTM_LLR_PER_VEC_MAX];
+        for (int p = 0; p < d.nt; ++p)
+          for (int b = 0; b < m; ++b) llr[perm[p] * m + b] = llr_det[p * m + b];
         j.llr[size_t(v + t0 + t)].assign(llr, llr + d.nt * m);
         j.vec_r[size_t(v + t0 + t)].assign(r, r + VTM_NT_MAX * VTM_NT_MAX * 2);
         j.vec_z[size_t(v + t0 + t)].assign(z + t * VTM_NT_MAX * 2, z + (t + 1) * VTM_NT_MAX * 2);
         j.vec_surv[size_t(v + t0 + t)].assign(surv, surv + VTM_SURV_WORDS);
         j.vec_counts[size_t(v + t0 + t)].assign(counts, counts + 2);
+        j.vec_perm[size_t(v + t0 + t)].assign(perm, perm + VTM_NT_MAX);
       }
       y += uint64_t(nv) * d.y_stride;
     }
@@ -488,6 +512,8 @@ void vtm_sys_init(int axi_dw, int k_max, int mod_max, int num_rings) {
   g_m.num_rings = num_rings > VTM_SYS_RINGS ? VTM_SYS_RINGS : num_rings;
   g_model_errors = 0;
 }
+
+void vtm_sys_col_order_cfg(int supported) { g_m.col_order = supported != 0; }
 
 void vtm_sys_mem_write8(long long addr, int value) {
   g_m.mem[am(uint64_t(addr))] = uint8_t(value & 0xFF);
@@ -676,6 +702,14 @@ int vtm_sys_vec_detail(int job, int vec, int* r, int* z, int* surv, int* counts)
     surv[i] = j.vec_surv[size_t(vec)][i];
   counts[0] = j.vec_counts[size_t(vec)][0];
   counts[1] = j.vec_counts[size_t(vec)][1];
+  return 0;
+}
+
+int vtm_sys_vec_perm(int job, int vec, int* perm) {
+  if (!job_ok(job)) return -1;
+  const Job& j = g_m.jobs[size_t(job)];
+  if (vec < 0 || vec >= int(j.vec_perm.size()) || j.vec_perm[size_t(vec)].empty()) return -1;
+  for (size_t i = 0; i < j.vec_perm[size_t(vec)].size(); ++i) perm[i] = j.vec_perm[size_t(vec)][i];
   return 0;
 }
 

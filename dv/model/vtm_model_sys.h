@@ -34,8 +34,16 @@ enum {
   VTM_SYS_EVT_EITHER = 2
 };
 
-// Configuration of the block under test. Clears every ring, job, memory byte and window.
+// Configuration of the block under test. Clears every ring, job, memory byte and window, and
+// turns the column ordering off.
 void vtm_sys_init(int axi_dw, int k_max, int mod_max, int num_rings);
+
+// Column ordering of the next release (the QR chapter, section "Column ordering (next release)").
+// supported 0 (after vtm_sys_init): the block as built; descriptor word 13 must be 0. 1: word 13
+// bit 0 (COL_ORDER) is legal (bits 31:1 must be 0), and a job with it set is computed with one
+// column permutation per H group (vtm_model_qr_ord); its LLRs are expected in the original layer
+// order. Call it after vtm_sys_init, before the jobs it applies to are evaluated.
+void vtm_sys_col_order_cfg(int supported);
 
 // Memory image of the inputs (descriptors, H, y), byte by byte or one 32-bit word.
 void vtm_sys_mem_write8(long long addr, int value);
@@ -93,8 +101,13 @@ int vtm_sys_vec_llr(int job, int vec, int* llr);
 // What the lane receives and returns for one vector: r (VTM_NT_MAX*VTM_NT_MAX*2 ints, R of its
 // group as vtm_model_qr gives it), z (VTM_NT_MAX*2), surv (VTM_SURV_WORDS, the final survivor
 // list of vtm_model_detect) and counts {dp_used, relaxed_fills}. Returns 0, or -1 when the job
-// or vector has no evaluation (a failed descriptor, a vector index out of range).
+// or vector has no evaluation (a failed descriptor, a vector index out of range). With the column
+// ordering, r and z are those of the ordered H and surv is in the ordered layer order.
 int vtm_sys_vec_detail(int job, int vec, int* r, int* z, int* surv, int* counts);
+// The column permutation of the vector's H group (VTM_NT_MAX ints: perm[p] = the column of H that
+// is layer p of the detection; the identity for a job without COL_ORDER). Returns 0, or -1 as
+// vtm_sys_vec_detail.
+int vtm_sys_vec_perm(int job, int vec, int* perm);
 
 // Every byte the block is expected to write, over all jobs (later jobs override earlier).
 int vtm_sys_exp_num(void);
