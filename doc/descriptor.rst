@@ -36,8 +36,10 @@ Word  Name          Bits     Field                                       Legal v
 11    JOB_TAG       31:0     software tag; bits 15:0 return in the       any
                              status word
 12    RSVD_APRIORI  31:0     reserved: a priori LLR base (next release)  0
-13    RSVD_PREPROC  31:0     reserved: MMSE and column ordering (next    0
-                             release)
+13    RSVD_PREPROC  31:0     reserved (next release): bit 0 COL_ORDER,   0
+                             proposed, column ordering (``spec/qr``,
+                             "Column ordering (next release)"); bits
+                             31:1 MMSE; as built, all 32 bits must be 0
 14    STATUS        31:0     status word, written by the block           software writes 0
 15    RSVD_15       31:0     reserved                                    0
 ====  ============  =======  ==========================================  =====================

@@ -635,4 +635,216 @@ as above. It returns -1, writing nothing, unless 1 <= nt <= nr <= 4, 0 <= ny <= 
 input ``int`` are used, as a two's complement code (as the 16-bit sample wires of the engine);
 outputs are codes -32768 .. 32767.
 
+Column ordering (next release)
+------------------------------
+
+Status: **specified, not built**. The requirements' next release adds "sorted QR with column
+ordering". As built, the block refuses the feature's descriptor bit like any other non-zero bit
+of descriptor word 13 (chapter "Descriptors and rings", validation rule 9: ST_BAD_DESC, the ring
+halts). The reference model has the feature behind a configuration that is off by default
+(below), so every result of the sections above and of the model's callers is unchanged. Nothing
+in the sections above changes: the ordering only decides which column of H enters the engine as
+column p.
+
+Why. The thesis, section 4.1 (the introduction of its chapter on the soft-output K-Best
+detector), assumes that a sorted QR decomposition (its reference [31]: Wübben, Böhnke, Kühn and
+Kammeyer, "Efficient algorithm for decoding layered space-time codes", Electronics Letters, 2001)
+is applied to the channel matrix before its detector. The tree search decides the layers from the
+last column upward (tree level 1 is layer NT-1, detection chapter ``spec/detect``, section
+"Real-valued decomposition and level order"), and a wrong decision at the first levels, where
+only K paths are kept, cannot be repaired later; putting the strongest column last makes the
+first decided layer the most reliable one.
+
+Descriptor bit
+~~~~~~~~~~~~~~
+
+Word 13 (``RSVD_PREPROC``) bit 0, ``COL_ORDER`` (proposed): 1 = order the columns of every H
+group of the job as below; 0 = as today. Bits 31:1 stay reserved (MMSE pre-processing, next
+release) and must be 0. As built, rule 9 refuses any non-zero word 13. With the feature built,
+rule 9 reads "word 12, bits 31:1 of word 13, or word 15 is not zero", and CONFIG2 bit 8 (proposed,
+now reserved and 0) reads 1, so that a driver sets ``COL_ORDER`` only on a block that has it.
+
+Ordering metric
+~~~~~~~~~~~~~~~
+
+For column k = 0 .. NT-1 of the group's H, from the 16-bit codes of the memory samples::
+
+   metric_k = sum over i = 0 .. NR-1 of ( abs(Re H[i][k]) + abs(Im H[i][k]) )
+
+Integers, exact: abs of a code is 0 .. 32768 (the code -32768 gives 32768), so the sum is at
+most NR_MAX * 65536 = 262,144 for NR_MAX = 4: an unsigned word of SAMPLE_W + log2(NR_MAX) + 1 =
+19 bits (20 for NR_MAX = 8). No rounding, no saturation, no multiply.
+
+Why this metric:
+
+- **A fixed order before the decomposition.** The sorted QR of the thesis's reference chooses, at
+  each step, the remaining column of smallest norm after the projections of the previous steps.
+  That needs the norms of partly reduced columns between passes and a pass sequence that depends
+  on the data, against the constant pass table (``QR_PASS_TABLE``) and the fixed schedule behind
+  the 40-cycle interval. An order chosen from H before the decomposition keeps the engine, the
+  pass table, the direction record and the rotation replay exactly as specified above.
+- **No multiply.** The squared Euclidean norm of a column needs 2 NR squares of 16-bit codes (32
+  multipliers of 16 x 16 bits per 4 x 4 H at one H per tile, or a shared multiplier with a
+  schedule of its own); the metric above is additions of magnitudes, accumulated at beat rate
+  (hardware plan below).
+- **Bit-exact.** Integers and a total order (ties below) leave nothing to rounding or to the
+  implementation: the RTL and the model agree on the permutation bit for bit, and through it on
+  R, z and the LLRs.
+
+The price: abs(Re h) + abs(Im h) lies between abs(h) and sqrt(2) abs(h), so the metric is a coarse
+estimate of the column norm, and two columns of comparable norm may be ordered differently from
+their Euclidean norms. Measured by ``make run-model_ord`` (10,000 random 4 x 4 H with i.i.d.
+complex Gaussian entries): the metric's order is the order of the Euclidean norms for 55.5 % of
+the H; the column detected first is the one of largest norm for 82.3 %, has at least 0.9 of the
+largest norm for 96.3 %, and at least 0.671 of it for every H of the run. No error-rate
+simulation of the effect on detection has been run.
+
+Order
+~~~~~
+
+Position p = 0 .. NT-1 of the ordered H holds column ``perm[p]`` of H; the positions sort the
+columns by **ascending metric, equal metrics by ascending column index**. Equivalently, column k
+goes to position
+
+   pos_k = number of columns q with metric_q < metric_k, or metric_q = metric_k and q < k,
+
+and ``perm[pos_k] = k``: NT (NT-1) / 2 comparisons, no sort loop. The column of the largest
+metric is at position NT-1, the layer of tree levels 1 and 2, detected first; the smallest is at
+position 0, detected last.
+
+Effect on R, z and the LLRs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ordered H is H_o[i][p] = H[i][perm[p]] (H_o = H P with the permutation matrix P,
+P[perm[p]][p] = 1). Every section above applies to H_o in place of H: R and the direction record
+are those of H_o bit for bit, z = Q^H y with the Q of H_o. y is not permuted (its elements belong
+to the receive antennas, which the ordering does not touch).
+
+The lane detects the ordered problem as any other: layer p of its tree is layer ``perm[p]`` of the
+job; its survivors and its LLR vector are in the ordered layer order; the path counts do not
+change meaning. **The LLR bytes in memory stay in the original layer order**: byte
+``perm[p] * m + j`` of the vector's LLRs is byte ``p * m + j`` of the detected vector
+(j = 0 .. m-1, m bits per symbol); the memory format does not change and software sees no
+permutation. The capture unit shows what the lane received and returned (R, z, survivors and
+LLRs of the ordered problem), with the permutation beside it (hardware plan).
+
+NT < NT_MAX and NR < NR_MAX. The metric and the order cover columns 0 .. NT-1 and rows
+0 .. NR-1 only; ``perm[p] = p`` for p >= NT, and the unused parts of R, z and of the LLR vector
+stay 0. For NT = 1 the permutation is the identity and the bit changes no result.
+
+Groups (G > Y_PER_TILE). One permutation per H group, from the group's H (its TILE_H tile). The
+group's TILE_Y tiles are replayed with the direction record of H_o (the replay never reads H and
+is unchanged), and their LLRs go back to memory order with the same permutation. The groups of a
+job may have different permutations; with H_STRIDE = 0 every group has the same. A tile with a
+read error is ordered the same way (its vectors are killed). Jobs with and without ``COL_ORDER``
+mix freely in the pipelines: the lanes see ordinary R and z and no new parameter, so nothing is
+flushed between them.
+
+Reference model and check
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``vtm_model_col_order(nr, nt, h, metric, perm)`` returns the metrics and ``perm``;
+``vtm_model_qr_ord(nr, nt, modu, col_order, h, ny, y, r, z, dirrec, perm)`` is ``vtm_model_qr``
+for ``col_order`` 0 (``perm`` the identity) and ``vtm_model_qr`` of H_o for ``col_order`` 1. The
+job-level model (``vtm_model_sys.h``) applies the ordering only after
+``vtm_sys_col_order_cfg(1)``; ``vtm_sys_init`` turns it off (the block as built: word 13 must be
+0). ``vtm_sys_vec_perm`` returns a vector's permutation; ``vtm_sys_vec_detail`` returns R, z and
+the survivors of the ordered problem (the lane's view); ``vtm_sys_vec_llr`` and the expected
+memory bytes are in the original layer order.
+
+``make run-model_ord`` (``dv/model/tests/check_ord.py``, in the suite, about 8 s) checks: the
+metrics and permutations of the model against this section computed in Python, for random,
+full-range, tiny and tied H of every size; ``col_order`` 0 against ``vtm_model_qr`` bit for bit;
+the ordered R and z bit for bit against ``vtm_model_qr`` of H with its columns permuted in Python,
+and within the bounds of the section "Quantization bound and the NumPy check" against
+``numpy.linalg.qr`` of the permuted H (forward and backward, also for a replayed y; measured at
+most 0.67 LSB for R and 3.7 LSB for z forward, 3.3 and 12.1 LSB backward); through the job-level
+model with the bit set (every size, G = 1, 3, 4, 5 and 12, every constellation), each vector's
+LLR bytes and expected memory bytes against an unordered detection of the permuted problem put
+back in the original layer order in Python, and for noise-free y = H x every LLR sign against the
+transmitted bit of its own layer; and the descriptor bit (refused without the configuration,
+bits 31:1 refused with it, the same LLRs for word 13 = 0 either way, for NT = 1 and for an H
+already in ascending order).
+
+Hardware plan (next release)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+*This is a plan for the RTL of the next release: nothing of it is built, and every cell and
+cycle figure in it is an estimate, not a measurement.*
+
+Metric accumulation: the tile buffer's write side, per slot.
+   The metric must be complete before the read side sends H[0][0] (the input schedule is row by
+   row, so H[0][perm[0]] comes first); counting it on the read side would need a pass over H
+   before the tile (16 more read cycles per 4 x 4 tile, beyond the 40-cycle interval). The write
+   side (``vtm_tb_beat_wr``) already steers each beat lane's element to its slot; per beat lane it
+   adds abs(Re) + abs(Im) of the element (two conditional negations of 16 bits and a 17-bit add,
+   shared by all slots), the element's column from a constant table of (NT, element index) for
+   the H part (no modulo), and per column the sum of the lane terms that belong to it into the
+   addressed slot's accumulator (NT_MAX accumulators of 19 bits per slot, cleared with the tile
+   command, enabled only for H elements of a ``COL_ORDER`` tile). Estimate per tile buffer: 12
+   slots x 76 = 912 flops (test chip: 14 slots, 1,064), about 1,800 to 2,300 cells with their
+   enables; the shared arithmetic about 1,500 to 2,000 cells.
+Permutation into the engine: the read scheduler.
+   When a complete TILE_H slot reaches the head of the order queue, ``vtm_tb_rd_sched`` takes its
+   four metrics (a SLOTS:1 multiplexer of 76 bits, about 900 cells), computes the positions
+   (6 comparators of 19 bits and the ranks, about 400 cells) and registers ``perm``: one more
+   cycle from the last beat to the first element (6 instead of 5 when the QR path is idle). The
+   H walk reads slot element i * NT + perm[p] instead of i * NT + p (a 4:1 multiplexer of two
+   bits on the column counter). Tile buffer in all: about 4,600 to 5,600 cells, against 19,525
+   measured (``make syn-unit UNIT=vtm_tile_buf SYN_UNIT_HIER=1``, second area pass) and the
+   budget of 25,000: about 24,100 to 25,100, at the budget. If the RTL does not fit, this section
+   can define the metric on abs(code) >> 4 (15-bit sums, 60 flops per slot) before the RTL is
+   written; that changes the model and the check, not the plan.
+Permutation to the output: a side store of the output reorder.
+   The tile buffer pushes ``perm`` (NT_MAX x 2 = 8 bits, the identity for a tile without
+   ``COL_ORDER``) into a per-engine FIFO to the distributor, one entry per TILE_H tile in start
+   order; the engine delivers its tiles in the order they entered, so the distributor pops it
+   with the first vector of each QR-engine tile. The tile buffer starts a TILE_H tile only with a
+   free entry (a credit), so the FIFO never back-pressures the engine: depth 16 (the engine holds
+   up to 200 / 40 = 5 tiles, the distributor's QR queue up to 24 vectors), sized again from the
+   unit tests' largest fill as for the other queues. For a group with TILE_Y tiles the
+   distributor keeps ``perm`` beside the group's R at record entry ``hdr.rec`` (REC_DEPTH x 8
+   bits per engine, flops). When it allocates a vector's reorder slot (the low bits of ``seq``) it
+   writes ``perm`` into a side store of REORDER_DEPTH x 8 bits (``vtm_ram_1r1w``: 1,024 bits on the
+   macro cell, 128 on the test chip), so **the lanes carry nothing new**. The output reorder reads
+   the side store at the slot it reads from its RAM, in the same cycle, and moves the LLR bytes
+   before its output FIFO: byte perm[p] * m + j from byte p * m + j, as three levels of 4:1
+   multiplexers on the 256-bit vector (expand by m to layer-aligned groups of MBITS_MAX bytes,
+   select the layer, compact by m). Estimates: distributor about 1,000 cells (FIFOs and the
+   per-entry copies of both engines; 35,127 measured, budget 40,000); output reorder about 2,500
+   to 3,000 cells for the side store in flops (below the 4,096-bit macro limit) and about 2,300
+   for the byte network (7,925 measured, no budget row). Not chosen: the permutation in the
+   lane's LLR unit (its byte index i * m + j with perm[i] for i), which is cheap there but needs
+   the permutation carried through each lane's tag pipeline in four lanes and changes the
+   block's hardest unit.
+Job manager, registers, debug.
+   Rule 9 with bit 0 allowed, one bit in the job context and in the tile command, CONFIG2 bit 8;
+   the capture unit keeps the permutation of the captured vector (8 flops, taken from the
+   distributor with the vector) in CAP_PARAMS bits 31:24 (NT_MAX = 4; a register of its own for
+   NT_MAX = 8). About 100 cells.
+Package ``rtl/pkg/vtm_pkg.sv``.
+   New: ``COL_METRIC_W`` = SAMPLE_W + $clog2(NR_MAX) + 1, ``NT_IDX_W`` = $clog2(NT_MAX), a
+   ``DESC_COL_ORDER_BIT`` = 0 of word 13, ``vtm_col_perm_t`` (``logic [NT_MAX-1:0][NT_IDX_W-1:0]``,
+   element p = column of H at position p) and ``vtm_rob_perm_wr_t`` (reorder slot and
+   ``vtm_col_perm_t``, distributor to reorder). Changed: ``vtm_tile_cmd_t`` gains ``col_order``,
+   the comment of ``DW_RSVD_PREPROC``. Unchanged: ``vtm_tile_hdr_t`` (so the QR engine and the
+   rotation replay are untouched), ``vtm_det_params_t``, ``vtm_vec_tag_t``, ``vtm_lane_in_t``,
+   ``vtm_lane_out_t`` and ``vtm_wr_vec_t`` (memory order after the reorder).
+Cost against the architecture's budgets.
+   Area: about 2 x 5,100 (tile buffers) + 1,000 + 5,300 + 100, about 16,600 cells for the macro
+   cell, 0.3 % of the 6.15 million cells of ``make synth`` run 5; the tile buffer is the one unit
+   that reaches its budget row. Latency: +1 cycle in the tile buffer for a TILE_H tile on an idle
+   QR path, 0 in the engine (the 200-cycle H-in to R-out figure starts at the engine's input), 0
+   in the replay and the distributor, 0 or +1 in the reorder (+1 if the byte network needs its
+   own register stage; the unit's worst WC setup slack is +446.8 ps in ``make syn-unit``): +1 to
+   +2 cycles of the 700-cycle single-vector budget (``make run-top_latency`` measured 602 at
+   worst). Throughput: unchanged (the metric is accumulated at beat rate beside the writes; the
+   40-cycle interval and one vector every K cycles per lane stay).
+Verification plan.
+   The tile buffer's tests with ``COL_ORDER`` tiles (read order and ``perm`` against
+   ``vtm_model_col_order``), the reorder's tests with the side store, top-level tests with
+   ``vtm_sys_col_order_cfg(1)`` and random ``COL_ORDER`` jobs (the LLR check is unchanged: the
+   model's bytes are in memory order), a test that the block as built refuses word 13 bit 0 (the
+   top-level bad-descriptor stimulus sets bit 31 only), and mutants on the new lines.
+
 .. spec status: complete
