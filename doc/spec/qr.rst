@@ -683,10 +683,10 @@ Why this metric:
   on the data, against the constant pass table (``QR_PASS_TABLE``) and the fixed schedule behind
   the 40-cycle interval. An order chosen from H before the decomposition keeps the engine, the
   pass table, the direction record and the rotation replay exactly as specified above.
-- **No multiply.** The squared Euclidean norm of a column needs 2 NR squares of 16-bit codes (32
-  multipliers of 16 x 16 bits per 4 x 4 H at one H per tile, or a shared multiplier with a
-  schedule of its own); the metric above is additions of magnitudes, accumulated at beat rate
-  (hardware plan below).
+- **No multiply.** The squared Euclidean norm needs the square of every code, 2 NR NT = 32 per
+  4 x 4 H: eight 16 x 16-bit multipliers per tile buffer at the write side's beat rate (four
+  elements per 128-bit beat); the metric above is additions of magnitudes, accumulated at the
+  same rate (hardware plan below).
 - **Bit-exact.** Integers and a total order (ties below) leave nothing to rounding or to the
   implementation: the RTL and the model agree on the permutation bit for bit, and through it on
   R, z and the LLRs.
