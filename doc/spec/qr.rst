@@ -758,11 +758,12 @@ full-range, tiny and tied H of every size; ``col_order`` 0 against ``vtm_model_q
 the ordered R and z bit for bit against ``vtm_model_qr`` of H with its columns permuted in Python,
 and within the bounds of the section "Quantization bound and the NumPy check" against
 ``numpy.linalg.qr`` of the permuted H (forward and backward, also for a replayed y; measured at
-most 0.67 LSB for R and 3.7 LSB for z forward, 3.3 and 12.1 LSB backward); through the job-level
-model with the bit set (every size, G = 1, 3, 4, 5 and 12, every constellation), each vector's
-LLR bytes and expected memory bytes against an unordered detection of the permuted problem put
-back in the original layer order in Python, and for noise-free y = H x every LLR sign against the
-transmitted bit of its own layer; and the descriptor bit (refused without the configuration,
+most 0.67 LSB for R and 3.7 LSB for z forward, 3.3 and 12.1 LSB backward; with ``--n 400``, ten
+times the tiles, 0.67, 4.3, 5.4 and 14.4); through the job-level model with the bit set (every
+size, G = 1, 3, 4, 5 and 12, every constellation), each vector's LLR bytes and expected memory
+bytes against an unordered detection of the permuted problem put back in the original layer
+order in Python, and for noise-free y = H x every LLR sign against the transmitted bit of its
+own layer; and the descriptor bit (refused without the configuration,
 bits 31:1 refused with it, the same LLRs for word 13 = 0 either way, for NT = 1 and for an H
 already in ascending order).
 
