@@ -40,8 +40,10 @@ hand from ``spec/qr``, and the structs between the stages), ``vtm_qr_engine.sv``
 one slot), ``vtm_qr_bank.sv`` (the register bank the stages share), ``vtm_qr_bank_rd.sv`` (its
 read ports, one per bank slot), ``vtm_qr_proc2d.sv``, ``vtm_qr_proc4d.sv``,
 ``vtm_qr_proc3d.sv`` (processors), ``vtm_qr_ms2d.sv``, ``vtm_qr_ms4d.sv``, ``vtm_qr_ms3d.sv``
-(micro-rotation register stages), ``vtm_qr_mrot.sv`` (one micro-rotation with given direction
-bits: the arithmetic of the 2D and 4D/2D stages and of the rotation replay's),
+(micro-rotation register stages), ``vtm_qr_mrot.sv`` (one micro-rotation, rotation or
+vectoring: the micro-stage of the 2D and 4D/2D stages and of the rotation replay's processors),
+``vtm_qr_add.sv`` (Brent-Kung adder, the replay's ``ADD_BK`` form of ``vtm_qr_mrot`` and
+``vtm_qr_csd``),
 ``vtm_qr_mrot3s.sv`` (one Householder 3D micro-rotation with one of two shifts: the folded
 Householder 3D stages), ``vtm_qr_csd.sv``
 (shift-add constant multiplication),
@@ -185,29 +187,38 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    copies of each sign bit) and the two 43-bit vectors were registered. The result is the
    ``csd`` of ``spec/qr`` for every input: ``make run-tb_qr_csd`` compares every input code of
    every configuration the engine and the replay use (K2, K3, K4 / K2 in one stage; the
-   replay's K2 / unity and unity / K2 / K3 / K4 and the R normalisation by the four
-   constellation constants in two) with the formula, 2^24 to 2^26 codes each. The output
-   controller and the rotation replay keep ``LAT`` = 2.
+   replay's K2 / unity on 23 bits, unity / K2 / K3 / K4 on 24 and K2 alone on 23, one stage on
+   an accumulator of IN_W + P bits with the Brent-Kung adder, ``ACC_W`` and ``ADD_BK``; the R
+   normalisation by the four constellation constants in two) with the formula, 2^23 to 2^26
+   codes each. The output controller keeps ``LAT`` = 2.
 
    Micro-rotation stages (``vtm_qr_ms2d``, ``vtm_qr_ms3d``, ``vtm_qr_ms4d``): each holds the
-   stage's direction registers and the vectoring decision (the sign of the operand a vectoring
-   annihilates, or the stored bits for a rotation) and takes the arithmetic from
-   ``vtm_qr_mrot``, one micro-rotation of shift i with given direction bits: 2D on two lanes,
-   Householder 3D on three, 4D on four, the kinds a stage can run chosen by parameters and,
-   where it runs two (the 4D/2D stage), by an operation input that gates only the terms in
-   which they differ. ``vtm_qr_ms2d`` chains two of them, the second direction of a vectoring
-   taken from the first one's result; ``vtm_qr_ms3d`` and ``vtm_qr_ms4d`` can chain two the
-   same way (parameter ``COUNT``) but are used with one (see above). ``vtm_qr_ms3d`` takes the
-   Householder 3D arithmetic from ``vtm_qr_mrot3s`` (the same terms and sums as
-   ``vtm_qr_mrot``'s Householder 3D form, each term's shifted word and rounding bit selected
-   between the pass's two shifts), so the replay's Householder 3D words match the engine's by
-   the tests, not by a shared module. The rotation replay's processors use the same module for
-   every micro-rotation (a rotation only: no vectoring, no coarse rotation, no direction
-   registers), so the replay's words are the engine's y path's by construction. The 4D/2D
-   stage leaves lanes 3 and 4 of an IM operation don't-care (``HOLD_IDLE`` = 0: their 4D terms
-   are not gated), as before, since the processor takes lanes 1 and 2 of an IM result only.
-   The switch changed no arithmetic (same terms, same adders; the order of the three terms of
-   the Householder 3D x1 sum differs, which changes no bit): every QR unit test passes bit for
+   stage's direction registers and takes the micro-rotation from ``vtm_qr_mrot``, one
+   micro-rotation of shift i: 2D on two lanes, Householder 3D on three, 4D on four, the kinds a
+   stage builds chosen by parameters (``HAS_*``) and, where it runs two (the 4D/2D stage), by an
+   operation input. With ``VEC`` it also makes the vectoring decision (the directions are the
+   signs of the operands the micro-rotation turns when the operation is a vectoring, else the
+   stored bits it is given) and gives out the bits it used, which the stage stores; without it
+   it is a rotation only (no sign logic), as in the rotation replay. The kinds that can arrive
+   (``IN_*``, ``IN_NONE`` for no kind) and which lanes matter (``LIVE`` = 0: a lane an
+   operation does not rotate holds; ``LIVE`` = 1: lane k is don't-care in a kind of fewer than
+   k + 2 operands) decide per term whether it is built ungated, gated by the enables of the
+   kinds that use it, or selected between two kinds' terms. Parameters ``CW`` (word width) and
+   ``ADD_BK`` (Brent-Kung adder ``vtm_qr_add`` in place of the inferred one) serve the replay;
+   the engine uses 24-bit words and inferred adders. ``vtm_qr_ms2d`` chains two of them, the
+   second direction of a vectoring taken from the first one's result; ``vtm_qr_ms3d`` and
+   ``vtm_qr_ms4d`` can chain two the same way (parameter ``COUNT``) but are used with one (see
+   above). ``vtm_qr_ms3d`` takes the Householder 3D arithmetic from ``vtm_qr_mrot3s`` (the same
+   terms and sums as ``vtm_qr_mrot``'s Householder 3D form, each term's shifted word and
+   rounding bit selected between the pass's two shifts), so the replay's Householder 3D words
+   match the engine's by the tests, not by a shared module. The rotation replay's processors
+   use ``vtm_qr_mrot`` for every micro-rotation and ``vtm_qr_csd`` for the compensation, so
+   the replay's words are the engine's y path's by construction. The 4D/2D stage leaves lanes 3
+   and 4 of an IM operation don't-care (``LIVE``, with only 2D and 4D arriving: their 4D terms
+   are not gated, and a 2D vectoring's bits 1 and 2 are the signs of those lanes, never
+   stored), since the processor takes lanes 1 and 2 of an IM result only. Moving the vectoring
+   decision and the replay's forms into one module changed no arithmetic (same terms, same
+   adders in the engine): every QR unit test passes bit for
    bit (see "What was run"). In 2D mode the 4D/2D processor runs
    the 2D operation on lanes 1 and 2 with the other terms forced to zero and the stages
    n = 2, 6, 10, 14, 18, 21, 22 passing through; its compensation tree takes K2 or K4 per

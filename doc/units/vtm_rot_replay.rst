@@ -71,19 +71,24 @@ unity constant, stage map, z conversion, latencies and the schedule), ``vtm_rot_
 (top: store flags, input register, issue on the grid, output buffer), ``vtm_rep_pipe.sv`` (the
 pipeline: the passes and the z stage), ``vtm_rep_ser.sv`` (serializer), ``vtm_rep_rot2d.sv``
 (2D rotation processor), ``vtm_rep_rotre.sv`` (4D / Householder 3D / 2D rotation processor),
-``vtm_rep_mrot.sv`` (one micro-rotation), ``vtm_rep_csd.sv`` (gain compensation),
-``vtm_rep_add.sv`` (carry-propagate adder), ``vtm_rep_imdir.sv`` and ``vtm_rep_redir.sv`` (a
+``vtm_rep_imdir.sv`` and ``vtm_rep_redir.sv`` (a
 pass's slice of the direction store), ``vtm_rep_turn_rp.sv`` and ``vtm_rep_turn_pr.sv``
 (corner turns), ``vtm_rep_dly.sv`` (beat delay), ``vtm_rep_zcol.sv`` and ``vtm_rep_zfifo.sv``
-(z stage and its row stores), ``vtm_rep_obuf.sv`` (output buffer). The micro-rotation
-``vtm_rep_mrot`` computes the terms, rounding and sums of the QR engine's ``vtm_qr_mrot``
-(``rtl/qr``) on a word width of its own and with only the gates the replay's lanes need (below);
-the compensation ``vtm_rep_csd`` is the sum of ``vtm_qr_csd`` on an accumulator of IN_W + P bits
-(every constant is at most 1, so the exact product fits); every carry-propagate add of both is a
-``vtm_rep_add``, a Brent-Kung carry network (about 2 W prefix cells) in place of the
-Kogge-Stone network (about W log2 W cells) into which the layout flow maps an inferred adder.
-Bit-exactness rests on the same integer arithmetic, not on a shared module: the unit tests
-compare every z with ``vtm_model_replay`` and with the engine's own y path in ``vtm_model_qr``.
+(z stage and its row stores), ``vtm_rep_obuf.sv`` (output buffer). The micro-rotations and
+the compensation are the QR engine's own modules (``rtl/qr``), the ones its processors use:
+``vtm_qr_mrot`` (one micro-rotation) as a rotation only (``VEC`` = 0: the direction bits come
+with the beat; no vectoring, no coarse-rotation decision, no direction registers), on the
+replay's word width (``CW``: 23 bits in the 2D processors, 24 in the Re-pass processor), with
+the kinds that reach each stage (``IN_*``) and, in the Re-pass processor, the lanes a mode does
+not use don't-care (``LIVE``, below); ``vtm_qr_csd`` in its one-stage form on an accumulator of
+IN_W + P bits (``ACC_W``; every constant is at most 1, so the exact product fits), where the
+unity constant takes the word itself. Every carry-propagate add of both is a ``vtm_qr_add``
+(``ADD_BK``), a Brent-Kung carry network (about 2 W prefix cells) in place of the Kogge-Stone
+network (about W log2 W cells) into which the layout flow maps an inferred adder; the negation
+of the 2D processors' inverse coarse rotation uses it too. The words are those of the
+engine's y path by construction (the same terms, rounding and sums in the same module; only
+the adder's structure and the gating differ, which change no bit), and the unit tests compare
+every z with ``vtm_model_replay`` and with the engine's own y path in ``vtm_model_qr``.
 The RAMs are ``vtm_ram_1r1w``. Assertions:
 ``dv/checkers/vtm_rot_replay_chk.sv`` (ports, record gate, order) and
 ``dv/checkers/vtm_rot_replay_pipe_chk.sv`` (issue grid, shared processors, z row stores),
@@ -151,9 +156,9 @@ Processors and the schedule
 
    - 2D rotation processor (``vtm_rep_rot2d``): on 23-bit words (Q7.15: the 2D operation never
      exceeds 79.6, specification, "Number formats and word lengths"), 16 micro-rotations, two
-     per register stage (8 stages, each two chained ``vtm_rep_mrot`` of two lanes: one 23-bit
+     per register stage (8 stages, each two chained ``vtm_qr_mrot`` of two lanes: one 23-bit
      add per word and micro-rotation, whose add/subtract control is the direction bit), the K2
-     compensation (``vtm_rep_csd``, one stage: carry-save tree and one 39-bit add, the result
+     compensation (``vtm_qr_csd``, one stage: carry-save tree and one 39-bit add, the result
      registered), then, combinational from that register, the output inverse coarse rotation
      (negation when the beat's coarse flag is set: the word inverted, plus one as an
      incrementer) and saturation to W, registered by the consumer (a turn, a delay or the z
@@ -163,7 +168,7 @@ Processors and the schedule
      processors A and B rotate every beat with its row's bits (rows they would pass through are
      don't-care, above).
    - Re-pass processor (``vtm_rep_rotre``): the 23 stages of the 4D sequence, one
-     ``vtm_rep_mrot`` of four lanes per stage (each output one four-operand sum: two carry-save
+     ``vtm_qr_mrot`` of four lanes per stage (each output one four-operand sum: two carry-save
      levels, one carry-propagate add; the beat's mode selects the terms in which the kinds
      differ); a Householder 3D or 2D operation runs on the stages that hold the first use of
      each shift, the other stages pass its live lanes through. Lane k is live in the modes with
@@ -315,7 +320,7 @@ Area
    Where the cells went before: the flow maps every inferred adder to a Kogge-Stone carry
    network (a 2D processor's 32 adds took most of its 16,661 cells besides the compensation),
    and every datapath register with an enable costs the flop and about two gates (the library
-   has no enable flop). A Brent-Kung network (``vtm_rep_add``) does the same add with about
+   has no enable flop). A Brent-Kung network (``vtm_qr_add``) does the same add with about
    half the prefix cells at a few more gate levels, which the 2 ns clock has room for. The
    Re-pass processor's stages hardly changed: their cells are the two carry-save levels and the
    terms of four lanes, and the synthesis had already made their adds small.

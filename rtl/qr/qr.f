@@ -1,4 +1,5 @@
 rtl/qr/vtm_qr_pkg.sv
+rtl/qr/vtm_qr_add.sv
 rtl/qr/vtm_qr_mrot.sv
 rtl/qr/vtm_qr_mrot3s.sv
 rtl/qr/vtm_qr_ms2d.sv

@@ -8,8 +8,8 @@
 //   rotation of a pass reach this stage after its vectoring has left it. For the direction
 //   record, with DIR_CARRY the direction bits travel with a vectoring to the register bank
 //   (out_dir_o); without it out_dir_o is zero and rd_dir_o gives the stored bits of a
-//   (slot, set) (rd_*), read when the vectoring leaves the processor. The arithmetic is
-//   vtm_qr_mrot's, as in the rotation replay.
+//   (slot, set) (rd_*), read when the vectoring leaves the processor. The micro-rotations and
+//   the vectoring's directions are vtm_qr_mrot's, as in the rotation replay.
 // Latency: 1 cycle (the direction read: combinational). Handshakes: none (the pipeline never
 //   stalls).
 module vtm_qr_ms2d
@@ -63,25 +63,35 @@ module vtm_qr_ms2d
   assign rd_dir_o = dir_q[(SLOTS > 1) ? rd_slot_i[DirSlotW-1:0] : '0]
                          [(SETS > 1) ? rd_set_i[DirSetW-1:0] : '0];
 
-  // The micro-rotations (vtm_qr_mrot, lane 0 x, lane 1 y); in vectoring each direction is the
-  // sign of the y it turns, from the previous one's result.
+  // The micro-rotations (vtm_qr_mrot, lane 0 x, lane 1 y, 2D only); in vectoring each
+  // direction is the sign of the y it turns, from the previous one's result (VEC).
   assign v[0][0] = in_x_i;
   assign v[0][1] = in_y_i;
 
   for (genvar j = 0; j < COUNT; j++) begin : gen_mr
-    assign d[j] = in_op_i.vec ? unsigned'(v[j][1][QR_C-1]) : dir_stored[j];
+    logic [2:0] d_used;
 
     vtm_qr_mrot #(
-        .LANES(2),
-        .SHIFT(SHIFT + j)
+        .LANES  (2),
+        .SHIFT  (SHIFT + j),
+        .IN_NONE(1'b0),
+        .IN_H3  (1'b0),
+        .IN_4D  (1'b0),
+        .VEC    (1'b1)
     ) u_mr (
         .op_2d_i(1'b1),
         .op_h3_i(1'b0),
         .op_4d_i(1'b0),
-        .dir_i  ({2'b00, d[j]}),
+        .vec_i  (in_op_i.vec),
+        .dir_i  ({2'b00, dir_stored[j]}),
+        .dir_o  (d_used),
         .x_i    (v[j]),
         .x_o    (v[j+1])
     );
+
+    assign d[j] = d_used[0];
+    logic unused_d;
+    assign unused_d = ^d_used[2:1];
   end
 
   always_comb begin

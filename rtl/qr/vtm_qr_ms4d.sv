@@ -8,7 +8,7 @@
 //   n performs 2D micro-rotation QR_4D_AS_2D[n] on (x1, x2) with the terms of x3 and x4 forced to
 //   zero, or passes (x1, x2) through where that index is -1; x3 and x4 of an IM operation are
 //   don't-care (the processor uses lanes 1 and 2 only). Directions: a vectoring takes s_k from
-//   the signs of x2, x3, x4 (2D: of x2) before each micro-rotation and stores them in the stage's
+//   the signs of x2, x3, x4 before each micro-rotation (2D: s1 only) and stores them in the stage's
 //   direction registers of its slot and pass kind: three bits per (slot, micro-rotation) for the
 //   RE pass, one bit per (slot, row, micro-rotation) for the IM passes (none for a micro-rotation
 //   that 2D mode passes through); rotations use the stored bits. The record's bits are read from
@@ -86,31 +86,28 @@ module vtm_qr_ms4d
     end
     assign rd_re_o[j] = dir_re_q[rd_slot_i][j];
 
-    // A vectoring's directions are the signs of the operands this micro-rotation receives.
-    always_comb begin
-      if (in_op_i.vec) begin
-        d[j] = mode_2d ? {2'b00, v[j][1][QR_C-1]}
-                       : {v[j][3][QR_C-1], v[j][2][QR_C-1], v[j][1][QR_C-1]};
-      end else begin
-        d[j] = d_stored;
-      end
-    end
-
     // The micro-rotation (vtm_qr_mrot): 4D for an RE operation; for an IM operation the 2D one
     // on lanes 0, 1, or none where 2D mode passes it. Lanes 2, 3 of an IM operation are not
-    // used (the processor's output takes lanes 0, 1), so their 4D terms stay on (HOLD_IDLE = 0).
+    // used (the processor's output takes lanes 0, 1): LIVE, with only 2D and 4D arriving. A
+    // vectoring's directions are the signs of the operands this micro-rotation receives (VEC;
+    // in 2D mode only bit 0 is stored).
     vtm_qr_mrot #(
-        .LANES    (4),
-        .SHIFT    (Shift),
-        .HAS_2D   (Index2d >= 0),
-        .HAS_H3   (1'b0),
-        .HAS_4D   (1'b1),
-        .HOLD_IDLE(1'b0)
+        .LANES  (4),
+        .SHIFT  (Shift),
+        .HAS_2D (Index2d >= 0),
+        .HAS_H3 (1'b0),
+        .HAS_4D (1'b1),
+        .IN_NONE(1'b0),
+        .IN_H3  (1'b0),
+        .LIVE   (1'b1),
+        .VEC    (1'b1)
     ) u_mr (
         .op_2d_i(mode_2d),
         .op_h3_i(1'b0),
         .op_4d_i(!mode_2d),
-        .dir_i  (d[j]),
+        .vec_i  (in_op_i.vec),
+        .dir_i  (d_stored),
+        .dir_o  (d[j]),
         .x_i    (v[j]),
         .x_o    (v[j+1])
     );

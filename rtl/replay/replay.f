@@ -2,9 +2,6 @@ rtl/replay/vtm_rep_pkg.sv
 rtl/replay/vtm_rep_ser.sv
 rtl/replay/vtm_rep_imdir.sv
 rtl/replay/vtm_rep_redir.sv
-rtl/replay/vtm_rep_add.sv
-rtl/replay/vtm_rep_mrot.sv
-rtl/replay/vtm_rep_csd.sv
 rtl/replay/vtm_rep_rot2d.sv
 rtl/replay/vtm_rep_rotre.sv
 rtl/replay/vtm_rep_turn_rp.sv

@@ -2,8 +2,8 @@
 //   the Re pass whose vectoring is 2D).
 // Function: one beat per cycle on (x, y) W words, inside on REP_C2D-bit words (the 2D operation
 //   never exceeds Q7.15: specification, "Number formats"): the 16 micro-rotations with the
-//   beat's direction bits, two per register stage (vtm_rep_mrot, shift 2k and 2k + 1 in stage
-//   k), gain compensation by K2 (vtm_rep_csd, one stage), then, combinational from the
+//   beat's direction bits, two per register stage (vtm_qr_mrot, shift 2k and 2k + 1 in stage
+//   k), gain compensation by K2 (vtm_qr_csd, one stage), then, combinational from the
 //   compensation's register, the output inverse coarse rotation (negate both words when the
 //   beat's coarse flag is set) and saturation to W; the consumer registers the result. With
 //   IDLE, a beat with in_act_i low passes through unchanged: no micro-rotation, the unity
@@ -69,33 +69,49 @@ module vtm_rep_rot2d
     word_t [1:0] mid;
     word_t [1:0] nxt;
 
-    vtm_rep_mrot #(
+    logic [1:0][2:0] unused_dir;
+
+    // Rotation only (no vectoring); without IDLE every beat is a 2D rotation.
+    vtm_qr_mrot #(
         .LANES  (2),
         .SHIFT  (2 * k),
         .CW     (Cw),
-        .GATE_2D(IDLE)
+        .IN_NONE(IDLE),
+        .IN_H3  (1'b0),
+        .IN_4D  (1'b0),
+        .ADD_BK (1'b1)
     ) u_mr0 (
-        .op_2d_i(ms_act[k]),
+        .op_2d_i(IDLE ? ms_act[k] : 1'b1),
         .op_h3_i(1'b0),
         .op_4d_i(1'b0),
+        .vec_i  (1'b0),
         .dir_i  ({2'b00, ms_dir[k][0]}),
+        .dir_o  (unused_dir[0]),
         .x_i    (ms_v[k]),
         .x_o    (mid)
     );
 
-    vtm_rep_mrot #(
+    vtm_qr_mrot #(
         .LANES  (2),
         .SHIFT  (2 * k + 1),
         .CW     (Cw),
-        .GATE_2D(IDLE)
+        .IN_NONE(IDLE),
+        .IN_H3  (1'b0),
+        .IN_4D  (1'b0),
+        .ADD_BK (1'b1)
     ) u_mr1 (
-        .op_2d_i(ms_act[k]),
+        .op_2d_i(IDLE ? ms_act[k] : 1'b1),
         .op_h3_i(1'b0),
         .op_4d_i(1'b0),
+        .vec_i  (1'b0),
         .dir_i  ({2'b00, ms_dir[k][1]}),
+        .dir_o  (unused_dir[1]),
         .x_i    (mid),
         .x_o    (nxt)
     );
+
+    logic unused_ms_dir;
+    assign unused_ms_dir = ^unused_dir;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -124,11 +140,15 @@ module vtm_rep_rot2d
   logic              cd_neg_q;
   logic  [TAG_W-1:0] cd_tag_q;
 
-  vtm_rep_csd #(
+  vtm_qr_csd #(
       .IN_W  (Cw),
       .NSEL  (NSel),
       .CONSTS(CsdConsts),
-      .PC    (QR_CSD_K2_P)
+      .PC    (QR_CSD_K2_P),
+      .SHIFT (QR_CSD_K2_P),
+      .LAT   (1),
+      .ACC_W (Cw + QR_CSD_K2_P),
+      .ADD_BK(1'b1)
   ) u_csd_x (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -139,11 +159,15 @@ module vtm_rep_rot2d
       .out_y_o    (cx)
   );
 
-  vtm_rep_csd #(
+  vtm_qr_csd #(
       .IN_W  (Cw),
       .NSEL  (NSel),
       .CONSTS(CsdConsts),
-      .PC    (QR_CSD_K2_P)
+      .PC    (QR_CSD_K2_P),
+      .SHIFT (QR_CSD_K2_P),
+      .LAT   (1),
+      .ACC_W (Cw + QR_CSD_K2_P),
+      .ADD_BK(1'b1)
   ) u_csd_y (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -173,7 +197,7 @@ module vtm_rep_rot2d
   assign neg_mask = {Cw{cd_neg_q}};
 
   // -v = ~v + 1: the words inverted by the flag, the flag as carry-in.
-  vtm_rep_add #(
+  vtm_qr_add #(
       .W(Cw)
   ) u_neg_x (
       .a_i  (unsigned'(cx) ^ neg_mask),
@@ -183,7 +207,7 @@ module vtm_rep_rot2d
       .co_o (unused_neg_co[0])
   );
 
-  vtm_rep_add #(
+  vtm_qr_add #(
       .W(Cw)
   ) u_neg_y (
       .a_i  (unsigned'(cy) ^ neg_mask),

@@ -2,14 +2,14 @@
 //   or 2D, chosen per beat).
 // Function: one part beat per cycle on the real vector (x1 .. x4) of up to four rows: the
 //   micro-rotations of the beat's mode with its direction bits, one per register stage
-//   (vtm_rep_mrot; stage n: 4D micro-rotation n, or the Householder 3D / 2D micro-rotation
+//   (vtm_qr_mrot; stage n: 4D micro-rotation n, or the Householder 3D / 2D micro-rotation
 //   rep_re_step(n) where that is not -1, else pass-through), gain compensation of the mode's
 //   m + 1 words by its constant (K4, K3, K2; lane 0 by unity for REP_RE_NONE, so it passes
 //   unchanged), then, combinational from the compensation's register, saturation to W. The
 //   words beyond the mode's m + 1 lanes are don't-care (they hold rows at and above nr, which
 //   no pass and no z reads): lane k's compensation holds only the constants of the modes with
 //   m >= k (lane 3 K4 alone), and its micro-rotations gate no term that only those modes use
-//   (vtm_rep_mrot). No vectoring, and only the current stage's direction bits travel with a
+//   (vtm_qr_mrot, LIVE). No vectoring, and only the current stage's direction bits travel with a
 //   beat: stage 0's come with it (in_dir0_i), and each stage registers the next stage's three
 //   bits from the direction store's entries of the two passes it serves (in_tab_i, stage
 //   order), selected by the pass (in_sel_i) and entry (in_rec_i) that travel with the beat; an
@@ -88,21 +88,32 @@ module vtm_rep_rotre
       assign dir_next = '0;
     end
 
-    vtm_rep_mrot #(
+    logic [2:0] unused_dir;
+
+    // Rotation only; every mode (none included) reaches every stage, and lane k matters only
+    // in the modes of more than k components (LIVE).
+    vtm_qr_mrot #(
         .LANES (Lanes),
         .SHIFT (QR_4D_SHIFT[n]),
         .CW    (QR_C),
         .HAS_2D(Has2d),
         .HAS_H3(HasH3),
-        .HAS_4D(1'b1)
+        .HAS_4D(1'b1),
+        .LIVE  (1'b1),
+        .ADD_BK(1'b1)
     ) u_mr (
         .op_2d_i(ms_mode[n] == REP_RE_2D),
         .op_h3_i(ms_mode[n] == REP_RE_H3),
         .op_4d_i(ms_mode[n] == REP_RE_4D),
+        .vec_i  (1'b0),
         .dir_i  (ms_dir[n]),
+        .dir_o  (unused_dir),
         .x_i    (ms_x[n]),
         .x_o    (nxt)
     );
+
+    logic unused_ms_dir;
+    assign unused_ms_dir = ^unused_dir;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -143,11 +154,15 @@ module vtm_rep_rotre
       logic unused_sel;
       assign unused_sel = ^m_rel[SelW-1:LSelW];
     end
-    vtm_rep_csd #(
+    vtm_qr_csd #(
         .IN_W  (QR_C),
         .NSEL  (NSel),
         .CONSTS(LaneConsts),
-        .PC    (Pc)
+        .PC    (Pc),
+        .SHIFT (Pc),
+        .LAT   (1),
+        .ACC_W (QR_C + Pc),
+        .ADD_BK(1'b1)
     ) u_csd (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

@@ -1,9 +1,10 @@
 // tb_qr_csd: exhaustive test of vtm_qr_csd (canonical-signed-digit multiplication with round
 //   half up) in every configuration the QR engine and the rotation replay instantiate: the gain
 //   compensation by K2, K3 and K4 / K2 (C words, 24 bits, the processors' one-stage form), the
-//   replay's K2 / unity and unity / K2 / K3 / K4 selections (two stages), and the R
-//   normalisation by the four constellation constants (W words, 22 bits, shift PC + 5, two
-//   stages). Every input code with every select is compared with the
+//   replay's K2 / unity (23-bit words) and unity / K2 / K3 / K4 selections (C words) and its K2
+//   alone (23 bits), one stage on an accumulator of IN_W + PC bits with the Brent-Kung adder and
+//   the unity bypass, and the R normalisation by the four constellation constants (W words, 22
+//   bits, shift PC + 5, two stages). Every input code with every select is compared with the
 //   specification's csd formula (tb_qr_csd_one). Prints TEST PASSED or TEST FAILED; a failure
 //   ends the run with a non-zero exit status.
 // Latency: 2^26 + a few cycles (the widest configuration's codes).
@@ -12,7 +13,7 @@ module tb_qr_csd;
   import vtm_qr_pkg::*;
   import vtm_rep_pkg::*;
 
-  localparam int unsigned Configs = 6;
+  localparam int unsigned Configs = 7;
   localparam int unsigned CntW = 26;
   localparam vtm_qr_csd_t [1:0] K4K2 = {QR_CSD_K4, QR_CSD_K2};
   localparam vtm_qr_csd_t [1:0] K2One = {QR_CSD_K2, REP_CSD_ONE};
@@ -32,9 +33,10 @@ module tb_qr_csd;
       64'd1 << 24,
       64'd1 << 24,
       64'd1 << 25,
-      64'd1 << 25,
+      64'd1 << 24,
       64'd1 << 26,
-      64'd1 << 24
+      64'd1 << 24,
+      64'd1 << 23
   };
 
   always #1 clk = ~clk;
@@ -87,15 +89,18 @@ module tb_qr_csd;
       .cmp_o (cmp[2])
   );
   tb_qr_csd_one #(
-      .IN_W(24),
+      .IN_W(REP_C2D),
       .NSEL(2),
       .CONSTS(K2One),
       .PC(QR_CSD_K2_P),
-      .SHIFT(QR_CSD_K2_P)
+      .SHIFT(QR_CSD_K2_P),
+      .LAT(1),
+      .ACC_W(REP_C2D + QR_CSD_K2_P),
+      .ADD_BK(1'b1)
   ) u_k2one (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .cnt_i (cnt[24:0]),
+      .cnt_i (cnt[23:0]),
       .run_i (run && (cnt < Codes[3])),
       .err_o (err[3]),
       .cmp_o (cmp[3])
@@ -105,7 +110,10 @@ module tb_qr_csd;
       .NSEL(4),
       .CONSTS(KRe),
       .PC(QR_CSD_K4_P),
-      .SHIFT(QR_CSD_K4_P)
+      .SHIFT(QR_CSD_K4_P),
+      .LAT(1),
+      .ACC_W(24 + QR_CSD_K4_P),
+      .ADD_BK(1'b1)
   ) u_kre (
       .clk_i (clk),
       .rst_ni(rst_n),
@@ -128,6 +136,23 @@ module tb_qr_csd;
       .err_o (err[5]),
       .cmp_o (cmp[5])
   );
+  tb_qr_csd_one #(
+      .IN_W(REP_C2D),
+      .NSEL(1),
+      .CONSTS(QR_CSD_K2),
+      .PC(QR_CSD_K2_P),
+      .SHIFT(QR_CSD_K2_P),
+      .LAT(1),
+      .ACC_W(REP_C2D + QR_CSD_K2_P),
+      .ADD_BK(1'b1)
+  ) u_k2bk (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .cnt_i (cnt[23:0]),
+      .run_i (run && (cnt < Codes[6])),
+      .err_o (err[6]),
+      .cmp_o (cmp[6])
+  );
 
   initial begin
     bit fail;
@@ -146,7 +171,8 @@ module tb_qr_csd;
       if ((err[c] != 0) || (cmp[c] == 0)) fail = 1'b1;
     end
     if ((cmp[0] != Codes[0]) || (cmp[1] != Codes[1]) || (cmp[2] != Codes[2]) ||
-        (cmp[3] != Codes[3]) || (cmp[4] != Codes[4]) || (cmp[5] != Codes[5])) begin
+        (cmp[3] != Codes[3]) || (cmp[4] != Codes[4]) || (cmp[5] != Codes[5]) ||
+        (cmp[6] != Codes[6])) begin
       $display("tb_qr_csd: not every code was compared");
       fail = 1'b1;
     end

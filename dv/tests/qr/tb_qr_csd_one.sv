@@ -14,8 +14,10 @@ module tb_qr_csd_one
     parameter int unsigned PC = 16,
     parameter int unsigned SHIFT = 16,
     parameter int unsigned LAT = 2,
+    parameter int unsigned ACC_W = QR_ACC_W,
+    parameter bit ADD_BK = 1'b0,
     localparam int unsigned SelW = (NSEL > 1) ? $clog2(NSEL) : 1,
-    localparam int unsigned OutW = QR_ACC_W - SHIFT
+    localparam int unsigned OutW = ACC_W - SHIFT
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -44,7 +46,9 @@ module tb_qr_csd_one
       .CONSTS(CONSTS),
       .PC    (PC),
       .SHIFT (SHIFT),
-      .LAT   (LAT)
+      .LAT   (LAT),
+      .ACC_W (ACC_W),
+      .ADD_BK(ADD_BK)
   ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

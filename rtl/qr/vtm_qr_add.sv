@@ -1,10 +1,11 @@
-// vtm_rep_add: two-operand adder of the rotation replay's processors, written as a Brent-Kung
-//   parallel-prefix carry network (about 2 W prefix cells, 2 log2(W) - 1 levels) in place of the
-//   Kogge-Stone network (about W log2(W) cells) that an inferred adder gets in the layout flow.
+// vtm_qr_add: two-operand adder written as a Brent-Kung parallel-prefix carry network (about
+//   2 W prefix cells, 2 log2(W) - 1 levels) in place of the Kogge-Stone network (about W log2(W)
+//   cells) that an inferred adder gets in the layout flow: the adder of vtm_qr_mrot and
+//   vtm_qr_csd with ADD_BK set (the rotation replay's processors).
 // Function: s_o = a_i + b_i + cin_i modulo 2^W (two's complement); co_o is the carry out of
 //   bit W-1.
 // Latency: combinational. Handshakes: none.
-module vtm_rep_add #(
+module vtm_qr_add #(
     parameter int unsigned W = 24
 ) (
     input  logic [W-1:0] a_i,
@@ -15,7 +16,7 @@ module vtm_rep_add #(
 );
 
   if (W < 2) begin : gen_w_check
-    $error("vtm_rep_add: W must be at least 2");
+    $error("vtm_qr_add: W must be at least 2");
   end
 
   localparam int unsigned Levels = $clog2(W);
