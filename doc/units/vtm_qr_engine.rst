@@ -202,7 +202,7 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    it is a rotation only (no sign logic), as in the rotation replay. The kinds that can arrive
    (``IN_*``, ``IN_NONE`` for no kind) and which lanes matter (``LIVE`` = 0: a lane an
    operation does not rotate holds; ``LIVE`` = 1: lane k is don't-care in a kind of fewer than
-   k + 2 operands) decide per term whether it is built ungated, gated by the enables of the
+   k + 1 operands) decide per term whether it is built ungated, gated by the enables of the
    kinds that use it, or selected between two kinds' terms. Parameters ``CW`` (word width) and
    ``ADD_BK`` (Brent-Kung adder ``vtm_qr_add`` in place of the inferred one) serve the replay;
    the engine uses 24-bit words and inferred adders. ``vtm_qr_ms2d`` chains two of them, the
@@ -511,7 +511,21 @@ Area (make syn-qr, and a generic synthesis per module)
    before and after of the same target: ``make syn-unit UNIT=vtm_qr_proc3d`` 32,613 cells (WC setup
    +676.5 ps) before, 18,916 after (-13,697, -42%); ``make syn-unit UNIT=vtm_qr_proc2d`` 16,663
    cells (WC setup +359.2 ps) before, 16,413 after (-250, -1.5%). ``make syn-unit
-   UNIT=vtm_qr_proc4d`` was not run on the copy (no slot in time). The micro-rotations themselves
+   UNIT=vtm_qr_proc4d`` was not run on the copy (no slot in time). One micro-rotation module for
+   the engine and the replay (46a38bb: ``vtm_qr_mrot`` with the vectoring decision, ``VEC``, and
+   the gating derived from ``IN_*`` and ``LIVE``; ``vtm_qr_csd`` with ``ACC_W`` and ``ADD_BK``,
+   defaults as before), each processor by ``make syn-unit`` (flat) on ``git archive`` copies of
+   10d4e32 (before) and 46a38bb (after) in the same session: ``vtm_qr_proc2d`` 16,413 to 15,713
+   cells (-700; WC setup +472.8 to +383.2 ps), ``vtm_qr_proc3d`` 18,916 to 19,066 (+150; its
+   micro-rotations, ``vtm_qr_mrot3s``, are unchanged; WC setup +462.5 to +593.4 ps),
+   ``vtm_qr_proc4d`` 60,632 to 61,860 (+1,228, +2.0%; WC setup +432.5 to +432.8 ps, register to
+   register +456.7 to +467.9 ps). The micro-rotations of the 2D and 4D/2D stages were proved
+   equivalent to the previous ones per instance (miters of the old and new modules, ABC
+   ``iprove``; the 4D/2D stage's don't-care lanes 3, 4 of an IM vectoring excepted), so the
+   differences are the synthesis's, not the function's; a variant that keeps the previous
+   vectoring bits 1, 2 of a 2D vectoring (zero) gave 61,741 cells, so those bits are not the
+   cause. The whole engine (``make syn-unit UNIT=vtm_qr_engine SYN_UNIT_HIER=1``) was not run.
+   The micro-rotations themselves
    are about three quarters of each processor's gates (23 four-lane, 17 three-lane and 2 x 16
    two-lane four-, three- and two-operand sums of 24 bits; 9 three-lane in the folded S3), and this
    round did not make them smaller:
@@ -640,7 +654,27 @@ Choices where ``spec/qr`` leaves room
      reference microarchitecture's 12, 12, 27 and 21. The bits are unchanged.
 
 What was run
-   After the processor changes of this round (one compensation stage, record bits from the direction
+   After the micro-rotation module became the replay's too (46a38bb, ``vtm_qr_mrot`` with
+   ``CW``, ``VEC``, ``IN_*``, ``LIVE``, ``ADD_BK``; ``vtm_qr_csd`` with ``ACC_W``, ``ADD_BK``):
+   ``make lint-verilator-<top> lint-slang-<top>`` for ``vtm_qr_engine``, ``vtm_rot_replay``,
+   ``vtm_top_testchip`` and ``vtm_top_macro``, ``make lint-format`` and ``make
+   elab-vtm_qr_engine``: clean. The twelve ``tb_qr_*`` unit tests (MOD_MAX 256-
+   and 64-QAM) pass bit for bit with the model, ``tb_qr_perf`` printing the latency table and
+   the 40.00-cycle interval above unchanged (4 x 4 with four y: 177 cycles, 197 in the stream);
+   ``make run-tb_qr_csd`` (now also the replay's one-stage forms on IN_W + P bits with the
+   Brent-Kung adder: seven configurations, 2^23 to 2^26 codes each) passes; the fourteen
+   ``tb_replay_*`` tests pass. ``make netlist-qr`` on the commit: 184,444 generic gates (Yosys
+   675 s), and the six tests pass on the netlist (``tb_qr_directed`` 1,002 s with its build).
+   Equivalence (Yosys to an AIG, ABC ``iprove``, miters in the build folder, not in the
+   tree): every instance of the 2D stages' and the 4D/2D stages' micro-rotation (16 and 23)
+   equals the previous ``vtm_qr_mrot`` with the previous stage's vectoring decision, all lanes
+   and direction bits, except lanes 3, 4 and bits 1, 2 in a 2D vectoring, which were don't-care
+   and now take the signs of lanes 3, 4. Planted in a copy of ``vtm_qr_mrot``: lane k counted
+   live only in kinds of more than k + 1 operands (``q > k``) fails ``make
+   run-tb_replay_random`` (13,981 z mismatches) and the 4D/2D and Re-pass miters. Not run:
+   ``make netlist-qr-mod64``, the whole engine's synthesis, the macro-cell top-level tests.
+
+   After the earlier processor changes (one compensation stage, record bits from the direction
    registers, the compensation tree without sign extension, the folded Householder 3D processor;
    and, not kept, two micro-rotations per 4D/2D and Householder 3D stage), each step on a copy of
    its RTL: ``make lint-verilator-vtm_qr_engine lint-slang-vtm_qr_engine`` clean; also ``make

@@ -289,6 +289,18 @@ Area
      setup +1,132.2 ps, no failing endpoint; BC hold -1.9 ps into a macro's write-data pin before
      the clock tree, as before (the floorplan has no clock tree and no hold fixing); about
      25 minutes on the loaded machine, at most 0.9 GB.
+   - 46a38bb (the QR engine's micro-rotation and compensation modules in place of the replay's
+     own copies: ``vtm_qr_mrot`` with ``CW``, ``LIVE``, ``ADD_BK``; ``vtm_qr_csd`` with
+     ``ACC_W``, ``ADD_BK`` and the unity bypass; the words and the latency, 116, unchanged):
+     **114,269 cells after the floorplan** (113,860 after synthesis) and 4 macros, 5,118 fewer
+     than cab6906 measured by the same target in the same session (119,387, 118,978: both on
+     ``git archive`` copies, about 70 minutes each on the loaded machine), under the 120,000
+     target by 5,731; WC setup +239.3 ps (2D processor B, a micro-rotation stage's word
+     register into the next one's, logic depth 37), BC setup +1,127.5 ps, no failing endpoint.
+     The cells go mostly in the compensation: ``vtm_qr_csd``'s digit terms carry no sign
+     extension (the word with its sign bit inverted, the offsets in one constant operand),
+     where the replay's copy extended every term across its accumulator. Not run
+     hierarchically (no per-part figure of this commit).
 
    Cells per part, hierarchical synthesis (``make syn-unit UNIT=vtm_rot_replay
    SYN_UNIT_HIER=1``: parts above the keep size are kept as modules and not optimised across
@@ -335,7 +347,22 @@ Area
    processor or a longer interval.
 
 What was run
-   - Lint: ``make lint-verilator-vtm_rot_replay lint-slang-vtm_rot_replay``: nothing reported;
+   - With the QR engine's modules in place of the replay's copies (46a38bb): ``make
+     lint-verilator-<top> lint-slang-<top>`` for ``vtm_rot_replay``, ``vtm_qr_engine``,
+     ``vtm_top_testchip`` and ``vtm_top_macro``, ``make lint-format``, ``make
+     elab-vtm_rot_replay``, ``make mutants-check``: clean; the 14 ``tb_replay_*`` tests (REC_DEPTH 8 and 4) pass, ``tb_replay_perf`` printing
+     4.000 cycles per vector in and out and latency 116 (119 interleaved) as before; ``make
+     run-tb_qr_csd`` passes on the replay's compensation configurations. Equivalence (Yosys to
+     an AIG, ABC ``iprove``): each of the Re-pass processor's 23 micro-rotations and of the 2D
+     processors' 16 shifts (with and without ``IDLE``) equals the deleted ``vtm_rep_mrot`` on
+     every input, all lanes. On the test chip (one build, ``make
+     build/<BUILD>/dv-top/testchip/Vvtm_top_tb``, then the runs with their fixed seeds):
+     ``top_replay_random``, ``top_replay_store_full``, ``top_replay_abort``,
+     ``top_replay_rd_err`` and ``top_e2e_4x4_qam64`` pass. Planted in a copy of ``vtm_qr_mrot``
+     (lane k counted live only in kinds of more than k + 1 operands): ``make
+     run-tb_replay_random`` fails (13,981 z mismatches). Not run: the macro-cell top-level tests
+     (no large-build slot before the end of the session).
+   - Before: ``make lint-verilator-vtm_rot_replay lint-slang-vtm_rot_replay``: nothing reported;
      Verible format check of every file of ``rtl/replay``: clean; ``make elab-vtm_rot_replay``:
      clean; ``make mutants-check``: every fault applies.
    - Unit tests of ``dv/tests/replay`` against ``vtm_model_replay`` (and ``vtm_model_qr``), both

@@ -10,7 +10,7 @@
 //   directions d are dir_i; with VEC and vec_i set, the signs of x1 .. x(LANES-1) (sgn(0) = +1),
 //   given out on dir_o (rotation only, VEC = 0: no sign logic, dir_o = dir_i). IN_* name the
 //   kinds that can arrive (IN_NONE: none set). LIVE = 0: a lane a kind does not rotate holds;
-//   LIVE = 1: lane k is don't-care in a kind of fewer than k + 2 operands (lane 0 never). Each
+//   LIVE = 1: lane k is don't-care in a kind of k operands or fewer (lane 0 never). Each
 //   term is then built ungated, gated, or as a select between two kinds' terms, only as far as
 //   the kinds that arrive and see its lane need. Each output is x plus up to three terms: one
 //   add, or one or two carry-save levels and one add (inferred, or the Brent-Kung vtm_qr_add
