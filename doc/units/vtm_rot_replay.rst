@@ -355,7 +355,11 @@ What was run
      run-tb_qr_csd`` passes on the replay's compensation configurations. Equivalence (Yosys to
      an AIG, ABC ``iprove``): each of the Re-pass processor's 23 micro-rotations and of the 2D
      processors' 16 shifts (with and without ``IDLE``) equals the deleted ``vtm_rep_mrot`` on
-     every input, all lanes. On the test chip (one build, ``make
+     every input, all lanes; the compensation of the Re-pass processor's lanes 2 and 3 (K3 /
+     K4, K4) equals the deleted ``vtm_rep_csd`` (Yosys ``sat``, two steps from the zero state:
+     the result register loads a function of that step's inputs only); lane 1's proof (K2 / K3
+     / K4) did not finish in 7 minutes and is undecided; lane 0's and the 2D processors'
+     configurations are ``tb_qr_csd``'s (every code). On the test chip (one build, ``make
      build/<BUILD>/dv-top/testchip/Vvtm_top_tb``, then the runs with their fixed seeds):
      ``top_replay_random``, ``top_replay_store_full``, ``top_replay_abort``,
      ``top_replay_rd_err`` and ``top_e2e_4x4_qam64`` pass. Planted in a copy of ``vtm_qr_mrot``
