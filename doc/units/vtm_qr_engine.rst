@@ -40,8 +40,10 @@ hand from ``spec/qr``, and the structs between the stages), ``vtm_qr_engine.sv``
 one slot), ``vtm_qr_bank.sv`` (the register bank the stages share), ``vtm_qr_bank_rd.sv`` (its
 read ports, one per bank slot), ``vtm_qr_proc2d.sv``, ``vtm_qr_proc4d.sv``,
 ``vtm_qr_proc3d.sv`` (processors), ``vtm_qr_ms2d.sv``, ``vtm_qr_ms4d.sv``, ``vtm_qr_ms3d.sv``
-(micro-rotation register stages), ``vtm_qr_mrot.sv`` (one micro-rotation with given direction
-bits: the arithmetic of the 2D and 4D/2D stages and of the rotation replay's),
+(micro-rotation register stages), ``vtm_qr_mrot.sv`` (one micro-rotation, rotation or
+vectoring: the micro-stage of the 2D and 4D/2D stages and of the rotation replay's processors),
+``vtm_qr_add.sv`` (Brent-Kung adder, the replay's ``ADD_BK`` form of ``vtm_qr_mrot`` and
+``vtm_qr_csd``),
 ``vtm_qr_mrot3s.sv`` (one Householder 3D micro-rotation with one of two shifts: the folded
 Householder 3D stages), ``vtm_qr_csd.sv``
 (shift-add constant multiplication),
@@ -185,29 +187,38 @@ Processors (``vtm_qr_proc2d``, ``vtm_qr_proc4d``, ``vtm_qr_proc3d``)
    copies of each sign bit) and the two 43-bit vectors were registered. The result is the
    ``csd`` of ``spec/qr`` for every input: ``make run-tb_qr_csd`` compares every input code of
    every configuration the engine and the replay use (K2, K3, K4 / K2 in one stage; the
-   replay's K2 / unity and unity / K2 / K3 / K4 and the R normalisation by the four
-   constellation constants in two) with the formula, 2^24 to 2^26 codes each. The output
-   controller and the rotation replay keep ``LAT`` = 2.
+   replay's K2 / unity on 23 bits, unity / K2 / K3 / K4 on 24 and K2 alone on 23, one stage on
+   an accumulator of IN_W + P bits with the Brent-Kung adder, ``ACC_W`` and ``ADD_BK``; the R
+   normalisation by the four constellation constants in two) with the formula, 2^23 to 2^26
+   codes each. The output controller keeps ``LAT`` = 2.
 
    Micro-rotation stages (``vtm_qr_ms2d``, ``vtm_qr_ms3d``, ``vtm_qr_ms4d``): each holds the
-   stage's direction registers and the vectoring decision (the sign of the operand a vectoring
-   annihilates, or the stored bits for a rotation) and takes the arithmetic from
-   ``vtm_qr_mrot``, one micro-rotation of shift i with given direction bits: 2D on two lanes,
-   Householder 3D on three, 4D on four, the kinds a stage can run chosen by parameters and,
-   where it runs two (the 4D/2D stage), by an operation input that gates only the terms in
-   which they differ. ``vtm_qr_ms2d`` chains two of them, the second direction of a vectoring
-   taken from the first one's result; ``vtm_qr_ms3d`` and ``vtm_qr_ms4d`` can chain two the
-   same way (parameter ``COUNT``) but are used with one (see above). ``vtm_qr_ms3d`` takes the
-   Householder 3D arithmetic from ``vtm_qr_mrot3s`` (the same terms and sums as
-   ``vtm_qr_mrot``'s Householder 3D form, each term's shifted word and rounding bit selected
-   between the pass's two shifts), so the replay's Householder 3D words match the engine's by
-   the tests, not by a shared module. The rotation replay's processors use the same module for
-   every micro-rotation (a rotation only: no vectoring, no coarse rotation, no direction
-   registers), so the replay's words are the engine's y path's by construction. The 4D/2D
-   stage leaves lanes 3 and 4 of an IM operation don't-care (``HOLD_IDLE`` = 0: their 4D terms
-   are not gated), as before, since the processor takes lanes 1 and 2 of an IM result only.
-   The switch changed no arithmetic (same terms, same adders; the order of the three terms of
-   the Householder 3D x1 sum differs, which changes no bit): every QR unit test passes bit for
+   stage's direction registers and takes the micro-rotation from ``vtm_qr_mrot``, one
+   micro-rotation of shift i: 2D on two lanes, Householder 3D on three, 4D on four, the kinds a
+   stage builds chosen by parameters (``HAS_*``) and, where it runs two (the 4D/2D stage), by an
+   operation input. With ``VEC`` it also makes the vectoring decision (the directions are the
+   signs of the operands the micro-rotation turns when the operation is a vectoring, else the
+   stored bits it is given) and gives out the bits it used, which the stage stores; without it
+   it is a rotation only (no sign logic), as in the rotation replay. The kinds that can arrive
+   (``IN_*``, ``IN_NONE`` for no kind) and which lanes matter (``LIVE`` = 0: a lane an
+   operation does not rotate holds; ``LIVE`` = 1: lane k is don't-care in a kind of fewer than
+   k + 1 operands) decide per term whether it is built ungated, gated by the enables of the
+   kinds that use it, or selected between two kinds' terms. Parameters ``CW`` (word width) and
+   ``ADD_BK`` (Brent-Kung adder ``vtm_qr_add`` in place of the inferred one) serve the replay;
+   the engine uses 24-bit words and inferred adders. ``vtm_qr_ms2d`` chains two of them, the
+   second direction of a vectoring taken from the first one's result; ``vtm_qr_ms3d`` and
+   ``vtm_qr_ms4d`` can chain two the same way (parameter ``COUNT``) but are used with one (see
+   above). ``vtm_qr_ms3d`` takes the Householder 3D arithmetic from ``vtm_qr_mrot3s`` (the same
+   terms and sums as ``vtm_qr_mrot``'s Householder 3D form, each term's shifted word and
+   rounding bit selected between the pass's two shifts), so the replay's Householder 3D words
+   match the engine's by the tests, not by a shared module. The rotation replay's processors
+   use ``vtm_qr_mrot`` for every micro-rotation and ``vtm_qr_csd`` for the compensation, so
+   the replay's words are the engine's y path's by construction. The 4D/2D stage leaves lanes 3
+   and 4 of an IM operation don't-care (``LIVE``, with only 2D and 4D arriving: their 4D terms
+   are not gated, and a 2D vectoring's bits 1 and 2 are the signs of those lanes, never
+   stored), since the processor takes lanes 1 and 2 of an IM result only. Moving the vectoring
+   decision and the replay's forms into one module changed no arithmetic (same terms, same
+   adders in the engine): every QR unit test passes bit for
    bit (see "What was run"). In 2D mode the 4D/2D processor runs
    the 2D operation on lanes 1 and 2 with the other terms forced to zero and the stages
    n = 2, 6, 10, 14, 18, 21, 22 passing through; its compensation tree takes K2 or K4 per
@@ -500,7 +511,21 @@ Area (make syn-qr, and a generic synthesis per module)
    before and after of the same target: ``make syn-unit UNIT=vtm_qr_proc3d`` 32,613 cells (WC setup
    +676.5 ps) before, 18,916 after (-13,697, -42%); ``make syn-unit UNIT=vtm_qr_proc2d`` 16,663
    cells (WC setup +359.2 ps) before, 16,413 after (-250, -1.5%). ``make syn-unit
-   UNIT=vtm_qr_proc4d`` was not run on the copy (no slot in time). The micro-rotations themselves
+   UNIT=vtm_qr_proc4d`` was not run on the copy (no slot in time). One micro-rotation module for
+   the engine and the replay (46a38bb: ``vtm_qr_mrot`` with the vectoring decision, ``VEC``, and
+   the gating derived from ``IN_*`` and ``LIVE``; ``vtm_qr_csd`` with ``ACC_W`` and ``ADD_BK``,
+   defaults as before), each processor by ``make syn-unit`` (flat) on ``git archive`` copies of
+   10d4e32 (before) and 46a38bb (after) in the same session: ``vtm_qr_proc2d`` 16,413 to 15,713
+   cells (-700; WC setup +472.8 to +383.2 ps), ``vtm_qr_proc3d`` 18,916 to 19,066 (+150; its
+   micro-rotations, ``vtm_qr_mrot3s``, are unchanged; WC setup +462.5 to +593.4 ps),
+   ``vtm_qr_proc4d`` 60,632 to 61,860 (+1,228, +2.0%; WC setup +432.5 to +432.8 ps, register to
+   register +456.7 to +467.9 ps). The micro-rotations of the 2D and 4D/2D stages were proved
+   equivalent to the previous ones per instance (miters of the old and new modules, ABC
+   ``iprove``; the 4D/2D stage's don't-care lanes 3, 4 of an IM vectoring excepted), so the
+   differences are the synthesis's, not the function's; a variant that keeps the previous
+   vectoring bits 1, 2 of a 2D vectoring (zero) gave 61,741 cells, so those bits are not the
+   cause. The whole engine (``make syn-unit UNIT=vtm_qr_engine SYN_UNIT_HIER=1``) was not run.
+   The micro-rotations themselves
    are about three quarters of each processor's gates (23 four-lane, 17 three-lane and 2 x 16
    two-lane four-, three- and two-operand sums of 24 bits; 9 three-lane in the folded S3), and this
    round did not make them smaller:
@@ -629,7 +654,27 @@ Choices where ``spec/qr`` leaves room
      reference microarchitecture's 12, 12, 27 and 21. The bits are unchanged.
 
 What was run
-   After the processor changes of this round (one compensation stage, record bits from the direction
+   After the micro-rotation module became the replay's too (46a38bb, ``vtm_qr_mrot`` with
+   ``CW``, ``VEC``, ``IN_*``, ``LIVE``, ``ADD_BK``; ``vtm_qr_csd`` with ``ACC_W``, ``ADD_BK``):
+   ``make lint-verilator-<top> lint-slang-<top>`` for ``vtm_qr_engine``, ``vtm_rot_replay``,
+   ``vtm_top_testchip`` and ``vtm_top_macro``, ``make lint-format`` and ``make
+   elab-vtm_qr_engine``: clean. The twelve ``tb_qr_*`` unit tests (MOD_MAX 256-
+   and 64-QAM) pass bit for bit with the model, ``tb_qr_perf`` printing the latency table and
+   the 40.00-cycle interval above unchanged (4 x 4 with four y: 177 cycles, 197 in the stream);
+   ``make run-tb_qr_csd`` (now also the replay's one-stage forms on IN_W + P bits with the
+   Brent-Kung adder: seven configurations, 2^23 to 2^26 codes each) passes; the fourteen
+   ``tb_replay_*`` tests pass. ``make netlist-qr`` on the commit: 184,444 generic gates (Yosys
+   675 s), and the six tests pass on the netlist (``tb_qr_directed`` 1,002 s with its build).
+   Equivalence (Yosys to an AIG, ABC ``iprove``, miters in the build folder, not in the
+   tree): every instance of the 2D stages' and the 4D/2D stages' micro-rotation (16 and 23)
+   equals the previous ``vtm_qr_mrot`` with the previous stage's vectoring decision, all lanes
+   and direction bits, except lanes 3, 4 and bits 1, 2 in a 2D vectoring, which were don't-care
+   and now take the signs of lanes 3, 4. Planted in a copy of ``vtm_qr_mrot``: lane k counted
+   live only in kinds of more than k + 1 operands (``q > k``) fails ``make
+   run-tb_replay_random`` (13,981 z mismatches) and the 4D/2D and Re-pass miters. Not run:
+   ``make netlist-qr-mod64``, the whole engine's synthesis, the macro-cell top-level tests.
+
+   After the earlier processor changes (one compensation stage, record bits from the direction
    registers, the compensation tree without sign extension, the folded Householder 3D processor;
    and, not kept, two micro-rotations per 4D/2D and Householder 3D stage), each step on a copy of
    its RTL: ``make lint-verilator-vtm_qr_engine lint-slang-vtm_qr_engine`` clean; also ``make

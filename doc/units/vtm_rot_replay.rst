@@ -71,19 +71,24 @@ unity constant, stage map, z conversion, latencies and the schedule), ``vtm_rot_
 (top: store flags, input register, issue on the grid, output buffer), ``vtm_rep_pipe.sv`` (the
 pipeline: the passes and the z stage), ``vtm_rep_ser.sv`` (serializer), ``vtm_rep_rot2d.sv``
 (2D rotation processor), ``vtm_rep_rotre.sv`` (4D / Householder 3D / 2D rotation processor),
-``vtm_rep_mrot.sv`` (one micro-rotation), ``vtm_rep_csd.sv`` (gain compensation),
-``vtm_rep_add.sv`` (carry-propagate adder), ``vtm_rep_imdir.sv`` and ``vtm_rep_redir.sv`` (a
+``vtm_rep_imdir.sv`` and ``vtm_rep_redir.sv`` (a
 pass's slice of the direction store), ``vtm_rep_turn_rp.sv`` and ``vtm_rep_turn_pr.sv``
 (corner turns), ``vtm_rep_dly.sv`` (beat delay), ``vtm_rep_zcol.sv`` and ``vtm_rep_zfifo.sv``
-(z stage and its row stores), ``vtm_rep_obuf.sv`` (output buffer). The micro-rotation
-``vtm_rep_mrot`` computes the terms, rounding and sums of the QR engine's ``vtm_qr_mrot``
-(``rtl/qr``) on a word width of its own and with only the gates the replay's lanes need (below);
-the compensation ``vtm_rep_csd`` is the sum of ``vtm_qr_csd`` on an accumulator of IN_W + P bits
-(every constant is at most 1, so the exact product fits); every carry-propagate add of both is a
-``vtm_rep_add``, a Brent-Kung carry network (about 2 W prefix cells) in place of the
-Kogge-Stone network (about W log2 W cells) into which the layout flow maps an inferred adder.
-Bit-exactness rests on the same integer arithmetic, not on a shared module: the unit tests
-compare every z with ``vtm_model_replay`` and with the engine's own y path in ``vtm_model_qr``.
+(z stage and its row stores), ``vtm_rep_obuf.sv`` (output buffer). The micro-rotations and
+the compensation are the QR engine's own modules (``rtl/qr``), the ones its processors use:
+``vtm_qr_mrot`` (one micro-rotation) as a rotation only (``VEC`` = 0: the direction bits come
+with the beat; no vectoring, no coarse-rotation decision, no direction registers), on the
+replay's word width (``CW``: 23 bits in the 2D processors, 24 in the Re-pass processor), with
+the kinds that reach each stage (``IN_*``) and, in the Re-pass processor, the lanes a mode does
+not use don't-care (``LIVE``, below); ``vtm_qr_csd`` in its one-stage form on an accumulator of
+IN_W + P bits (``ACC_W``; every constant is at most 1, so the exact product fits), where the
+unity constant takes the word itself. Every carry-propagate add of both is a ``vtm_qr_add``
+(``ADD_BK``), a Brent-Kung carry network (about 2 W prefix cells) in place of the Kogge-Stone
+network (about W log2 W cells) into which the layout flow maps an inferred adder; the negation
+of the 2D processors' inverse coarse rotation uses it too. The words are those of the
+engine's y path by construction (the same terms, rounding and sums in the same module; only
+the adder's structure and the gating differ, which change no bit), and the unit tests compare
+every z with ``vtm_model_replay`` and with the engine's own y path in ``vtm_model_qr``.
 The RAMs are ``vtm_ram_1r1w``. Assertions:
 ``dv/checkers/vtm_rot_replay_chk.sv`` (ports, record gate, order) and
 ``dv/checkers/vtm_rot_replay_pipe_chk.sv`` (issue grid, shared processors, z row stores),
@@ -151,9 +156,9 @@ Processors and the schedule
 
    - 2D rotation processor (``vtm_rep_rot2d``): on 23-bit words (Q7.15: the 2D operation never
      exceeds 79.6, specification, "Number formats and word lengths"), 16 micro-rotations, two
-     per register stage (8 stages, each two chained ``vtm_rep_mrot`` of two lanes: one 23-bit
+     per register stage (8 stages, each two chained ``vtm_qr_mrot`` of two lanes: one 23-bit
      add per word and micro-rotation, whose add/subtract control is the direction bit), the K2
-     compensation (``vtm_rep_csd``, one stage: carry-save tree and one 39-bit add, the result
+     compensation (``vtm_qr_csd``, one stage: carry-save tree and one 39-bit add, the result
      registered), then, combinational from that register, the output inverse coarse rotation
      (negation when the beat's coarse flag is set: the word inverted, plus one as an
      incrementer) and saturation to W, registered by the consumer (a turn, a delay or the z
@@ -163,7 +168,7 @@ Processors and the schedule
      processors A and B rotate every beat with its row's bits (rows they would pass through are
      don't-care, above).
    - Re-pass processor (``vtm_rep_rotre``): the 23 stages of the 4D sequence, one
-     ``vtm_rep_mrot`` of four lanes per stage (each output one four-operand sum: two carry-save
+     ``vtm_qr_mrot`` of four lanes per stage (each output one four-operand sum: two carry-save
      levels, one carry-propagate add; the beat's mode selects the terms in which the kinds
      differ); a Householder 3D or 2D operation runs on the stages that hold the first use of
      each shift, the other stages pass its live lanes through. Lane k is live in the modes with
@@ -284,6 +289,18 @@ Area
      setup +1,132.2 ps, no failing endpoint; BC hold -1.9 ps into a macro's write-data pin before
      the clock tree, as before (the floorplan has no clock tree and no hold fixing); about
      25 minutes on the loaded machine, at most 0.9 GB.
+   - 46a38bb (the QR engine's micro-rotation and compensation modules in place of the replay's
+     own copies: ``vtm_qr_mrot`` with ``CW``, ``LIVE``, ``ADD_BK``; ``vtm_qr_csd`` with
+     ``ACC_W``, ``ADD_BK`` and the unity bypass; the words and the latency, 116, unchanged):
+     **114,269 cells after the floorplan** (113,860 after synthesis) and 4 macros, 5,118 fewer
+     than cab6906 measured by the same target in the same session (119,387, 118,978: both on
+     ``git archive`` copies, about 70 minutes each on the loaded machine), under the 120,000
+     target by 5,731; WC setup +239.3 ps (2D processor B, a micro-rotation stage's word
+     register into the next one's, logic depth 37), BC setup +1,127.5 ps, no failing endpoint.
+     The cells go mostly in the compensation: ``vtm_qr_csd``'s digit terms carry no sign
+     extension (the word with its sign bit inverted, the offsets in one constant operand),
+     where the replay's copy extended every term across its accumulator. Not run
+     hierarchically (no per-part figure of this commit).
 
    Cells per part, hierarchical synthesis (``make syn-unit UNIT=vtm_rot_replay
    SYN_UNIT_HIER=1``: parts above the keep size are kept as modules and not optimised across
@@ -315,7 +332,7 @@ Area
    Where the cells went before: the flow maps every inferred adder to a Kogge-Stone carry
    network (a 2D processor's 32 adds took most of its 16,661 cells besides the compensation),
    and every datapath register with an enable costs the flop and about two gates (the library
-   has no enable flop). A Brent-Kung network (``vtm_rep_add``) does the same add with about
+   has no enable flop). A Brent-Kung network (``vtm_qr_add``) does the same add with about
    half the prefix cells at a few more gate levels, which the 2 ns clock has room for. The
    Re-pass processor's stages hardly changed: their cells are the two carry-save levels and the
    terms of four lanes, and the synthesis had already made their adds small.
@@ -330,7 +347,26 @@ Area
    processor or a longer interval.
 
 What was run
-   - Lint: ``make lint-verilator-vtm_rot_replay lint-slang-vtm_rot_replay``: nothing reported;
+   - With the QR engine's modules in place of the replay's copies (46a38bb): ``make
+     lint-verilator-<top> lint-slang-<top>`` for ``vtm_rot_replay``, ``vtm_qr_engine``,
+     ``vtm_top_testchip`` and ``vtm_top_macro``, ``make lint-format``, ``make
+     elab-vtm_rot_replay``, ``make mutants-check``: clean; the 14 ``tb_replay_*`` tests (REC_DEPTH 8 and 4) pass, ``tb_replay_perf`` printing
+     4.000 cycles per vector in and out and latency 116 (119 interleaved) as before; ``make
+     run-tb_qr_csd`` passes on the replay's compensation configurations. Equivalence (Yosys to
+     an AIG, ABC ``iprove``): each of the Re-pass processor's 23 micro-rotations and of the 2D
+     processors' 16 shifts (with and without ``IDLE``) equals the deleted ``vtm_rep_mrot`` on
+     every input, all lanes; the compensation of the Re-pass processor's lanes 2 and 3 (K3 /
+     K4, K4) equals the deleted ``vtm_rep_csd`` (Yosys ``sat``, two steps from the zero state:
+     the result register loads a function of that step's inputs only); lane 1's proof (K2 / K3
+     / K4) did not finish in 7 minutes and is undecided; lane 0's and the 2D processors'
+     configurations are ``tb_qr_csd``'s (every code). On the test chip (one build, ``make
+     build/<BUILD>/dv-top/testchip/Vvtm_top_tb``, then the runs with their fixed seeds):
+     ``top_replay_random``, ``top_replay_store_full``, ``top_replay_abort``,
+     ``top_replay_rd_err`` and ``top_e2e_4x4_qam64`` pass. Planted in a copy of ``vtm_qr_mrot``
+     (lane k counted live only in kinds of more than k + 1 operands): ``make
+     run-tb_replay_random`` fails (13,981 z mismatches). Not run: the macro-cell top-level tests
+     (no large-build slot before the end of the session).
+   - Before: ``make lint-verilator-vtm_rot_replay lint-slang-vtm_rot_replay``: nothing reported;
      Verible format check of every file of ``rtl/replay``: clean; ``make elab-vtm_rot_replay``:
      clean; ``make mutants-check``: every fault applies.
    - Unit tests of ``dv/tests/replay`` against ``vtm_model_replay`` (and ``vtm_model_qr``), both
