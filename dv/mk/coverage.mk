@@ -19,11 +19,16 @@ COV_EXCL := dv/coverage/exclusions.tsv
 # each runs under the machine's lock of large builds (COV_LARGE_LOCK, one such build at a time,
 # held for the build only, not for the tests), the test chip's after the macro cell's
 # (dv/mk/dv_top.mk); the lane testbench builds take the lane-build lock (COV_LANE_LOCK). Empty
-# names take no lock. make coverage gives the test chip's build all of JOBS, as the macro cell's
-# (the two no longer build side by side).
+# names take no lock. COV_LARGE_WRAP is the command that runs a large build under that lock:
+# by default flock on COV_LARGE_LOCK; a machine whose large builds wait in a queue of their own
+# gives its queue's command instead (COV_LARGE_WRAP=<command>, which runs its arguments when
+# their turn comes and holds the same lock). make mutants uses the same setting for its
+# top-level builds (dv/mk/mutants.mk). make coverage gives the test chip's build all of JOBS, as
+# the macro cell's (the two no longer build side by side).
 COV_LARGE_LOCK ?= /tmp/vtm-large.lock
+COV_LARGE_WRAP ?= $(if $(COV_LARGE_LOCK),flock $(COV_LARGE_LOCK))
 COV_LANE_LOCK ?= /tmp/vtm-lane-build.lock
-DV_TOP_BUILD_WRAP = $(if $(filter 1,$(COVERAGE)),$(if $(COV_LARGE_LOCK),flock $(COV_LARGE_LOCK)))
+DV_TOP_BUILD_WRAP = $(if $(filter 1,$(COVERAGE)),$(COV_LARGE_WRAP))
 TB_LANE_BUILD_WRAP = $(if $(filter 1,$(COVERAGE)),$(if $(COV_LANE_LOCK),flock $(COV_LANE_LOCK)))
 
 # In parts (when the whole suite does not fit one sitting): make coverage-part COV_PART=units

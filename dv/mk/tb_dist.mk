@@ -56,7 +56,7 @@ $(eval $(call tb_dist_bin,dist_tc,$(TB_DIST_SRC_TC)))
 TEST_BUILDS += tb-dist-build-dist_mc tb-dist-build-dist_tc
 
 # Test names and fixed seeds (macro cell, then test chip).
-TB_DIST_TESTS := random:401:411 kill:402:412 backpressure:403:413 rate:404:414
+TB_DIST_TESTS := random:401:411 kill:402:412 backpressure:403:413 rate:404:414 lanes:405:415
 tb_dist_w = $(word $(2),$(subst :, ,$(1)))
 $(foreach t,$(TB_DIST_TESTS),$(eval $(call tb_dist_sim,tb_dist_$(call tb_dist_w,$(t),1),dist_mc,\
   $(call tb_dist_w,$(t),2))))

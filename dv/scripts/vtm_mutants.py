@@ -10,6 +10,11 @@ time-out is no kill and is reported as such.
   vtm_mutants.py draw --table T --count N --seed S     ids of N faults drawn with shuf
   vtm_mutants.py run --table T --ids ... --out DIR     apply, run, report killed / survived
   vtm_mutants.py check --table T                       every fault applies to the tree
+
+The top-level simulators a fault's tests build in its copy are large builds: --large-wrap gives
+the command that runs each under the machine's lock of large builds (the copy's make gets it as
+DV_TOP_BUILD_WRAP), --lane-wrap the one for the lane testbench builds (TB_LANE_BUILD_WRAP);
+dv/mk/mutants.mk passes the settings of dv/mk/coverage.mk. An empty command takes no lock.
 """
 import argparse
 import concurrent.futures
@@ -100,7 +105,7 @@ def check(args):
     return 1 if bad else 0
 
 
-def run_one(row, root, out, timeout):
+def run_one(row, root, out, timeout, wraps):
     work = os.path.join(out, row["id"])
     src = os.path.join(work, "src")
     subprocess.run(["rm", "-rf", work], check=True)
@@ -122,7 +127,7 @@ def run_one(row, root, out, timeout):
         with open(log_path, "w", encoding="utf-8") as log:
             try:
                 rc = subprocess.run(["make", "--no-print-directory", "-C", src, "BUILD=build",
-                                     "JOBS=2", "run-" + test], stdout=log,
+                                     "JOBS=2"] + wraps + ["run-" + test], stdout=log,
                                     stderr=subprocess.STDOUT, timeout=timeout).returncode
             except subprocess.TimeoutExpired:
                 rc = "timeout"
@@ -147,8 +152,13 @@ def run(args):
     os.makedirs(args.out, exist_ok=True)
     report = os.path.join(args.out, "report.tsv")
     results = []
+    # The copy's make runs its large and lane builds under these commands (its own defaults
+    # take no lock outside make coverage).
+    wraps = ["DV_TOP_BUILD_WRAP=" + args.large_wrap, "TB_LANE_BUILD_WRAP=" + args.lane_wrap]
+    print(f"mutants: top-level builds under '{args.large_wrap}', lane builds under "
+          f"'{args.lane_wrap}'", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futs = [pool.submit(run_one, rows[i], args.root, args.out, args.timeout)
+        futs = [pool.submit(run_one, rows[i], args.root, args.out, args.timeout, wraps)
                 for i in args.ids]
         for fut in concurrent.futures.as_completed(futs):
             row, result, line, detail = fut.result()
@@ -186,6 +196,10 @@ def main():
     r.add_argument("--jobs", type=int, default=4)
     r.add_argument("--timeout", type=int, default=3600)
     r.add_argument("--ids", nargs="+", required=True)
+    r.add_argument("--large-wrap", required=True,
+                   help="command that runs a top-level build under the large-build lock")
+    r.add_argument("--lane-wrap", required=True,
+                   help="command that runs a lane testbench build under the lane-build lock")
     c = sub.add_parser("check")
     c.add_argument("--table", required=True)
     args = ap.parse_args()

@@ -2,7 +2,7 @@
 // Function: how many tiles, how many concurrent jobs, group and job sizes, how often each input
 //   offers a transfer, how often each lane pops and returns a credit, how often the reorder
 //   model releases, random stall phases per input and output, the read-error rate, aborts, and
-//   which coverage goals the test must reach.
+//   which coverage goals the test must reach (among them the cases of the lane choice).
 // Latency: none (data holder).
 class dist_knobs;
   int unsigned     n_tiles         = 400;  // tiles the job-manager model dispatches in all
@@ -33,5 +33,6 @@ class dist_knobs;
   bit              need_mid_kill   = 0;  // a tile with killed and live vectors
   bit              need_reuse      = 0;  // an entry left open by an abort used by a later group
   bit              need_wrap       = 0;  // the sequence number wrapped
+  int unsigned     need_lane_cases = 0;  // each case of the lane choice at least this often
   longint unsigned max_cycles      = 400000;
 endclass

@@ -33,10 +33,11 @@
 //   The stall status outputs (dist_dbg_no_slot_o, dist_dbg_no_credit_o) are set exactly while
 //   the next vector is there and waits for a reorder slot or a lane credit. The lane FIFO and
 //   reorder checks apply to every strobe the unit makes, expected or not.
-//   Tests (+TEST=): tb_dist_random, tb_dist_kill, tb_dist_backpressure, tb_dist_rate, with a
-//   suffix _tc for the test-chip build (one engine, one lane, 16 reorder entries). A cycle
-//   watchdog (+MAX_CYCLES=) fails a test that does not end; the run stops at the tenth error
-//   (+MAX_ERRORS=). Prints TEST PASSED or TEST FAILED.
+//   Tests (+TEST=): tb_dist_random, tb_dist_kill, tb_dist_backpressure, tb_dist_rate,
+//   tb_dist_lanes (every case of the lane choice a number of times), with a suffix _tc for the
+//   test-chip build (one engine, one lane, 16 reorder entries). A cycle watchdog (+MAX_CYCLES=)
+//   fails a test that does not end; the run stops at the tenth error (+MAX_ERRORS=). Prints
+//   TEST PASSED or TEST FAILED.
 // Latency: none (testbench).
 // Handshakes: jm_dist_order, qr_dist, rep_dist valid/ready; lanes credit; pulses.
 module tb_dist #(
@@ -237,6 +238,15 @@ module tb_dist #(
   int unsigned rob_full_cycles;
   int unsigned credit_out[NUM_LANES];
   int unsigned n_h_to_y;  // a TILE_Y vector sent in the cycle after a TILE_H vector
+  // Cases of the lane choice (unit page, "Contract" and "Operation"), counted per vector sent:
+  // a lane holds all its credits and one with fewer was passed over for it; no lane holds all
+  // its credits, the vector goes to one with a credit (per lane); the round robin chose a lane
+  // other than the lowest-index candidate; the pointer wrapped past the highest lane.
+  int unsigned n_lane_full_pick;
+  int unsigned n_lane_full_first;
+  int unsigned n_lane_fallback[NUM_LANES];
+  int unsigned n_lane_rr_skip;
+  int unsigned n_lane_rr_wrap;
   bit last_sent_h;
   longint unsigned last_send_cyc;
   longint unsigned strobe_cyc[$];  // for the rate check
@@ -510,6 +520,22 @@ module tb_dist #(
     return 0;
   endfunction
 
+  // Which case of the lane choice the model's pick of lane (from the candidates full, else
+  // some, at the pointer m_rr_ptr before it moves) is.
+  function automatic void count_lane_case(logic [NUM_LANES-1:0] full, logic [NUM_LANES-1:0] some,
+                                          int unsigned lane);
+    logic [NUM_LANES-1:0] cand;
+    cand = (full != '0) ? full : some;
+    if (full != '0) n_lane_full_pick++;
+    if (full != '0 && (some & ~full) != '0) n_lane_full_first++;
+    if (full == '0) n_lane_fallback[lane]++;
+    for (int unsigned l = 0; l < lane; l++) if (cand[l]) begin
+      n_lane_rr_skip++;
+      break;
+    end
+    if (lane < m_rr_ptr) n_lane_rr_wrap++;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // One cycle: check the outputs of cycle cyc against the model, update the model with the
   // transfers of cycle cyc, then choose the inputs of cycle cyc + 1.
@@ -685,6 +711,7 @@ module tb_dist #(
         $fatal(1, "testbench");
       end
       lane = rr_pick(full != '0 ? full : some);
+      count_lane_case(full, some, lane);
       m_rr_ptr = (lane + 1) % NUM_LANES;
       m_lane_cnt[lane]--;
       m_rob_cnt--;
@@ -918,6 +945,31 @@ module tb_dist #(
         kn.need_wrap = 1;
         kn.max_cycles = 200000;
       end
+      // The lane choice: lanes that pop and return their credits slowly and at different
+      // times, so that vectors find every mix of lanes with all, some and no credits; each
+      // case of the choice must be seen need_lane_cases times (the reference model checks the
+      // lane of every vector).
+      "tb_dist_lanes": begin
+        kn.n_tiles = 3000;
+        kn.n_streams = 6;
+        kn.backlog_max = 40;
+        kn.p_src = 900;
+        kn.p_ord = 900;
+        kn.p_pop = 200;
+        kn.p_credit = 250;
+        kn.p_rob = 800;
+        kn.proc_max = 10;
+        kn.stall_pm = 4;
+        kn.stall_max = 40;
+        kn.need_lane_cases = 50;
+        // One lane (test chip): a faster lane and slower sources, so that the lane also
+        // drains and holds all its credits between the sources' vectors.
+        if (NUM_LANES == 1) begin
+          kn.p_src = 250;
+          kn.p_pop = 1000;
+          kn.p_credit = 1000;
+        end
+      end
       default: return 0;
     endcase
     if (kn.n_streams > MAX_STREAMS) kn.n_streams = MAX_STREAMS;
@@ -954,6 +1006,27 @@ module tb_dist #(
     if (kn.need_reuse && n_reuse_y == 0)
       error("no TILE_Y vector of a group on an entry left open by an abort");
     if (kn.need_wrap && n_wraps == 0) error("sequence number never wrapped");
+    if (kn.need_lane_cases != 0) begin
+      for (int unsigned l = 0; l < NUM_LANES; l++)
+      if (n_lane_fallback[l] < kn.need_lane_cases)
+        error($sformatf(
+              "lane %0d chosen with no lane holding all its credits %0d times (%0d needed)",
+              l,
+              n_lane_fallback[l],
+              kn.need_lane_cases
+              ));
+      if (n_lane_full_pick < kn.need_lane_cases)
+        error($sformatf("a lane holding all its credits chosen %0d times", n_lane_full_pick));
+      if (NUM_LANES > 1) begin
+        if (n_lane_full_first < kn.need_lane_cases)
+          error($sformatf("a lane with all its credits chosen over one with fewer %0d times",
+                          n_lane_full_first));
+        if (n_lane_rr_skip < kn.need_lane_cases)
+          error($sformatf("round robin past the lowest candidate %0d times", n_lane_rr_skip));
+        if (n_lane_rr_wrap < kn.need_lane_cases)
+          error($sformatf("round robin wrapped %0d times", n_lane_rr_wrap));
+      end
+    end
     if (n_err_vec == 0) error("no vector with a read error");
     if (n_groups_multi == 0 || n_rec_free == 0) error("no group of more than one tile");
     if (NUM_QR > 1 && n_h_to_y == 0) error("never a TILE_Y vector right after a TILE_H vector");
@@ -990,6 +1063,13 @@ module tb_dist #(
     for (int unsigned l = 0; l < NUM_LANES; l++)
     $display("  lane %0d without a credit %0d cycles", l, credit_out[l]);
     $display("  order ready low %0d cycles", ord_ready_low);
+    $display("  lane choice: a lane with all its credits %0d, over a lane with fewer %0d,",
+             n_lane_full_pick, n_lane_full_first);
+    $display("  round robin past the lowest candidate %0d, wrapped %0d", n_lane_rr_skip,
+             n_lane_rr_wrap);
+    for (int unsigned l = 0; l < NUM_LANES; l++)
+    $display("  lane %0d chosen with no lane holding all its credits %0d times", l,
+             n_lane_fallback[l]);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
