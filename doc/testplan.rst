@@ -170,13 +170,21 @@ Tests that exist
        so). ``model_det`` compares the model's lists of every level with the independent
        Python implementation
      - in the suite (part of each test)
-   * - ``tb_dist_random``, ``_kill``, ``_backpressure``, ``_rate`` and the ``_tc`` of each
-       (``dv/mk/tb_dist.mk``, ``dv/tests/dist``)
+   * - ``tb_dist_random``, ``_kill``, ``_backpressure``, ``_rate``, ``_lanes`` and the ``_tc``
+       of each (``dv/mk/tb_dist.mk``, ``dv/tests/dist``)
      - ``vtm_rz_dist`` at the macro-cell and test-chip parameters against a cycle-level reference
        model written from its unit page: each vector's cycle, lane, tag, R and z, record-free
        reports, ready and stall status; random tile orders over both engines, aborts mid-tile
        and reused record entries, stalls on every input with full queues and exhausted credits,
-       one vector per cycle, sequence wrap; bound checker ``vtm_rz_dist_chk``
+       one vector per cycle, sequence wrap; bound checker ``vtm_rz_dist_chk``. ``_lanes``: the
+       lane choice of the unit page's contract (round robin among the lanes that hold all their
+       credits, else among those with one), with slow lanes and credit returns so that every
+       case occurs; the model's lane is checked on every vector, and the test fails unless each
+       case is seen 50 times (a lane with all its credits chosen, and chosen over a lane with
+       fewer; the fall-back to a lane with one credit, on each lane; the round robin past the
+       lowest candidate, and wrapped). Breaks caught, each on a copy: ``di02`` (no fall-back),
+       and the preference for lanes with all their credits dropped (``tb_dist_lanes`` at cycle
+       224; ``tb_dist_rate`` passes on both)
      - in the suite
    * - ``tb_jobmgr_desc``, ``_ring``, ``_ring_abort_end``, ``_wrr``, ``_tiles`` and the ``_tc`` of
        each (``dv/mk/tb_jobmgr.mk``, ``dv/tests/jobmgr``)
