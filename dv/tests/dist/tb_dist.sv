@@ -529,7 +529,8 @@ module tb_dist #(
     if (full != '0) n_lane_full_pick++;
     if (full != '0 && (some & ~full) != '0) n_lane_full_first++;
     if (full == '0) n_lane_fallback[lane]++;
-    for (int unsigned l = 0; l < lane; l++) if (cand[l]) begin
+    for (int unsigned l = 0; l < lane; l++)
+    if (cand[l]) begin
       n_lane_rr_skip++;
       break;
     end
@@ -1019,8 +1020,10 @@ module tb_dist #(
         error($sformatf("a lane holding all its credits chosen %0d times", n_lane_full_pick));
       if (NUM_LANES > 1) begin
         if (n_lane_full_first < kn.need_lane_cases)
-          error($sformatf("a lane with all its credits chosen over one with fewer %0d times",
-                          n_lane_full_first));
+          error(
+              $sformatf(
+              "a lane with all its credits chosen over one with fewer %0d times", n_lane_full_first
+              ));
         if (n_lane_rr_skip < kn.need_lane_cases)
           error($sformatf("round robin past the lowest candidate %0d times", n_lane_rr_skip));
         if (n_lane_rr_wrap < kn.need_lane_cases)
@@ -1068,8 +1071,9 @@ module tb_dist #(
     $display("  round robin past the lowest candidate %0d, wrapped %0d", n_lane_rr_skip,
              n_lane_rr_wrap);
     for (int unsigned l = 0; l < NUM_LANES; l++)
-    $display("  lane %0d chosen with no lane holding all its credits %0d times", l,
-             n_lane_fallback[l]);
+    $display(
+        "  lane %0d chosen with no lane holding all its credits %0d times", l, n_lane_fallback[l]
+    );
   endfunction
 
   // ---------------------------------------------------------------------------------------------
