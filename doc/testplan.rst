@@ -607,7 +607,39 @@ every vector) killed by ``tb_dist_random``, ``rp03`` (the replay's carry network
 every other node) by ``tb_replay_random``, ``ln01`` rewritten on the sorter's hand-over slot by
 ``tb_lane_sizes``. ``di02`` (a lane chosen only when it holds all its credits) survives
 ``tb_dist_rate`` on this RTL and on the RTL before the distributor's change: the test's rate
-check does not see the lane choice; no test kills it (listed in :doc:`known-issues`).
+check does not see the lane choice.
+
+Re-check of the table on the RTL of 10d4e32 (``make mutants-check``: every row's old text on
+exactly one line of its file). The rows whose line had moved since the row was last written
+were run again, each on a copy (``dv/scripts/vtm_mutants.py run``, the rules above; the
+top-level and lane builds of a copy under the lock settings of ``make coverage``, see below):
+``di02`` killed by the new ``tb_dist_lanes`` (the distributor's lane choice, every case
+required; ``tb_dist_rate`` passes on the copy). The same copy also fails ``tb_dist_random``,
+``tb_dist_kill``, ``tb_dist_backpressure`` and the four ``_tc`` tests (``tb_dist_lanes_tc`` at
+cycle 12): the survivor came from its row, which named ``tb_dist_rate`` only, and that test's
+lanes always hold all their credits. ``di03`` killed by ``tb_dist_kill``, ``tb04`` by
+``tb_tilebuf``, ``tb05`` by ``tb_tilebuf_y``, ``ro01`` by ``tb_reorder_tc_random``, ``rp01`` by
+``tb_replay_random``, ``rp02`` by ``tb_replay_directed``, ``qr01`` by ``tb_qr_random``
+(``tb_qr_directed`` passes), ``ln01`` by ``tb_lane_sizes``, ``ln02`` by
+``tb_lane_sorter_full`` (``tb_lane_streams`` and ``tb_lane_pressure`` pass). ``ro02`` (the
+reorder slot mixed with the lane number) survived its row's ``tb_reorder_tc_random``: with the
+test chip's one lane the lane number is always 0 and the fault changes nothing; killed by
+``tb_reorder_random`` (four lanes), now first in its row. ``ln03`` killed by
+``tb_lane_sizes``. ``ln05`` (the ZF completion's empty last stage ready only with its output
+ready) survived ``tb_lane_dp_hold``, and, run again with ``tb_lane_interval``,
+``tb_lane_latency`` and ``tb_lane_pressure``, survived those too. By reading the RTL, the fault
+only keeps an empty last stage from loading while the output is not ready (a bubble; the data
+are the same); this was not shown by a proof or a test, and no test was written for it (a
+survivor). The rows of
+``rtl/common``, ``rtl/cdc``, ``rtl/rddma``, ``rtl/wrdma``, ``rtl/jobmgr``, ``rtl/dbg``,
+``rtl/regs``, ``rtl/top`` and the other rows of the QR engine, tile buffer and replay did not
+move and were not run again.
+
+``dv/scripts/vtm_mutants.py run`` gives a copy's make the lock commands of its top-level and
+lane builds (``--large-wrap``, ``--lane-wrap``; the copy's ``DV_TOP_BUILD_WRAP`` and
+``TB_LANE_BUILD_WRAP``); ``make mutants`` and ``make mutant-<id>`` pass the settings of
+``dv/mk/coverage.mk`` (``COV_LARGE_WRAP``, ``COV_LANE_LOCK``), so that a row whose tests are
+top-level tests (``jm04``) builds its simulators under the large-build lock.
 
 Code coverage
 -------------
@@ -630,8 +662,10 @@ and no point in the data, or with functions only and no build that read it (``no
 no test compiled is never a pass), on an exclusion that names no point or names a point that
 counted, and on a unit below the target. ``make run-coverage_selftest`` (in the suite) checks
 each of these failures on a made-up two-unit tree. The two top-level coverage builds are large
-builds: under ``COVERAGE=1`` each takes the machine's large-build lock (``COV_LARGE_LOCK``), the
-test chip's after the macro cell's; the lane testbench builds take the lane-build lock. In
+builds: under ``COVERAGE=1`` each runs under ``COV_LARGE_WRAP``, the command of the machine's
+large-build lock (by default ``flock`` on ``COV_LARGE_LOCK``; a machine whose large builds wait
+in a queue gives its queue's command), the test chip's after the macro cell's; the lane
+testbench builds take the lane-build lock. In
 parts: ``make coverage-part COV_PART=units`` (every test but the top-level ones) and
 ``COV_PART=top`` (the top-level tests and their two builds) into the same folder, then
 ``make coverage-report`` on the data of both.
@@ -655,56 +689,55 @@ the package functions among them, ``tb_qr_pkg_fn`` and ``tb_rep_pkg_fn`` take ev
 check it against the reference model; :doc:`known-issues` gives, for the others, the count of
 the arm derived from the function's block and fall-through counts.
 
-Measured (``make coverage-report`` on the data of the run below; RTL of dc8b713, whose
-``rtl/`` later commits of the lane, QR engine, replay, tile buffer and distributor change).
-The run was made in parts, all with ``COVERAGE=1``: the 180 unit tests of ``make test`` at
-dc8b713 (177 data files; ``model_det``, ``model_qr`` and ``sw_driver`` run no design), all
-passing, then ``tb_qr_pkg_fn`` and ``tb_rep_pkg_fn`` (179 data files; the figures did not
-change: the arms they take are the uncounted kind), then the twelve unit tests of the debug
-unit (``tb_dbg_evt_*``, ``tb_dbg_cap_*``, ``tb_dbg_unit_random`` and ``_tc_random``,
-``dv/mk/tb_dbg.mk``; 191 data files; ``tb_dbg_cap_reset`` and ``tb_dbg_cap_tc_reset`` fail,
-see :doc:`known-issues`, and their data are in the figures), the data files copied into one
-folder with the builds' file lists and merged by ``make coverage-report COV_BUILD=<folder>``, then the top-level tests on the
-macro cell. ``make coverage-part COV_PART=top`` built the macro cell's coverage simulator (2,887
-s, about 35 minutes of them waiting in the large-build lock); its test chip build was then waiting in the
-lock again and was stopped unbuilt, for lack of time, so ``make test``'s runner never ran the
-top-level tests. The 29 macro-cell runs (every ``dv_top_test`` of ``dv/mk`` with the macro
-configuration; ``top_cg_compare``, which has its own recipe, not run) were run directly on
-that simulator with the arguments of the ``dv_top_test`` recipe (its seed,
-``+verilator+rand+reset+2``, ``+verilator+coverage+file+``): 26 passed and wrote data;
-``top_throughput``, ``top_bw_share`` and ``top_bw_drain_abort`` failed as listed in
-``dv/known_failures.txt`` and stopped without data. 191 unit data files and 26 top-level ones;
-RTL of dc8b713 (the top-level testbench unchanged since). Not in it: the test chip's half of
-the top-level tests (its simulator was never built under coverage). On these data the report
-passes (exit status 0): every unit at or above the target and every file with data. Points
-that only the test chip's configuration reaches were not measured, and ``make coverage`` as a
-whole (the suite's own runner over both configurations) was not run.
+Measured (``make coverage-report``, exit status 0; RTL of 10d4e32, the top-level testbench and
+every ``rtl/`` file as there). The run, all with ``COVERAGE=1`` into one folder: ``make
+coverage-part COV_PART=units`` (206 tests, 206 passed, among them ``tb_dist_lanes`` and
+``_tc``; 202 data files, ``model_det``, ``model_qr``, ``sw_driver`` and ``coverage_selftest``
+run no design), then the two top-level coverage simulators, each built alone under the
+large-build lock (macro cell 3,739 s of which 1,585 s of CPU, test chip 732 s; the machine was
+loaded with the other builds), then every top-level run of both configurations on them with the
+arguments of the ``dv_top_test`` recipe and of ``run-top_cg_compare`` (seed, time limit,
+``+verilator+rand+reset+2``, ``+verilator+coverage+file+`` in the run folder): 32 macro-cell
+and 28 test-chip runs; all passed but ``top_throughput`` (the listed known failure, 2.516
+cycles per vector in 10,303 cycles), which stopped without writing data. 263 data files.
+``tb_qr_csd`` ran with no data-file option in its recipe (its file went to the working
+directory and was moved into ``cov-data/``; the recipe now passes it). Every unit is at or
+above 96.5 % of its branches and 98.6 % of its lines after the exclusions; no unit or file is
+without data.
 
 =======  =========  ========  ============================================================
 unit     lines      branches  files or points below the figure
 =======  =========  ========  ============================================================
 cdc      100.0 %    100.0 %   (29 lines, 18 branches)
-common   100.0 %    100.0 %   (270, 114)
-dbg      100.0 %    99.4 %    (564, 180) ``vtm_dbg`` (99, 25), ``vtm_dbg_evt`` (106, 17),
-                              ``vtm_dbg_cap`` (152, 49): 100 % each; missed: TRACE_DROPPED's
-                              saturation (``tb_dbg_trace_sat``, not in the suite)
-dist     100.0 %    100.0 %   (67, 22)
-jobmgr   100.0 %    100.0 %   (728, 300)
-lane     99.6 %     99.4 %    (1476, 535) ``vtm_kb_fc`` 3 arms that end in a return
-qr       99.0 %     98.2 %    (904, 384) 7 arms that end in a return
+common   100.0 %    100.0 %   (278, 122)
+dbg      100.0 %    99.5 %    (577, 186) missed: TRACE_DROPPED's saturation
+                              (``tb_dbg_trace_sat``, not in the suite)
+dist     100.0 %    100.0 %   (95, 33)
+jobmgr   100.0 %    100.0 %   (731, 300)
+lane     99.5 %     99.3 %    (1539, 540) ``vtm_kb_fc`` 3 arms that end in a return;
+                              ``vtm_kb_row`` the ``DMUL_ALL`` arm (no shipped instance sets it)
+qr       98.6 %     96.5 %    (933, 399) 7 arms that end in a return; ``vtm_qr_mrot``: the
+                              ``HAS_H3`` terms, its arm in ``lane_terms`` and the case item
+                              of two terms, which only ``HAS_H3`` gives (no shipped instance
+                              sets ``HAS_H3``: the 3D Householder rotation is
+                              ``vtm_qr_mrot3s``); not excluded
 rddma    100.0 %    100.0 %   (145, 35)
 regs     100.0 %    100.0 %   (198, 77)
 reorder  100.0 %    100.0 %   (42, 16)
-replay   98.8 %     97.3 %    (325, 111) 3 arms that end in a return
-tilebuf  100.0 %    100.0 %   (270, 69)
-top      100.0 %    100.0 %   (62, 5) ``vtm_top`` (49, 0) from the macro-cell top-level runs
+replay   99.1 %     98.0 %    (451, 148) 3 arms that end in a return
+tilebuf  100.0 %    100.0 %   (278, 70)
+top      100.0 %    100.0 %   (62, 5)
 wrdma    100.0 %    100.0 %   (268, 85)
 =======  =========  ========  ============================================================
 
-Files below 90 % (of the files with data): ``vtm_qr_pkg`` 95.9 % of lines, 77.8 % of branches (7
-of 9; the misses: ``qr_pass_in_stage``'s and ``qr_sat_w``'s return arms); ``vtm_rep_pkg`` 69.2 %
-and 40.0 % (2 of 5; ``rep_re_step``'s and ``rep_conv_z``'s return arms). Every unit with data is
-above the target and no file is without data.
+Files below 90 % (of the files with data): ``vtm_kb_row`` 87.5 % of lines and of branches
+(the ``DMUL_ALL`` arm); ``vtm_qr_mrot`` 92.3 % and 80.0 %; ``vtm_qr_pkg`` 95.9 % and 77.8 %
+(``qr_pass_in_stage``'s and ``qr_sat_w``'s return arms); ``vtm_rep_pkg`` 69.2 % and 40.0 %
+(``rep_re_step``'s and ``rep_conv_z``'s return arms). ``make dv-top-coverage`` on the same
+top-level data (both configurations): every bin of every cover point hit but one,
+``cg_err.x_err`` ``bad_desc_x_decerr`` (11 of 12; no such event in the specification, above);
+the macro-cell runs alone miss also ``cg_bad`` rule 2, the G bin of 65 to 4,095 and the
+interrupt x enable bin of an enable of 0, which the test-chip runs hit.
 
 Planned
 -------

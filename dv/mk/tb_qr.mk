@@ -104,7 +104,8 @@ TEST_BUILDS += tb-qr-build-qr_csd
 run-tb_qr_csd:
 	@$(MAKE) --no-print-directory tb-qr-build-qr_csd \
 	  || { echo "tb_qr_csd: build failed"; echo "TEST FAILED (build)"; exit 1; }
-	@$(TB_QR_BUILD)/qr_csd/Vqr_csd || { echo "TEST FAILED (simulator exit status)"; exit 1; }
+	@$(TB_QR_BUILD)/qr_csd/Vqr_csd $(call vl_cov_run,tb_qr_csd) \
+	  || { echo "TEST FAILED (simulator exit status)"; exit 1; }
 $(eval $(call tb_qr_sim,tb_qr_directed,qr_mod256,$(TB_QR_SRC),vtm_qr_engine,201,$(TB_QRC)))
 $(eval $(call tb_qr_sim,tb_qr_random,qr_mod256,$(TB_QR_SRC),vtm_qr_engine,202,$(TB_QRC)))
 $(eval $(call tb_qr_sim,tb_qr_stall,qr_mod256,$(TB_QR_SRC),vtm_qr_engine,203,$(TB_QRC)))
