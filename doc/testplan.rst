@@ -699,7 +699,12 @@ loaded with the other builds), then every top-level run of both configurations o
 arguments of the ``dv_top_test`` recipe and of ``run-top_cg_compare`` (seed, time limit,
 ``+verilator+rand+reset+2``, ``+verilator+coverage+file+`` in the run folder): 32 macro-cell
 and 28 test-chip runs; all passed but ``top_throughput`` (the listed known failure, 2.516
-cycles per vector in 10,303 cycles), which stopped without writing data. 263 data files.
+cycles per vector in 10,303 cycles), which stopped without writing data. 263 data files. Then
+``make coverage-part COV_PART=top`` on the same two simulators (nothing rebuilt; 34 passed,
+``top_throughput`` the known failure) rewrote the top-level data: ``make coverage-report`` and
+``make dv-top-coverage`` gave the same output line for line. ``make coverage`` in one call
+was not run (its test-chip build would have waited in the lock queue behind the macro cell's
+and the other helpers' builds); its two parts were.
 ``tb_qr_csd`` ran with no data-file option in its recipe (its file went to the working
 directory and was moved into ``cov-data/``; the recipe now passes it). Every unit is at or
 above 96.5 % of its branches and 98.6 % of its lines after the exclusions; no unit or file is
