@@ -704,7 +704,7 @@ cycles per vector in 10,303 cycles), which stopped without writing data. 263 dat
 ``top_throughput`` the known failure) rewrote the top-level data: ``make coverage-report`` and
 ``make dv-top-coverage`` gave the same output line for line. ``make coverage`` in one call
 was not run (its test-chip build would have waited in the lock queue behind the macro cell's
-and the other helpers' builds); its two parts were.
+and the machine's other large builds); its two parts were.
 ``tb_qr_csd`` ran with no data-file option in its recipe (its file went to the working
 directory and was moved into ``cov-data/``; the recipe now passes it). Every unit is at or
 above 96.5 % of its branches and 98.6 % of its lines after the exclusions; no unit or file is
