@@ -19,6 +19,17 @@ in every run of ``top_dbg_trace`` and ``top_dbg_trace_err``. The saturation of T
 2^32 - 1 is checked only by ``make run-tb_dbg_trace_sat``, which is not in ``make test``: it
 runs 17.8 million cycles (1,773 s with its build at a machine load of about 16).
 
+Of the next release (the requirements' list): per-ring bandwidth regulation and coarse clock
+gating are built. Sorted QR with column ordering is specified (:doc:`spec/qr`, "Column ordering
+(next release)") and in the reference model behind descriptor word 13 bit 0 (``make
+run-model_ord`` checks the model against the specification and NumPy), but not in the RTL: the
+block refuses the bit (descriptor validation rule 9), and no test checks that refusal for bit 0
+in particular (the top-level bad-descriptor stimulus sets bit 31 of word 13). Its metric (the sum
+of the absolute values of the real and imaginary parts per column) gives the Euclidean-norm order
+for 55.5 % of random 4 x 4 H (``make run-model_ord``); its effect on the error rate was not
+simulated. Eight layers on eight antennas, a priori LLR input and MMSE-regularised
+pre-processing are not started.
+
 Limits of the design as built
 -----------------------------
 
@@ -129,14 +140,16 @@ Limits of the design as built
   room; whether that lengthens the interval of a size that is not DP-bound was not measured.
   Results cannot change (every queue is in vector order). The two queues that hold lists (the
   completed pairs, the discarded paths) keep their structural depths.
-- Rotation replay arithmetic: ``vtm_rep_mrot`` and ``vtm_rep_csd`` (``rtl/replay``) compute
-  what ``vtm_qr_mrot`` and ``vtm_qr_csd`` (``rtl/qr``) compute, with a word-width parameter,
-  rotate-only lanes without idle gating and a Brent-Kung carry network (``vtm_rep_add``) that
-  the engine's modules do not have; the replay was moved to them for area (139,447 to 119,387
-  cells, :doc:`synthesis`, "Second area pass"). The architecture asks for one rotation
-  micro-stage module that the engine and the replay share; the two are bit-exact with each other
-  by the replay tests against the model, but they are two modules, and giving the engine's
-  module those parameters (and the engine the carry network) is not done.
+- Rotation replay arithmetic: the replay and the QR engine's processors use one micro-rotation
+  module, ``vtm_qr_mrot`` (word width, vectoring or rotation only, the kinds that arrive, a
+  Brent-Kung adder ``vtm_qr_add`` as parameters), and one gain compensation, ``vtm_qr_csd``;
+  the replay's copies are gone. The engine's folded Householder 3D stage keeps its own
+  ``vtm_qr_mrot3s``, so the replay's Householder 3D words equal the engine's by the tests
+  (``tb_replay_*`` against the model) only. With the shared module ``vtm_qr_proc4d`` is 61,860
+  cells (``make syn-unit UNIT=vtm_qr_proc4d``, 60,632 before, +2.0 %; its micro-rotations are
+  proved equal to the old ones by Yosys and ABC on every instance, so the growth is of the
+  synthesis, not explained further). The proof that the Re pass's lane-1 compensation equals
+  the old one timed out after 7 minutes (undecided); only the replay tests cover it.
 - Tile buffer storage: the banks are masked 1R1W row RAMs (even and odd rows of all slots, one
   copy per read path, ``vtm_ram_1r1w_wm``), not one RAM per bank across the slots: a bank across
   the 12 slots is 3,072 bits, below the layout flow's 4,096-bit macro threshold, and a beat writes
@@ -323,24 +336,18 @@ Targets not met and checks not run
   which hierarchical verilation does not allow either, are replaced by the bound probe
   ``vtm_top_probe``.
 - Code coverage (target 90 % of lines and 90 % of branches in every unit of ``rtl/``; method,
-  exclusions and the per-unit table in :doc:`testplan`, "Code coverage"): met on the data
-  measured, which lack the test chip's half of the top-level tests. Measured on the RTL of
-  dc8b713 (``make coverage-report`` on the data in one folder): the 180 unit tests of ``make
-  test``, the two package tests, the twelve unit tests of the debug unit's blocks and of
-  ``vtm_dbg`` whole, and 26 of the 29 macro-cell top-level runs, made directly on the macro
-  cell's coverage simulator that ``make coverage-part COV_PART=top`` built (the other three,
-  ``top_throughput``, ``top_bw_share``, ``top_bw_drain_abort``, fail as listed in
-  ``dv/known_failures.txt`` and wrote no data; ``top_cg_compare`` not run). Every unit is at or
-  above 98.8 % of lines and 97.3 % of branches after the exclusions and no file is without
-  data; the report passes. Not measured: the test chip's top-level runs (its coverage build was
-  stopped unbuilt in the large-build lock queue, for lack of time; the first try's macro-cell
-  build had waited 74 minutes and was withdrawn), so ``make coverage`` as a whole was never
-  run. Two of the twelve debug tests failed on that RTL (``tb_dbg_cap_reset``,
-  ``tb_dbg_cap_tc_reset``: CAP_PARAMS, CAP_COUNTS and CAP_SEQ kept the captured values through a
-  reset, where the register map's reset column gives 0); their data are in the figures. The
-  RTL was fixed after the measurement (those registers now reset) and both tests pass. The
-  later commits to the lane, QR engine, replay, tile buffer, distributor and capture unit were
-  not measured. Misses that remain:
+  exclusions and the per-unit table in :doc:`testplan`, "Code coverage"): met. Measured on the
+  RTL of ``10d4e32`` (``make coverage-report``, exit status 0, 263 data files): ``make
+  coverage-part COV_PART=units`` (206 tests, all passed), then every top-level run of both
+  configurations on the two coverage simulators (32 macro-cell and 28 test-chip runs, all passed
+  but the listed ``top_throughput``, which writes no data), then ``make coverage-part
+  COV_PART=top`` on the same simulators (34 passed, the same report line for line). Every unit
+  is at or above 98.6 % of lines and 96.5 % of branches after the exclusions (qr the lowest);
+  no file is without data. ``make coverage`` in one call was not run (its two parts were). The
+  later changes (the shared micro-rotation module, the tile buffer's write register, the RAM
+  wrapper and the DP include file) were not measured; ``vtm_qr_mrot`` alone is at 92.3 % of
+  lines and 80.0 % of branches on that RTL (its Householder 3D code is not used by any
+  instance: the engine's 3D stage is ``vtm_qr_mrot3s``), not excluded. Misses that remain:
 
   * ``vtm_dbg_trace``: the saturation of TRACE_DROPPED (one conditional arm), reached only by
     ``tb_dbg_trace_sat``, which is not in ``make test`` (17.8 million cycles).
@@ -446,7 +453,10 @@ Verification not written
   renaming those wires breaks the build of the testbench; the replay probes connect to ports of
   ``vtm_rz_dist`` and ``vtm_job_mgr``. The abort tests check the aborted ring themselves,
   because the system model has no abort.
-- Mutation survivor ``di02`` (the distributor chooses a lane only when it holds all its
-  credits): ``tb_dist_rate`` does not kill it (its rate check does not see the lane choice), on
-  this RTL and the one before; no test written for it (:doc:`testplan`, "Mutation run").
+- Mutation survivor ``ln05``: run again because its line moved, it survives its row's
+  ``tb_lane_dp_hold`` and also ``tb_lane_interval``, ``tb_lane_latency`` and
+  ``tb_lane_pressure``; no test written for it and not shown equivalent (:doc:`testplan`,
+  "Mutation run"). ``di02`` (the distributor's lane choice) is killed by the new
+  ``tb_dist_lanes``, which checks every vector's lane against the model; ``ro02`` is killed by
+  ``tb_reorder_random`` (with one lane, ``tb_reorder_tc_random``, the fault changes nothing).
 - Only one seed per test runs in ``make test``.
