@@ -197,16 +197,21 @@ Record-entry free report
    last read).
 
 Latency and throughput
-   Three cycles from a source handshake to the lane strobe (queue, read stage, output register);
-   one vector per cycle, also across tile boundaries and from TILE_H to TILE_Y.
+   Four cycles from a source handshake to the lane strobe (queue, send register, R RAM read
+   stage, output register); one vector per cycle, also across tile boundaries and from TILE_H to
+   TILE_Y. The send register puts the R RAMs' read enables and address on flops: without it the
+   address ran from the order queue's head through the source selection to every read-address
+   pin of both engines' RAMs in the send cycle, and ``make synth`` (unplaced, before any
+   buffering) timed it at -408.7 ps at the slow corner (72 endpoints, all of them those pins).
 
 Lane credit loop
-   A vector sent in cycle t reaches the lane's input FIFO at t + 3; the lane's credit pulse for
+   A vector sent in cycle t reaches the lane's input FIFO at t + 4; the lane's credit pulse for
    a pop returns and is usable two cycles after the pop, and a replacement sent then arrives
-   three cycles later: five cycles from a pop to the next vector in that FIFO. With LANE_DEPTH 2
-   a lane that takes one vector per 10 cycles (K = 10) still holds one vector when it pops, and
-   its replacement arrives 5 cycles later, before the next pop: the credit loop never starves a
-   lane, so LANE_DEPTH stays 2 in the macro-cell (the estimate of this page, not a measurement).
+   four cycles later: six cycles from a pop to the next vector in that FIFO. With LANE_DEPTH 2
+   a lane that takes one vector per 4 cycles or more (every K) still holds one vector when it
+   pops, and its replacement arrives 6 cycles later, before the pop after next (8 cycles): the
+   credit loop never starves a lane, so LANE_DEPTH stays 2 (the estimate of this page, not a
+   measurement).
 
 Checked
    The checker keeps its own model of every lane's credits and of the reorder slots in use,

@@ -27,9 +27,10 @@ module vtm_rz_dist_fv
     input logic [NUM_LANES-1:0]               dist_lane_valid_o,
     input logic [NUM_LANES-1:0]               lane_dist_credit_i,
     input logic                               rob_dist_free_i,
-    // Internal state: credit counters and the two output stages
+    // Internal state: credit counters and the three output stages
     input logic [NUM_LANES-1:0][LaneCntW-1:0] lane_count,
     input logic [  RobCntW-1:0]               rob_count,
+    input logic [NUM_LANES-1:0]               valid_s0_q,
     input logic [NUM_LANES-1:0]               valid_s1_q
 );
 
@@ -98,19 +99,20 @@ module vtm_rz_dist_fv
       !dist_lane_valid_o[l] || occ_q < CntW'(LANE_DEPTH));
     p_lane_conserved :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      CntW'(lane_count[l]) + CntW'(valid_s1_q[l]) + CntW'(dist_lane_valid_o[l]) + occ_q
+      CntW'(lane_count[l]) + CntW'(valid_s0_q[l]) + CntW'(valid_s1_q[l])
+      + CntW'(dist_lane_valid_o[l]) + occ_q
       + CntW'(credit_q[l]) == CntW'(LANE_DEPTH));
   end
   inv_rob_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rob_held_q <= CntW'(REORDER_DEPTH));
   p_rob_conserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    CntW'(rob_count) + CntW'(valid_s1_q != '0) + CntW'(dist_lane_valid_o != '0) + rob_held_q
-    == CntW'(REORDER_DEPTH));
+    CntW'(rob_count) + CntW'(valid_s0_q != '0) + CntW'(valid_s1_q != '0)
+    + CntW'(dist_lane_valid_o != '0) + rob_held_q == CntW'(REORDER_DEPTH));
   p_one_lane :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (dist_lane_valid_o & (dist_lane_valid_o - 1'b1)) == '0
-    && (valid_s1_q & (valid_s1_q - 1'b1)) == '0);
+    && (valid_s0_q & (valid_s0_q - 1'b1)) == '0 && (valid_s1_q & (valid_s1_q - 1'b1)) == '0);
 
   c_both_lanes_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -132,5 +134,6 @@ bind vtm_rz_dist vtm_rz_dist_fv #(
     .rob_dist_free_i   (rob_dist_free_i),
     .lane_count        (lane_count),
     .rob_count         (rob_count),
+    .valid_s0_q        (valid_s0_q),
     .valid_s1_q        (valid_s1_q)
 );

@@ -11,8 +11,8 @@
 //   among the lanes holding one); its tag: LLR address from the tile header then accumulated,
 //   vec_index = vec_first + vec, job_last on the job's last vector, killed from the kill mask or
 //   the tile's read error.
-// Latency: three cycles (input queue, R RAM read stage, output register); the tile order
-//   passes a two-entry queue first. Throughput: one vector per cycle, also across tiles.
+// Latency: four cycles (input queue, send register, R RAM read stage, output register); the
+//   tile order passes a two-entry queue first. Throughput: one vector per cycle, also across tiles.
 // Handshakes: jm_dist_order valid/ready into the order queue (its head popped with the tile's
 //   last vector); qr_dist and rep_dist valid/ready into the queues (ready while there is room);
 //   dist_lane credit-based, one-hot valid per lane, shared data; lane_dist_credit_i,
@@ -160,7 +160,11 @@ module vtm_rz_dist
   // verilator lint_on UNUSEDSIGNAL
   logic                                          rob_avail;
   logic                                          send;
-  // R RAM read at the send.
+  // R RAM read of the vector sent: address and enables at the send, then registered into the
+  // RAMs' read ports (the address would otherwise run from the order queue's head through the
+  // source selection to every read-address pin of both engines' RAMs in the send cycle).
+  logic            [   NUM_QR-1:0]               rr_re_d;
+  logic            [   RRamAw-1:0]               rr_raddr_d;
   logic            [   NUM_QR-1:0]               rr_re;
   logic            [   RRamAw-1:0]               rr_raddr;
   // Tag state.
@@ -168,7 +172,10 @@ module vtm_rz_dist
   logic            [   AXI_AW-1:0]               llr_acc_q;
   logic            [   AXI_AW-1:0]               llr_addr;
   vtm_dist_s1_t                                  lane_in;
-  // Read stage of the R store, then the output register.
+  // Send register, read stage of the R store, then the output register.
+  logic            [NUM_LANES-1:0]               valid_s0_q;
+  vtm_dist_s1_t                                  data_s0_q;
+  logic            [ QR_IDX_W-1:0]               eng_s0_q;
   logic            [NUM_LANES-1:0]               valid_s1_q;
   vtm_dist_s1_t                                  data_s1_q;
   logic            [ QR_IDX_W-1:0]               eng_s1_q;
@@ -390,7 +397,7 @@ module vtm_rz_dist
     for (int unsigned e = 0; e < NUM_QR; e++) begin
       hq_ready[e] = send && !sel_is_y && (sel_engine == QR_IDX_W'(e));
       hr_pop[e]   = send && !sel_is_y && sel.last && (sel_engine == QR_IDX_W'(e));
-      rr_re[e]    = send && (sel_engine == QR_IDX_W'(e));
+      rr_re_d[e]  = send && (sel_engine == QR_IDX_W'(e));
       yq_ready[e] = send && sel_is_y && (sel_engine == QR_IDX_W'(e));
     end
     ord_pop = send & sel.last;
@@ -399,12 +406,28 @@ module vtm_rz_dist
   // R RAM read of the vector sent: the group's entry for a TILE_Y vector and for a TILE_H tile
   // that opens a group, the FIFO region's head for a group of one tile. The R of a group is
   // written with its TILE_H tile's vector 0 when it arrives, at least a cycle before the send of
-  // that vector (the queue's latency), so a read never meets the write of its own R.
+  // that vector (the queue's latency), so the read, a cycle after the send, never meets the
+  // write of its own R; an entry's next group writes it only after its free report (a cycle
+  // after the last send) has reached the job manager and a new group's tile has come back.
   always_comb begin
     if (!sel_is_y && sel.hdr.group_last) begin
-      rr_raddr = RRamAw'(REC_DEPTH) + RRamAw'(hr_rd_ptr[sel_engine]);
+      rr_raddr_d = RRamAw'(REC_DEPTH) + RRamAw'(hr_rd_ptr[sel_engine]);
     end else begin
-      rr_raddr = RRamAw'(sel.hdr.rec[RecIdxW-1:0]);
+      rr_raddr_d = RRamAw'(sel.hdr.rec[RecIdxW-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_re <= '0;
+    end else begin
+      rr_re <= rr_re_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      rr_raddr <= rr_raddr_d;
     end
   end
 
@@ -451,11 +474,13 @@ module vtm_rz_dist
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_q            <= '0;
+      valid_s0_q       <= '0;
       valid_s1_q       <= '0;
       valid_q          <= '0;
       rec_free_valid_q <= 1'b0;
     end else begin
-      valid_s1_q       <= send ? lane_pick : '0;
+      valid_s0_q       <= send ? lane_pick : '0;
+      valid_s1_q       <= valid_s0_q;
       valid_q          <= valid_s1_q;
       rec_free_valid_q <= send && sel_is_y && sel.last && sel.hdr.group_last;
       if (send) begin
@@ -467,8 +492,12 @@ module vtm_rz_dist
   always_ff @(posedge clk_i) begin
     if (send) begin
       llr_acc_q <= llr_addr + AXI_AW'(sel.hdr.llr_bytes);
-      data_s1_q <= lane_in;
-      eng_s1_q  <= sel_engine;
+      data_s0_q <= lane_in;
+      eng_s0_q  <= sel_engine;
+    end
+    if (valid_s0_q != '0) begin
+      data_s1_q <= data_s0_q;
+      eng_s1_q  <= eng_s0_q;
     end
     if (send && sel_is_y && sel.last && sel.hdr.group_last) begin
       rec_free_q.engine <= sel_engine;
@@ -476,7 +505,7 @@ module vtm_rz_dist
     end
   end
 
-  // Output register: R from the R RAM of the vector's engine, read in the send cycle.
+  // Output register: R from the R RAM of the vector's engine, read in the cycle after the send.
   always_ff @(posedge clk_i) begin
     if (valid_s1_q != '0) begin
       data_q.tag    <= data_s1_q.tag;

@@ -24,7 +24,7 @@
 //   (LANE_DEPTH each, the same way); the lane is the round-robin choice among the lanes that
 //   hold all their credits, else among the lanes that hold one (lowest at or above the
 //   pointer, the pointer moves past each grant, lane 0 first after reset). The lane strobe and
-//   data follow in cycle t + 2; the record-free pulse of a group's last vector in t + 1. Tag:
+//   data follow in cycle t + 3; the record-free pulse of a group's last vector in t + 1. Tag:
 //   seq from 0, vec_index = vec_first + vec, llr_addr = header llr_addr + vec * llr_bytes,
 //   job_last on the job's last vector, killed = read error or kill-mask bit in cycle t; R of a
 //   TILE_H tile its own, of a TILE_Y tile its group's TILE_H R. Ready of a QR output may be low
@@ -716,7 +716,7 @@ module tb_dist #(
       m_rr_ptr = (lane + 1) % NUM_LANES;
       m_lane_cnt[lane]--;
       m_rob_cnt--;
-      st.due  = cyc + 2;
+      st.due  = cyc + 3;
       st.lane = lane;
       st.data = expect_vec(t, ent.vec);
       st.id   = t.id;
