@@ -5,7 +5,11 @@
 //   entries; a vector's list never exceeds the store (LIST_MAX); discarded paths of a vector
 //   arrive with idx 0, 1, 2, ... and at most K_MAX-1 of them; the output is sorted by
 //   (PED, DP id) within each vector, DP ids are below LIST_MAX and one vector's transfers carry
-//   one vid; no path that enters a stage has a symbol decided below the stage's level.
+//   one vid; no path that enters a stage has a symbol decided below the stage's level, and each
+//   has the symbols of its own level's row: a K-Best or discarded path of the stage's level has
+//   the stage's symbol (and, on a real row, the imaginary one decided a level above), a list
+//   entry completed to the level above has the symbol of that level (the lowest decided one);
+//   the last stage's list (to the completion at the last level) likewise.
 module vtm_dp_unit_chk
   import vtm_pkg::*;
   import vtm_lane_pkg::*;
@@ -138,6 +142,46 @@ module vtm_dp_unit_chk
       end
     end
 
+    // The row itself: a decided symbol is odd (0 = not decided). Every path of the stage's level
+    // has the symbol the level decides (layer ROW's imaginary part on the imaginary row, both
+    // parts on the real row); every entry of the list completed to the level above has that
+    // level's symbol (layer ROW+1's real part when the stage is on an imaginary row, else layer
+    // ROW's imaginary part). Levels below 1 never reach a DP stage, so the row is always one of
+    // the vector's layers.
+    localparam int unsigned ROW_UP = IS_IM ? ROW + 1 : ROW;  // row of the level above
+    logic kb_row_set;
+    logic dp_row_set;
+    logic lst_row_set;
+
+    always_comb begin
+      kb_row_set  = lvl_dp_kb_i[st].path.sym[ROW].im[0]
+                    && (IS_IM || lvl_dp_kb_i[st].path.sym[ROW].re[0]);
+      dp_row_set  = lvl_dp_dp_i[st].path.sym[ROW].im[0]
+                    && (IS_IM || lvl_dp_dp_i[st].path.sym[ROW].re[0]);
+      lst_row_set = 1'b1;
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (lst[st-1].valid[e]) begin
+          if (IS_IM) begin
+            lst_row_set = lst_row_set && lst[st-1].path[e].sym[ROW_UP].re[0];
+          end else begin
+            lst_row_set = lst_row_set && lst[st-1].path[e].sym[ROW].im[0];
+          end
+        end
+      end
+    end
+
+    a_kb_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lvl_dp_kb_valid_i[st] |-> kb_row_set)
+    else $error("%m: K-Best path without the symbol of the stage's level");
+
+    a_dp_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lvl_dp_dp_valid_i[st] |-> dp_row_set)
+    else $error("%m: discarded path without the symbol of the stage's level");
+
+    a_lst_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lst_valid[st-1] |-> lst_row_set)
+    else $error("%m: list entry without the symbol of the level above the stage");
+
     a_kb_low :
     assert property (@(posedge clk_i) disable iff (!rst_ni) lvl_dp_kb_valid_i[st] |-> kb_low_zero)
     else $error("%m: K-Best path with a symbol decided below the stage's row");
@@ -177,6 +221,25 @@ module vtm_dp_unit_chk
       .ready_i(dp_llr_cdp_ready_i),
       .data_i (dp_llr_cdp_o)
   );
+
+  // The last stage's list, completed to its level (row 0, imaginary part: KB_STAGES-1 is even):
+  // layer 0's imaginary part decided, its real part open.
+  localparam int unsigned LastSt = KB_STAGES - 1;
+  logic last_lst_row;
+
+  always_comb begin
+    last_lst_row = 1'b1;
+    for (int unsigned e = 0; e < 2; e++) begin
+      if (lst[LastSt].valid[e]) begin
+        last_lst_row = last_lst_row && lst[LastSt].path[e].sym[0].im[0]
+                       && (lst[LastSt].path[e].sym[0].re == '0);
+      end
+    end
+  end
+
+  a_last_lst_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lst_valid[LastSt] |-> last_lst_row)
+  else $error("%m: last stage's list entry without layer 0's imaginary symbol, or with its real");
 
   a_stage0_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
