@@ -8,7 +8,8 @@
 //   REP_BEATS cycles; every output vector is the oldest accepted input vector not yet sent
 //   (header, vector index, last, err), so vectors leave in arrival order, none is dropped,
 //   duplicated or invented; at most OBUF_DEPTH + 1 vectors are inside (input register and the
-//   output buffer's slots).
+//   output buffer's slots); no record is written to an entry while vectors of the group it holds
+//   (entry and generation) are inside, from their input transfer to their output transfer.
 module vtm_rot_replay_chk
   import vtm_pkg::*;
   import vtm_qr_pkg::*;
@@ -207,6 +208,61 @@ module vtm_rot_replay_chk
       pend_q[pend_wr_q] <= in_meta;
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Record entries held: every pass reads a vector's record entry (the Re-pass processor in every
+  // stage), so an entry must not be written while vectors of its group are inside, from the
+  // input transfer to the output transfer. A group is an entry and a generation; the vectors
+  // inside are counted per entry and generation, and a record for an entry is refused while the
+  // group of the record the entry holds (the shadow's generation) has vectors inside. A vector
+  // of the entry's next group (the other generation) may wait at the input for its record. The
+  // last vector's output in the cycle of the write is no longer inside.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned GrpCntW = $clog2(OBUF_DEPTH + 3);
+
+  logic        [REC_DEPTH-1:0][1:0][GrpCntW-1:0] grp_cnt_q;
+  int unsigned                                   in_grp_entry;
+  int unsigned                                   out_grp_entry;
+  int unsigned                                   rec_grp_entry;
+  logic                                          rec_held;
+
+  assign in_grp_entry  = 32'(tb_rep_data_i.hdr.rec) % REC_DEPTH;
+  assign out_grp_entry = 32'(rep_dist_data_o.hdr.rec) % REC_DEPTH;
+  assign rec_grp_entry = 32'(qr_rep_hdr_i.rec) % REC_DEPTH;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grp_cnt_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < REC_DEPTH; a++) begin
+        for (int unsigned g = 0; g < 2; g++) begin
+          grp_cnt_q[a][g] <= grp_cnt_q[a][g]
+              + GrpCntW'(in_fire && (in_grp_entry == a) && (32'(tb_rep_data_i.hdr.rec_gen) == g))
+              - GrpCntW'(out_fire && (out_grp_entry == a)
+                         && (32'(rep_dist_data_o.hdr.rec_gen) == g) && (grp_cnt_q[a][g] != '0));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [GrpCntW-1:0] held;
+    held = grp_cnt_q[rec_grp_entry][sh_gen_q[rec_grp_entry]];
+    if (out_fire && (out_grp_entry == rec_grp_entry)
+        && (rep_dist_data_o.hdr.rec_gen == sh_gen_q[rec_grp_entry]) && (held != '0)) begin
+      held = held - GrpCntW'(1);
+    end
+    rec_held = sh_written_q[rec_grp_entry] && (held != '0);
+  end
+
+  a_rec_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_fire |-> !rec_held)
+  else
+    $error(
+        "%m: record for entry %0d written while vectors of its group (generation %0d) are inside",
+        rec_grp_entry,
+        sh_gen_q[rec_grp_entry]
+    );
 
   a_inside_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pend_cnt_q) <= OBUF_DEPTH + 1)
