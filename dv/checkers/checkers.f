@@ -19,10 +19,12 @@ dv/checkers/vtm_lane_chk.sv
 dv/checkers/vtm_kb_level_chk.sv
 dv/checkers/vtm_kb_sorter_chk.sv
 dv/checkers/vtm_kb_nc_chk.sv
+dv/checkers/vtm_kb_dpq_chk.sv
 dv/checkers/vtm_lane_bind.sv
 dv/checkers/vtm_kb_level_bind.sv
 dv/checkers/vtm_kb_sorter_bind.sv
 dv/checkers/vtm_kb_nc_bind.sv
+dv/checkers/vtm_kb_dpq_bind.sv
 // APB crossing, register file, job manager, tile buffer, QR engine (bind inside each file)
 dv/checkers/vtm_apb_cdc_chk.sv
 dv/checkers/vtm_regs_chk.sv
@@ -30,14 +32,25 @@ dv/checkers/vtm_job_mgr_chk.sv
 // The ring controller's state-table properties: the formal proof's module, bound in simulation too
 dv/formal/vtm_ring_ctrl_fv.sv
 dv/checkers/vtm_job_mgr_bw_chk.sv
+dv/checkers/vtm_job_mgr_disp_chk.sv
 dv/checkers/vtm_tile_buf_chk.sv
 dv/checkers/vtm_qr_engine_chk.sv
 dv/checkers/vtm_qr_engine_stage_chk.sv
+dv/checkers/vtm_qr_engine_bank_chk.sv
+dv/checkers/vtm_qr_engine_proc3d_chk.sv
+dv/checkers/vtm_qr_engine_ready_chk.sv
+// Rotation replay: its checkers, then their binds
+dv/checkers/vtm_rot_replay_chk.sv
+dv/checkers/vtm_rot_replay_pipe_chk.sv
+dv/checkers/vtm_rot_replay_bind.sv
 // Debug unit: checker, then its bind
 dv/checkers/vtm_dbg_chk.sv
 dv/checkers/vtm_dbg_bind.sv
 // Clock gating of vtm_top (bind inside the file)
 dv/checkers/vtm_top_cg_chk.sv
+// Record entries of vtm_top: the distributor's R RAM and the job manager's allocation (bind
+// inside the file)
+dv/checkers/vtm_rz_dist_rec_chk.sv
 // Port checkers of vtm_top (AXI4 manager, APB4 subordinate) and their binds
 dv/checkers/vtm_top_axi_chk.sv
 dv/checkers/vtm_top_apb_chk.sv
