@@ -421,6 +421,88 @@ Tests that exist
        and the ring has no job
      - in the suite
 
+Bound checkers without a test row of their own (each runs in the tests named; the breaks listed
+were planted one at a time in a copy of the RTL in the build folder, not by a switch):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Checker (bound in)
+     - What it asserts
+     - Breaks caught
+   * - ``vtm_kb_dpq_chk`` (``dv/checkers/vtm_kb_dpq_bind.sv``, every level stage's DP store
+       ``vtm_kb_dpq``; in every ``tb_lane_`` test through ``dv/tests/lane/tb_lane_chk.f``)
+     - its own copy of DP_l from the load port (PED, slot, the slot's symbols of layers
+       LAYER_LO .. NT_MAX-1) and a mask of the slots held: the store's count of paths left
+       equals the copy's, at most K_MAX-1, free and valid follow it (``a_occ``, ``a_occ_load``);
+       the loaded slots in range and distinct (``a_load_slots``), the slot the table is read by
+       held and the next path's (``a_sel_held``); no load while a slot is held
+       (``a_no_write_held``); each path sent names a held slot and clears it, the last one the
+       only one left (``a_free_once``); each path sent equal to the copy's next entry
+       (``a_out_path``)
+     - test-chip set, ``tb_lane_tc_sizes`` and ``tb_lane_tc_streams`` on their seeds (each run
+       with an error limit, first assertion named): the path read by the next entry's slot
+       (``a_out_path``); the entries not shifted at a send (``a_sel_held``); the last flag one
+       path early (``a_free_once``); the count loaded one too high (``a_occ``); the NC loop
+       handing over list entry 1's slot for every entry (``a_load_slots``). Not shown failing:
+       ``a_no_write_held`` and ``a_occ_load``: an NC loop whose last announcement ignores the
+       store's free flag passes all five lane tests of each set (sizes, streams, pressure,
+       dp_hold, sorter_full on the macro-cell set; sizes to latency on the test-chip set), as
+       the store has always sent DP_l before the next vector's last announcement in them
+   * - ``vtm_dp_unit_chk`` (``dv/checkers/vtm_dp_unit_bind.sv``; every ``tb_lane_`` test and
+       every top-level test)
+     - besides the rows' lower layers (``a_kb_low``, ``a_dp_low``, ``a_lst_low``): the row
+       itself, a decided symbol being odd. A K-Best or discarded path of a stage's level has
+       that level's symbol (layer ROW's imaginary part on an imaginary row, both parts on a real
+       row: ``a_kb_row``, ``a_dp_row``); each entry of the list completed to the level above has
+       that level's symbol (``a_lst_row``); the last stage's list has layer 0's imaginary part
+       and not its real part (``a_last_lst_row``)
+     - test-chip set: a packer (``vtm_dp_pack``) that clears the row's imaginary symbol instead
+       of its open real one fails ``tb_lane_tc_sizes`` on ``a_lst_row`` and
+       ``tb_lane_tc_streams`` on ``a_last_lst_row`` (the old ``a_lst_low`` passes such lists);
+       an NC loop whose hand-over to the DP store drops the current child's symbol fails both
+       on ``a_dp_row``; an NC loop that announces its paths without the level's symbol fails
+       ``tb_lane_tc_sizes`` on ``a_kb_row`` (``tb_lane_tc_streams`` first on the LLR unit
+       checker's ``a_first_path``, ``a_kb_row`` after it)
+   * - ``vtm_rot_replay_chk`` ``a_rec_held`` (``dv/checkers/vtm_rot_replay_bind.sv``;
+       ``tb_replay_*`` and every top-level test of a design with the replay)
+     - no record is written to an entry while vectors of the group it holds (entry and the
+       generation of its record) are inside the replay, counted from their input transfer to
+       their output transfer; vectors of the entry's next group may wait at the input
+     - test-chip top built from a copy whose distributor reports a record entry free at every
+       TILE_Y tile's last vector, not only the group's: ``top_replay_store_full`` (seed 116,
+       error limit raised) fails on ``a_rec_held`` at 3,167,000 ps, after the distributor and
+       job manager checkers' ``a_rec_free`` and ``a_rec_report`` (2,591,000 and 2,915,000 ps).
+       In ``top_replay_random`` on the same copy it does not fire: the group's later vectors had
+       not reached the replay when the entry was rewritten (one generation bit later they
+       matched a newer group's record). No slip inside the replay writes a record (the records
+       come from the engine, or the unit testbench), so none is shown at unit level
+   * - ``vtm_rz_dist_rec_chk`` (bound to ``vtm_top`` at the end of its file; every top-level
+       test)
+     - the distributor's vectors counted per engine, entry and generation from the QR and replay
+       ports to the send: the R of an entry is written by its group's TILE_H vector 0 only
+       (``a_r_write_vec0``) and only when the entry's previous group has no vector left in the
+       distributor (``a_r_held``); every send of a group's vector was taken (``a_send_counted``).
+       A shadow of each engine's free entries, set by the distributor's report and by a context
+       freed with its group open, cleared by the allocation: the job manager allocates only
+       shadow-free entries (``a_alloc_free``), a report names an allocated entry
+       (``a_report_alloc``), a context freed with its group open frees an allocated entry with
+       no vector of the group left in the distributor (``a_abort_free``)
+     - the copy of the row above (early free reports): ``top_replay_store_full`` fails on
+       ``a_r_held`` at 3,171,000 ps (R of entry 0 overwritten while 4 vectors of its group
+       remain) and ``a_report_alloc`` at 3,541,000 ps; ``top_replay_random`` fails on
+       ``a_report_alloc`` (with ``a_rec_free`` and ``a_rec_report``, at 2,793,000 ps; 1,269
+       scoreboard errors), ``a_r_held`` silent there for the reason above;
+       ``top_random_jobs`` and ``top_errors`` pass on it. A distributor that writes the R of a
+       group of one tile at its (zero) record entry instead of the FIFO region fails
+       ``tb_dist_random`` on ``a_r_write_vec0`` at 15,000 ps, with the checker's distributor part
+       bound into the unit testbench by a demonstration bind in the build folder (job-manager
+       ports tied off; the product passes that build). Not shown failing: ``a_alloc_free``,
+       ``a_abort_free``, ``a_send_counted`` (a job-manager copy that frees an entry when a
+       context with a closed group is freed is in the build folder, not built: the top-level
+       builds of the session were used)
+
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
 ``rtl/vtm.f`` and ``rtl/top/top.f``).
 
@@ -430,6 +512,18 @@ Static checks
 ``make lint`` runs Verilator ``-Wall`` and slang ``-Weverything`` on every lint top (each
 ``dv/mk/*.mk`` names its units; the two configuration wrappers are lint tops) and the Verible
 format check on every ``.sv`` and ``.svh`` file; the tops run in parallel (``LINT_JOBS``).
+It also runs the bind check (``make lint-binds``, ``dv/mk/lint_binds.mk``,
+``lint/vtm_bind_lint.py``): Verilator and slang both make an implicit net of a name in a port
+connection that the scope does not have, so a bind whose checker port names a signal missing
+from its target compiled and watched a constant. Every simulator build of ``make test``
+(Verilator command taken from ``make -n``: its files, defines, parameters and top) and every
+``read_slang`` call of the proof files in ``dv/formal`` is elaborated with slang as one
+compilation unit behind ```default_nettype none``, so such a name is an error. Not checked:
+the netlist and coverage simulations. Waived: slang's ``range-oob`` (the tile-buffer
+testbench's garbage command takes bits 130:0 of a 128-bit word, in
+``dv/tests/tilebuf/tilebuf_cmd_driver.svh``). On the RTL of this release no bind named a
+missing signal; a copy of ``vtm_kb_level_bind.sv`` connecting ``q_fc_cnt_qq`` fails the check
+on both lane builds.
 
 ``make elab`` runs Yosys (``read_slang``) on every elaboration top, in parallel (``ELAB_JOBS``):
 
