@@ -498,10 +498,14 @@ were planted one at a time in a copy of the RTL in the build folder, not by a sw
        group of one tile at its (zero) record entry instead of the FIFO region fails
        ``tb_dist_random`` on ``a_r_write_vec0`` at 15,000 ps, with the checker's distributor part
        bound into the unit testbench by a demonstration bind in the build folder (job-manager
-       ports tied off; the product passes that build). Not shown failing: ``a_alloc_free``,
-       ``a_abort_free``, ``a_send_counted`` (a job-manager copy that frees an entry when a
-       context with a closed group is freed is in the build folder, not built: the top-level
-       builds of the session were used)
+       ports tied off; the product passes that build). Macro-cell top built from a copy whose
+       record allocator also frees the entry of a context freed with its group closed (its
+       last group's entry, by then reported and possibly given to another group):
+       ``top_replay_random`` fails first on ``a_alloc_free`` at 5,599,000 ps (the job
+       manager checker's ``a_rec_new`` a cycle later), then ``a_report_alloc``,
+       ``a_rec_held`` and ``a_r_held``; ``top_replay_store_full`` first on ``a_alloc_free``
+       at 29,303,000 ps, then ``a_rec_held`` and ``a_r_held``; ``top_random_jobs`` passes on
+       it. Not shown failing: ``a_abort_free``, ``a_send_counted``
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
 ``rtl/vtm.f`` and ``rtl/top/top.f``).
