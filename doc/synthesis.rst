@@ -462,33 +462,33 @@ routed figures (``make pnr-unit UNIT=<module>``: ``6_final.odb`` with the extrac
 ``6_final.spef``) are the layout's result.
 
 ``vtm_job_mgr`` (NUM_RINGS = 2, NUM_QR = 1, K_MAX = 4, 64-QAM (MOD_MAX 2), AXI_DW = 64,
-SLOTS = 14, REC_DEPTH = 8, ORDER_DEPTH = 22; flow files of ``5a068d4``, RTL of ``957e37d``):
-16,925 cells after synthesis (2,872 flops, 2,390.8 um2 of cells), no RAM macro; core 5,942.1
-um2 (77.1 um square, 2,413 um2 of cells, 40.6% at the floorplan).
+SLOTS = 14, REC_DEPTH = 8, ORDER_DEPTH = 22; RTL and flow files of ``10d4e32``, with the
+bandwidth regulation: the token buckets and the tile costs): 18,233 cells after synthesis (3,032
+flops, 2,590.0 um2 of cells), no RAM macro; core 6,447.8 um2 (about 80 um square), 40.6% at the
+floorplan.
 
-- After the clock tree (``make pnr-unit UNIT=vtm_job_mgr PNR_UNIT_RESUME=1 PNR_UNIT_STOP=cts``,
-  passes): 17,447 cells, utilisation 42.5%, clock skew 29.2 ps (setup) and 36.9 ps (hold)
-  in the flow's report. WC setup +287.4 ps (ring 1's ``u_ring_ctrl.head_q`` to output
-  ``jm_dbg_evt_o[127]``, depth 12), WC hold +81.3 ps; BC setup +606.0 ps (input
-  ``regs_jm_ring_cmd_i[8]`` to ``jm_dbg_evt_o[127]``, depth 5), BC hold +37.3 ps (ring 1's
-  descriptor check ``state_q[0]`` to ``state_q[2]``, depth 1); no failing setup or hold
-  endpoint at either corner; worst register-to-register setup at WC +716.6 ps.
-- After global routing (``make pnr-unit UNIT=vtm_job_mgr``, the flow's own report of that step,
-  ``logs/asap7/vtm_job_mgr/base/5_1_grt.json``: worst over both corners, parasitics from the
-  global routes): setup +274.8 ps, hold +38.6 ps, no failing endpoint. Global routing took 19
-  minutes, 16 of them in the router's pin-access step (2 threads, machine loaded).
-- Routed (``make pnr-unit UNIT=vtm_job_mgr``, first call stopped during the detailed router's
-  third pass, then ``make pnr-unit UNIT=vtm_job_mgr PNR_UNIT_RESUME=1``, which redid the
-  detailed routing from its start: 58 minutes, peak 7.7 GB, machine loaded): passes. 17,447
-  cells, no RAM macro; core 5,942.1 um2, utilisation 42.5%; the detailed router ended with 0
-  violations (``route.log``, DRT-0199; the flow's router checks, no separate DRC deck was run)
-  and no unrouted net. Timed on ``6_final.odb`` with the extracted parasitics and propagated
-  clocks: WC setup +337.7 ps (ring 1's ``u_ring_ctrl.head_q`` to output ``jm_dbg_evt_o[127]``,
-  depth 12), WC hold +81.9 ps (ring 1's descriptor check ``state_q[0]`` to ``state_q[2]``), BC
-  setup +616.1 ps (input ``regs_jm_ring_cmd_i[8]`` to ``jm_dbg_evt_o[127]``), BC hold +36.3 ps;
-  no failing setup or hold endpoint at either corner; worst register-to-register setup at WC
-  +709.3 ps. This is the job manager's RTL of ``957e37d``, before the bandwidth regulation
-  (the token buckets and the tile costs); the current job manager was not laid out.
+- After global routing (the flow's own report of that step, ``5_1_grt.json``: worst over both
+  corners, parasitics from the global routes): setup +422.1 ps, hold +39.9 ps, no failing
+  endpoint. Global routing took 18 minutes, 15 of them in the router's pin-access step.
+- Routed (``make pnr-unit UNIT=vtm_job_mgr``, one call from an empty folder, 01:48 to 03:44 UTC
+  with ``JOBS=2``, ``nice -n 10``, machine loaded: synthesis 2 minutes, floorplan to the clock
+  tree 10, routing and finish 103, of which the detailed router 68 in five passes (violations
+  4,743, 583, 321, 9, 0), peak 6.5 GB):
+  passes. 18,941 cells, no RAM macro; core 6,447.8 um2, utilisation 42.4%; the detailed router
+  ended with 0 violations (``route.log``, DRT-0199; the flow's router checks, no separate DRC
+  deck was run) and no unrouted net. Timed on ``6_final.odb`` with the extracted parasitics and
+  propagated clocks: WC setup +431.3 ps (input ``regs_jm_ring_cmd_i[8]`` to output
+  ``jm_dbg_evt_o[127]``, depth 5), WC hold +82.7 ps (ring 1's ``ctx_discard_q[0]`` to itself),
+  BC setup +622.3 ps (same path), BC hold +37.4 ps (ring 0's ``ctx_status_q[4]`` to itself); no
+  failing setup or hold endpoint at either corner; worst register-to-register setup at WC
+  +509.9 ps (ring 0's token bucket, ``u_bw_bucket.int_q[0]`` to ``int_q[1]``, depth 21).
+  ``make pnr-unit-selftest UNIT=vtm_job_mgr`` on this report passes (its 16 broken copies fail).
+- The earlier layout of the job manager, on its RTL of ``957e37d`` before the bandwidth
+  regulation (flow files of ``5a068d4``), routed and passed with 17,447 cells, core 5,942.1 um2,
+  WC setup +337.7 ps (ring 1's ``u_ring_ctrl.head_q`` to ``jm_dbg_evt_o[127]``, depth 12), WC
+  hold +81.9 ps, BC setup +616.1 ps, BC hold +36.3 ps, register to register +709.3 ps at WC: the
+  regulation added 1,494 cells and made the token bucket's level update the unit's longest
+  register-to-register path.
 
 ``vtm_dbg`` (NUM_QR = 1, NUM_LANES = 1, NUM_RINGS = 2, K_MAX = 4, AXI_DW = 64, TRACE_DEPTH = 64;
 flow files of ``5a068d4``, RTL of ``957e37d``): 55,489 cells after synthesis (9,136 flops, 7,404.3
