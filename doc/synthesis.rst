@@ -506,11 +506,19 @@ macro, and its layout does not exercise macro placement, the macro halo or the m
   +40.1 ps (``u_cap.done_q`` to itself, depth 1); no failing setup or hold endpoint at either
   corner; worst register-to-register setup at WC +822.3 ps (the trace queue's
   ``q_valid_q[0]`` to the write register ``w_entry_q[73]``, depth 12).
-- Routed (``make pnr-unit UNIT=vtm_dbg``): not run. Its routing waits for the machine's lock of
-  large runs (one at a time), which ``vtm_job_mgr``'s routing held, and 56,000 cells would route
-  in well over an hour on two cores here; the run stops after the clock tree and can be resumed
-  with ``PNR_UNIT_RESUME=1`` (folder ``build/syn/pnr-unit/vtm_dbg``). Setup and hold after
-  routing, the router's violations and the final utilisation are therefore not measured.
+- On the RTL of ``10d4e32`` (``make pnr-unit UNIT=vtm_dbg``, started at 03:44 UTC after the job
+  manager's layout, ``JOBS=2``, machine loaded; stopped at 04:14 in global routing for lack of
+  time): 56,802 cells after synthesis (9,379 flops, 7,648.1 um2 of cells), no RAM macro; core
+  19,065.5 um2 (about 138 um square), 40.1% at the floorplan and 42.1% after the clock tree (588
+  clock buffers); synthesis 3 minutes, floorplan to the clock tree 26. The flow's own report
+  after the clock tree (``4_1_cts.json``: worst over both corners, parasitics from the
+  placement): setup +529.9 ps, hold +23.7 ps, no failing endpoint. These are estimates: the
+  timing script was not run on this ``4_cts.odb``.
+- Routed: not run, on either RTL. Setup and hold after routing, the router's violations and the
+  final utilisation are therefore not measured; the run can be resumed from its clock tree with
+  ``PNR_UNIT_RESUME=1`` (folder ``build/syn/pnr-unit/vtm_dbg``), and by the earlier runs (60,000
+  cells took 18 GB) its detailed routing needs more memory than the machine has free beside
+  ``make synth``.
 
 ``vtm_rz_dist`` (NUM_QR = 1, NUM_LANES = 1, LANE_DEPTH = 2, REC_DEPTH = 8, REORDER_DEPTH = 16;
 RTL and flow files of ``dc8b713``; its QR queue's H part is a ``vtm_fifo_ram`` above 4,096 bits):
