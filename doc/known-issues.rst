@@ -89,8 +89,9 @@ Limits of the design as built
   earlier rule), for which no target exists.
 - QR engine size (target not met after the attempts of three releases): the target is at most
   130,000 cells for one engine in ``make syn-qr``; the macro-cell configuration has two engines.
-  Best figures: 276,017 cells flat (``make syn-qr`` on rtl/qr of e2b3cd7, WC setup +105.8 ps) and
-  247,564 hierarchical (``make synth``, RTL of ``dc8b713``). The changes of the earlier attempts:
+  Best figures: 227,111 cells hierarchical (``make synth`` run 6, RTL of ``10d4e32``; 247,564 in
+  run 5) and 276,017 flat (``make syn-qr`` on rtl/qr of e2b3cd7, WC setup +105.8 ps). The changes
+  of the earlier attempts:
   one read port per bank slot instead of reads of any column of any slot in every stage, five bank
   slots, four normalisation units, 3-bit tags, no flops for record bits no size sets, direction
   registers sized per processor, the shared micro-rotation module. This release: gain compensation
@@ -98,16 +99,18 @@ Limits of the design as built
   test ``tb_qr_csd``); record bits read from the stages' direction registers instead of carried down
   the pipeline (S2, S3, S4); the Householder 3D processor folded (17 micro-rotations twice through 9
   stages, ``vtm_qr_mrot3s``; ``make syn-unit UNIT=vtm_qr_proc3d`` 32,613 to 18,916 cells, WC +462.5
-  ps). The engine with these changes was not synthesized whole (two ``make syn-qr`` runs were
-  stopped after about 70 minutes in technology mapping on the loaded machine); by Yosys's generic
-  gates (``synth -noabc``) it went from 199,392 to 184,480. Two chained four-operand micro-rotations
+  ps). The engine with these changes was synthesized whole only inside ``make synth`` (run 6,
+  227,111 cells); ``make syn-qr`` (flat) was not run on it; by Yosys's generic gates (``synth
+  -noabc``) it went from 199,392 to 184,480 (184,444 with the shared micro-rotation module, ``make
+  netlist-qr``). Two chained four-operand micro-rotations
   per register stage miss 2 ns (``make syn-unit UNIT=vtm_qr_proc4d``: WC -271.7 ps) and were taken
   back. What keeps it above the target: the micro-rotation adders are about three quarters of each
   processor and S1, S2 and S4 are 70 to 90 % busy, so they cannot be folded; the register bank
   (71,000 cells in the last measured run, 10,090 flops with enables and a four-writer select) needs
   four write ports, which the RAM wrappers do not give. Not tried: moving IM 1 of NR = 4 from S2 to
   an unfolded S3 with a 2D mode and folding the 4D processor (about half of its 63,000 gates; it
-  changes the pass table and the stage controllers). ``make netlist-qr`` was not run on this RTL.
+  changes the pass table and the stage controllers). ``make netlist-qr`` passes on the current RTL
+  (the six tests on its gate netlist); ``make netlist-qr-mod64`` was not run.
 - Detection lane latency margin: the level pipeline takes exactly K + 6 cycles per level. The
   last-level and LLR unit takes about 3K + 16 cycles, above its share 2K + 25 of the
   specification's lane formula for K above 9, because the 2K - 1 last-level announcements start
@@ -164,7 +167,8 @@ Limits of the design as built
   window A the unregulated rings took 1,579 tiles (the 1,600 before the fix were measured while
   ring 0 starved; ring 0 now takes 60 tiles there, and a variant with slot reservation, tried and
   not kept, took 1,580 and failed the test's share check: :doc:`units/vtm_job_mgr`, "Slot
-  reservation"); ``top_throughput`` is unchanged. A ring whose tile waits for a record entry still leaves its turn
+  reservation"); ``top_throughput`` is unchanged. A ring whose tile waits for a record entry still
+  leaves its turn
   (the entries' deadlock freedom), and other rings' opening tiles may take a freed entry first,
   so its progress is not guaranteed by a bound; the bound checker ``vtm_job_mgr_disp_chk``
   bounds only the waits for a slot.
@@ -243,10 +247,11 @@ Targets not met and checks not run
   read needs its own cost plus the largest tile cost in tokens (23 beats on the macro cell, 39 on
   the test chip), so a throttled ring's jobs run one after another.
 - Detection lane area (not met after two attempts): target at most 500,000 cells per lane (``make
-  syn-unit UNIT=vtm_lane``, flat, K_MAX = 16, 256-QAM). Best measured whole-lane figure: 1,230,431
-  cells, the lane of the first attempt (RTL of ``dc8b713``) in ``make synth`` (hierarchical, keep
-  size 10,000; 1,569,447 before the first attempt); the lane of the second attempt was not
-  synthesized whole, flat or hierarchical. First attempt (the release before): key-and-slot lists
+  syn-unit UNIT=vtm_lane``, flat, K_MAX = 16, 256-QAM). Best measured whole-lane figure: 910,121
+  cells, the lane of the second attempt in ``make synth`` run 6 (RTL of ``10d4e32``, hierarchical,
+  keep size 10,000; 1,230,431 for the first attempt's lane in run 5, 1,569,447 before the first
+  attempt); the lane was not synthesized flat. First attempt (the release before): key-and-slot
+  lists
   with payload tables in the sorter and NC loop, packed R/z rows kept only as far as a stage needs
   them, row constants made once per vector, a slimmer first-child block and DP context, a smaller DP
   unit, compact LLR tables. Second attempt: no payload read by slot between the sorter, the NC loop
@@ -275,28 +280,28 @@ Targets not met and checks not run
   from the LLR calculation's chunk counter through the issue and hand-over logic) are gone: in
   run 5 (RTL of ``dc8b713``, with the registered start, take and hand-over of ``vtm_llr_unit``)
   the lane's worst register-to-register setup is +163.6 ps at WC and +1,122.6 ps at BC, no failing
-  endpoint (:doc:`synthesis`, "make synth"). The lane of the second area pass was not timed whole;
-  its level stage (+70.6 ps), DP unit (+65.8 ps) and LLR unit (+382.1 ps) meet 2 ns alone.
+  endpoint (:doc:`synthesis`, "make synth"). The lane of the second area pass in run 6: +167.2 ps
+  at WC, +1,117.9 ps at BC, no failing endpoint.
 - Size of the block (not met): budget 3,000,000 cells (the architecture's area section). ``make
-  synth`` run 5, on the RTL of ``dc8b713`` (before this release's second area pass): 6.15
-  million cells (7.76 million in run 4), of which the four lanes 4.92 million (1,230,431 each),
-  the two QR engines 495,128 (247,564 each, budget 130,000), the two rotation replays 305,264
-  (152,632 each), the two tile buffers 179,484 (89,742 each) and the distributor 63,098; 78 RAM
-  macros. The second pass's unit figures (:doc:`synthesis`, "Second area pass") are within
-  budget for the tile buffer (19,525), the distributor (35,127) and the replay (119,387 flat);
-  with them and the second pass's level stage and DP unit the block would be about 5.2 million,
-  an estimate: ``make synth`` was not run on that RTL.
-- Top-level timing (fails): ``make synth`` run 5 fails at the top, 7,174 setup endpoints at both
-  corners (worst -44,694.6 ps at WC), all through the core reset net into the RAM enables of the
-  distributor's ``vtm_fifo_ram`` queues: that cell uses its reset as a data input (no RAM access
-  while in reset), and before placement the reset net, which drives every reset pin of the
-  block, is not buffered. Not fixed: a guard flop set at the first clock edge after reset would
-  take the reset out of the data paths and keeps the cell's ports cycle for cycle after reset,
-  but lets a RAM read with undefined pointers happen at a simulation's first clock edge, which
-  ``vtm_ram_1r1w_chk`` stops (``tb_dist_rate``); the change was taken back. Behind these paths
-  the rest of the top's setup is not visible in run 5. Run 4's worst top-level path (+8.3 ps,
-  from one lane's ``lane_rob_valid_o`` through the reorder's arbitration to another lane's ready)
-  is removed by the reorder's per-lane entry registers.
+  synth`` run 6c (RTL of ``10d4e32`` with the tile buffer's write register and the distributor's
+  send register): 4.61 million cells (6.15 million in run 5, 7.76 million in run 4), of which the
+  four lanes 3.64 million (910,121 each, budget 500,000), the two QR engines 454,222 (227,111
+  each, budget 130,000), the two rotation replays 254,972 (127,486 each in the hierarchical run;
+  ``make syn-unit`` gives 119,387 on that RTL and 114,269 with the shared micro-rotation module,
+  budget 120,000), the two tile buffers 38,448 (19,224 each) and the distributor 33,462; 106 RAM
+  macros (:doc:`synthesis`, "make synth"). The lanes are 79 % of the block.
+- Top-level timing: ``make synth`` run 6c passes at both corners (worst setup +224.2 ps at WC,
+  inside a QR engine). Run 6 failed at WC (-1,071.7 ps, 856 endpoints: the tile buffer's row RAM
+  write enables and masks, decoded from the beat register and fanned out to 64 macro pins per
+  lane) and run 6b (-408.7 ps, 72 endpoints: the distributor's R RAM read addresses from its
+  order queue's head); both were fixed in the RTL by a register in front of the RAM ports, which
+  adds one cycle to the tile buffer's latency (6 cycles from a slot's last beat to its first
+  element) and one to the distributor's (4 cycles from a source handshake to the lane). These
+  figures are of the synthesized netlist before any buffering or sizing; no placement was run on
+  the block. The run 5 paths through the reset net are gone: ``vtm_fifo_ram`` no longer uses its
+  reset as data (its RAM addresses are held inside the RAM in every state instead). Runs 6b and
+  6c took the other units' netlists of run 6; the shared micro-rotation module, the RAM
+  wrapper's single body and the DP include file came after run 6 and are not in it.
 - Unit synthesis (``make syn-unit``, :doc:`synthesis`, "Results"): the job manager, write DMA,
   tile buffer, distributor, rotation replay, debug unit, register file and APB crossing were
   synthesized again on the RTL of the start of this release's work; the read DMA and the output
@@ -311,20 +316,32 @@ Targets not met and checks not run
   synthesized every unit at the RTL of ``dc8b713`` (cells above); after it, the second area
   pass's tile buffer, distributor, replay, level stage, DP and LLR units, three QR processors
   and ``vtm_cg_ctrl`` were synthesized alone; the job manager with its dispatch fix, the capture
-  block with its reset fix, the QR engine whole and the lane whole were not.
-- ``make synth`` (macro-cell top): run 5 is the latest (above; :doc:`synthesis`, "make synth");
-  hold is reported, not checked, before the clock tree (-1.9 ps at BC into a RAM macro's
-  write-data pin). ``make pnr`` (test-chip top through the layout flow) has not been run. Layout
-  of units (``make pnr-unit``, :doc:`synthesis`, "Layout of units"): ``vtm_job_mgr`` routed and
-  passes at both corners, but on its RTL before the bandwidth regulation; ``vtm_rz_dist`` at the
-  test chip's parameters to the clock tree with 6 RAM macros (macro placement with its halo and
-  the macro power grids exercised; passes at both corners; not routed: about 52,000 cells);
-  ``vtm_dbg`` only to the clock tree. No routed unit has a RAM macro.
+  block with its reset fix, the QR engine whole and the lane whole were not. ``make synth`` run
+  6 synthesized every unit at the RTL of ``10d4e32`` (all of the above but the later changes:
+  the shared micro-rotation module, whose replay and QR processors were synthesized alone, the
+  tile buffer's write register and the distributor's send register, synthesized in runs 6b and
+  6c, and the RAM wrapper's single body, which ``make syn-unit`` of the tile buffer and the
+  distributor showed unchanged).
+- ``make synth`` (macro-cell top): run 6c is the latest (above; :doc:`synthesis`, "make synth");
+  hold is reported, not checked, before the clock tree (-2.0 ps at BC into a RAM macro's
+  write-data pin, from the QR engine's output register). ``make pnr`` (test-chip top through the
+  layout flow) has not been run. Layout of units (``make pnr-unit``, :doc:`synthesis`, "Layout of
+  units"): ``vtm_job_mgr`` routed and passes at both corners on the RTL of ``10d4e32`` (18,941
+  cells, WC setup +431.3 ps, hold +82.7 ps WC and +37.4 ps BC, no router violation); ``vtm_rz_dist``
+  at the test chip's parameters to the clock tree with 6 RAM macros (passes; not routed, and on
+  the RTL before its send register); ``vtm_dbg`` to the clock tree (the flow's report: setup
+  +529.9 ps, hold +23.7 ps), stopped in global routing, not routed. No routed unit has a RAM
+  macro.
 - Gate-level simulation: ``make netlist-qr`` (the QR unit tests on a Yosys gate netlist of the
   engine) and ``make netlist-lane`` (one lane test on a word-level netlist of the test-chip lane)
   pass (:doc:`synthesis`, "Netlist simulation"); the lane's gate netlist does not build in
   Verilator within the machine's memory, ``make netlist-qr-mod64`` has not been run, and none of
-  these targets is part of ``make test``.
+  these targets is part of ``make test``. The requirement's release checks on the test chip's
+  synthesized netlist (one top-level test on it, and from X in Icarus out of reset with every
+  control output known) have no make target and have never run: the test chip is not synthesized
+  whole (:doc:`synthesis`). A reset-from-X check of one unit's netlist (``vtm_job_mgr``,
+  synthesized and routed, in Icarus with the platform's cell models) was run outside the project
+  and passed; it is not committed.
 - The detection lane is not verilated as a hierarchical block (Verilator ``hier_block`` on
   ``vtm_lane``) in the top-level testbench: Verilator 5.052 verilates a hierarchical block
   with ``--lib-create`` and every source file of the build, keeps the testbench packages in that
@@ -435,6 +452,16 @@ Targets not met and checks not run
 Verification not written
 ------------------------
 
+- Checkers with limits (:doc:`testplan`): the level stage's DP-store assertion that no slot is
+  loaded while held (``a_no_write_held``) is never reached by a lane test (a copy without the
+  store's free check passes twelve lane runs), and ``a_occ_load``, ``a_abort_free``,
+  ``a_send_counted`` were not shown failing on a broken copy; the replay's and the distributor's
+  held-entry assertions (``a_rec_held``, ``a_r_held``) see only vectors already inside the unit,
+  and the record entries' one-bit generation lets a late vector match a newer group of the same
+  entry (in ``top_replay_random`` only the job manager's side caught such a slip). The level
+  stage's, sorter's and NC loop's checkers are bound only in the lane testbench, not in the
+  top-level builds. ``make lint-binds`` covers the simulator builds of ``make test`` and the proof
+  files, not the netlist and coverage builds.
 - Unit tests: the register file with the APB crossing, the job manager, the read DMA, the write DMA,
   the output reorder and the distributor have unit tests now (``tb_regs_*``, ``tb_jobmgr_*``,
   ``tb_rddma_*``, ``tb_wrdma_*``, ``tb_reorder_*``, ``tb_dist_*``), with these limits: no reset

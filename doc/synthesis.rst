@@ -170,8 +170,9 @@ single-process run would have kept them too). What this does not do: optimise ac
 boundary (neither does the single-process hierarchical run) or size an instance for its own load
 (no synthesis run does before placement).
 
-RAM wrappers: in the flow, ``syn/ram/vtm_ram_1p.sv`` and ``syn/ram/vtm_ram_1r1w.sv`` replace the
-behavioural wrappers of ``rtl/common``. An array of up to 4,096 bits stays in flops; a larger one
+RAM wrappers: in the flow, ``syn/ram/vtm_ram_1p.sv`` and ``syn/ram/vtm_ram_1r1w_wm.sv`` replace
+the behavioural wrappers of ``rtl/common``; ``vtm_ram_1r1w`` (``vtm_ram_1r1w_wm`` with MASKED = 0
+and its mask tied high) is read as it is. An array of up to 4,096 bits stays in flops; a larger one
 becomes columns of the platform's macros: 1R1W arrays use the register-file macros
 (fakeregfile_32x46, _64x64, _128x64), single-port arrays the single-port RAM macros
 (fakeram7_256x32, fakeram7_2048x39). A 1R1W array deeper than 128 words (the debug trace,
@@ -449,6 +450,32 @@ Make targets of the rows:
 - ``vtm_qr_proc3d``: ``make syn-unit UNIT=vtm_qr_proc3d``
 - ``vtm_qr_engine``: ``make syn-qr``; before: ``make synth``, hierarchical
 
+Shared micro-rotation module and RAM wrapper
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The replay and the QR engine's processors on one micro-rotation module (``vtm_qr_mrot``) and one
+gain compensation (``vtm_qr_csd``), the replay's copies deleted (:doc:`units/vtm_rot_replay`);
+"before" is the RTL of ``10d4e32``, "after" that change, both measured with ``make syn-unit
+UNIT=<unit>`` on copies of the two trees in the same session:
+
+============================= =========== ========== ======= =================================
+unit                          before      after      budget  after: WC setup, notes
+============================= =========== ========== ======= =================================
+``vtm_rot_replay``            119,387     114,269    120,000 +239.3 ps (+374.1 before); 113,860
+                                                             after synthesis
+``vtm_qr_proc2d``             16,413      15,713     (QR)    +383.2 ps
+``vtm_qr_proc3d``             18,916      19,066     (QR)    +593.4 ps
+``vtm_qr_proc4d``             60,632      61,860     (QR)    +432.8 ps; its micro-rotations
+                                                             proved equal to the old ones
+============================= =========== ========== ======= =================================
+
+``vtm_ram_1r1w`` as ``vtm_ram_1r1w_wm`` with MASKED = 0 (one RAM cell body, two views): ``make
+syn-unit UNIT=vtm_tile_buf SYN_UNIT_HIER=1`` and ``UNIT=vtm_rz_dist SYN_UNIT_HIER=1`` give the same
+cells, RAM macros and slack before and after (19,525 cells, 8 macros, +84.7 ps; 35,208 cells, 36
+macros, +38.9 ps on the RTL of ``10d4e32``, whose ``vtm_fifo_ram`` no longer uses the reset as
+data). The whole QR engine was not synthesized alone on the new RTL; ``make synth`` run 6 (below)
+has it on the RTL of ``10d4e32``.
+
 The DP unit's figure is of the RTL on which every queue was at the highest fill its lane tests
 reached plus one. Two of those queues, the completed pairs and the discarded paths, hold lists
 whose length depends on the data, so the integrated RTL gives them their structural depths again
@@ -690,6 +717,72 @@ Timing of run 5, before placement, ideal clocks:
   1,850.8 ps (WC).
 - Hold -1.9 ps at BC into a RAM macro's write-data pin, as in run 4 (not checked before the clock
   tree).
+
+Run 6 of ``make synth``, on the RTL of ``10d4e32`` (the second area pass of every unit, the lane of
+the second attempt, and ``vtm_fifo_ram`` without its reset as data), from an empty folder,
+``SYN_MACRO_PAR=4``, on the shared machine beside seven helpers' simulations, syntheses and one
+layout (load 15 to 30 on 8 cores): about 2 hours in all (the lane's hierarchical synthesis 1 h 36
+min of Yosys, peak 2.6 GB). Then run 6b: the tile buffer alone again with its write register and
+``make synth-link`` (the other units' netlists of run 6), and run 6c: the same for the
+distributor with its send register (the failing paths below). Cells of each unit instance (the
+top's timing report; the lane from its synthesis report), run 6c:
+
+=========================== ========= ========== ====== ==================================
+unit                        instances cells each macros budget (cells)
+=========================== ========= ========== ====== ==================================
+``vtm_lane``                4         910,121    0      500,000
+``vtm_qr_engine``           2         227,111    0      130,000
+``vtm_rot_replay``          2         127,486    4      120,000 (by ``make syn-unit``)
+``vtm_tile_buf``            2         19,224     8      25,000
+``vtm_dbg``                 1         74,451     32
+``vtm_job_mgr``             1         63,979     0
+``vtm_rz_dist``             1         33,462     36     40,000
+``vtm_wr_dma``              1         15,635     4
+rest of the top             1         30,086     10     the block's count less the units
+=========================== ========= ========== ====== ==================================
+
+The block: 965,255 standard cells outside the lanes and 4 x 910,121 in them, 4.61 million
+cells in all (budget 3,000,000; run 5: 6.15 million, run 4: 7.76 million), and 106 RAM macros. The
+lanes are 79 % of it. The replay's row is the hierarchical netlist of ``make synth`` (keep size
+10,000); ``make syn-unit UNIT=vtm_rot_replay``, the budget's measure, gives 119,387 on the same
+RTL and 114,269 with the shared micro-rotation module, which came after this run, as did the
+RAM wrapper's single body and the DP include file (none of them in these figures).
+
+Timing, before placement, ideal clocks, each run:
+
+- Inside each lane (``abstract/vtm_lane_WC.rpt``, ``_BC.rpt``): worst register-to-register setup
+  +167.2 ps at WC (level stage 4's ``q_fc_q`` into its first-child block's ``s1_q``), +1,117.9 ps
+  at BC, no failing endpoint; hold +79.2 ps (WC), +36.5 ps (BC).
+- Run 6, the top: 856 setup endpoints fail at WC (total -378,341.1 ps), worst -1,071.7 ps, from
+  the tile buffer's beat register (``u_beat_wr.wr_fill_slot_o``) through the slot and parity
+  decode into the write enables and write masks of its row RAMs' macros (``wen_in``,
+  ``wmask_in``): each lane's enable bit fanned out to 64 macro pins, unbuffered before
+  placement. BC setup +781.2 ps. The reset paths of run 5 are gone. Fixed in the RTL: the tile
+  buffer's write register (:doc:`units/vtm_tile_buf`, "Latency").
+- Run 6b: 72 setup endpoints fail at WC (total -29,425.7 ps), worst -408.7 ps, all read-address
+  pins of the distributor's R RAM macros, from its order queue's head (``u_order_queue``)
+  through the source selection (13 cells); BC setup +961.6 ps. The tile buffer's paths are gone
+  (its cells 18,448 to 19,224). Fixed in the RTL: the distributor's send register
+  (:doc:`units/vtm_rz_dist`, "Latency and throughput").
+- Run 6c: passes (``synth: PASSED``). No failing setup endpoint at either corner: worst setup
+  +224.2 ps at WC (register to register, inside a QR engine: S3's ``state_q`` to S2's 4D
+  processor input register ``pi_x_q``, 34 cells), +1,151.4 ps at BC. The distributor's paths are
+  gone (its cells 32,563 to 33,462).
+- Hold: -2.0 ps at BC in each run, from the QR engine's output register
+  (``u_out/qr_dist_data_o``) into a write-data pin of the distributor's R RAM macro with no cell
+  between; +47.7 ps at WC. Hold is not checked before the clock tree; the layout flow's hold
+  repair inserts the delay (``vtm_rz_dist`` through the clock tree at the test chip's parameters:
+  hold +35.6 ps at BC, "Layout of units").
+- The six clock gates map to the platform's ICG cells; worst clock-gating setup +1,175.9 ps (WC)
+  and +1,292.7 ps (BC), from ``test_mode_i``; hold +147.3 ps (WC) and +72.1 ps (BC).
+- The APB crossing: 51 and 35 endpoints, all bounded, worst slack against the bound 1,849.8 and
+  1,850.1 ps (WC), 1,934.0 and 1,933.8 ps (BC).
+
+These top-level figures are of the synthesized netlist as it is (the flow's synthesis maps without
+ABC, inserts no buffers and sizes no cell for its load): a net that fans out to many macro pins
+is slow here. The units' own figures (``make syn-unit``) are timed after the flow's floorplan
+step, whose setup repair resizes and swaps cells on failing paths (``floorplan.tcl``:
+unbuffer, size up, swap, threshold-voltage swap; no buffering), and did not show these paths.
 
 Netlist simulation
 ------------------

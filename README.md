@@ -8,8 +8,8 @@ alongside (z = Q^H y), runs soft-output K-Best detection on the real-valued tree
 clock 100 MHz.
 
 The specification is in `doc/` (reStructuredText, start at `doc/index.rst`); the bit-true
-algorithms are `doc/spec/qr.rst` and `doc/spec/detect.rst`. What is not built yet, the tests that
-fail and the targets not met are listed in `doc/known-issues.rst`.
+algorithms are `doc/spec/qr.rst` and `doc/spec/detect.rst`. The next release's features not built
+yet, the tests that fail and the targets not met are listed in `doc/known-issues.rst`.
 
 ## Features
 
@@ -24,7 +24,8 @@ fail and the targets not met are listed in `doc/known-issues.rst`.
 - Descriptor rings (64-byte descriptors) with doorbells, weighted round-robin between rings,
   two jobs in flight per ring, drain, abort, single-step, per-job error reporting, status
   write-back and level interrupts.
-- Debug and observability: 80 performance counters (freeze, clear, preload, overflow
+- Debug and observability: performance counters per unit, engine, lane and ring (busy, stalls
+  by cause, vectors, discarded paths used, relaxed-rule fills; freeze, clear, preload, overflow
   interrupt), a time-stamped trace RAM (filters, stop-when-full or wrap, trace-full interrupt),
   capture of one vector's R, z, survivor list and LLRs; APB byte strobes honoured.
 - One AXI4 manager (bursts up to 16 beats, 16 reads and 8 writes in flight; H and y at any
@@ -187,8 +188,9 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
 - Single-vector job, doorbell to interrupt (`make run-top_latency`, macro-cell): worst 596
   cycles (4x4 256-QAM K=16) against the 700-cycle target; met for every size.
 - Throughput (`make run-top_throughput`, macro-cell, 4x4 64-QAM K=10, 4,096 vectors, G=12,
-  40-cycle memory): **not met**: the lanes take one vector every 2.516 cycles (target 2.5;
-  4,096 vectors in 10,304 cycles from the first one a lane took), every vector bit-exact; read
+  40-cycle memory): **not met**: the lanes take one vector every THR_CPV cycles (target 2.5;
+  4,096 vectors in THR_CYC cycles from the first one a lane took), every vector bit-exact; the
+  lanes wait only in the job's first 330 cycles, for the first groups' replayed vectors; read
   utilisation 53.4 % and write 60.0 % at the target rate meet their targets (60 %, 75 %).
 - QR engines at the top with the replay running (`make run-top_qr_interval`): every tile is
   taken within 40 cycles of its engine's previous tile, H-in to R-out latency at most 199
@@ -196,7 +198,7 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
   isolated 4x4 tile, up to 199 on a 40-cycle grid; back to back one 4x4 tile every 40.00
   cycles.
 - Rotation replay alone (`make run-tb_replay_perf`): one y vector every 4.000 cycles for every
-  size, 127 cycles from input to output.
+  size, 116 cycles from input to output.
 - Debug cost (`make run-top_dbg_cost_g12`, macro-cell, the throughput job): enabling the
   trace and all counters changes the cycles by -0.18 % from doorbell to interrupt and -0.13 %
   at the lane intake (limit +1 %); on a G=4 job
@@ -204,15 +206,17 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
 - Detection lane (`make run-tb_lane_latency`): 92 to 96 cycles at 4x4 64-QAM K=4 (limit 103),
   144 at K=10 (157), 200 at 4x4 256-QAM K=16 (211); every size keeps one vector every max(K,4)
   cycles (`make run-tb_lane_interval`).
-- Synthesis on asap7 at 2 ns before placement: the QR engine (`make syn-qr`) 276,017 cells
-  against an area target of 130,000 cells per engine (**not met**), +105.8 ps at the slow
-  corner (before the last admission change); the lane's level stage
-  (`make syn-lane-level`) +144.5 ps and its LLR unit (`make syn-lane-llr`) +205.6 ps; the
-  units of `make syn-unit` other than the whole lane meet 2 ns (`doc/synthesis.rst`). The
-  whole macro-cell top (`make synth`, bottom up, the lanes by timing models): 7.76 million
-  cells and 54 RAM macros;
-  the block's paths meet 2 ns at both corners (+8.3 ps at the slow corner), but inside each lane
-  8,334 register-to-register paths fail at the slow corner (worst -337.2 ps, in the LLR unit),
-  so `make synth` **fails**; `make pnr` has not been run.
+- Synthesis on asap7 at 2 ns before placement (`doc/synthesis.rst`): units by `make syn-unit`:
+  the rotation replay 114,269 cells (budget 120,000), the tile buffer 19,525 plus 8 RAM macros
+  (25,000), the distributor 35,208 plus 36 macros (40,000), each meeting 2 ns. The whole
+  macro-cell top (`make synth`, bottom up, the lanes by timing models; run 6 with the two fixes
+  below): 4.61 million cells (budget 3 million, **not met**) and 106 RAM macros; per lane
+  910,121 (budget 500,000, **not met**), per QR engine 227,111 (130,000, **not met**); inside each
+  lane +167.2 ps at the slow corner. At the top no setup path fails at either corner (worst
+  +224.2 ps at the slow corner) once the tile buffer's RAM writes and the distributor's R RAM
+  reads were registered, the paths that failed in that run; `make synth` passes. Hold is not
+  checked before the clock tree (-2.0 ps at the fast corner into a RAM macro's write data).
+  `make pnr` has not been run; units laid out by `make pnr-unit`: `vtm_job_mgr` routed and
+  passes at both corners.
 - Netlist simulation (`make netlist-qr`, `make netlist-lane`): the QR unit tests pass on a
   Yosys gate netlist of the engine, a lane test on a word-level netlist of the lane.
