@@ -109,6 +109,13 @@ Tests that exist
    * - ``model_qr`` (``dv/mk/model_qr.mk``)
      - the QR reference model against an independent NumPy check (``dv/model/tests/check_qr.py``)
      - in the suite
+   * - ``model_ord`` (``dv/mk/model_ord.mk``)
+     - the column ordering of the next release in the model (``dv/model/tests/check_ord.py``):
+       the permutation computed in Python from the specification, the ordered R and z against
+       NumPy's QR of the permuted H within check_qr's bounds, the LLR layout through the
+       job-level model against an unordered detection of the permuted problem, and the
+       descriptor bit's validation; not a test of the RTL (the feature is not built)
+     - in the suite
    * - ``model_det`` (``dv/mk/model_det.mk``)
      - the detection reference model: exhaustive sizes against a NumPy max-log search, random
        vectors against structural facts, and a second, independent Python implementation of
@@ -826,9 +833,8 @@ lists the points each removed): elaboration-time functions that only fill localp
 ``ops_table``, ``gap_table``, ``lat_space_table``; ``vtm_qr_out_stage`` ``norm_consts``;
 ``vtm_qr_pkg`` ``qr_rec_mask``, ``qr_stage_ops``; ``vtm_rep_pkg`` ``rep_align``,
 ``rep_sched_im3``, ``rep_best_d_im1``, ``rep_latency``), the case defaults of two fully decoded
-2-bit state machines (``vtm_desc_check``, ``vtm_ring_ctrl``), the case item for a lane without
-terms in ``vtm_qr_mrot`` (a constant per lane; every lane of the shipped instances has terms)
-and the spacing arm for 0 or 1 cycles in ``vtm_qr_global_ctrl`` (the spacing is at least 15 for
+2-bit state machines (``vtm_desc_check``, ``vtm_ring_ctrl``), the elaboration-time functions of
+``vtm_qr_mrot`` (``care``, ``use_a``, ``use_b``, ``slot_on``, ``lane_terms``) and the spacing arm for 0 or 1 cycles in ``vtm_qr_global_ctrl`` (the spacing is at least 15 for
 every size). Two further rows were written and dropped because the report found counted points
 in them: ``qr_pass_in_stage`` and ``rep_re_step`` also run at run time.
 

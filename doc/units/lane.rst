@@ -513,7 +513,8 @@ the build folder, test-chip set, ``TB_LANE_RTL_F`` and ``TB_LANE_BUILD`` pointin
 NC loop that copies a handed-over payload from the next slot of the sorter's table fails
 ``tb_lane_tc_sizes`` on the NC checker's ``a_head_reg``; a DP store that reads the symbols of
 the next entry's slot fails ``tb_lane_tc_sizes`` and ``tb_lane_tc_streams`` on the path
-scoreboard (1,252 and 895 path mismatches; no checker covers the DP store's table). The
+scoreboard (1,252 and 895 path mismatches; the DP store's checker ``vtm_kb_dpq_chk``, added
+later, fails the same copy on ``a_out_path``). The
 mutation row ``ln01`` (the pair's second slot taken from list entry 0) is killed by
 ``tb_lane_sizes`` on the sorter checker's ``a_pair_slot``.
 ``dv/checkers/vtm_lane_chk.sv`` (bound by ``vtm_lane_bind.sv``): no send into a full input

@@ -247,6 +247,5 @@ Checked
    groups of one tile, and no read of the R RAM word written in the same cycle. Planted faults
    (``make mutant-<id>``): ``di01`` (now: R written and a tile counted by every vector of the
    tile) fails ``tb_dist_random``, ``di03`` fails ``tb_dist_kill``; ``di02`` (the lane choice
-   without its fall-back) survives ``tb_dist_rate`` on this design and also on the design
-   before it (the same copy of the earlier tree), a weakness of the unit test, not of this
-   change.
+   without its fall-back) survived ``tb_dist_rate``, which does not see the lane choice; the
+   later ``tb_dist_lanes`` checks every vector's lane against the model and kills it.
