@@ -22,8 +22,9 @@ engine and of the lane are in the next section.
        sustained over a 4,096-vector job with 12 subcarriers per H, with read utilization below
        60% and write utilization below 75% against a 40-cycle memory model."
      - ``make run-top_throughput``
-     - **not met** (seed 111): the lanes take the 4,096 vectors in 10,303 cycles from the first
-       to the last, 2.516 cycles per vector (target 2.5); doorbell to interrupt 10,936 cycles.
+     - **not met** (seed 111): the lanes take the 4,096 vectors in 10,304 cycles from the first
+       to the last, 2.516 cycles per vector (target 2.5); doorbell to interrupt 10,938 cycles
+       (``.ci/run`` of 81e5c54).
        Read 1.335 beats per vector, 53.4 % at the target rate (49.8 % of the cycles measured):
        met. Write 1.500 beats per vector, 60.0 % at the target rate (56.0 % measured): met.
        (RTL of ``10d4e32``; 10,302 and 10,941 cycles on earlier RTL.) Before the lane choice and
@@ -42,7 +43,8 @@ engine and of the lane are in the next section.
        cause (:doc:`known-issues`); the run after the changes was not traced
    * - "A single-vector job finishes within 700 cycles from doorbell to interrupt."
      - ``make run-top_latency``
-     - met (seed 107): worst 596 cycles, at 4 x 4 256-QAM K = 16; no size above 700
+     - met (seed 107): worst 598 cycles, at 4 x 4 256-QAM K = 16; no size above 700 (596 before
+       the tile buffer's write register and the distributor's send register, a cycle each)
    * - "Enabling trace and all counters costs no more than 1% of throughput."
      - ``make run-top_dbg_cost`` (macro-cell, seed 126): the same 4,096-vector 4 x 4 64-QAM
        K = 10 job with everything disabled and with the trace and every counter enabled: 20,097

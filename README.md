@@ -175,7 +175,10 @@ release's tests (clean clone of cb643bc, empty HOME; `make synth`'s last steps a
 synthesis ran beside it): 1,072 s (18 minutes), green, `238 passed, 1 failed` (the listed
 `top_throughput`); `make test` 1,072 s, 4,139 CPU s, its shared simulators 893 s (the macro-cell
 top 710 s at -j 8, the test chip 358 s at -j 4); beside it `make lint` 176 s, `make elab` 216 s,
-`make formal` 89 s. The build work's targets, 12 minutes on 8 cores and 45 on 2, are not met (18
+`make formal` 89 s. On 8 cores with this release's last RTL (clean clone of 81e5c54, empty
+HOME; `make synth`'s last relink ran beside it): 1,264 s (21 minutes), green, `241 passed, 1
+failed` (the listed `top_throughput`); beside it `make lint` 218 s (with the bind check), `make
+elab` 247 s, `make formal` 109 s. The build work's targets, 12 minutes on 8 cores and 45 on 2, are not met (18
 minutes on 8 cores with cb643bc; 46 minutes on 2 cores with dc8b713, whose suite had 210 tests
 against 239 now); the 2-core run is inside the 120-minute limit of one CI run and the aim of 60
 minutes.
@@ -185,11 +188,11 @@ minutes.
 Figures come from the make target named beside them (`.ci/run` on a clean clone, fixed seeds);
 `doc/performance.rst`, `doc/synthesis.rst` and `doc/known-issues.rst` give the conditions.
 
-- Single-vector job, doorbell to interrupt (`make run-top_latency`, macro-cell): worst 596
+- Single-vector job, doorbell to interrupt (`make run-top_latency`, macro-cell): worst 598
   cycles (4x4 256-QAM K=16) against the 700-cycle target; met for every size.
 - Throughput (`make run-top_throughput`, macro-cell, 4x4 64-QAM K=10, 4,096 vectors, G=12,
-  40-cycle memory): **not met**: the lanes take one vector every THR_CPV cycles (target 2.5;
-  4,096 vectors in THR_CYC cycles from the first one a lane took), every vector bit-exact; the
+  40-cycle memory): **not met**: the lanes take one vector every 2.516 cycles (target 2.5;
+  4,096 vectors in 10,304 cycles from the first one a lane took), every vector bit-exact; the
   lanes wait only in the job's first 330 cycles, for the first groups' replayed vectors; read
   utilisation 53.4 % and write 60.0 % at the target rate meet their targets (60 %, 75 %).
 - QR engines at the top with the replay running (`make run-top_qr_interval`): every tile is
