@@ -179,10 +179,9 @@ top 710 s at -j 8, the test chip 358 s at -j 4); beside it `make lint` 176 s, `m
 HOME; `make synth`'s last relink ran beside it): 1,264 s (21 minutes), green, `241 passed, 1
 failed` (the listed `top_throughput`); beside it `make lint` 218 s (with the bind check), `make
 elab` 247 s, `make formal` 109 s. The build work's targets, 12 minutes on 8 cores and 45 on 2, are
-not met (18
-minutes on 8 cores with cb643bc; 46 minutes on 2 cores with dc8b713, whose suite had 210 tests
-against 239 now); the 2-core run is inside the 120-minute limit of one CI run and the aim of 60
-minutes.
+not met (21 minutes on 8 cores with 81e5c54; 46 minutes on 2 cores with dc8b713, whose suite had
+210 tests against 242 now; the 2-core run was not repeated); the 2-core run is inside the
+120-minute limit of one CI run and the aim of 60 minutes.
 
 ## Measured results
 
