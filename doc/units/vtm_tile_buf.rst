@@ -145,9 +145,8 @@ Latency
    (beat register; write register; RAM write and fill count; schedule start; read issue; RAM
    read into the output queue); the same 6 cycles to ``tb_rep_valid_o`` of a TILE_Y tile's
    first vector when the replay path is idle. Last element or vector taken to free report: 1
-   cycle. The write register puts the RAMs' write enable, mask, address and data on flops (one
-   copy of the enable, mask bits and address per RAM copy), and the fill report goes through it
-   with them, so a slot is complete only once its last elements are in the RAMs. Without it the
+   cycle. The write register puts the RAMs' write enable, mask, address and data on flops (shared
+   by the two RAM copies of a parity), and the fill report goes through it with them, so a slot is complete only once its last elements are in the RAMs. Without it the
    write enable and mask came from the beat register through the slot and parity decode and
    fanned out to 64 macro pins per lane, and ``make synth`` (unplaced, before any buffering)
    timed that path at -1,071.7 ps at the slow corner.

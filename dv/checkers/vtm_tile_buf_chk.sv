@@ -20,41 +20,41 @@ module vtm_tile_buf_chk
     localparam int unsigned Lanes  = AXI_DW / 32,
     localparam int unsigned RowAw  = $clog2(SLOTS) + $clog2(TB_SLOT_ELEMS / Lanes) - 1
 ) (
-    input logic                                                clk_i,
-    input logic                                                rst_ni,
-    input logic                                                jm_tb_cmd_valid_i,
-    input logic                                                jm_tb_cmd_ready_o,
-    input vtm_tile_cmd_t                                       jm_tb_cmd_i,
-    input logic                                                rd_tb_valid_i,
-    input vtm_tb_beat_t                                        rd_tb_beat_i,
-    input logic                                                tb_jm_slot_free_o,
-    input logic          [TB_SLOT_W-1:0]                       tb_jm_slot_free_slot_o,
-    input logic                                                tb_qr_valid_o,
-    input logic                                                tb_qr_ready_i,
-    input vtm_qr_in_t                                          tb_qr_data_o,
-    input logic                                                tb_rep_valid_o,
-    input logic                                                tb_rep_ready_i,
-    input vtm_rep_in_t                                         tb_rep_data_o,
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     jm_tb_cmd_valid_i,
+    input logic                                     jm_tb_cmd_ready_o,
+    input vtm_tile_cmd_t                            jm_tb_cmd_i,
+    input logic                                     rd_tb_valid_i,
+    input vtm_tb_beat_t                             rd_tb_beat_i,
+    input logic                                     tb_jm_slot_free_o,
+    input logic          [TB_SLOT_W-1:0]            tb_jm_slot_free_slot_o,
+    input logic                                     tb_qr_valid_o,
+    input logic                                     tb_qr_ready_i,
+    input vtm_qr_in_t                               tb_qr_data_o,
+    input logic                                     tb_rep_valid_o,
+    input logic                                     tb_rep_ready_i,
+    input vtm_rep_in_t                              tb_rep_data_o,
     // Internal selects and queue flags
-    input logic          [    SLOTS-1:0][Lanes-1:0]            wr_bank_we,
-    input logic                                                rd_req_valid,
-    input logic          [TB_SLOT_W-1:0]                       rd_req_slot,
-    input logic          [TB_SLOT_W-1:0]                       rep_rd_slot,
-    input logic          [    Lanes-1:0]                       rep_rd_re,
-    input logic          [TB_ELEM_W-1:0]                       rd_req_elem,
-    input logic                                                rd_valid_q,
-    input logic                                                out_fifo_in_ready,
-    input logic                                                order_fifo_in_ready,
+    input logic          [    SLOTS-1:0][Lanes-1:0] wr_bank_we,
+    input logic                                     rd_req_valid,
+    input logic          [TB_SLOT_W-1:0]            rd_req_slot,
+    input logic          [TB_SLOT_W-1:0]            rep_rd_slot,
+    input logic          [    Lanes-1:0]            rep_rd_re,
+    input logic          [TB_ELEM_W-1:0]            rd_req_elem,
+    input logic                                     rd_valid_q,
+    input logic                                     out_fifo_in_ready,
+    input logic                                     order_fifo_in_ready,
     // Row RAMs (index: row parity): lanes written, write address, QR and replay copies' reads
-    input logic          [          1:0][Lanes-1:0]            row_lane_we,
-    input logic          [          1:0][RowAw-1:0]            row_waddr,
-    // The RAMs' write ports (the write register): [parity][copy], copy 0 QR, 1 replay
-    input logic          [          1:0][      1:0]            row_ram_we,
-    input logic          [          1:0][      1:0][RowAw-1:0] row_ram_waddr,
-    input logic          [          1:0]                       row_qr_re,
-    input logic          [          1:0][RowAw-1:0]            row_qr_raddr,
-    input logic          [          1:0]                       row_rep_re,
-    input logic          [          1:0][RowAw-1:0]            row_rep_raddr
+    input logic          [          1:0][Lanes-1:0] row_lane_we,
+    input logic          [          1:0][RowAw-1:0] row_waddr,
+    // The RAMs' write ports (the write register, shared by both copies), per parity
+    input logic          [          1:0]            row_ram_we,
+    input logic          [          1:0][RowAw-1:0] row_ram_waddr,
+    input logic          [          1:0]            row_qr_re,
+    input logic          [          1:0][RowAw-1:0] row_qr_raddr,
+    input logic          [          1:0]            row_rep_re,
+    input logic          [          1:0][RowAw-1:0] row_rep_raddr
 );
 
   localparam int unsigned LaneW = $clog2(Lanes);
@@ -307,12 +307,12 @@ module vtm_tile_buf_chk
   for (genvar p = 0; p < 2; p++) begin : gen_row_chk
     a_row_qr_rdw :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_ram_we[p][0] && row_qr_re[p] |-> row_ram_waddr[p][0] != row_qr_raddr[p])
+      row_ram_we[p] && row_qr_re[p] |-> row_ram_waddr[p] != row_qr_raddr[p])
     else $error("%m: row RAM %0d (QR copy) reads the word it writes", p);
 
     a_row_rep_rdw :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_ram_we[p][1] && row_rep_re[p] |-> row_ram_waddr[p][1] != row_rep_raddr[p])
+      row_ram_we[p] && row_rep_re[p] |-> row_ram_waddr[p] != row_rep_raddr[p])
     else $error("%m: row RAM %0d (replay copy) reads the word it writes", p);
   end
 

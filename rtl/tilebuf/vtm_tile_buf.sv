@@ -155,7 +155,8 @@ module vtm_tile_buf
   );
 
   // Write register. The RAMs' write pins (enable, mask, address, data) come straight from flops
-  // (the mask bits of a lane drive 32 pins of each RAM copy), and the slot counts the beat in
+  // (each lane's mask flop drives 32 pins of each of the two RAM copies; a separate flop per copy
+  // would be merged by synthesis), and the slot counts the beat in
   // the cycle its elements are written, as without the register: a slot is complete only once
   // every element is in the RAMs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,22 +263,22 @@ module vtm_tile_buf
   // same (64 words at SLOTS = 12).
   for (genvar p = 0; p < 2; p++) begin : gen_par
     localparam logic Par = (p == 1);  // the parity of this RAM's rows
-    logic [ Lanes-1:0]            par_lane_we;
-    logic [BankAw-2:0]            par_wr_pair;
-    logic [BankAw-1:0]            par_rep_row;
-    logic                         par_qr_re;
-    logic                         par_rep_re;
-    logic [ RowAw-1:0]            par_waddr;
-    logic [ RowAw-1:0]            par_qr_raddr;
-    logic [ RowAw-1:0]            par_rep_raddr;
-    logic                         par_we;
-    // Write register of this parity, one copy per RAM copy (0: QR path, 1: replay path).
-    logic [       1:0]            par_we_q;
-    logic [       1:0][Lanes-1:0] par_lane_q;
-    logic [       1:0][RowAw-1:0] par_waddr_q;
-    logic [       1:0][ RowW-1:0] par_wmask;
-    logic [  RowW-1:0]            par_qr_rdata;
-    logic [  RowW-1:0]            par_rep_rdata;
+    logic [ Lanes-1:0] par_lane_we;
+    logic [BankAw-2:0] par_wr_pair;
+    logic [BankAw-1:0] par_rep_row;
+    logic              par_qr_re;
+    logic              par_rep_re;
+    logic [ RowAw-1:0] par_waddr;
+    logic [ RowAw-1:0] par_qr_raddr;
+    logic [ RowAw-1:0] par_rep_raddr;
+    logic              par_we;
+    // Write register of this parity, shared by both RAM copies.
+    logic              par_we_q;
+    logic [ Lanes-1:0] par_lane_q;
+    logic [ RowAw-1:0] par_waddr_q;
+    logic [  RowW-1:0] par_wmask;
+    logic [  RowW-1:0] par_qr_rdata;
+    logic [  RowW-1:0] par_rep_rdata;
     // Lane b is written into this RAM when its row has this parity.
     always_comb begin
       for (int unsigned b = 0; b < Lanes; b++) begin
@@ -293,25 +294,23 @@ module vtm_tile_buf
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        par_we_q <= '0;
+        par_we_q <= 1'b0;
       end else begin
-        par_we_q <= {2{par_we}};
+        par_we_q <= par_we;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (par_we) begin
-        par_lane_q  <= '{par_lane_we, par_lane_we};
-        par_waddr_q <= '{par_waddr, par_waddr};
+        par_lane_q  <= par_lane_we;
+        par_waddr_q <= par_waddr;
       end
     end
 
     // Each lane's write-enable bit repeated over its sample's bits.
     always_comb begin
-      for (int unsigned c = 0; c < 2; c++) begin
-        for (int unsigned b = 0; b < Lanes; b++) begin
-          par_wmask[c][b*SampleW+:SampleW] = {SampleW{par_lane_q[c][b]}};
-        end
+      for (int unsigned b = 0; b < Lanes; b++) begin
+        par_wmask[b*SampleW+:SampleW] = {SampleW{par_lane_q[b]}};
       end
     end
     // The last lane is always at the beat's first row, lane 0 at that row or the next: the row
@@ -330,9 +329,9 @@ module vtm_tile_buf
         .DEPTH(RowDepth)
     ) u_qr_row (
         .clk_i  (clk_i),
-        .we_i   (par_we_q[0]),
-        .waddr_i(par_waddr_q[0]),
-        .wmask_i(par_wmask[0]),
+        .we_i   (par_we_q),
+        .waddr_i(par_waddr_q),
+        .wmask_i(par_wmask),
         .wdata_i(RowW'(wr_data_q)),
         .re_i   (par_qr_re),
         .raddr_i(par_qr_raddr),
@@ -344,9 +343,9 @@ module vtm_tile_buf
         .DEPTH(RowDepth)
     ) u_rep_row (
         .clk_i  (clk_i),
-        .we_i   (par_we_q[1]),
-        .waddr_i(par_waddr_q[1]),
-        .wmask_i(par_wmask[1]),
+        .we_i   (par_we_q),
+        .waddr_i(par_waddr_q),
+        .wmask_i(par_wmask),
         .wdata_i(RowW'(wr_data_q)),
         .re_i   (par_rep_re),
         .raddr_i(par_rep_raddr),
