@@ -175,11 +175,12 @@ release's tests (clean clone of cb643bc, empty HOME; `make synth`'s last steps a
 synthesis ran beside it): 1,072 s (18 minutes), green, `238 passed, 1 failed` (the listed
 `top_throughput`); `make test` 1,072 s, 4,139 CPU s, its shared simulators 893 s (the macro-cell
 top 710 s at -j 8, the test chip 358 s at -j 4); beside it `make lint` 176 s, `make elab` 216 s,
-`make formal` 89 s. On 8 cores with this release's last RTL (clean clone of 81e5c54, empty
-HOME; `make synth`'s last relink ran beside it): 1,264 s (21 minutes), green, `241 passed, 1
-failed` (the listed `top_throughput`); beside it `make lint` 218 s (with the bind check), `make
-elab` 247 s, `make formal` 109 s. The build work's targets, 12 minutes on 8 cores and 45 on 2, are
-not met (21 minutes on 8 cores with 81e5c54; 46 minutes on 2 cores with dc8b713, whose suite had
+`make formal` 89 s. On 8 cores with this release's last RTL (clean clone of 0262bd9, empty
+HOME, nothing else running): 1,132 s (19 minutes), green, `241 passed, 1 failed` (the listed
+`top_throughput`); beside it `make lint` 184 s (with the bind check), `make elab` 195 s, `make
+formal` 86 s (81e5c54, one tile-buffer simplification earlier: 1,264 s, the same counts). The build
+work's targets, 12 minutes on 8 cores and 45 on 2, are
+not met (19 minutes on 8 cores with 0262bd9; 46 minutes on 2 cores with dc8b713, whose suite had
 210 tests against 242 now; the 2-core run was not repeated); the 2-core run is inside the
 120-minute limit of one CI run and the aim of 60 minutes.
 
