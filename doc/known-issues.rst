@@ -190,7 +190,8 @@ the design as it is now.
 - ``top_throughput`` (seed 111): the specified job (4 x 4 64-QAM K = 10, 4,096 vectors, 12
   subcarriers per H) completes bit-exact, and the lanes take one vector every 2.516 cycles (target
   2.5: 4,096 vectors in 10,304 cycles from the first one a lane took, in the ``.ci/run`` rehearsal
-  of 0262bd9 (and of 81e5c54), with the tile buffer's and the distributor's new registers; 10,310 in that of
+  of 0262bd9 (and of 81e5c54), with the tile buffer's and the distributor's new registers; 10,310
+  in that of
   3373239, 10,304 before this release's area work and bandwidth regulation, 10,302 before the QR
   admission change; which change costs the 6 cycles was not traced (the output reorder's lane
   entries add a cycle to each vector's path, the level stages' context queues have three entries
