@@ -163,6 +163,8 @@ module vtm_regs
   logic           [    APB_DW-1:0] w1;
   logic                            dbg_hit;
   logic           [RING_IDX_W-1:0] wdata_idx;
+  logic                            ctrl_run_cmd;
+  logic                            ctrl_start;
   vtm_ring_cfg_t                   sel_cfg;
   vtm_ring_stat_t                  sel_stat;
   logic                            sel_enable;
@@ -176,20 +178,26 @@ module vtm_regs
   logic                            ring_refuse;
   logic           [   IRQ_NUM-1:0] irq_event;
 
-  assign req_rd    = cdc_regs_req_valid_i & ~cdc_regs_req_i.write;
-  assign req_wr    = cdc_regs_req_valid_i & cdc_regs_req_i.write;
-  assign wmask     = vtm_strb_mask(cdc_regs_req_i.strb);
+  assign req_rd       = cdc_regs_req_valid_i & ~cdc_regs_req_i.write;
+  assign req_wr       = cdc_regs_req_valid_i & cdc_regs_req_i.write;
+  assign wmask        = vtm_strb_mask(cdc_regs_req_i.strb);
   // W1C and W1P fields: an unstrobed byte writes 0.
-  assign w1        = cdc_regs_req_i.wdata & wmask;
-  assign dbg_hit   = (cdc_regs_req_i.addr >= REG_CNT_BASE);
+  assign w1           = cdc_regs_req_i.wdata & wmask;
+  assign dbg_hit      = (cdc_regs_req_i.addr >= REG_CNT_BASE);
   // RW fields: an unstrobed byte keeps the register's current value (its read value).
-  assign wdata     = w1 | ((glob_hit ? glob_rdata : ring_rdata) & ~wmask);
-  assign wdata_idx = wdata[RING_IDX_W-1:0];
-  assign ring_off  = cdc_regs_req_i.addr - REG_RING_BASE0;
-  assign ring_sel  = ring_off[APB_AW-1:RING_BASE_LSB];
-  assign ring_idx  = ring_sel[RingIdxW-1:0];
-  assign ring_hit  = (cdc_regs_req_i.addr >= REG_RING_BASE0) && (ring_sel < RingCount);
-  assign ring_reg  = {{RingSelW{1'b0}}, ring_off[RING_BASE_LSB-1:0]};
+  assign wdata        = w1 | ((glob_hit ? glob_rdata : ring_rdata) & ~wmask);
+  assign wdata_idx    = wdata[RING_IDX_W-1:0];
+  assign ring_off     = cdc_regs_req_i.addr - REG_RING_BASE0;
+  assign ring_sel     = ring_off[APB_AW-1:RING_BASE_LSB];
+  assign ring_idx     = ring_sel[RingIdxW-1:0];
+  assign ring_hit     = (cdc_regs_req_i.addr >= REG_RING_BASE0) && (ring_sel < RingCount);
+  assign ring_reg     = {{RingSelW{1'b0}}, ring_off[RING_BASE_LSB-1:0]};
+
+  // A CTRL write starts a ring only with ENABLE = 1 in byte 0 and none of DRAIN, ABORT and STEP:
+  // those three are meant for a running ring, and such a write must not start a ring that
+  // halted or stopped between software's STATE read and the write's arrival.
+  assign ctrl_run_cmd = wdata[RingCtrlDrain] | wdata[RingCtrlAbort] | wdata[RingCtrlStepPulse];
+  assign ctrl_start   = cdc_regs_req_i.strb[0] & wdata[RingCtrlEnable] & ~ctrl_run_cmd;
 
   // Selected ring (index clipped to the built rings; ring_hit qualifies every use).
   always_comb begin
@@ -410,7 +418,7 @@ module vtm_regs
             ring_cfg_d[r].single_step = wdata[RingCtrlStep];
             ring_cfg_d[r].weight      = wdata[RingCtrlWeightLsb+:WEIGHT_W];
             // The ENABLE pulses come only from a write of byte 0, where the bit is.
-            ring_cmd_d[r].enable_set  = cdc_regs_req_i.strb[0] & wdata[RingCtrlEnable];
+            ring_cmd_d[r].enable_set  = ctrl_start;
             ring_cmd_d[r].enable_clr  = cdc_regs_req_i.strb[0] & ~wdata[RingCtrlEnable];
             ring_cmd_d[r].drain_req   = wdata[RingCtrlDrain];
             ring_cmd_d[r].abort_req   = wdata[RingCtrlAbort];

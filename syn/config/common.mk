@@ -32,13 +32,11 @@ VTM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
 export ADDITIONAL_LEFS = $(foreach m,$(VTM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(VTM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
-# Arrays that stay in flops: the RAM wrappers above and flop FIFOs (vtm_fifo), whose storage
-# Yosys infers as a memory and maps to flops. The flow refuses an inferred memory above
-# SYNTH_MEMORY_MAX_BITS (default 4,096, meant to catch a RAM that should be a macro); the
-# distributor's QR queue (vtm_rz_dist, a vtm_fifo of 24 entries of 254 bits, 23 x 254 = 5,842
-# bits behind its output register) is a flop FIFO by design, so the limit is 16,384 bits. Every
-# RAM of the block goes through the wrappers, which map arrays over 4,096 bits to macros.
-export SYNTH_MEMORY_MAX_BITS = 16384
+# Memory guard: the flow refuses an inferred memory above SYNTH_MEMORY_MAX_BITS, and the limit is
+# the platform's default of 4,096 bits, set here so that no other setting can raise it. The RAM
+# wrappers map every array over 4,096 bits to a macro, so an inferred memory above the limit can
+# only be an array written outside them, which the guard then stops.
+export SYNTH_MEMORY_MAX_BITS = 4096
 
 # Source files: the flat list of VTM_LISTS, with the RAM wrappers swapped for their flow views.
 # A missing list or file stops the flow here.
