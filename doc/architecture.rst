@@ -164,8 +164,9 @@ Global sequence numbers
 Reorder slot reserved before dispatch
    The distributor sends a vector to a lane only when the reorder buffer has a free slot for it
    (a count of free slots, decremented at dispatch, incremented when the reorder buffer releases a
-   vector). A lane therefore never waits for the reorder buffer to accept a result, and the oldest
-   vector in flight can always complete.
+   vector). A lane therefore never waits for space in the reorder buffer, only for its one write
+   port (at most NUM_LANES - 1 cycles per result), and the oldest vector in flight can always
+   complete.
 Credits
    Lanes accept vectors by credit (one credit per free entry of the lane's input FIFO, returned
    one per pop); the distributor sends only with a credit. The job manager keeps a free bit per

@@ -97,13 +97,14 @@ Code  Name         Meaning and effect
 4     ST_RD_ERR    An H or y read of the job returned SLVERR or DECERR. The job is killed;
                    when nothing of it is in flight, its status is written back if flag 1,
                    CONS and DONE_COUNT advance past it, the ring halts with ERR_CODE 4 and
-                   ERR_ADDR = address of the first failing read burst; RING_ERR bit and
-                   IRQ_STATUS.JOB_ERR set. The job's LLR area is partly written and its
-                   content is undefined.
+                   ERR_ADDR = address of the first failing read burst to return its last
+                   beat; RING_ERR bit and IRQ_STATUS.JOB_ERR set. The job's LLR area is
+                   partly written and its content is undefined.
 5     ST_WR_ERR    An LLR write of the job returned SLVERR or DECERR. Same effect as
-                   ST_RD_ERR with ERR_CODE 5 and the AWADDR of the first failing burst. If
-                   the status write-back of a job fails, the ring halts with ERR_CODE 5 and
-                   ERR_ADDR = status word address; the job has already been counted.
+                   ST_RD_ERR with ERR_CODE 5 and the AWADDR of the first failing burst in
+                   issue order. If the status write-back of a job fails while the ring is
+                   not ABORTING, the ring halts with ERR_CODE 5 and ERR_ADDR = status word
+                   address; the job has already been counted.
 6     ST_ABORTED   The job was active when software aborted the ring. Status written back
                    if flag 1; CONS and DONE_COUNT advance past it. When the abort completes,
                    ERR_CODE is 6, RING_ERR bit and IRQ_STATUS.JOB_ERR are set. The job's LLR
@@ -123,7 +124,7 @@ Rules common to errors:
   the older one completes normally. Descriptors after the failing one are not fetched; one that
   was already fetched is discarded and stays in the ring.
 - Only the first error of a job is reported; later errors of the same job, and errors of a ring
-  that is ABORTING, do not change ERR_CODE or ERR_ADDR.
+  that is ABORTING, a failed status write included, do not change ERR_CODE or ERR_ADDR.
 - Other rings are not affected.
 
 Rings

@@ -136,7 +136,7 @@ IRQ_STATUS (0x020, W1C)
    Bit  Name           Set by
    ==== ============== ===========================================================
    0    JOB_DONE       a job whose descriptor has the flag "interrupt on done" completed
-                       with status ST_OK
+                       with status ST_OK (also when its status write-back then fails)
    1    JOB_ERR        a ring reached HALTED, or an abort completed (the ring reached
                        STOPPED through ABORTING)
    2    CNT_OVF        a performance counter overflowed (its CNT_OVFn flag was set)
@@ -632,7 +632,8 @@ Offset         Name            Access  Reset        Content
 
 CAP_CTRL (0xC00, W1P)
    [0] ARM: clear PENDING, DONE and KILLED and set ARMED. [1] DISARM: clear ARMED and PENDING
-   (DONE and the captured data are kept). DISARM wins when both are written. Reads 0.
+   (DONE and the captured data are kept). ARM and DISARM written together act as DISARM alone.
+   Reads 0.
 
 CAP_STATUS (0xC04, RO)
    [0] ARMED: waiting for a matching vector at the lane input. [1] PENDING: R and z captured,

@@ -181,6 +181,8 @@ low seven enable one bank for a write or a read, and the bank of the last read, 
 it, selects that bank's read data (one cycle read as before; the 16:1 bank multiplexer follows
 the macros' clock-to-output delay). ``syn/ram`` also holds a simulation model of each macro, so
 that a netlist with macros simulates.
+``vtm_ram_1p``: a read's data is on rdata_o one cycle after the request and stays there until
+the next read.
 
 Constraints
 -----------
