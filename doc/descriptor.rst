@@ -153,9 +153,10 @@ From      Condition                                   To          Action
 any       ``rst_ni`` asserted                         IDLE        all ring registers to reset
                                                                   values
 IDLE      CTRL write, ENABLE = 1, SIZE below 2        IDLE        write refused (PSLVERR)
-IDLE      CTRL write, ENABLE = 1                      RUNNING     fetch pointer = CONS
-IDLE      CTRL write, ENABLE = 0 (DRAIN or ABORT      IDLE        WEIGHT stored; pulses have no
-          or neither)                                             effect
+IDLE      CTRL write, ENABLE = 1, DRAIN = 0,          RUNNING     fetch pointer = CONS
+          ABORT = 0, STEP = 0
+IDLE      any other CTRL write (ENABLE = 0, or        IDLE        WEIGHT stored; DRAIN and ABORT
+          DRAIN, ABORT or STEP = 1)                               have no effect
 RUNNING   a descriptor error (validation or           RUNNING     the descriptor is not started;
           descriptor read)                                        fetch no more descriptors; the
                                                                   ring's active jobs continue
@@ -186,15 +187,23 @@ ABORTING  every dispatched vector of the killed       STOPPED     each active jo
           ring outstanding, status writes answered                ERR_CODE = ST_ABORTED;
                                                                   RING_ERR, JOB_ERR
 ABORTING  any CTRL write                              ABORTING    WEIGHT stored; no other effect
-STOPPED   CTRL write, ENABLE = 1                      RUNNING     fetch pointer = CONS
-STOPPED   CTRL write, ENABLE = 0                      STOPPED     WEIGHT stored
-HALTED    CTRL write, ENABLE = 1                      RUNNING     fetch pointer = CONS
-HALTED    CTRL write, ENABLE = 0                      HALTED      WEIGHT stored
+STOPPED   CTRL write, ENABLE = 1, DRAIN = 0,          RUNNING     fetch pointer = CONS
+          ABORT = 0, STEP = 0
+STOPPED   any other CTRL write (ENABLE = 0, or        STOPPED     WEIGHT stored; DRAIN and ABORT
+          DRAIN, ABORT or STEP = 1)                               have no effect
+HALTED    CTRL write, ENABLE = 1, DRAIN = 0,          RUNNING     fetch pointer = CONS
+          ABORT = 0, STEP = 0
+HALTED    any other CTRL write (ENABLE = 0, or        HALTED      WEIGHT stored; DRAIN and ABORT
+          DRAIN, ABORT or STEP = 1)                               have no effect
 ========  ==========================================  ==========  ===============================
 
 Notes on the table:
 
 - In every state a CTRL write stores WEIGHT and STEP_MODE unless the write is refused.
+- A CTRL write with DRAIN, ABORT or STEP = 1 does not start the ring, whatever ENABLE holds: such
+  a write sent to a RUNNING or DRAINING ring that reaches HALTED or STOPPED before the write
+  arrives leaves the ring HALTED or STOPPED. Its STEP gives the step credit where single-step
+  applies (:doc:`registers`, ring CTRL).
 - A descriptor fetch that is outstanding when the ring enters ABORTING or DRAINING completes; its
   data is discarded and the descriptor stays in the ring (CONS does not pass it). The same holds
   for a descriptor already waiting in the ring's descriptor buffer.

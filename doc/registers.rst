@@ -199,8 +199,9 @@ CTRL (+0x14, RW and W1P)
    ====== =========== ====== ==============================================================
    Bits   Field       Access Meaning
    ====== =========== ====== ==============================================================
-   0      ENABLE      RW     1 starts the ring (IDLE, STOPPED, HALTED to RUNNING);
-                             0 while RUNNING acts as DRAIN
+   0      ENABLE      RW     1 starts the ring (IDLE, STOPPED, HALTED to RUNNING) in a
+                             write with DRAIN, ABORT and STEP 0; 0 while RUNNING acts as
+                             DRAIN
    1      DRAIN       W1P    finish the jobs in flight, fetch no new descriptor, then STOPPED
    2      ABORT       W1P    kill the ring's active jobs, then STOPPED; wins over DRAIN and
                              ENABLE = 0 in the same write
@@ -213,8 +214,10 @@ CTRL (+0x14, RW and W1P)
 
    A write with ENABLE = 1 while SIZE is below 2 is refused (PSLVERR) as a whole. ENABLE, DRAIN,
    ABORT, STEP_MODE and STEP are in byte 0: a write with PSTRB[0] = 0 changes only WEIGHT (byte 1)
-   and has no effect on the ring state. The effect of
-   each write in each state is the transition table of :doc:`descriptor`.
+   and has no effect on the ring state. The effect of each write in each state is the transition
+   table of :doc:`descriptor`. So a DRAIN, ABORT or STEP write that carries ENABLE = 1 for a
+   RUNNING or DRAINING ring leaves the ring HALTED or STOPPED if it halted or stopped before the
+   write arrived.
 
    Single-step: single-step applies to the ring while STEP_MODE is 1, and to a job whose
    descriptor sets flag 3 while that job is in the ring's tile generator (from its start, trace

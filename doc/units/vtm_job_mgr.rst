@@ -279,9 +279,11 @@ Errors, drain and abort
    The state stays RUNNING or DRAINING until every context is free, no descriptor read is
    outstanding and no completion is in progress, then HALTED. ABORT kills every busy context
    (ST_ABORTED) and ends in STOPPED with ERR_CODE ST_ABORTED. DRAIN and ABORT drop a descriptor that
-   is fetched but not yet in a context; the fetch pointer is set to CONS when the ring is enabled
-   again. JOB_ERR is raised when the ring reaches HALTED or an abort completes. A killed context's
-   generator stops in the cycle after the kill; tiles already dispatched flow on and retire.
+   is fetched but not yet in a context; the fetch pointer is set to CONS when the ring is started
+   again. A ring leaves IDLE, STOPPED and HALTED only on ``enable_set``, the start command, which
+   ``vtm_regs`` never sends together with ``drain_req``, ``abort_req`` or ``step_req``. JOB_ERR
+   is raised when the ring reaches HALTED or an abort completes. A killed context's generator
+   stops in the cycle after the kill; tiles already dispatched flow on and retire.
 
 Kill mask
    Bit ring * 2 + slot is the registered "busy and killed" flag of the context: set from the cycle

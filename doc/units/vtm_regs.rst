@@ -61,9 +61,10 @@ Writes
    reads the job manager's level (0x0040_0000 after reset).
    An accepted SIZE write clears PROD and sends the ``idx_clr`` pulse that clears CONS and the
    fetch pointer in the job manager. A CTRL write stores ENABLE, STEP_MODE and WEIGHT and sends
-   the ring control pulses (``enable_set`` or ``enable_clr``, ``drain_req``, ``abort_req``,
-   ``step_req``) registered, one cycle after the request, together with the updated
-   configuration.
+   the ring control pulses registered, one cycle after the request, together with the updated
+   configuration: ``drain_req``, ``abort_req`` and ``step_req`` for DRAIN, ABORT and STEP;
+   ``enable_clr`` for ENABLE = 0; ``enable_set``, the start command, for ENABLE = 1 with DRAIN,
+   ABORT and STEP 0, so never together with ``drain_req``, ``abort_req`` or ``step_req``.
 
 Interrupts
    IRQ_STATUS, RING_DONE and RING_ERR are set by the job manager's per-ring event pulses (and the
