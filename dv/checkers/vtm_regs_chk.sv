@@ -1,7 +1,9 @@
 // vtm_regs_chk: assertions for vtm_regs, bound into every instance (bind below).
 // Function: an errored response carries read data 0; the ring control pulses are single-cycle
-//   and enable_set / enable_clr are exclusive; PROD stays below SIZE (or both are 0); every
-//   interrupt output is the registered AND of its status and enable bits.
+//   and enable_set / enable_clr are exclusive; enable_set, the start command, never comes with
+//   drain_req, abort_req or step_req (the ring controller's proof assumes this); PROD stays below
+//   SIZE (or both are 0); every interrupt output is the registered AND of its status and enable
+//   bits.
 module vtm_regs_chk
   import vtm_pkg::*;
   import vtm_regs_pkg::*;
@@ -40,6 +42,12 @@ module vtm_regs_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(regs_jm_ring_cmd_o[r].enable_set && regs_jm_ring_cmd_o[r].enable_clr))
     else $error("%m: ring %0d enable set and clear together", r);
+
+    a_start_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(regs_jm_ring_cmd_o[r].enable_set && (regs_jm_ring_cmd_o[r].drain_req ||
+          regs_jm_ring_cmd_o[r].abort_req || regs_jm_ring_cmd_o[r].step_req)))
+    else $error("%m: ring %0d start command with DRAIN, ABORT or STEP", r);
 
     a_cmd_pulse :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -70,3 +70,7 @@ $(eval $(call tb_regs_sim,tb_regs_random_tc,regs_tc,regs_random,414,$(TB_REGS_OD
 $(eval $(call tb_regs_sim,tb_regs_reset,regs_macro,regs_reset,421,$(TB_REGS_SPEC)))
 $(eval $(call tb_regs_sim,tb_regs_reset_fastapb,regs_macro,regs_reset,422,$(TB_REGS_FAST)))
 $(eval $(call tb_regs_sim,tb_regs_reset_tc,regs_tc,regs_reset,423,$(TB_REGS_ODD)))
+$(eval $(call tb_regs_sim,tb_regs_ctrl_start,regs_macro,regs_ctrl_start,431,$(TB_REGS_SPEC)))
+$(eval $(call tb_regs_sim,tb_regs_ctrl_start_fastapb,regs_macro,regs_ctrl_start,432,\
+  $(TB_REGS_FAST)))
+$(eval $(call tb_regs_sim,tb_regs_ctrl_start_tc,regs_tc,regs_ctrl_start,433,$(TB_REGS_ODD)))

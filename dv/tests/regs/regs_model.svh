@@ -281,9 +281,10 @@ class regs_model;
           end else begin
             rctrl[r] = cur;
             // The pulses come only from a write with PSTRB[0] set (byte 0 holds ENABLE,
-            // DRAIN, ABORT, STEP_MODE and STEP).
+            // DRAIN, ABORT, STEP_MODE and STEP). ENABLE = 1 starts the ring only in a write
+            // with DRAIN, ABORT and STEP 0 (ring CTRL, ENABLE).
             if (strb[0]) begin
-              cmd_n[r].enable_set = cur[0];
+              cmd_n[r].enable_set = cur[0] && ((w1 & RCTRL_W1P_MASK) == '0);
               cmd_n[r].enable_clr = !cur[0];
               cmd_n[r].drain_req  = w1[1];
               cmd_n[r].abort_req  = w1[2];

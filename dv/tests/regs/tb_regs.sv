@@ -13,10 +13,10 @@
 //     request per transfer, same write flag, address, write data and strobes; strobes 0 on a
 //     read);
 //   - every APB transfer's PRDATA and PSLVERR against the model's answer for its request.
-//   The test named by +TEST= (regs_map, regs_random, regs_reset) seeded by +SEED= runs; a cycle
-//   watchdog (+MAX_CYCLES= core cycles, default 2,000,000) and a per-transfer limit of
-//   APB cycles fail a test that hangs. +TRACE prints every transfer. Prints TEST PASSED or
-//   TEST FAILED.
+//   The test named by +TEST= (regs_map, regs_random, regs_reset, regs_ctrl_start) seeded by
+//   +SEED= runs; a cycle watchdog (+MAX_CYCLES= core cycles, default 2,000,000) and a
+//   per-transfer limit of APB cycles fail a test that hangs. +TRACE prints every transfer.
+//   Prints TEST PASSED or TEST FAILED.
 // Latency: none (testbench).
 // Handshakes: APB4 on pclk; register request pulse and next-cycle response on clk.
 module tb_regs
@@ -630,6 +630,26 @@ module tb_regs
     end
   end
 
+  // Ring control pulses seen on the core side since the test last cleared the counts (test
+  // regs_ctrl_start): per ring and pulse kind (enable_set, enable_clr, drain, abort, step).
+  int unsigned pulse_seen[MaxRings][5];
+
+  task automatic pulse_seen_clear();
+    for (int r = 0; r < MaxRings; r++) for (int k = 0; k < 5; k++) pulse_seen[r][k] = 0;
+  endtask
+
+  always @(negedge clk) begin
+    if (started && rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (ring_cmd[r].enable_set === 1'b1) pulse_seen[r][0]++;
+        if (ring_cmd[r].enable_clr === 1'b1) pulse_seen[r][1]++;
+        if (ring_cmd[r].drain_req === 1'b1) pulse_seen[r][2]++;
+        if (ring_cmd[r].abort_req === 1'b1) pulse_seen[r][3]++;
+        if (ring_cmd[r].step_req === 1'b1) pulse_seen[r][4]++;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Reset control.
   // ---------------------------------------------------------------------------------------------
@@ -725,6 +745,7 @@ module tb_regs
       "regs_map": test_map();
       "regs_random": test_random();
       "regs_reset": test_reset();
+      "regs_ctrl_start": test_ctrl_start();
       default: fail($sformatf("unknown test %s", name));
     endcase
     repeat (20) @(negedge pclk);

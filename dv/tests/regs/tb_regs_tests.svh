@@ -566,3 +566,139 @@ task automatic test_reset();
   require(n_lost > 0, "a transfer lost to a reset");
   require(model.n_req > 200, "requests");
 endtask
+
+// regs_ctrl_start (ring CTRL, ENABLE: 1 starts the ring only in a write with DRAIN, ABORT and
+// STEP 0): on every ring, CTRL writes with ENABLE = 1 and DRAIN, ABORT or STEP (each alone, with
+// STEP_MODE, and together) and the plain ENABLE = 1 write (with and without STEP_MODE), with
+// PSTRB 1111, 0001 and 0011, in each of the six ring states, then across a change of the ring
+// state from RUNNING or DRAINING to HALTED or STOPPED placed cycle by cycle around the write.
+// Each write's pulses are counted on the core side and checked against the field rules:
+// enable_set only for ENABLE = 1 with DRAIN, ABORT and STEP 0, drain_req, abort_req and step_req
+// for their bits, no enable_clr; a write with ENABLE = 1 while SIZE is below 2 is refused and
+// sends nothing; the read-back holds ENABLE and STEP_MODE as written and 0 in the W1P bits.
+localparam logic [31:0] C_ENABLE = 32'h01;
+localparam logic [31:0] C_DRAIN = 32'h02;
+localparam logic [31:0] C_ABORT = 32'h04;
+localparam logic [31:0] C_STEP_MODE = 32'h08;
+localparam logic [31:0] C_STEP = 32'h10;
+
+int unsigned n_start_writes;  // CTRL writes checked by ctrl_start_write
+int unsigned n_start_sent;  // of them, writes that had to send enable_set
+int unsigned n_start_refused;  // of them, writes that had to be refused
+
+// One CTRL write of ring r (ENABLE = 1 in data, PSTRB[0] set) and the pulses it must send.
+task automatic ctrl_start_write(int r, logic [31:0] data, logic [3:0] strb, bit refused,
+                                string where);
+  bit e;
+  logic [31:0] d;
+  int unsigned exp[5];
+  string what;
+  what = $sformatf("%s: ring %0d CTRL write %08h strb %b", where, r, data, strb);
+  if (!data[0] || !strb[0]) begin
+    fail($sformatf("%s: not a write with ENABLE = 1 in byte 0", what));
+    return;
+  end
+  exp[0] = (!refused && !data[1] && !data[2] && !data[4]) ? 1 : 0;
+  exp[1] = 0;
+  exp[2] = refused ? 0 : 32'(data[1]);
+  exp[3] = refused ? 0 : 32'(data[2]);
+  exp[4] = refused ? 0 : 32'(data[4]);
+  pulse_seen_clear();
+  wr_err(ring_addr(r, R_CTRL), data, strb, e);
+  core_wait(4);
+  n_start_writes++;
+  if (exp[0] != 0) n_start_sent++;
+  if (refused) n_start_refused++;
+  if (e !== refused) fail($sformatf("%s: PSLVERR %b, expected %b", what, e, refused));
+  for (int k = 0; k < 5; k++) begin
+    if (pulse_seen[r][k] != exp[k]) begin
+      fail($sformatf(
+           "%s: %0d %s pulses, expected %0d",
+           what,
+           pulse_seen[r][k],
+           k == 0 ? "enable_set" : k == 1 ? "enable_clr" : k == 2 ? "drain_req" :
+               k == 3 ? "abort_req" : "step_req",
+           exp[k]
+           ));
+    end
+  end
+  for (int q = 0; q < NUM_RINGS; q++) begin
+    if (q != r && pulse_seen[q][0] + pulse_seen[q][1] + pulse_seen[q][2] + pulse_seen[q][3] +
+        pulse_seen[q][4] != 0) begin
+      fail($sformatf("%s: control pulses on ring %0d", what, q));
+    end
+  end
+  if (!refused) begin
+    rd(ring_addr(r, R_CTRL), d);
+    if (d[4:0] !== {1'b0, data[3], 2'b00, 1'b1}) begin
+      fail($sformatf("%s: CTRL reads %08h", what, d));
+    end
+  end
+endtask
+
+task automatic test_ctrl_start();
+  logic [31:0] cmds[$];
+  logic [3:0] strbs[3] = '{4'hF, 4'b0001, 4'b0011};
+  vtm_ring_state_e from[4] = '{RING_RUNNING, RING_DRAINING, RING_RUNNING, RING_DRAINING};
+  vtm_ring_state_e to[4] = '{RING_HALTED, RING_STOPPED, RING_STOPPED, RING_HALTED};
+  logic [31:0] sweep[4];
+  logic [31:0] w;
+  n_start_writes = 0;
+  n_start_sent = 0;
+  n_start_refused = 0;
+  cmds = '{
+      C_ENABLE,
+      C_ENABLE | C_STEP_MODE,
+      C_ENABLE | C_DRAIN,
+      C_ENABLE | C_ABORT,
+      C_ENABLE | C_STEP,
+      C_ENABLE | C_STEP_MODE | C_DRAIN,
+      C_ENABLE | C_STEP_MODE | C_ABORT,
+      C_ENABLE | C_STEP_MODE | C_STEP,
+      C_ENABLE | C_DRAIN | C_ABORT,
+      C_ENABLE | C_DRAIN | C_ABORT | C_STEP,
+      C_ENABLE | C_STEP_MODE | C_DRAIN | C_ABORT | C_STEP
+  };
+  // The write each sweep places across the state change: DRAIN against a halt, ABORT against the
+  // end of a drain, STEP (single-step mode) against a halt, and all three against a stop.
+  sweep = '{
+      C_ENABLE | C_DRAIN,
+      C_ENABLE | C_ABORT,
+      C_ENABLE | C_STEP_MODE | C_STEP,
+      C_ENABLE | C_DRAIN | C_ABORT | C_STEP
+  };
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    // SIZE 0 after reset: every one of them is refused.
+    foreach (cmds[i]) ctrl_start_write(r, cmds[i] | 32'h0000_0500, 4'hF, 1'b1, "SIZE 0");
+    wr(ring_addr(r, R_SIZE), 32'd8);
+    for (int s = 0; s < 6; s++) begin
+      set_state(r, vtm_ring_state_e'(s));
+      foreach (cmds[i]) begin
+        foreach (strbs[k]) begin
+          w = cmds[i] | {20'h0, 4'(rnd()), 8'h0};
+          ctrl_start_write(r, w, strbs[k], 1'b0, $sformatf("state %0d", s));
+        end
+      end
+    end
+    // Across a state change: the ring state input changes `off` core cycles after the write is
+    // handed to the APB requester (the request reaches the core domain a few cycles later).
+    for (int j = 0; j < 4; j++) begin
+      for (int off = 0; off < 24; off++) begin
+        set_state(r, from[j]);
+        fork
+          ctrl_start_write(r, sweep[j] | 32'h0000_0100, 4'hF, 1'b0, $sformatf(
+                           "state %0d to %0d after %0d cycles", from[j], to[j], off));
+          begin
+            core_wait(off);
+            stat_set[r].state = to[j];
+          end
+        join
+      end
+    end
+    set_state(r, RING_IDLE);
+  end
+  require(n_start_writes == NUM_RINGS * (11 + 6 * 11 * 3 + 4 * 24), "every CTRL write of the test");
+  require(n_start_sent == NUM_RINGS * 6 * 2 * 3, "the plain ENABLE = 1 writes");
+  require(n_start_refused == NUM_RINGS * 11, "the refused writes");
+  require(model.n_pulse[0] == n_start_sent, "enable_set in the model for the plain writes only");
+endtask
