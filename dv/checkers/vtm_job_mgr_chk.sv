@@ -6,6 +6,8 @@
 //   ring that is loading, command field ranges, and kill mask bits only for built contexts.
 //   Single-step: a shadow of each ring's step credit, kept from the register map's rules, must
 //   match the tile generator's request while single-step applies.
+//   Ring starts: the start command (enable_set) comes without drain_req, abort_req and step_req,
+//   and a ring in IDLE, STOPPED or HALTED keeps its state unless it receives one.
 //   The slot credits, arbiters, the tile-order FIFO and the skid buffer carry the checkers of
 //   rtl/common (dv/common).
 module vtm_job_mgr_chk
@@ -55,9 +57,11 @@ module vtm_job_mgr_chk
     input logic            [NUM_RINGS-1:0] sw_req,
     input logic            [NUM_RINGS-1:0] sw_take,
     input vtm_status_wr_t  [NUM_RINGS-1:0] sw,
-    // Single-step: ring registers, accepted aborts, tile generator control and requests
+    // Single-step and ring starts: ring registers and states, accepted aborts, tile generator
+    // control and requests
     input vtm_ring_cfg_t   [NUM_RINGS-1:0] regs_jm_ring_cfg_i,
     input vtm_ring_cmd_t   [NUM_RINGS-1:0] regs_jm_ring_cmd_i,
+    input vtm_ring_stat_t  [NUM_RINGS-1:0] jm_regs_ring_stat_o,
     input vtm_jm_dbg_evt_t [NUM_RINGS-1:0] jm_dbg_evt_o,
     input vtm_jm_desc_t    [NUM_RINGS-1:0] dc_desc,
     input logic            [NUM_RINGS-1:0] gen_start,
@@ -352,6 +356,42 @@ module vtm_job_mgr_chk
       );
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Ring starts (register map, ring CTRL, ENABLE; ring state table): the register file sends the
+  // start command only for a CTRL write with ENABLE = 1 and DRAIN, ABORT and STEP 0, and a ring
+  // leaves IDLE, STOPPED or HALTED only in the cycle after a start command.
+  // ---------------------------------------------------------------------------------------------
+  // The previous cycle's state and condition are flops (as in the ring controller's proof), so
+  // that every operand of a_start_only is read in the same region.
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : gen_ring_start
+    logic            cfg_state;
+    logic            start_cmd;
+    logic            past_ok_q;
+    logic            hold_q;  // the previous cycle: IDLE, STOPPED or HALTED and no start command
+    vtm_ring_state_e st_q;
+    assign cfg_state = (jm_regs_ring_stat_o[r].state == RING_IDLE) ||
+        (jm_regs_ring_stat_o[r].state == RING_STOPPED) ||
+        (jm_regs_ring_stat_o[r].state == RING_HALTED);
+    assign start_cmd = regs_jm_ring_cmd_i[r].enable_set;
+
+    always_ff @(posedge clk_i) begin
+      past_ok_q <= rst_ni;
+      hold_q    <= cfg_state && !start_cmd;
+      st_q      <= jm_regs_ring_stat_o[r].state;
+    end
+
+    a_start_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(start_cmd && (regs_jm_ring_cmd_i[r].drain_req || regs_jm_ring_cmd_i[r].abort_req ||
+          regs_jm_ring_cmd_i[r].step_req)))
+    else $error("%m: ring %0d start command with DRAIN, ABORT or STEP", r);
+
+    a_start_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(past_ok_q && hold_q) || (jm_regs_ring_stat_o[r].state == st_q))
+    else $error("%m: ring %0d left IDLE, STOPPED or HALTED without a start command", r);
+  end
+
   if (CtxBuilt < CTX_LIMIT) begin : gen_kill_range
     a_kill_built :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -404,6 +444,7 @@ bind vtm_job_mgr vtm_job_mgr_chk #(
     .sw                      (sw),
     .regs_jm_ring_cfg_i      (regs_jm_ring_cfg_i),
     .regs_jm_ring_cmd_i      (regs_jm_ring_cmd_i),
+    .jm_regs_ring_stat_o     (jm_regs_ring_stat_o),
     .jm_dbg_evt_o            (jm_dbg_evt_o),
     .dc_desc                 (dc_desc),
     .gen_start               (gen_start),

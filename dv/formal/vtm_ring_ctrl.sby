@@ -1,6 +1,7 @@
-# Proof of vtm_ring_ctrl's state table (ring 0, every input free): k-induction (smtbmc yices) of
-# vtm_ring_ctrl_fv; a cover run reaches ABORTING from DRAINING, HALTED, and STOPPED after an
-# abort. Run by `make formal-ring`.
+# Proof of vtm_ring_ctrl's state table (ring 0, every input free but the register file's start
+# rule, which vtm_ring_ctrl_fv assumes): k-induction (smtbmc yices) of vtm_ring_ctrl_fv; a cover
+# run reaches ABORTING from DRAINING, HALTED, a DRAIN and STEP write in HALTED, and STOPPED after
+# an abort. Run by `make formal-ring`.
 [tasks]
 prove
 cover

@@ -1,18 +1,20 @@
 // vtm_ring_ctrl_fv: formal properties of vtm_ring_ctrl's state table, bound into the unit for
-// SymbiYosys (vtm_ring_ctrl.sby, k-induction). Each property is one expression. Every input is
-// free: the properties hold whatever the register file, the descriptor buffer, the tile
-// generator, the retire and error pulses and the status writes do.
-// Properties (the ring state machine of the specification, chapter "Descriptors and rings"):
-// the state is one of the six; each change of state is a row of the table: into RUNNING only
-// from IDLE, STOPPED or HALTED on an ENABLE write; into DRAINING only from RUNNING on a DRAIN
-// or ENABLE = 0 write; into ABORTING only from RUNNING or DRAINING on an ABORT write; into
-// HALTED only from RUNNING or DRAINING with an error pending and nothing of the ring in flight;
-// into STOPPED only from DRAINING or ABORTING with nothing in flight; ABORTING and DRAINING
-// reach their end state in the cycle after nothing of the ring is in flight (no active job, no
-// descriptor read, no completion or status write under way; DRAINING unless an ABORT comes in
-// that cycle); an ABORT write in RUNNING or DRAINING with no error pending or arriving moves the
-// ring to ABORTING, also in the cycle in which a drain ends; no descriptor is fetched and no job started outside RUNNING; while ABORTING every
-// busy job context is killed.
+// SymbiYosys (vtm_ring_ctrl.sby, k-induction) and in simulation. Each property is one expression.
+// Every input is free but for the register file's start rule, assumed (m_start_alone, asserted
+// at vtm_regs by vtm_regs_chk; checked like an assertion in simulation): enable_set never comes
+// with drain_req, abort_req or step_req.
+// Properties (specification, chapter "Descriptors and rings", ring state machine): the state is
+// one of the six; each change of state is a row of the table: into RUNNING only from IDLE,
+// STOPPED or HALTED on a start command (ENABLE = 1 with DRAIN, ABORT and STEP 0); a DRAIN, ABORT
+// or STEP write leaves IDLE, STOPPED and HALTED unchanged; into DRAINING only from RUNNING on a
+// DRAIN or ENABLE = 0 write; into ABORTING only from RUNNING or DRAINING on an ABORT write; into
+// HALTED only from RUNNING or DRAINING with an error pending and nothing in flight; into STOPPED
+// only from DRAINING or ABORTING with nothing in flight; ABORTING and DRAINING reach their end
+// state in the cycle after nothing of the ring is in flight (no active job, no descriptor read,
+// no completion or status write; DRAINING unless an ABORT comes in that cycle); an ABORT write in
+// RUNNING or DRAINING with no error pending or arriving moves the ring to ABORTING, also in the
+// cycle in which a drain ends; no descriptor fetch and no job start outside RUNNING; while
+// ABORTING every busy job context is killed.
 // Latency: none (checker). Handshakes: observes the ring's command pulses and outputs.
 module vtm_ring_ctrl_fv
   import vtm_pkg::*;
@@ -71,10 +73,18 @@ module vtm_ring_ctrl_fv
     || st == RING_STOPPED || st == RING_HALTED);
   p_reset_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) past_ok_q || st == RING_IDLE);
+  m_start_alone :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+    !(cmd_i.enable_set && (cmd_i.drain_req || cmd_i.abort_req || cmd_i.step_req)));
   p_into_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(moved && st == RING_RUNNING)
-    || ((st_q == RING_IDLE || st_q == RING_STOPPED || st_q == RING_HALTED) && cmd_q.enable_set));
+    || ((st_q == RING_IDLE || st_q == RING_STOPPED || st_q == RING_HALTED) && cmd_q.enable_set
+        && !cmd_q.drain_req && !cmd_q.abort_req && !cmd_q.step_req));
+  p_run_cmd_no_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(past_ok_q && (st_q == RING_IDLE || st_q == RING_STOPPED || st_q == RING_HALTED)
+      && (cmd_q.drain_req || cmd_q.abort_req || cmd_q.step_req)) || st == st_q);
   p_into_draining :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(moved && st == RING_DRAINING)
@@ -117,6 +127,9 @@ module vtm_ring_ctrl_fv
     moved && st == RING_ABORTING && st_q == RING_DRAINING);
   c_halted :
   cover property (@(posedge clk_i) disable iff (!rst_ni) moved && st == RING_HALTED);
+  c_step_in_halted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    past_ok_q && st_q == RING_HALTED && cmd_q.step_req && cmd_q.drain_req);
   c_stopped_after_abort :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     moved && st == RING_STOPPED && st_q == RING_ABORTING);

@@ -4,9 +4,9 @@
 //   BASE_HI or SIZE while the ring is active, SIZE below 2, PROD not below SIZE, CTRL with
 //   ENABLE = 1 while SIZE is below 2) changes nothing and returns ok = 0. An accepted CTRL write
 //   stores ENABLE's effect, STEP_MODE and WEIGHT in the configuration and sends the control
-//   pulses (enable_set or enable_clr, drain_req, abort_req, step_req) in the same cycle as the
-//   updated configuration, for one cycle; a write without byte 0 (strb0 = 0) changes only
-//   WEIGHT and sends no pulse. An accepted SIZE write sets PROD to 0 and sends idx_clr.
+//   pulses (enable_set for ENABLE = 1 with DRAIN, ABORT and STEP 0, enable_clr for ENABLE = 0,
+//   drain_req, abort_req, step_req) in the same cycle as the updated configuration, for one
+//   cycle; a write without byte 0 (strb0 = 0) changes only WEIGHT and sends no pulse. An accepted SIZE write sets PROD to 0 and sends idx_clr.
 //   Values change at the falling clock edge and hold for one full cycle.
 
 function automatic bit ring_active(int r);
@@ -63,7 +63,7 @@ task automatic reg_ctrl(int r, bit enable, bit drain, bit abort, bit step_mode, 
   c = '0;
   if (strb0) begin
     ring_cfg[r].single_step = step_mode;
-    c.enable_set = enable;
+    c.enable_set = enable && !drain && !abort && !step;
     c.enable_clr = !enable;
     c.drain_req = drain;
     c.abort_req = abort;
