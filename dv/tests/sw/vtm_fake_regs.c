@@ -468,7 +468,8 @@ static int ring_write(fake_t *f, unsigned r, uint32_t reg, uint32_t v, uint32_t 
         case S_IDLE:
         case S_STOPPED:
         case S_HALTED:
-          if (en) {
+          /* Only ENABLE = 1 with DRAIN and ABORT 0 starts the ring (a STEP is flagged above). */
+          if (en && !drain && !abrt) {
             g->state = S_RUNNING;
             g->active = 0;
             g->ticks = 0;
