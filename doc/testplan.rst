@@ -235,6 +235,20 @@ Tests that exist
        both domains and of each alone (then both) under traffic; bound checkers
        ``vtm_apb_cdc_chk``, ``vtm_regs_chk``
      - in the suite
+   * - ``tb_regs_ctrl_start``, ``_fastapb``, ``_tc`` (``_tc`` at the ``_odd`` clocks;
+       ``dv/mk/tb_regs.mk``, ``dv/tests/regs``)
+     - the start rule of ring CTRL (:doc:`registers`, CTRL, ENABLE) on every ring: CTRL writes
+       with ENABLE = 1 and DRAIN, ABORT or STEP (each alone, with STEP_MODE, and together) and
+       the plain ENABLE = 1 write (with and without STEP_MODE), PSTRB 1111, 0001 and 0011, in
+       each of the six ring states, then across a change of the ring state from RUNNING or
+       DRAINING to HALTED or STOPPED placed at 24 core-cycle offsets around the write; each
+       write's pulses counted on the core side against the field rules (``enable_set`` only for
+       the plain write, ``drain_req``, ``abort_req``, ``step_req`` for their bits, no
+       ``enable_clr``), the read-back of ENABLE and STEP_MODE, refusal with SIZE 0; the model
+       and ``vtm_regs_chk`` (``a_start_alone``) as in the row above. Break caught on a copy:
+       ``enable_set`` formed from ENABLE alone fails all three (the test's own count, the model
+       and ``a_start_alone``)
+     - in the suite
    * - ``tb_wrdma_random``, ``_axi``, ``_status``, ``_kill``, ``_err``, ``_bp``, ``_stream``,
        ``_idle`` and the same eight with ``_dw64`` (``dv/mk/tb_wrdma.mk``, ``dv/tests/wrdma``)
      - ``vtm_wr_dma`` at AXI_DW 128 and 64 with its own AXI4 write subordinate: memory byte for
@@ -572,6 +586,25 @@ were planted one at a time in a copy of the RTL in the build folder, not by a sw
        ``a_rec_held`` and ``a_r_held``; ``top_replay_store_full`` first on ``a_alloc_free``
        at 29,303,000 ps, then ``a_rec_held`` and ``a_r_held``; ``top_random_jobs`` passes on
        it. Not shown failing: ``a_abort_free``, ``a_send_counted``
+   * - Ring start: ``vtm_regs_chk`` ``a_start_alone`` (``tb_regs_*`` and every top-level
+       test); ``vtm_job_mgr_chk`` ``a_start_alone``, ``a_start_only`` (``tb_jobmgr_*`` and every
+       top-level test); ``vtm_ring_ctrl_fv`` ``m_start_alone``, ``p_into_running``,
+       ``p_run_cmd_no_start`` (``formal-ring`` and ``tb_jobmgr_*``)
+     - ``vtm_regs`` sends ``enable_set`` (the start command) never together with ``drain_req``,
+       ``abort_req`` or ``step_req``; at the job manager's port the same, and a ring in IDLE,
+       STOPPED or HALTED keeps its state in the next cycle unless it receives a start command.
+       ``formal-ring`` assumes ``m_start_alone`` (the same rule; checked like an assertion in
+       simulation) and proves that a ring enters RUNNING only from IDLE, STOPPED or HALTED on a
+       start command without DRAIN, ABORT and STEP (``p_into_running``) and that a DRAIN, ABORT
+       or STEP write leaves those states unchanged (``p_run_cmd_no_start``); its cover task
+       reaches a DRAIN and STEP write in HALTED (``c_step_in_halted``)
+     - ``enable_set`` formed from ENABLE alone in ``vtm_regs``: ``tb_regs_ctrl_start`` (all
+       three sets) on ``vtm_regs_chk`` ``a_start_alone``. A ring controller that also starts on
+       ``drain_req``: ``tb_jobmgr_ring`` on ``a_start_only``, ``p_into_running`` and
+       ``p_run_cmd_no_start``. The job manager testbench's register driver forming
+       ``enable_set`` from ENABLE alone: ``tb_jobmgr_bw`` on ``vtm_job_mgr_chk``
+       ``a_start_alone`` and ``m_start_alone``. ``formal-ring`` without ``m_start_alone``: both
+       properties fail (base case, step 3)
 
 The list of every bound checker and its bind file is ``dv/checkers/checkers.f`` (after
 ``rtl/vtm.f`` and ``rtl/top/top.f``).
