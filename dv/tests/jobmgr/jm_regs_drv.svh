@@ -6,8 +6,9 @@
 //   stores ENABLE's effect, STEP_MODE and WEIGHT in the configuration and sends the control
 //   pulses (enable_set for ENABLE = 1 with DRAIN, ABORT and STEP 0, enable_clr for ENABLE = 0,
 //   drain_req, abort_req, step_req) in the same cycle as the updated configuration, for one
-//   cycle; a write without byte 0 (strb0 = 0) changes only WEIGHT and sends no pulse. An accepted SIZE write sets PROD to 0 and sends idx_clr.
-//   Values change at the falling clock edge and hold for one full cycle.
+//   cycle; a write without byte 0 (strb0 = 0) changes only WEIGHT and sends no pulse. An
+//   accepted SIZE write sets PROD to 0 and sends idx_clr. Values change at the falling clock edge
+//   and hold for one full cycle.
 
 function automatic bit ring_active(int r);
   vtm_ring_state_e s;
