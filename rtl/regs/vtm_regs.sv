@@ -8,7 +8,8 @@
 //   registers answer slverr with read data 0. Refused writes (slverr): BASE_LO, BASE_HI and SIZE
 //   while the ring is active, SIZE below 2, PROD not below SIZE, CTRL with enable = 1 while SIZE
 //   is below 2, BW_RATE above one beat per cycle, BW_BURST below BW_BURST_MIN. Byte strobes:
-//   unstrobed bytes keep RW fields and write 0 into W1C and W1P fields.
+//   unstrobed bytes keep RW fields and write 0 into W1C and W1P fields. The ring start command
+//   (enable_set) comes only from a CTRL write with enable = 1 and drain, abort and step 0.
 // Latency: one request per cycle, answered in the next cycle; register writes and the ring
 //   control pulses take effect one cycle after the request; interrupt outputs are registered
 //   (one cycle after the status or enable changes).

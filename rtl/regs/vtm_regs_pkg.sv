@@ -55,7 +55,7 @@ package vtm_regs_pkg;
 
   // Ring control pulses, one cycle each, from a write of the ring's CTRL register.
   typedef struct packed {
-    logic enable_set;  // CTRL written with enable = 1
+    logic enable_set;  // CTRL written with enable = 1 and drain, abort and step 0: start
     logic enable_clr;  // CTRL written with enable = 0
     logic drain_req;   // CTRL[1] written 1
     logic abort_req;   // CTRL[2] written 1
