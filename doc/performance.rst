@@ -24,33 +24,35 @@ engine and of the lane are in the next section.
      - ``make run-top_throughput``
      - **not met** (seed 111): the lanes take the 4,096 vectors in 10,304 cycles from the first
        to the last, 2.516 cycles per vector (target 2.5); doorbell to interrupt 10,938 cycles
-       (``.ci/run`` of 81e5c54).
+       (``make run-top_throughput`` on the RTL of ``c64ae1c``; the same in the ``.ci/run`` of
+       ``81e5c54``).
        Read 1.335 beats per vector, 53.4 % at the target rate (49.8 % of the cycles measured):
        met. Write 1.500 beats per vector, 60.0 % at the target rate (56.0 % measured): met.
-       (RTL of ``10d4e32``; 10,302 and 10,941 cycles on earlier RTL.) Before the lane choice and
+       Before the lane choice and
        the 128 reorder entries (below): 3.242 cycles per vector. What is left is the start of
        the job, traced ("Start of a job" below). The test fails (:doc:`known-issues`).
    * - "Each QR engine keeps its 40-cycle interval, with H-in to R-out latency within 200
        cycles."
      - ``make run-top_qr_interval``
-     - **not met** (seed 112), with a G = 12 job whose TILE_Y tiles run through the replay among
-       ten G = 4 jobs: 180 tiles on the two engines, 9 of them kept waiting by their engine and
-       taken 41 to 48 cycles after the engine's previous tile (target 40): 3 x 3 (47, 47, 42,
-       42), 4 x 3 (48, 48), 4 x 4 (43, 43) and one TILE_H tile of the G = 12 job (41); H-in to
-       R-out at most 195 cycles, met. No engine output waited for the distributor. Before the
-       distributor's lane choice and the 128 reorder entries the run had six such tiles (42 to
-       48 cycles), and a per-cycle trace of that run found the QR engine's own admission as the
-       cause (:doc:`known-issues`); the run after the changes was not traced
+     - met (seed 112, ``make run-top_qr_interval`` on the RTL of ``c64ae1c``), with a G = 12 job
+       whose TILE_Y tiles run through the replay among ten G = 4 jobs: 180 tiles on the two
+       engines, none kept waiting past the 40-cycle interval (a tile that its engine kept waiting
+       was taken at most 40 cycles after the engine's previous tile); H-in to R-out at most 198
+       cycles (target 200), 197 and 198 for the G = 12 job's TILE_H tiles with the replay
+       running. No engine output waited for the distributor.
    * - "A single-vector job finishes within 700 cycles from doorbell to interrupt."
      - ``make run-top_latency``
-     - met (seed 107): worst 598 cycles, at 4 x 4 256-QAM K = 16; no size above 700 (596 before
-       the tile buffer's write register and the distributor's send register, a cycle each)
+     - met (seed 107, ``make run-top_latency`` on the RTL of ``c64ae1c``): worst 598 cycles, at
+       4 x 4 256-QAM K = 16; no size above 700
    * - "Enabling trace and all counters costs no more than 1% of throughput."
-     - ``make run-top_dbg_cost`` (macro-cell, seed 126): the same 4,096-vector 4 x 4 64-QAM
-       K = 10 job with everything disabled and with the trace and every counter enabled: 20,097
-       and 20,258 cycles, 0.80 % (limit 1 %), doorbell to interrupt. The job has G = 4, not the
-       G = 12 of the throughput target (:doc:`known-issues`)
-     - not measurable
+     - ``make run-top_dbg_cost_g12`` (macro-cell, seed 129): the throughput target's job (4 x 4
+       64-QAM K = 10, 4,096 vectors, G = 12, 40-cycle memory) with everything disabled and with
+       the trace and every counter enabled; ``make run-top_dbg_cost`` (seed 126): the same on a
+       G = 4 job
+     - met (RTL of ``c64ae1c``): G = 12, doorbell to interrupt 10,949 cycles disabled and 10,928
+       enabled (-0.192 %), lane intake from the first to the last vector 10,317 and 10,304
+       cycles (-0.126 %); G = 4, doorbell to interrupt 21,068 and 21,052 cycles (-0.076 %);
+       limit +1 %
 
 When a result is recorded it is entered beside its target, in cycles of the core clock, with the
 seed of the run; the targets themselves do not change.
@@ -64,13 +66,15 @@ Unit-level measurements
   200); an isolated 4 x 4 tile with four y 178 cycles. 300 tiles of 4 x 4 with four y offered
   every 40 cycles are taken without lag, latency up to 199 cycles (RTL of ``ced925e``, with
   S4's operand register).
-- Detection lane, ``make run-tb_lane_latency`` (seed 107): latency from the input FIFO pop to
-  the lane output 143 to 144 cycles at 4 x 4 64-QAM K = 10 (target 157), 199 cycles at 4 x 4
-  256-QAM K = 16 (target 211); 102 to 104 cycles at 4 x 4 64-QAM K = 4 (target 103), so the
-  test fails. ``make run-tb_lane_interval`` (seed 103): fails at NT = 3 16-QAM K = 5 (158 cycles
-  for 31 vectors, limit 157); ``make run-tb_lane_tc_interval`` fails at NT = 3 16-QAM K = 4
-  (128 cycles for 31 vectors, limit 126). Every other size streamed meets one vector every
-  max(K, 4) cycles, 4 x 4 64-QAM K = 10 included (:doc:`known-issues`).
+- Detection lane, ``make run-tb_lane_latency`` (seed 107, RTL of ``c64ae1c``, TEST PASSED):
+  latency from the input FIFO pop to the lane output 145 cycles at 4 x 4 64-QAM K = 10 (target
+  157), 201 cycles at 4 x 4 256-QAM K = 16 (target 211), 94 cycles at 4 x 4 64-QAM K = 4
+  (target 103). ``make run-tb_lane_interval`` (seed 103) and ``make run-tb_lane_tc_interval``
+  (seed 203) pass on the same RTL: every size streamed keeps one vector every max(K, 4) cycles
+  over 31 vectors (4 x 4 64-QAM K = 10: 10.00 cycles; 4 x 4 256-QAM K = 16: 16.00), or the
+  specification's worst-case interval for a DP-bound combination, within the tests' slack for
+  the phase of the first and last output (the test chip's NT = 3 16-QAM K = 4: 4.03 cycles per
+  vector against 4).
 
 Throughput and latency budget
 -----------------------------
