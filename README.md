@@ -197,19 +197,18 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
   lanes wait only in the job's first 330 cycles, for the first groups' replayed vectors; read
   utilisation 53.4 % and write 60.0 % at the target rate meet their targets (60 %, 75 %).
 - QR engines at the top with the replay running (`make run-top_qr_interval`): every tile is
-  taken within 40 cycles of its engine's previous tile, H-in to R-out latency at most 199
+  taken within 40 cycles of its engine's previous tile, H-in to R-out latency at most 198
   cycles (target 200). Engine alone (`make run-tb_qr_perf`): latency 178 cycles for an
   isolated 4x4 tile, up to 199 on a 40-cycle grid; back to back one 4x4 tile every 40.00
   cycles.
 - Rotation replay alone (`make run-tb_replay_perf`): one y vector every 4.000 cycles for every
   size, 116 cycles from input to output.
 - Debug cost (`make run-top_dbg_cost_g12`, macro-cell, the throughput job): enabling the
-  trace and all counters changes the cycles by -0.18 % from doorbell to interrupt and -0.13 %
-  at the lane intake (limit +1 %); on a G=4 job
-  (`make run-top_dbg_cost`) +0.80 %.
-- Detection lane (`make run-tb_lane_latency`): 92 to 96 cycles at 4x4 64-QAM K=4 (limit 103),
-  144 at K=10 (157), 200 at 4x4 256-QAM K=16 (211); every size keeps one vector every max(K,4)
-  cycles (`make run-tb_lane_interval`).
+  trace and all counters changes the cycles by -0.19 % from doorbell to interrupt and -0.13 %
+  at the lane intake (limit +1 %); on a G=4 job (`make run-top_dbg_cost`) -0.08 %.
+- Detection lane (`make run-tb_lane_latency`): 94 cycles at 4x4 64-QAM K=4 (limit 103), 145
+  at K=10 (157), 201 at 4x4 256-QAM K=16 (211); every size keeps one vector every max(K,4)
+  cycles (`make run-tb_lane_interval`, `make run-tb_lane_tc_interval`).
 - Synthesis on asap7 at 2 ns before placement (`doc/synthesis.rst`): units by `make syn-unit`:
   the rotation replay 114,269 cells (budget 120,000), the tile buffer 19,525 plus 8 RAM macros
   (25,000), the distributor 35,208 plus 36 macros (40,000), each meeting 2 ns. The whole
