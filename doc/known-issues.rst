@@ -78,7 +78,7 @@ Limits of the design as built
   unit level, with the operand register that S4's 2D processor got for timing): 178 cycles for an
   isolated 4 x 4 tile with four y, up to 199 cycles on a 40-cycle grid of such tiles and in a
   back-to-back stream (one tile every 40.00 cycles); at the top level (``make run-top_qr_interval``)
-  H-in to R-out at most 199 cycles. Both are within the targets (200 cycles, 40 cycles), with 1
+  H-in to R-out at most 198 cycles. Both are within the targets (200 cycles, 40 cycles), with 1
   cycle of latency margin (175 and 196 before that register). The engine spaces first elements by
   the largest of the tile's busiest-stage operation count and ceil(L / 5) of each tile inside (L a
   per-size latency bound), so that its count of five tiles never holds a tile offered at the
@@ -115,8 +115,9 @@ Limits of the design as built
   last-level and LLR unit takes about 3K + 16 cycles, above its share 2K + 25 of the
   specification's lane formula for K above 9, because the 2K - 1 last-level announcements start
   only when all K parents are sorted; the whole-lane targets of the measured sizes are met
-  (``make run-tb_lane_latency``, seed 107: 4 x 4 256-QAM K = 16: 200 cycles of 211; 4 x 4
-  64-QAM K = 10: 144 of 157; 4 x 4 64-QAM K = 4: 92 to 96 of 103; smallest margin 7 cycles).
+  (``make run-tb_lane_latency``, seed 107: 4 x 4 256-QAM K = 16: 201 cycles of 211; 4 x 4
+  64-QAM K = 10: 145 of 157; 4 x 4 64-QAM K = 4: 94 of 103; smallest margin 7 cycles, NT = 2
+  16-QAM K = 4: 56 of 63).
 
 - Direction store full: the rotation replay always takes a record (``qr_rep_ready_o`` is 1),
   because the job manager allocates a record entry to a group before it dispatches the group's
