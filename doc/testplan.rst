@@ -368,6 +368,22 @@ Tests that exist
        ring-state cover points idle, draining and aborting (an abort with a descriptor read
        outstanding and no active job ends the test)
      - in the suite
+   * - ``top_ring_ctrl_race`` (both configurations, ``dv/mk/dv_top.mk``)
+     - the drain, abort and step sequences of :doc:`registers` against a ring that halts or
+       stops between software's STATE read and its CTRL write (:doc:`descriptor`, ring state
+       machine), on ring 0: a drain written across a halt by an H read SLVERR, a STEP written
+       across a halt in single-step mode, an abort written across the end of a drain (B
+       responses held, then released). The read's offset from the failing read's AR, or from
+       the release, is swept cycle by cycle from 70 cycles before the end (found by a first try
+       without the write) to 10 after it; the bound probe ``vtm_top_probe`` gives the ring state
+       at the cycle each write reaches the core, and the test fails when no try has software
+       read RUNNING (DRAINING) with the write arriving after the halt (the stop), or when the
+       sweep does not reach from before the end to after it. Every try: STATE ends HALTED
+       (STOPPED), no read of the ring's descriptors or its jobs' inputs after the end, the jobs
+       after CONS write nothing; ring registers, ERR_CODE, JOB_ERR and RING_ERR against the
+       model (the abort cases against the register chapter), every job's LLRs and status word
+       against the model, the halted ring's remaining job after it is enabled again
+     - in the suite
    * - ``top_replay_random``, ``top_replay_store_full``, ``top_replay_abort``,
        ``top_replay_rd_err`` (both configurations, ``dv/mk/dv_top.mk``)
      - the rotation replay at the top (groups of more than one tile): random jobs with G from

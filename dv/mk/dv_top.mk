@@ -104,9 +104,10 @@ $(eval $(call dv_top_test,top_rand_init,macro testchip,106))
 $(eval $(call dv_top_test,top_latency,macro,107))
 $(eval $(call dv_top_test,top_errors,macro testchip,108))
 # Ring arbitration and drain (both configurations: eight rings on the macro cell, two on the
-# test chip).
+# test chip); drain, abort and step writes across a halt and across the end of a drain.
 $(eval $(call dv_top_test,top_ring_wrr,macro testchip,119))
 $(eval $(call dv_top_test,top_ring_drain,macro testchip,120))
+$(eval $(call dv_top_test,top_ring_ctrl_race,macro testchip,138))
 $(eval $(call dv_top_test,top_replay_random,macro testchip,115))
 $(eval $(call dv_top_test,top_replay_store_full,macro testchip,116))
 $(eval $(call dv_top_test,top_replay_abort,macro testchip,117))
@@ -125,7 +126,7 @@ $(eval $(call dv_top_test,top_dbg_cost,macro,126))
 # its reason.
 TESTS += top_e2e_4x4_qam64 top_random_jobs top_unaligned top_backpressure top_reset_traffic \
   top_rand_init top_latency top_errors top_replay_random top_replay_store_full top_replay_abort \
-  top_replay_rd_err top_ring_wrr top_ring_drain top_dbg_counters top_dbg_trace top_dbg_capture \
+  top_replay_rd_err top_ring_wrr top_ring_drain top_ring_ctrl_race top_dbg_counters top_dbg_trace top_dbg_capture \
   top_dbg_step top_dbg_pstrb top_dbg_cost
 
 # Both simulator builds (the macro-cell one took 18 to 22 minutes at -j 2 here): run before a

@@ -4,7 +4,8 @@
 // vtm_job_mgr, by the units' port and parameter names.
 bind vtm_top vtm_top_probe #(
     .NUM_QR   (NUM_QR),
-    .NUM_LANES(NUM_LANES)
+    .NUM_LANES(NUM_LANES),
+    .NUM_RINGS(NUM_RINGS)
 ) u_vtm_top_probe (
     .clk_i               (clk_i),
     .rst_ni              (core_rst_n),
@@ -28,7 +29,9 @@ bind vtm_top vtm_top_probe #(
     .rob_wr_vec_i        (rob_wr_vec),
     .wr_jm_retire_valid_i(wr_jm_retire_valid),
     .wr_jm_retire_i      (wr_jm_retire),
-    .kill_mask_i         (jm_kill_mask)
+    .kill_mask_i         (jm_kill_mask),
+    .ring_cmd_i          (regs_jm_ring_cmd),
+    .ring_stat_i         (jm_regs_ring_stat)
 );
 
 `ifdef VTM_TB_REPLAY

@@ -18,6 +18,7 @@ package vtm_top_tests_pkg;
   `include "top_desc_err_rob_full.svh"
   `include "top_ring_wrr.svh"
   `include "top_ring_drain.svh"
+  `include "top_ring_ctrl_race.svh"
   `include "top_replay_random.svh"
   `include "top_replay_store_full.svh"
   `include "top_replay_abort.svh"
@@ -114,6 +115,10 @@ package vtm_top_tests_pkg;
       end
       "top_ring_drain": begin
         top_ring_drain t = new(env);
+        return t;
+      end
+      "top_ring_ctrl_race": begin
+        top_ring_ctrl_race t = new(env);
         return t;
       end
       "top_replay_random": begin
