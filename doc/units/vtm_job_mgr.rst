@@ -119,9 +119,13 @@ Dispatch
    take either engine it could lose every turn (traced in "What was run (bandwidth regulation)"
    below). The bound checker ``dv/checkers/vtm_job_mgr_disp_chk.sv`` counts, per ring, the other
    rings' tiles taken on an engine its waiting tile could use and fails above (NUM_RINGS - 1) *
-   15; ``+JM_DISP_TRACE=<ring>`` prints the ring's waits (head tile kind, context, group engine,
-   free slots and entries per engine, whether it could go, whether the pointer was at it, the
-   taking ring and engine). The granted ring's tile is taken
+   15; the count restarts when the ring's tile is taken, when the ring has no tile left, while
+   it is throttled and while its offered tile waits for a record entry (a TILE_H tile that opens
+   a group while no engine has a free entry), so it bounds the waits for a slot between record
+   waits, as the contract does, not their sum across them. ``+JM_DISP_TRACE=<ring>`` prints the
+   ring's waits (head tile kind, context, group engine, free slots and entries per engine,
+   whether it could go, whether the pointer was at it, the taking ring and engine). The granted
+   ring's tile is taken
    when the issue register is free and the tile-order FIFO (``vtm_fifo``) has room. The engine of
    a TILE_H tile is chosen round-robin among the eligible engines (``vtm_rr_arb``, advanced per
    TILE_H tile); a TILE_Y tile goes to its group's engine. Slots: a free bit per slot and engine,

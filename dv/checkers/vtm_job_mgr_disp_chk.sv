@@ -7,7 +7,11 @@
 //   weighted round-robin's wait bound for a ring that keeps requesting, (NUM_RINGS - 1) *
 //   (2^WEIGHT_W - 1) (descriptor chapter, "Weighted round-robin": rings with tiles left request;
 //   the dispatcher keeps the request of a tile that waits only for a slot). The count restarts
-//   when the ring's tile is taken, when the ring has no tile left and while it is throttled.
+//   when the ring's tile is taken, when the ring has no tile left, while it is throttled and
+//   while its offered tile waits for a record entry (a TILE_H tile that opens a group while no
+//   engine has a free record entry: the ring leaves its turn then, and the unit's contract
+//   excludes these waits from the bound), so the waits for a slot between two record waits
+//   are bounded, not their sum across them.
 // Trace: +JM_DISP_TRACE=<ring> prints, for that ring, one line per taken tile of another ring
 //   while the ring's tile waits (its head tile: kind, context, group_last, group engine; the
 //   free slots and record entries per engine; whether the ring's tile could go, whether the
@@ -44,6 +48,7 @@ module vtm_job_mgr_disp_chk
   int unsigned cnt_q[NUM_RINGS];
   logic [NUM_RINGS-1:0] pend;
   logic [NUM_RINGS-1:0][NUM_QR-1:0] usable;
+  logic [NUM_RINGS-1:0] rec_wait;
   logic [NUM_RINGS-1:0] turn;
   int trace_ring;
   longint unsigned cyc_q;
@@ -64,6 +69,9 @@ module vtm_job_mgr_disp_chk
       end else begin
         usable[r] = rec_avail;
       end
+      // The offered tile opens a group and no engine has a free record entry.
+      rec_wait[r] = tile_valid_i[r] & (tile_i[r].hdr.kind == TILE_H) & ~tile_i[r].hdr.group_last &
+          (rec_avail == '0);
     end
   end
 
@@ -83,7 +91,7 @@ module vtm_job_mgr_disp_chk
     end else begin
       cyc_q <= cyc_q + 1;
       for (int unsigned r = 0; r < NUM_RINGS; r++) begin
-        if (tile_take_o[r] || !tile_req_i[r] ||
+        if (tile_take_o[r] || !tile_req_i[r] || rec_wait[r] ||
             (tile_valid_i[r] && !tile_bw_ok_i[r] && !tile_bw_wait_i[r])) begin
           cnt_q[r] <= 0;
         end else if (take && pend[r] && usable[r][eng_idx]) begin
@@ -126,9 +134,9 @@ module vtm_job_mgr_disp_chk
         $display(
             "%s",
             $sformatf(
-                {"jm-disp-trace cyc %0d ring %0d kind %s ctx %0d last %0d geng %0d ok %0d bwok %0d ",
-                 "bwwait %0d req %0d turn %0d free %b rec %b taker %0d eng %0d cnt %0d"}, cyc_q,
-                  trace_ring, (tile_i[trace_ring].hdr.kind == TILE_Y) ? "Y" : "H",
+                {"jm-disp-trace cyc %0d ring %0d kind %s ctx %0d last %0d geng %0d ok %0d ",
+                 "bwok %0d bwwait %0d req %0d turn %0d free %b rec %b taker %0d eng %0d cnt %0d"},
+                  cyc_q, trace_ring, (tile_i[trace_ring].hdr.kind == TILE_Y) ? "Y" : "H",
                   tile_i[trace_ring].hdr.ctx, tile_i[trace_ring].hdr.group_last,
                   grp_eng[tile_i[trace_ring].hdr.ctx], ring_ok[trace_ring],
                   tile_bw_ok_i[trace_ring], tile_bw_wait_i[trace_ring], ring_req[trace_ring],
