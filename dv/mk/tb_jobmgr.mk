@@ -10,7 +10,10 @@
 # single-step), ring_abort_end (ABORT written in the cycles in which a drain ends), wrr
 # (weighted round-robin order of dispatched tiles), tiles (tile generation for directed and
 # random job shapes), bw (bandwidth regulation: beats dispatched against the rate, a ring
-# beside a throttled one, rate change, drain and abort of a throttled ring).
+# beside a throttled one, rate change, drain and abort of a throttled ring), starve (progress
+# of a ring with multi-tile groups beside single-tile rings), recwait (a light ring among heavy
+# rings whose groups take record entries while the entries are scarce: the dispatcher's wait
+# bound, tiles and shares).
 # Each build runs Verilator once per parameter set, under a lock so that parallel tests share it,
 # and each test runs with its fixed seed and a cycle watchdog (+MAX_CYCLES, testbench top). The
 # design list is dv/tests/jobmgr/tb_jobmgr_rtl.f; a planted-bug copy is run by pointing
@@ -70,7 +73,7 @@ TEST_BUILDS += tb-jm-build-jm_macro tb-jm-build-jm_tc
 # Test names and fixed seeds (macro-cell, then test chip). tb_jm_sim's last arguments stay on
 # the line of the call: a line break inside a call adds a space to the argument after it.
 TB_JM_TESTS := desc:401:411 ring:402:412 wrr:403:413 tiles:404:414 ring_abort_end:405:415 \
-  bw:406:416 starve:407:417
+  bw:406:416 starve:407:417 recwait:408:418
 tb_jm_w = $(word $(2),$(subst :, ,$(1)))
 tb_jm_def = $(eval $(call tb_jm_sim,tb_jobmgr_$(1)$(2),$(3),jm_$(1),$(4)))
 tb_jm_n = $(call tb_jm_w,$(1),1)

@@ -12,10 +12,12 @@
 //   group_last), reports the entry free a few cycles later.
 //   With out_gap_i above 0 an engine reads a slot out at most once per out_gap_i cycles (an
 //   engine that takes that long per tile, so its slots fill); 0 leaves the read-out unpaced.
+//   rec_lat_i cycles are added to every record free report (a distributor that is slow to
+//   finish its groups, so the record entries run out before the slots); 0 adds none.
 // Checks: a command for a slot that is busy or not below SLOTS, more elements fetched into a
 //   slot than its command announced, a fetch into a slot without a command.
-// Latency: slot read out 4 to 30 cycles after its last fetch; record free 1 to 8 cycles after
-//   the order entry is taken.
+// Latency: slot read out 4 to 30 cycles after its last fetch; record free rec_lat_i + 1 to
+//   rec_lat_i + 8 cycles after the order entry is taken.
 // Handshakes: tile command and tile order valid/ready; slot free and record free pulses.
 module jm_tb_model
   import vtm_pkg::*;
@@ -46,6 +48,7 @@ module jm_tb_model
     // Controls
     input  int unsigned                                 cmd_pct_i,
     input  int unsigned                                 out_gap_i,
+    input  int unsigned                                 rec_lat_i,
     input  logic                                        tb_hold_i,
     input  logic                                        dist_hold_i,
     output int unsigned                                 busy_slots_o,
@@ -183,7 +186,7 @@ module jm_tb_model
         ret_q.push_back('{ctx: t.hdr.ctx, nvec: t.hdr.nvec});
         if (t.hdr.kind == TILE_Y && t.hdr.group_last) begin
           rf_q.push_back('{engine: QR_IDX_W'(t.engine), rec: t.hdr.rec});
-          rf_due.push_back(cycle + 1 + ($urandom % 8));
+          rf_due.push_back(cycle + 1 + ($urandom % 8) + longint'(rec_lat_i));
         end
         tiles.delete(n_order);
         n_order++;

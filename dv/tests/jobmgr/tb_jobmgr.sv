@@ -10,8 +10,9 @@
 //   DONE_COUNT step, state change and interrupt event against the reference model of
 //   tb_jobmgr_pkg; and the test named by +TEST=: jm_desc (descriptor validation), jm_ring (ring
 //   state machine), jm_ring_abort_end (ABORT in the cycle a drain ends), jm_wrr (weighted
-//   round-robin), jm_tiles (tile generation), jm_bw (bandwidth regulation). +SEED= seeds the
-//   stimulus. A cycle watchdog
+//   round-robin), jm_tiles (tile generation), jm_bw (bandwidth regulation), jm_starve
+//   (progress beside single-tile rings), jm_recwait (a light ring among heavy rings while the
+//   record entries are scarce). +SEED= seeds the stimulus. A cycle watchdog
 //   (+MAX_CYCLES=, default 400,000) fails a test that does not end. Prints TEST PASSED or TEST
 //   FAILED and exits non-zero on failure. +TRACE prints the fetch commands, tile commands and
 //   slot reports.
@@ -91,6 +92,7 @@ module tb_jobmgr
   int unsigned                                    tb_cmd_pct;
   logic                                           tb_hold;
   int unsigned                                    tb_out_gap;
+  int unsigned                                    tb_rec_lat;
   logic                                           dist_hold;
   int unsigned                                    tb_busy_slots;
   int unsigned                                    tb_errors;
@@ -193,6 +195,7 @@ module tb_jobmgr
       .rec_free_o      (rec_free),
       .cmd_pct_i       (tb_cmd_pct),
       .out_gap_i       (tb_out_gap),
+      .rec_lat_i       (tb_rec_lat),
       .tb_hold_i       (tb_hold),
       .dist_hold_i     (dist_hold),
       .busy_slots_o    (tb_busy_slots),
@@ -233,6 +236,7 @@ module tb_jobmgr
   `include "jm_test_tiles.svh"
   `include "jm_test_bw.svh"
   `include "jm_test_starve.svh"
+  `include "jm_test_recwait.svh"
 
   // Cycle watchdog: a test still running after max_cycles clock cycles fails.
   initial begin
@@ -257,6 +261,7 @@ module tb_jobmgr
     tb_cmd_pct = 80;
     tb_hold = 1'b0;
     tb_out_gap = 0;
+    tb_rec_lat = 0;
     dist_hold = 1'b0;
     wr_hold = 1'b0;
     st_pct = 70;
@@ -288,6 +293,7 @@ module tb_jobmgr
       "jm_tiles": test_tiles();
       "jm_bw": test_bw();
       "jm_starve": test_starve();
+      "jm_recwait": test_recwait();
       default: begin
         $display("TEST ERROR: unknown test %s", name);
         errors++;
