@@ -479,6 +479,20 @@ Tests that exist
        dispatcher's progress checker ``vtm_job_mgr_disp_chk``; every tile checked by the
        scoreboard
      - in the suite
+   * - ``tb_jobmgr_recwait``, ``tb_jobmgr_recwait_tc`` (``dv/mk/tb_jobmgr.mk``,
+       ``dv/tests/jobmgr``)
+     - a light ring (ring 0, weight 1) among heavy rings (weight 15), every ring's groups of
+       G = 5 taking a record entry, with the record entries the bottleneck (the tile model
+       reports each entry free 400 cycles late): every ring's tiles dispatched exactly once
+       (count against the model's tile list, each tile checked by the scoreboard) and every
+       job complete; per ring, the other rings' tiles taken on an engine its next tile could
+       use while it waits without waiting for a record entry, counted at the unit's ports, at
+       most (NUM_RINGS - 1) * 15, and the dispatcher checker's ``a_progress`` meanwhile; every
+       ring at least a quarter of its weighted share while all rings have tiles; the traffic
+       itself (ring 0's waits cut by record waits at least 10 times, their sum across the
+       record waits above the bound). The dispatcher checker that summed its count across
+       record waits fails both (``a_progress``)
+     - in the suite
    * - ``tb_lane_dp_hold``, ``tb_lane_tc_dp_hold`` (``dv/mk/tb_lane.mk``, ``dv/tests/lane``)
      - every DP-bound NT x constellation x K of the detection specification's table that the
        configuration has, 200 random-SNR vectors each streamed alone, against the model (LLRs,
@@ -544,6 +558,19 @@ were planted one at a time in a copy of the RTL in the build folder, not by a sw
        not reached the replay when the entry was rewritten (one generation bit later they
        matched a newer group's record). No slip inside the replay writes a record (the records
        come from the engine, or the unit testbench), so none is shown at unit level
+   * - ``vtm_job_mgr_disp_chk`` ``a_progress`` (bound to ``vtm_tile_disp`` at the end of its
+       file; every ``tb_jobmgr_`` test and every top-level test)
+     - per ring, the other rings' tiles taken on an engine the ring's offered tile could use
+       while the tile waits with its tokens (or with its tokens being checked) are at most
+       (NUM_RINGS - 1) * 15; the count restarts when the ring's tile is taken, when the ring has
+       no tile left, while it is throttled and while its tile waits for a record entry (a
+       TILE_H tile that opens a group while no engine has a free entry), so the waits for a
+       slot between record waits are bounded, not their sum across them
+     - a copy of ``vtm_wrr_arb`` whose holder never ends its run while it requests, with the
+       arbiter's own checker left out: ``tb_jobmgr_wrr`` fails on ``a_progress`` (ring 4, 106
+       of 105) and ``tb_jobmgr_wrr_tc`` (ring 1, 16 of 15; with the arbiter's checker its
+       ``a_wait_bound`` fires in the same cycle). ``tb_jobmgr_recwait`` and ``_tc`` pass on
+       that copy: its record waits cut every wait
    * - ``vtm_rz_dist_rec_chk`` (bound to ``vtm_top`` at the end of its file; every top-level
        test)
      - the distributor's vectors counted per engine, entry and generation from the QR and replay
