@@ -359,6 +359,19 @@ Tests that exist
        no wait longer than the other rings' weights (the smallest weight never starved); every
        job compared with the model
      - in the suite
+   * - ``top_disp_rec_wait`` (both configurations, ``dv/mk/dv_top.mk``)
+     - a light ring among heavy rings whose groups need record entries (:doc:`units/vtm_job_mgr`,
+       contract; :doc:`descriptor`, "Weighted round-robin"), every ring of SIZE 4 with two jobs:
+       on the test chip ring 0 at WEIGHT 15 (G 2 and 8) and ring 1 at WEIGHT 6 (G 11 and 3),
+       reads answered after 40 cycles and write responses held 800 to 1,500 cycles; on the macro
+       cell ring 0 at WEIGHT 1 beside seven rings at WEIGHT 15, 1 x 1 QPSK jobs of G 5 and 200
+       and 250 vectors, a phase at a memory latency of 40 cycles and one at 1 cycle. The
+       dispatcher checker ``vtm_job_mgr_disp_chk`` must not fire while the light ring's opening
+       tiles wait for record entries between its slot waits; every job against the model; in the
+       window in which every ring has tiles (tile-command port, bound probe ``vtm_top_probe``)
+       each ring takes at least a quarter of its weighted share; the light ring's next tile needs
+       a record entry while every entry is in use in some cycle (record-entry monitor)
+     - in the suite
    * - ``top_ring_drain`` (both configurations, ``dv/mk/dv_top.mk``)
      - DRAIN of ring 1 while its jobs are active (:doc:`descriptor`, ring state machine): IDLE
        after reset, DRAINING then STOPPED; the active jobs finish (CONS = DONE_COUNT, status

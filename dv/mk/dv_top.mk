@@ -107,6 +107,9 @@ $(eval $(call dv_top_test,top_errors,macro testchip,108))
 # test chip).
 $(eval $(call dv_top_test,top_ring_wrr,macro testchip,119))
 $(eval $(call dv_top_test,top_ring_drain,macro testchip,120))
+# A light ring among heavy rings whose groups need record entries (the dispatcher checker's
+# bound counts only slot waits since the ring's last record wait).
+$(eval $(call dv_top_test,top_disp_rec_wait,macro testchip,141))
 $(eval $(call dv_top_test,top_replay_random,macro testchip,115))
 $(eval $(call dv_top_test,top_replay_store_full,macro testchip,116))
 $(eval $(call dv_top_test,top_replay_abort,macro testchip,117))
@@ -125,8 +128,8 @@ $(eval $(call dv_top_test,top_dbg_cost,macro,126))
 # its reason.
 TESTS += top_e2e_4x4_qam64 top_random_jobs top_unaligned top_backpressure top_reset_traffic \
   top_rand_init top_latency top_errors top_replay_random top_replay_store_full top_replay_abort \
-  top_replay_rd_err top_ring_wrr top_ring_drain top_dbg_counters top_dbg_trace top_dbg_capture \
-  top_dbg_step top_dbg_pstrb top_dbg_cost
+  top_replay_rd_err top_ring_wrr top_ring_drain top_disp_rec_wait top_dbg_counters \
+  top_dbg_trace top_dbg_capture top_dbg_step top_dbg_pstrb top_dbg_cost
 
 # Both simulator builds (the macro-cell one took 18 to 22 minutes at -j 2 here): run before a
 # suite whose per-test time limit would otherwise include them.

@@ -41,6 +41,7 @@ package vtm_top_tests_pkg;
   `include "top_hy_offsets.svh"
   `include "top_replay_g_mid.svh"
   `include "top_irq_mask.svh"
+  `include "top_disp_rec_wait.svh"
 
   function automatic vtm_test_base vtm_test_create(string name, vtm_env env);
     case (name)
@@ -182,6 +183,10 @@ package vtm_top_tests_pkg;
       end
       "top_irq_mask": begin
         top_irq_mask t = new(env);
+        return t;
+      end
+      "top_disp_rec_wait": begin
+        top_disp_rec_wait t = new(env);
         return t;
       end
       default: return null;
