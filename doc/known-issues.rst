@@ -172,7 +172,15 @@ Limits of the design as built
   leaves its turn
   (the entries' deadlock freedom), and other rings' opening tiles may take a freed entry first,
   so its progress is not guaranteed by a bound; the bound checker ``vtm_job_mgr_disp_chk``
-  bounds only the waits for a slot.
+  bounds only the waits for a slot: its count restarts while the ring's offered tile waits for a
+  record entry (a TILE_H tile that opens a group while no engine has a free entry).
+  ``tb_jobmgr_recwait`` (both parameter sets) runs such traffic: a WEIGHT 1 ring among WEIGHT 15
+  rings with scarce record entries takes about its weighted share (macro cell: 32 of 3,237
+  tiles, weighted 30), while its waits summed across its record waits exceed the bound (120
+  other tiles against 105; test chip 24 against 15); ``top_disp_rec_wait`` runs the same at the
+  top level on both configurations. The tests' floor of a quarter of the weighted share is
+  their own criterion: the specification fixes no share for a ring that waits for record
+  entries.
 
 Specification and package
 -------------------------
