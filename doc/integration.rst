@@ -68,18 +68,34 @@ Resets
 Clock domain crossing
 ---------------------
 
-``vtm_apb_cdc`` is the only block that crosses between the domains; no other signal crosses. It
+``vtm_apb_cdc`` is the only block that crosses between the domains; no other signal crosses but
+the static ``test_mode_i`` (below). It
 captures one APB transfer (address, write flag, write data) in the APB domain, holds it stable and
 passes a toggle request to the core domain through a two-flop synchroniser (``vtm_cdc_handshake``).
 The core-domain register file answers in one cycle; the response (read data, PSLVERR) returns by the
 same mechanism. PREADY is low until the response has arrived, so every access has wait states: about
 3 core cycles for the request, 1 in the register file and about 3 APB cycles for the response, about
 6 APB cycles from the setup phase to PREADY at 100 MHz and 500 MHz (:doc:`units/vtm_apb_cdc`). One
-transfer is in flight at a time. ``syn/vtm.sdc`` bounds the crossing's toggle and held-payload paths
-at one core clock period of data-path delay with no hold check, and declares every other path
-between the domains false; this relies on the payload being held stable while the toggles pass their
-two-flop synchronisers (:doc:`synthesis`, "Constraints"). An integrator's SDC needs the same bound
-on these paths.
+transfer is in flight at a time.
+
+Constraints for the crossing (``syn/vtm.sdc``; :doc:`synthesis`, "Constraints"). An integrator's
+SDC needs the same:
+
+- A bound on the crossing paths, three in each handshake: the request toggle into its first
+  synchroniser flop, the held payload register into its capture register, and the acknowledge
+  toggle into its first synchroniser flop. Each gets one core clock period (2.000 ns) of data-path
+  delay, clock latencies ignored (``set_max_delay -datapath_only`` where the timing tool has it;
+  ``syn/vtm.sdc`` uses OpenSTA's ``-ignore_clock_latency``), and no hold check. This relies on the
+  payload being held stable while the toggles pass their two-flop synchronisers.
+- One false path: from ``test_mode_i`` to the asynchronous set and clear pins of the APB-clock
+  flops, which it reaches through the APB reset synchroniser's test-mode bypass. It is a
+  core-clock input that does not change in operation ("Test mode" below), so its edge has no
+  timing relation to the APB clock.
+- Nothing else between the domains: no asynchronous clock groups and no other false path between
+  the two clocks (in OpenSTA either takes precedence over the bound, and it hides any other path).
+  Every other path between the domains is then timed at the clocks' edge relationship and
+  reported; the block has none, so a path that static timing reports there, outside the bounded
+  ones, is an unsynchronised crossing to be fixed, not waived.
 
 Interrupts
 ----------

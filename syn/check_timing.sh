@@ -98,8 +98,9 @@ if [ "$n_icg" -gt 0 ]; then
 fi
 
 # Clock domain crossing, where the constraints define both the core and the APB clock (the
-# top level; a unit has the core clock only): every path between the clocks bounded, bounded
-# paths met at every corner, no hold check on them.
+# top level; a unit has the core clock only): every path between the clocks bounded (the report
+# counts every path to each crossing endpoint), bounded paths met at every corner, no hold check
+# on them.
 clocks=$(awk '$2 == "clocks" { $1 = ""; $2 = ""; sub(/^ +/, ""); print }' "$rpt")
 [ -n "$clocks" ] || fail "no clock line in $rpt"
 echo "$target: clocks $clocks"
@@ -116,8 +117,13 @@ if [ -n "$cdc" ]; then
     [ -n "$line" ] || fail "no crossing count from $1 to $2"
     n=$(awk '{ print $6 }' <<<"$line")
     unb=$(awk '{ print $8 }' <<<"$line")
-    [[ "$n" =~ ^[0-9]+$ && "$unb" =~ ^[0-9]+$ ]] || fail "unparsed crossing count '$line'"
-    echo "$target: crossing $1 to $2: $n endpoints, $unb not bounded"
+    ends=$(awk '$9 == "endpoints" { print $10 }' <<<"$line")
+    [[ "$n" =~ ^[0-9]+$ && "$unb" =~ ^[0-9]+$ && "$ends" =~ ^[0-9]+$ ]] ||
+      fail "unparsed crossing count '$line'"
+    echo "$target: crossing $1 to $2: $n paths to $ends endpoints, $unb not bounded"
+    # Each path that is not bounded (the report writes one line for each).
+    awk -v t="$target" -v f="$1" -v to="$2" '$2 == "cdc" && $3 == f && $4 == to &&
+      $5 == "unbounded_path" { print t ": not bounded: " $7 " to " $9 ", slack " $11 }' "$rpt"
     [ "$unb" -eq 0 ] || bad=1
     for c in WC BC; do
       line=$(awk -v f="$1" -v t="$2" -v c="$c" \

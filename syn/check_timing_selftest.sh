@@ -60,7 +60,7 @@ run_case() {
 }
 
 # Breaks: each is a check that must fail.
-cdc_line='vtm_timing: cdc apb_clk core_clk paths 1 unbounded 0'
+cdc_line='vtm_timing: cdc apb_clk core_clk paths 1 unbounded 0 endpoints 1'
 util_key='"finish__design__instance__utilization"'
 cases=(
   "incomplete|rpt|/^vtm_timing: complete$/d"

@@ -26,9 +26,10 @@ set apb_outputs [get_ports {prdata_o* pready_o pslverr_o}]
 set_input_delay $apb_io_delay -clock apb_clk $apb_inputs
 set_output_delay $apb_io_delay -clock apb_clk $apb_outputs
 
-# AXI4 manager and level interrupts: clk_i domain. test_mode_i is a static DFT input; it is
-# timed as a core-domain input like any other (it feeds clock-gate enables and the reset
-# synchroniser bypass mux), so no case analysis or exception is needed for it.
+# AXI4 manager and level interrupts: clk_i domain. test_mode_i is a static DFT input, timed as a
+# core-domain input (it feeds the clock-gate enables and the bypass mux of both reset
+# synchronisers); no case analysis is set on it, and its one path into the APB domain has the
+# exception given with the clock domain crossing below.
 
 # Coarse clock gates. Each QR engine with its rotation replay and each detection lane runs on
 # core_clk through a vtm_clk_gate, which the layout flow maps to the platform's integrated clock
@@ -64,13 +65,15 @@ set_false_path -from [get_ports {rst_ni presetn_i}]
 # Clock domain crossing. The two clocks are asynchronous. The only logic between them is
 # vtm_apb_cdc: two toggle request/acknowledge handshakes (vtm_cdc_handshake), u_req_cdc from the
 # APB clock to the core clock (APB address, write flag, write data and strobes) and u_rsp_cdc
-# back (read data and error). In each, the sender loads its payload register (src_data_q) and
+# back (read data and error); the only other path between the domains is test_mode_i's into
+# the APB reset (below). In each handshake, the sender loads its payload register (src_data_q) and
 # flips its request toggle (src_req_q) on the same edge and holds the payload until the
 # acknowledge returns; the toggle crosses through vtm_sync_2ff (first flop meta_q); the receiver
 # captures the payload (dst_data_q) on the edge after the toggle has left its two synchroniser
 # flops, and on that edge flips the acknowledge toggle (dst_ack_q), which crosses back through a
-# second vtm_sync_2ff. Crossing paths: toggle to meta_q (both directions of both handshakes) and
-# payload register to capture register. Each is a plain wire from a flop to a flop.
+# second vtm_sync_2ff. Crossing paths, three per handshake: request toggle to meta_q of u_req_sync,
+# payload register to capture register, acknowledge toggle to meta_q of u_ack_sync. Each is a
+# wire from a flop to a flop (the capture register's load enable in front of its data pin).
 #
 # Bound: each of these paths gets one core clock period (2.000 ns, the faster clock) of data-path
 # delay, clock latencies ignored, and no hold check. Reason: the capture edge comes at least two
@@ -87,13 +90,10 @@ set_false_path -from [get_ports {rst_ni presetn_i}]
 # set_max_delay -ignore_clock_latency (delay from the launching register's clock pin, no clock
 # latency on either side) with set_false_path -hold. set_clock_groups -asynchronous, and a false
 # path between the two clocks, take precedence over set_max_delay in OpenSTA (the bounded paths
-# would not be timed at all), so the clocks are not grouped: every other path between them is a
-# false path, from each APB-domain startpoint that does not launch a crossing (registers and APB
-# input ports) to the core clock, and from the core clock to each APB-domain endpoint that does
-# not capture one (registers and APB output ports). The APB domain is small, so these lists are
-# short. A crossing path outside the bounded set (none exists in the design) would therefore be
-# timed at the clocks' edge relationship, not hidden. syn/vtm_timing.tcl reports the bounded
-# paths and checks that every path between the clocks ends at a bounded capture register.
+# would not be timed at all), so the clocks are not grouped and no path between them is declared
+# false except test_mode_i's below. Every other path between the clocks is timed at the clocks'
+# edge relationship, which no unsynchronised path has a reason to meet: syn/vtm_timing.tcl
+# reports every path between the clocks and fails on any that is not bounded here.
 set cdc_bound $core_period
 
 # Crossing registers, by their instance names in the netlist (Yosys names a flop after the
@@ -106,51 +106,31 @@ proc vtm_cdc_cells { pattern } {
   }
   return $cells
 }
-# Request handshake, APB clock to core clock.
-set cdc_req_launch [concat [vtm_cdc_cells *u_req_cdc*src_req_q*] \
-  [vtm_cdc_cells *u_req_cdc*src_data_q*]]
-set cdc_req_capture [concat [vtm_cdc_cells *u_req_cdc*u_req_sync*meta_q*] \
-  [vtm_cdc_cells *u_req_cdc*dst_data_*]]
-set cdc_req_ack_launch [vtm_cdc_cells *u_req_cdc*dst_ack_q*]
-set cdc_req_ack_capture [vtm_cdc_cells *u_req_cdc*u_ack_sync*meta_q*]
-# Response handshake, core clock to APB clock.
-set cdc_rsp_launch [concat [vtm_cdc_cells *u_rsp_cdc*src_req_q*] \
-  [vtm_cdc_cells *u_rsp_cdc*src_data_q*]]
-set cdc_rsp_capture [concat [vtm_cdc_cells *u_rsp_cdc*u_req_sync*meta_q*] \
-  [vtm_cdc_cells *u_rsp_cdc*dst_data_*]]
-set cdc_rsp_ack_launch [vtm_cdc_cells *u_rsp_cdc*dst_ack_q*]
-set cdc_rsp_ack_capture [vtm_cdc_cells *u_rsp_cdc*u_ack_sync*meta_q*]
-
-# APB clock to core clock: request toggle and payload, response acknowledge.
-set cdc_a2c_from [concat $cdc_req_launch $cdc_rsp_ack_launch]
-set cdc_a2c_to [concat $cdc_req_capture $cdc_rsp_ack_capture]
-# Core clock to APB clock: response toggle and payload, request acknowledge.
-set cdc_c2a_from [concat $cdc_rsp_launch $cdc_req_ack_launch]
-set cdc_c2a_to [concat $cdc_rsp_capture $cdc_req_ack_capture]
-
-set_max_delay $cdc_bound -ignore_clock_latency -from $cdc_a2c_from -to $cdc_a2c_to
-set_max_delay $cdc_bound -ignore_clock_latency -from $cdc_c2a_from -to $cdc_c2a_to
-set_false_path -hold -from $cdc_a2c_from -to $cdc_a2c_to
-set_false_path -hold -from $cdc_c2a_from -to $cdc_c2a_to
-
-# Every other path between the clocks: false, as asynchronous clock groups would make it.
-proc vtm_cdc_minus { cells remove } {
-  set drop [dict create]
-  foreach c $remove {
-    dict set drop [get_full_name $c] 1
-  }
-  set keep {}
-  foreach c $cells {
-    if { ![dict exists $drop [get_full_name $c]] } {
-      lappend keep $c
-    }
-  }
-  return $keep
+# The bound and the hold exception of one crossing path: from the launching to the capturing
+# registers of one handshake.
+proc vtm_cdc_bound { bound from_pattern to_pattern } {
+  set from [vtm_cdc_cells $from_pattern]
+  set to [vtm_cdc_cells $to_pattern]
+  set_max_delay $bound -ignore_clock_latency -from $from -to $to
+  set_false_path -hold -from $from -to $to
 }
-set apb_regs [all_registers -cells -clock apb_clk]
-set cdc_apb_other_start [concat [vtm_cdc_minus $apb_regs $cdc_a2c_from] \
-  $apb_inputs]
-set cdc_apb_other_end [concat [vtm_cdc_minus $apb_regs $cdc_c2a_to] \
-  $apb_outputs]
-set_false_path -from $cdc_apb_other_start -to [get_clocks core_clk]
-set_false_path -from [get_clocks core_clk] -to $cdc_apb_other_end
+foreach hs { u_req_cdc u_rsp_cdc } {
+  vtm_cdc_bound $cdc_bound *${hs}*src_req_q* *${hs}*u_req_sync*meta_q*
+  vtm_cdc_bound $cdc_bound *${hs}*src_data_q* *${hs}*dst_data_*
+  vtm_cdc_bound $cdc_bound *${hs}*dst_ack_q* *${hs}*u_ack_sync*meta_q*
+}
+
+# test_mode_i into the APB domain. test_mode_i selects the bypass of both reset synchronisers;
+# through the APB reset synchroniser's bypass mux it reaches the asynchronous set and clear pins
+# of the APB-clock flops, a recovery and removal check at the APB clock from an input timed to
+# the core clock (checked from the clock tree on; no other APB-clock pin is in its fan-out). The
+# input does not change in operation: it is held at 0 in operation and at 1 in scan test, where
+# the tester drives the clocks and resets, so it has no edge to check against the APB clock, and
+# the path is false. The exception names the port and the asynchronous pins of the APB-clock
+# flops only: a path from test_mode_i to an APB-clock data pin would stay timed (and be
+# reported as an unbounded crossing path), and its paths in the core domain stay timed.
+set apb_async_pins [all_registers -async_pins -clock apb_clk]
+if { [llength $apb_async_pins] == 0 } {
+  error "vtm.sdc: no asynchronous pin on an APB-clock register"
+}
+set_false_path -from [get_ports test_mode_i] -to $apb_async_pins

@@ -200,26 +200,56 @@ if { [llength $regs] > 0 } {
 }
 
 # Clock domain crossing (the top level, which has both clocks; see syn/vtm.sdc): every path
-# between the clocks must be one of the bounded crossing paths (set_max_delay), none may be
-# left unbounded or unconstrained, and none has a hold check. For each direction: the number of
-# crossing endpoints, how many are not bounded (must be 0), the worst setup path at each corner
-# and the number of hold-checked crossing paths (must be 0); the log gets report_checks of the
-# worst path (its required time shows the bound) and of every crossing endpoint.
+# between the clocks must be one of the bounded crossing paths (set_max_delay); a path timed at
+# the clocks' edge relationship or left unconstrained is not bounded, and none may have a hold
+# check. For each direction: the crossing endpoints (every endpoint of the receiving clock that
+# a path from the sending clock reaches, found by the worst such path of each); at each of them
+# every path from the sending clock (each startpoint and each route, rise and fall counted once;
+# the worst path alone could be a bounded one in front of one that is not); the number of these
+# paths, how many are not bounded (must be 0, each written out), and of endpoints; the worst
+# setup path of the crossing at each corner (against the bound, or the edge relationship for a
+# path that is not bounded) and the number of hold-checked crossing paths (must be 0); the log
+# gets report_checks of the worst path and of every crossing endpoint. An endpoint with
+# cdc_path_cap paths or more from the other clock stops the report (they would not all be seen).
+set cdc_path_cap 1000
 if { [llength [get_clocks -quiet core_clk]] == 1 && [llength [get_clocks -quiet apb_clk]] == 1 } {
   foreach { from to } { apb_clk core_clk core_clk apb_clk } {
     set clk_args [list -from [get_clocks $from] -to [get_clocks $to]]
-    set pes [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
+    set ends [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
       -endpoint_path_count 1 -unconstrained {*}$clk_args]
-    set unbounded 0
-    foreach pe $pes {
-      if { ![$pe is_path_delay] } {
-        incr unbounded
-      }
-    }
-    if { [llength $pes] == 0 } {
+    if { [llength $ends] == 0 } {
       error "vtm_timing: no path from $from to $to: the crossing is not timed"
     }
-    out "cdc $from $to paths [llength $pes] unbounded $unbounded"
+    # (A path list is freed by the next search: the endpoints are taken from it first.)
+    set end_pins {}
+    foreach end_pe $ends {
+      lappend end_pins [get_property $end_pe endpoint]
+    }
+    set n_paths 0
+    set unbounded 0
+    foreach end_pin $end_pins {
+      set pes [find_timing_paths -path_delay max -corner WC -from [get_clocks $from] \
+        -to $end_pin -group_path_count $cdc_path_cap -endpoint_path_count $cdc_path_cap \
+        -unique_paths_to_endpoint -unconstrained]
+      if { [llength $pes] == 0 || [llength $pes] >= $cdc_path_cap } {
+        error "vtm_timing: [llength $pes] paths from $from to [get_full_name $end_pin]"
+      }
+      foreach pe $pes {
+        incr n_paths
+        if { ![$pe is_path_delay] } {
+          incr unbounded
+          set slack [get_property $pe slack]
+          if { [string is double -strict $slack] } {
+            set slack [format "%.1f" $slack]
+          } else {
+            set slack "unconstrained"
+          }
+          out [format "cdc %s %s unbounded_path start %s end %s slack %s" $from $to \
+            [get_full_name [get_property $pe startpoint]] [get_full_name $end_pin] $slack]
+        }
+      }
+    }
+    out "cdc $from $to paths $n_paths unbounded $unbounded endpoints [llength $end_pins]"
     foreach corner $::env(CORNERS) {
       out "cdc $from $to corner $corner setup [worst_path setup $corner {*}$clk_args]"
     }
