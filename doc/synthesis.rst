@@ -71,6 +71,19 @@ Make targets
    unrouted net, router violations, a crossing section without both clocks). Folder
    ``build/syn/pnr-unit/<module>/selftest``.
 
+``make synth-cdc-selftest``
+   The crossing check of the timing report on a small test design, ``vtm_cdc_st_top``
+   (``syn/selftest``: the block's two reset synchronisers and APB crossing with a one-register
+   stand-in for the register file, under the block's port names; ``syn/config/cdc_selftest.mk``,
+   constraints ``syn/vtm.sdc``). The design as it is, synthesized and timed before placement, must
+   pass ``syn/check_timing.sh``; three copies, each with one planted unsynchronised path
+   (``syn/cdc_selftest.sh``: a core-clock flop read into the APB read-data register, an APB-clock
+   register read into a core-clock flop, and the sending side's acknowledge synchroniser read into
+   the payload capture register, where a bounded path ends too), must fail it on an unbounded
+   crossing path in the planted direction; and the design after its clock tree, timed with
+   recovery and removal checks, must pass with ``syn/vtm.sdc`` and fail with a copy of it less
+   ``test_mode_i``'s exception. Folder ``build/syn/cdc-selftest``, one subfolder per case.
+
 ``make syn-qr``, ``make syn-lane-level``, ``make syn-lane-llr``
    One unit each with a flow configuration of its own (``syn/qr/``, ``syn/lane/``): the QR
    engine, one lane level stage (``vtm_kb_level``, ST = 6, K_MAX = 16, 256-QAM) and the lane's
@@ -90,12 +103,17 @@ Flow settings
 ``syn/config/`` holds one flow configuration per target (``unit.mk``, ``macro.mk``,
 ``testchip.mk``) and the settings they share (``common.mk``): the slang front end, Yosys
 synthesis without ABC's restructuring of arithmetic (``SYNTH_ARGS = -noabc``, empty
-``ADDER_MAP_FILE``), the corners WC and BC, the RAM macros, and the flow's memory check raised
-to 16,384 bits (``SYNTH_MEMORY_MAX_BITS``; the flow refuses an inferred memory above it). Every
-RAM of the block goes through the RAM wrappers, which map arrays over 4,096 bits to macros; what
-Yosys still infers as a memory is the storage of a flop FIFO (``vtm_fifo``), mapped to flops.
-The largest is the distributor's QR queue in ``vtm_rz_dist``, 24 entries of 254 bits (5,842
-bits behind the output register), over the flow's default of 4,096.
+``ADDER_MAP_FILE``), the corners WC and BC, the RAM macros, and the flow's memory check at the
+platform's default of 4,096 bits (``SYNTH_MEMORY_MAX_BITS``, set in ``common.mk`` so that no
+other setting raises it; the flow refuses an inferred memory above it). Every RAM of the block
+goes through the RAM wrappers, which map arrays over 4,096 bits to macros, so an inferred memory
+above the limit can only be an array written outside them, which the check stops; what Yosys
+still infers as a memory is a small array mapped to flops (flop FIFOs and pipeline queues). In
+``make synth`` on the present RTL every unit's synthesis passes the check, and the largest
+inferred memory of each (the flow's memory report, ``mem.json``) is: ``vtm_lane`` 1,680 bits
+(its LLR unit, 2 entries of 840 bits), ``vtm_rz_dist`` 1,270 (5 x 254), the rest of the top 696
+(2 x 348), ``vtm_rot_replay`` 608, ``vtm_qr_engine`` 384, ``vtm_wr_dma`` 290, ``vtm_tile_buf``
+136, ``vtm_dbg`` 128, ``vtm_job_mgr`` 78.
 
 A unit run (``unit.mk``) reads the block's whole file list ``rtl/vtm.f`` (several units import
 other units' packages or instantiate their cells); the front end elaborates only the unit's
@@ -189,8 +207,12 @@ Constraints
 on every port, relative to the port's clock (APB ports to the APB clock, AXI, interrupt and
 test-mode ports to the core clock); a false path from the two reset ports, which reach only the
 asynchronous clear of their reset synchronisers (whose outputs reset the block and stay timed);
-and the clock domain crossing below. ``syn/unit.sdc`` (one unit): the core clock on ``clk_i``
-and delays of 30% of the period on every other port, the reset included, with no exception.
+and the clock domain crossing below, with the one exception of ``test_mode_i``'s path into the
+APB domain. ``syn/unit.sdc`` (one unit): the core clock on ``clk_i``
+and delays of 30% of the period on every other port, the reset included, with no exception. A
+unit with the APB clock port (``vtm_apb_cdc``) is timed there on its core-clock side only: its
+APB-clock flops have no clock, so its crossing is timed at the top level and by ``make
+synth-cdc-selftest``, not by a unit run.
 
 Clock domain crossing. The only logic between the two clocks is ``vtm_apb_cdc``: two toggle
 handshakes (``vtm_cdc_handshake``), the request from the APB clock to the core clock (address,
@@ -200,10 +222,13 @@ until the acknowledge returns; the toggle passes a two-flop synchroniser (``vtm_
 receiver captures the payload on the edge after the toggle has left the synchroniser, and on that
 edge flips the acknowledge toggle, which returns through a second synchroniser. The crossing
 paths are the two toggles into their first synchroniser flop and the payload register into the
-capture register, in each handshake; each is a flop-to-flop wire.
+capture register, in each handshake; each is a flop-to-flop wire (the capture register's load
+enable in front of its data pin).
 
 These paths are bounded at one core clock period (2.000 ns) of data-path delay, with no hold
-check; every other path between the clocks is a false path. The reason for the bound: the capture
+check. No other path between the clocks is declared false but ``test_mode_i``'s (below): every
+other path between them is timed at the clocks' edge relationship and fails the timing report
+(none exists in the design). The reason for the bound: the capture
 edge comes at least two receiving-clock periods after the launch edge, so a payload that arrives
 within one core period has settled a full period before it, whatever the sampling uncertainty of
 the first synchroniser flop, and the toggles arrive within the receiving cycle they were sent in,
@@ -216,34 +241,57 @@ How it is written. The installed OpenSTA (sta 3.1.0 in OpenROAD 26Q2) has no ``s
 ``-reset_path``, ``-probe``, ``-comment`` and the from/through/to lists. The constraint is
 therefore ``set_max_delay 2000 -ignore_clock_latency`` (data-path delay from the launching
 register's clock pin, no clock latency on either side) from the launching to the capturing
-crossing registers, in each direction, with ``set_false_path -hold`` on the same paths. The
-registers are found by instance name (``*u_req_cdc*src_data_q*`` and so on; the SDC stops with an
-error when a pattern matches nothing). The clocks are not declared asynchronous clock groups: in
-OpenSTA, clock groups and a false path between the two clocks take precedence over
-``set_max_delay``, and with ``set_clock_groups -asynchronous`` no crossing path is timed at all
-(checked on a two-flop test netlist and on ``vtm_apb_cdc``'s netlist: ``report_checks`` finds no
-path), while ``-allow_paths`` times every crossing path at the clocks' edge relationship.
-Instead, every other path between the clocks is a false path: from each APB-domain startpoint
-that does not launch a crossing path (registers and APB input ports) to the core clock, and from
-the core clock to each APB-domain endpoint that does not capture one (registers and APB output
-ports). The APB domain holds about 130 flops, so these lists are short.
+crossing registers of each crossing path (three pairs per handshake: request toggle to its
+first synchroniser flop, payload register to capture register, acknowledge toggle to its first
+synchroniser flop), with ``set_false_path -hold`` on the same paths. The registers are found by
+instance name (``*u_req_cdc*src_data_q*`` and so on; the SDC stops with an error when a pattern
+matches nothing). The clocks are not declared asynchronous clock groups: in OpenSTA, clock
+groups and a false path between the two clocks take precedence over ``set_max_delay``, and with
+``set_clock_groups -asynchronous`` no crossing path is timed at all (checked on a two-flop test
+netlist and on ``vtm_apb_cdc``'s netlist: ``report_checks`` finds no path), while
+``-allow_paths`` times every crossing path at the clocks' edge relationship. Without clock
+groups, a path between the clocks that is not bounded is timed at that edge relationship (2 ns
+or less between these clocks) and reported, not hidden.
 
-``syn/vtm_timing.tcl`` reports the crossing when the design has both clocks: for each direction
-the number of crossing endpoints, how many of them are not bounded, the worst setup path against
-the bound at each corner, the number of hold-checked crossing paths, and ``report_checks`` of the
-worst path (its required time is the 2,000 ps bound less the capture flop's setup time) and of
-every crossing endpoint, in ``timing.log``. ``make synth`` and ``make pnr`` fail when a crossing
-path is unbounded or fails the bound, when a crossing path has a hold check, or when no crossing
-path is found (as with asynchronous clock groups). On ``vtm_apb_cdc``'s netlist from ``make
-syn-unit UNIT=vtm_apb_cdc`` (flat, and hierarchical with ``SYN_UNIT_HIER=1``), timed with the
-clock, port and crossing constraints of ``syn/vtm.sdc``: 51 crossing endpoints from the APB
-clock to the core clock (49 payload bits, the request toggle, the response's acknowledge toggle)
-and 35 back (33 payload bits, the response toggle, the request's acknowledge toggle), all
-bounded, worst WC slack against the bound 1,843.0 ps and 1,850.8 ps (a toggle into its first
-synchroniser flop, one inverter), no hold-checked crossing path. The same report with the old
-asynchronous clock groups stops with "no path from apb_clk to core_clk: the crossing is not
-timed", and with the bound set to 100 ps it fails with -57.0 ps and -49.2 ps at WC. On the
-macro-cell top the crossing report has not run yet (``make synth`` did not finish, see Results).
+``test_mode_i`` (a core-clock input, held at 0 in operation and at 1 in scan test,
+:doc:`integration`, "Test mode") selects the bypass of both reset synchronisers. Through the APB
+reset synchroniser's bypass multiplexer it reaches the asynchronous set and clear pins of the
+APB-clock flops: a recovery and removal check at the APB clock of an input timed to the core
+clock, which the report checks from the clock tree on. The input does not change in operation,
+so it has no edge to check against the APB clock, and this path is false: ``set_false_path -from
+test_mode_i`` to the asynchronous pins of the APB-clock registers (``all_registers -async_pins
+-clock apb_clk``; the SDC stops when there are none). A path from ``test_mode_i`` to an APB-clock
+data pin would stay timed, and its paths in the core domain (reset multiplexer, clock-gate
+enables) stay timed as a core-clock input's.
+
+``syn/vtm_timing.tcl`` reports the crossing when the design has both clocks. For each direction it
+finds the crossing endpoints (every endpoint of the receiving clock that a path from the sending
+clock reaches) and, at each of them, every path from the sending clock (each startpoint and each
+route; the worst path of an endpoint alone could be a bounded one in front of one that is not);
+it writes the number of these paths, how many are not bounded (a line for each, with its start,
+end and slack), the number of endpoints, the worst setup path of the crossing at each corner, the
+number of hold-checked crossing paths, and ``report_checks`` of the worst path (its required time
+is the 2,000 ps bound less the capture flop's setup time) and of every crossing endpoint, in
+``timing.log``. ``make synth`` and ``make pnr`` fail when a path between the clocks is not
+bounded or fails the bound, when a crossing path has a hold check, or when no crossing path is
+found (as with asynchronous clock groups).
+
+``make synth-cdc-selftest`` (the test design of 1,078 cells; under a minute of synthesis and
+timing per case): the design as it is passes, 51 paths to 51 endpoints from the APB clock to
+the core clock (49 payload bits that the stand-in register reads, the request toggle, the
+response's acknowledge toggle) and 35 to 35 back (32 read-data bits and the error bit, the
+response toggle, the request's acknowledge toggle), none unbounded, worst WC slack against the
+bound 1,849.8 and 1,850.8 ps (a toggle into its first synchroniser flop), no hold-checked
+crossing path. Each planted copy fails: a core flop read into ``apb_rdata_q`` gives 32 unbounded
+paths from the core clock (slack 1,715.2 ps against the edge relationship: it would meet it,
+and fails as not bounded); an APB register read into a core flop gives 1 from the APB clock;
+the acknowledge synchroniser read into the payload capture registers gives 49 and 33, at
+endpoints that have their bounded path too. After the clock tree, with recovery and removal
+checked, the design passes with the same counts, and the copy of the constraints less
+``test_mode_i``'s exception fails with 10 unbounded paths, ``test_mode_i`` to the asynchronous
+pins of the 10 APB-clock flops that the APB reset synchroniser's output resets. With
+``set_clock_groups -asynchronous`` added to a copy of the constraints, the report on the design
+stops with "no path from apb_clk to core_clk: the crossing is not timed".
 
 Before placement, reset nets are not buffered, so the timing report of ``make syn-unit`` and
 ``make synth`` times data pins only (recovery and removal checks are left out); ``make pnr``

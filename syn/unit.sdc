@@ -5,7 +5,11 @@
 # One clock: the core clock at 500 MHz (2.000 ns) on the unit's clock port (clk_i unless the
 # environment variable VTM_UNIT_CLOCK_PORT names another one). Ideal here: make syn-unit stops
 # at the floorplan, before clock tree synthesis; in make pnr-unit the flow propagates the clock
-# after its clock tree, and the routed timing report times it propagated.
+# after its clock tree, and the routed timing report times it propagated. No path is declared
+# false. A unit that also has the APB clock port pclk_i (vtm_apb_cdc) is timed on its core-clock
+# side only: its APB-clock flops have no clock here, so its clock domain crossing is not timed
+# by a unit run; syn/vtm.sdc times it at the top level (make synth, make pnr) and on the
+# crossing's test design (make synth-cdc-selftest).
 set clk_port clk_i
 if {[info exists ::env(VTM_UNIT_CLOCK_PORT)] && $::env(VTM_UNIT_CLOCK_PORT) != ""} {
   set clk_port $::env(VTM_UNIT_CLOCK_PORT)

@@ -204,9 +204,9 @@ if { [llength $regs] > 0 } {
 # the clocks' edge relationship or left unconstrained is not bounded, and none may have a hold
 # check. For each direction: the crossing endpoints (every endpoint of the receiving clock that
 # a path from the sending clock reaches, found by the worst such path of each); at each of them
-# every path from the sending clock (each startpoint and each route, rise and fall counted once;
-# the worst path alone could be a bounded one in front of one that is not); the number of these
-# paths, how many are not bounded (must be 0, each written out), and of endpoints; the worst
+# every path from the sending clock (the worst path alone could be a bounded one in front of one
+# that is not), counted once per startpoint; the number of these paths, how many are not
+# bounded (must be 0, each written out with its worst slack), and of endpoints; the worst
 # setup path of the crossing at each corner (against the bound, or the edge relationship for a
 # path that is not bounded) and the number of hold-checked crossing paths (must be 0); the log
 # gets report_checks of the worst path and of every crossing endpoint. An endpoint with
@@ -220,32 +220,57 @@ if { [llength [get_clocks -quiet core_clk]] == 1 && [llength [get_clocks -quiet 
     if { [llength $ends] == 0 } {
       error "vtm_timing: no path from $from to $to: the crossing is not timed"
     }
-    # (A path list is freed by the next search: the endpoints are taken from it first.)
+    # The endpoint pins, each once (an endpoint with a bounded and an unbounded path has a path
+    # in each of two path groups). A path list is freed by the next search, so the pins are
+    # taken from it first.
     set end_pins {}
+    set seen [dict create]
     foreach end_pe $ends {
-      lappend end_pins [get_property $end_pe endpoint]
+      set end_pin [get_property $end_pe endpoint]
+      set end_name [get_full_name $end_pin]
+      if { ![dict exists $seen $end_name] } {
+        dict set seen $end_name 1
+        lappend end_pins $end_pin
+      }
     }
+    # Paths counted by startpoint: one per startpoint, endpoint and kind (bounded or not),
+    # whatever the routes and edges between them.
     set n_paths 0
     set unbounded 0
     foreach end_pin $end_pins {
+      set end_name [get_full_name $end_pin]
       set pes [find_timing_paths -path_delay max -corner WC -from [get_clocks $from] \
         -to $end_pin -group_path_count $cdc_path_cap -endpoint_path_count $cdc_path_cap \
         -unique_paths_to_endpoint -unconstrained]
       if { [llength $pes] == 0 || [llength $pes] >= $cdc_path_cap } {
-        error "vtm_timing: [llength $pes] paths from $from to [get_full_name $end_pin]"
+        error "vtm_timing: [llength $pes] paths from $from to $end_name"
       }
+      set starts [dict create]
       foreach pe $pes {
+        set start [get_full_name [get_property $pe startpoint]]
+        set bounded [$pe is_path_delay]
+        set slack [get_property $pe slack]
+        set key [list $start $bounded]
+        if { [dict exists $starts $key] } {
+          set prev [dict get $starts $key]
+          if { ![string is double -strict $slack]
+            || ([string is double -strict $prev] && $prev <= $slack) } {
+            continue
+          }
+        }
+        dict set starts $key $slack
+      }
+      dict for { key slack } $starts {
         incr n_paths
-        if { ![$pe is_path_delay] } {
+        if { ![lindex $key 1] } {
           incr unbounded
-          set slack [get_property $pe slack]
           if { [string is double -strict $slack] } {
             set slack [format "%.1f" $slack]
           } else {
             set slack "unconstrained"
           }
           out [format "cdc %s %s unbounded_path start %s end %s slack %s" $from $to \
-            [get_full_name [get_property $pe startpoint]] [get_full_name $end_pin] $slack]
+            [lindex $key 0] $end_name $slack]
         }
       }
     }

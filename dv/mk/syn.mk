@@ -19,6 +19,10 @@
 #   make pnr-unit-selftest UNIT=<module>
 #                           after make pnr-unit: the report check on broken copies of its
 #                           report and metrics, each of which it must fail
+#   make synth-cdc-selftest the crossing check of the timing report on a small test design
+#                           (syn/selftest: the block's APB crossing and reset synchronisers):
+#                           passes on the design as it is and fails on each copy with one
+#                           planted unsynchronised path (syn/cdc_selftest.sh)
 #   make syn-unit UNIT=<module> [SYN_UNIT_HIER=1] [SYN_UNIT_PARAMS="NAME VALUE ..."
 #                 SYN_UNIT_TAG=<name>]
 #                           one unit alone, default parameters (the macro-cell configuration's)
@@ -304,3 +308,45 @@ pnr-unit-selftest:
 	@test -n "$(UNIT)" || { echo "pnr-unit-selftest: UNIT=<module> is required"; exit 1; }
 	@syn/check_timing_selftest.sh $(SYN_PNR_UNIT_DIR)/timing.rpt $(SYN_PNR_LOGS)/5_2_route.json \
 	  $(SYN_PNR_UNIT_DIR)/selftest
+
+# make synth-cdc-selftest: the crossing check of syn/vtm_timing.tcl and syn/check_timing.sh on
+# the test design vtm_cdc_st_top (syn/config/cdc_selftest.mk, syn/vtm.sdc), a few thousand
+# cells: the design as it is (synthesis, timing before placement) must pass; three copies, each
+# with one planted unsynchronised path (syn/cdc_selftest.sh plant), must fail on an unbounded
+# crossing path; the design after its clock tree, timed with recovery and removal checks, must
+# pass with syn/vtm.sdc and fail with a copy of it less test_mode_i's exception. Folder
+# $(SYN_CST_DIR), one subfolder per case. A synthesis or timing run that fails stops the target.
+SYN_CST_DIR = $(SYN_BUILD)/cdc-selftest
+SYN_CST_PLANTS = core_to_apb apb_to_core into_capture
+SYN_CST_VARS = VTM_ST_COPIES="$$(cat $(abspath $(SYN_CST_DIR))/$*/copies.txt)"
+SYN_CST_CHECK = syn/check_timing.sh "synth-cdc-selftest $(1)" $(SYN_CST_DIR)/$(2).rpt $(3) \
+  > $(SYN_CST_DIR)/$(2).check 2>&1; echo $$? > $(SYN_CST_DIR)/$(2).check.rc
+.PHONY: synth-cdc-selftest
+synth-cdc-selftest:
+	$(call syn_prepare,synth-cdc-selftest,$(SYN_CST_DIR))
+	@for c in design $(SYN_CST_PLANTS); do \
+	  $(MAKE) --no-print-directory syn-cst-case-$$c || { echo "synth-cdc-selftest: FAILED"; \
+	    exit 1; }; done
+	@$(MAKE) --no-print-directory syn-cst-placed || { echo "synth-cdc-selftest: FAILED"; exit 1; }
+	@syn/cdc_selftest.sh verdict $(SYN_CST_DIR)
+
+syn-cst-case-%:
+	@syn/cdc_selftest.sh plant $* $(SYN_CST_DIR)/$*
+	$(call syn_run_flow,synth-cdc-selftest $*,$(SYN_CST_DIR)/$*,cdc_selftest,$(SYN_CST_VARS),synth)
+	$(call syn_run_timing,synth-cdc-selftest $*,$(SYN_CST_DIR)/$*,cdc_selftest,$(SYN_CST_VARS),\
+	  1_synth.odb 1_synth.sdc unplaced)
+	@$(call SYN_CST_CHECK,$*,$*/timing,setup)
+
+# (The timing script reads its constraints from the results folder: both are copied there.)
+SYN_CST_PDIR = $(SYN_CST_DIR)/design
+SYN_CST_PRES = $(SYN_CST_PDIR)/results/asap7/vtm_cdc_st_top/base
+syn-cst-placed:
+	$(call syn_run_flow,synth-cdc-selftest placed,$(SYN_CST_PDIR),cdc_selftest,,cts,cts.log)
+	@cp syn/vtm.sdc $(SYN_CST_PRES)/vtm_source.sdc
+	@syn/cdc_selftest.sh nonexc syn/vtm.sdc $(SYN_CST_PRES)/vtm_noexc.sdc
+	$(call syn_run_timing,synth-cdc-selftest placed,$(SYN_CST_PDIR),cdc_selftest,,\
+	  4_cts.odb vtm_source.sdc placed,timing_placed)
+	$(call syn_run_timing,synth-cdc-selftest placed_noexc,$(SYN_CST_PDIR),cdc_selftest,,\
+	  4_cts.odb vtm_noexc.sdc placed,timing_placed_noexc)
+	@$(call SYN_CST_CHECK,placed,design/timing_placed,placed)
+	@$(call SYN_CST_CHECK,placed_noexc,design/timing_placed_noexc,placed)
