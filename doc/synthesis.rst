@@ -826,6 +826,25 @@ Timing, before placement, ideal clocks, each run:
 - The APB crossing: 51 and 35 endpoints, all bounded, worst slack against the bound 1,849.8 and
   1,850.1 ps (WC), 1,934.0 and 1,933.8 ps (BC).
 
+Timing of the block with the present constraints (each crossing path bounded, ``test_mode_i``'s
+exception, no other false path between the clocks): the database of ``make synth`` on the RTL of
+``c64ae1c`` (memory check at 4,096 bits, which every unit's synthesis passes; ``make synth``
+passes), timed as ``make synth``'s timing step does (``syn/vtm_timing.tcl``, the lanes by their
+timing models, ``syn/check_timing.sh``), by hand with the present ``syn/vtm.sdc``: passes.
+
+- 964,004 standard cells outside the lanes and 106 RAM macros.
+- WC setup +206.5 ps (QR engine 0's ``u_out/busy_o`` to S2's 4D processor input register
+  ``pi_x_q[24]``, 38 cells), BC setup +1,144.2 ps (the same start), no failing setup endpoint at
+  either corner. Hold +47.7 ps (WC) and -2.0 ps (BC), into a RAM macro's write-data pin of the
+  distributor as in run 6 (not checked before the clock tree).
+- The six clock gates: setup +1,188.5 ps (WC) and +1,298.8 ps (BC), from ``test_mode_i``; hold
+  +148.0 ps (WC) and +72.4 ps (BC).
+- The crossing: 51 paths to 51 endpoints from the APB clock to the core clock and 35 to 35 back,
+  every one bounded (the netlist has no other path between the clocks), worst slack against the
+  bound 1,849.8 and 1,850.8 ps (WC), 1,934.0 and 1,934.2 ps (BC); no hold-checked crossing path.
+  ``test_mode_i`` reaches 10 asynchronous pins of APB-clock flops and no APB-clock data pin
+  (OpenSTA's ``get_fanout`` on the same database, by hand).
+
 These top-level figures are of the synthesized netlist as it is (the flow's synthesis maps without
 ABC, inserts no buffers and sizes no cell for its load): a net that fans out to many macro pins
 is slow here. The units' own figures (``make syn-unit``) are timed after the flow's floorplan
