@@ -92,8 +92,9 @@ set_false_path -from [get_ports {rst_ni presetn_i}]
 # path between the two clocks, take precedence over set_max_delay in OpenSTA (the bounded paths
 # would not be timed at all), so the clocks are not grouped and no path between them is declared
 # false except test_mode_i's below. Every other path between the clocks is timed at the clocks'
-# edge relationship, which no unsynchronised path has a reason to meet: syn/vtm_timing.tcl
-# reports every path between the clocks and fails on any that is not bounded here.
+# edge relationship, which says nothing about an unsynchronised path: syn/vtm_timing.tcl
+# reports every path between the clocks, and syn/check_timing.sh fails on any that is not
+# bounded here, whatever its slack.
 set cdc_bound $core_period
 
 # Crossing registers, by their instance names in the netlist (Yosys names a flop after the
