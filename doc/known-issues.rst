@@ -294,25 +294,21 @@ Targets not met and checks not run
   endpoint (:doc:`synthesis`, "make synth"). The lane of the second area pass in run 6: +167.2 ps
   at WC, +1,117.9 ps at BC, no failing endpoint.
 - Size of the block (not met): budget 3,000,000 cells (the architecture's area section). ``make
-  synth`` run 6c (RTL of ``10d4e32`` with the tile buffer's write register and the distributor's
-  send register): 4.61 million cells (6.15 million in run 5, 7.76 million in run 4), of which the
-  four lanes 3.64 million (910,121 each, budget 500,000), the two QR engines 454,222 (227,111
-  each, budget 130,000), the two rotation replays 254,972 (127,486 each in the hierarchical run;
-  ``make syn-unit`` gives 119,387 on that RTL and 114,269 with the shared micro-rotation module,
-  budget 120,000), the two tile buffers 38,448 (19,224 each) and the distributor 33,462; 106 RAM
+  synth`` run 7 (RTL of ``c64ae1c``): 4.60 million cells (6.15 million in run 5, 7.76 million in
+  run 4), of which the four lanes 3.64 million (910,121 each, budget 500,000), the two QR engines
+  455,680 (227,840 each, budget 130,000), the two rotation replays 252,380 (126,190 each in the
+  hierarchical run; ``make syn-unit`` gives 114,269 with the shared micro-rotation module,
+  budget 120,000), the two tile buffers 37,980 (18,990 each) and the distributor 33,544; 106 RAM
   macros (:doc:`synthesis`, "make synth"). The lanes are 79 % of the block.
-- Top-level timing: ``make synth`` run 6c passes at both corners (worst setup +224.2 ps at WC,
-  inside a QR engine). Run 6 failed at WC (-1,071.7 ps, 856 endpoints: the tile buffer's row RAM
-  write enables and masks, decoded from the beat register and fanned out to 64 macro pins per
-  lane) and run 6b (-408.7 ps, 72 endpoints: the distributor's R RAM read addresses from its
-  order queue's head); both were fixed in the RTL by a register in front of the RAM ports, which
-  adds one cycle to the tile buffer's latency (6 cycles from a slot's last beat to its first
-  element) and one to the distributor's (4 cycles from a source handshake to the lane). These
-  figures are of the synthesized netlist before any buffering or sizing; no placement was run on
-  the block. The run 5 paths through the reset net are gone: ``vtm_fifo_ram`` no longer uses its
-  reset as data (its RAM addresses are held inside the RAM in every state instead). Runs 6b and
-  6c took the other units' netlists of run 6; the shared micro-rotation module, the RAM
-  wrapper's single body and the DP include file came after run 6 and are not in it.
+- Top-level timing: ``make synth`` run 7 passes at both corners (worst setup +206.5 ps at WC,
+  inside a QR engine), also when its database is timed again with the present constraints (no
+  false path between the clocks but ``test_mode_i``'s into the APB flops' reset pins; every path
+  between the clocks is one of the 86 bounded handshake paths). That second timing was run by
+  hand as ``make synth``'s timing step runs it, not by the target itself. These figures are of
+  the synthesized netlist before any buffering or sizing; no placement was run on the block.
+  The recovery and removal check of ``test_mode_i``'s exception is made only after the clock
+  tree: at the top it has not been run (no ``make pnr``), on the test design of ``make
+  synth-cdc-selftest`` it passes.
 - Unit synthesis (``make syn-unit``, :doc:`synthesis`, "Results"): the job manager, write DMA,
   tile buffer, distributor, rotation replay, debug unit, register file and APB crossing were
   synthesized again on the RTL of the start of this release's work; the read DMA and the output
@@ -332,12 +328,15 @@ Targets not met and checks not run
   the shared micro-rotation module, whose replay and QR processors were synthesized alone, the
   tile buffer's write register and the distributor's send register, synthesized in runs 6b and
   6c, and the RAM wrapper's single body, which ``make syn-unit`` of the tile buffer and the
-  distributor showed unchanged).
-- ``make synth`` (macro-cell top): run 6c is the latest (above; :doc:`synthesis`, "make synth");
+  distributor showed unchanged). ``make synth`` run 7 synthesized every unit at the RTL of
+  ``c64ae1c``, all of the above included, with the memory check at 4,096 bits; ``make syn-unit``
+  was not run on that RTL, and no unit flow at the test chip's parameters ran with that check.
+- ``make synth`` (macro-cell top): run 7 is the latest (above; :doc:`synthesis`, "make synth");
   hold is reported, not checked, before the clock tree (-2.0 ps at BC into a RAM macro's
   write-data pin, from the QR engine's output register). ``make pnr`` (test-chip top through the
   layout flow) has not been run. Layout of units (``make pnr-unit``, :doc:`synthesis`, "Layout of
-  units"): ``vtm_job_mgr`` routed and passes at both corners on the RTL of ``10d4e32`` (18,941
+  units"): ``vtm_job_mgr`` routed and passes at both corners on the RTL of ``10d4e32`` with the
+  earlier memory limit of 16,384 bits (not run again with the platform's 4,096; 18,941
   cells, WC setup +431.3 ps, hold +82.7 ps WC and +37.4 ps BC, no router violation); ``vtm_rz_dist``
   at the test chip's parameters to the clock tree with 6 RAM macros (passes; not routed, and on
   the RTL before its send register); ``vtm_dbg`` to the clock tree (the flow's report: setup

@@ -828,6 +828,38 @@ Timing, before placement, ideal clocks, each run:
 - The APB crossing: 51 and 35 endpoints, all bounded, worst slack against the bound 1,849.8 and
   1,850.1 ps (WC), 1,934.0 and 1,933.8 ps (BC).
 
+Run 7 of ``make synth``, on the RTL of ``c64ae1c`` (the RTL of run 6c with the shared
+micro-rotation module, the RAM wrapper's single body, the DP include file and the ring start
+rule of the register file), from an empty folder, ``SYN_MACRO_PAR=4 SYN_CORES=2``, with the
+memory check at the platform's 4,096 bits, beside top-level simulator builds and tests (load 3
+to 11 on 8 cores): 1 h 36 min in all (the lane's hierarchical synthesis 1 h 20 min of Yosys, peak
+2.7 GB). Every unit's synthesis passes the memory check; the largest inferred memory per unit
+(the flow's ``mem_dump.py`` on each unit's ``mem.json``): 1,680 bits in the lane (the LLR unit),
+1,270 in the distributor, 696 in the rest of the top, 608 in the replay, 384 in the QR engine,
+290 in the write DMA, 136 in the tile buffer, 128 in the debug unit, 78 in the job manager.
+``make synth`` passes (its own timing step with the constraints of that commit, which still had
+the blanket false paths between the clocks; the figures below are the same with the present
+ones). Cells of each unit instance (the top's timing report; the lane from its synthesis report):
+
+=========================== ========= ========== ====== ==================================
+unit                        instances cells each macros budget (cells)
+=========================== ========= ========== ====== ==================================
+``vtm_lane``                4         910,121    0      500,000
+``vtm_qr_engine``           2         227,840    0      130,000
+``vtm_rot_replay``          2         126,190    4      120,000 (by ``make syn-unit``)
+``vtm_tile_buf``            2         18,990     8      25,000
+``vtm_dbg``                 1         74,449     32
+``vtm_job_mgr``             1         63,979     0
+``vtm_rz_dist``             1         33,544     36     40,000
+``vtm_wr_dma``              1         15,635     4
+rest of the top             1         30,357     10     the block's count less the units
+=========================== ========= ========== ====== ==================================
+
+The block: 964,004 standard cells outside the lanes and 4 x 910,121 in them, 4.60 million cells
+in all (budget 3,000,000, not met), and 106 RAM macros; the lanes are 79 % of it. Inside each lane
+(``abstract/vtm_lane_WC.rpt``, ``_BC.rpt``): worst register-to-register setup +167.2 ps at WC and
++1,117.9 ps at BC, hold +79.2 ps and +36.5 ps, as in run 6.
+
 Timing of the block with the present constraints (each crossing path bounded, ``test_mode_i``'s
 exception, no other false path between the clocks): the database of ``make synth`` on the RTL of
 ``c64ae1c`` (memory check at 4,096 bits, which every unit's synthesis passes; ``make synth``

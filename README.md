@@ -212,14 +212,17 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
 - Synthesis on asap7 at 2 ns before placement (`doc/synthesis.rst`): units by `make syn-unit`:
   the rotation replay 114,269 cells (budget 120,000), the tile buffer 19,525 plus 8 RAM macros
   (25,000), the distributor 35,208 plus 36 macros (40,000), each meeting 2 ns. The whole
-  macro-cell top (`make synth`, bottom up, the lanes by timing models; run 6 with the two fixes
-  below): 4.61 million cells (budget 3 million, **not met**) and 106 RAM macros; per lane
-  910,121 (budget 500,000, **not met**), per QR engine 227,111 (130,000, **not met**); inside each
-  lane +167.2 ps at the slow corner. At the top no setup path fails at either corner (worst
-  +224.2 ps at the slow corner) once the tile buffer's RAM writes and the distributor's R RAM
-  reads were registered, the paths that failed in that run; `make synth` passes. Hold is not
-  checked before the clock tree (-2.0 ps at the fast corner into a RAM macro's write data).
+  macro-cell top (`make synth`, bottom up, the lanes by timing models; run 7, RTL of c64ae1c,
+  memory check at the platform's 4,096 bits): 4.60 million cells (budget 3 million, **not met**)
+  and 106 RAM macros; per lane 910,121 (budget 500,000, **not met**), per QR engine 227,840
+  (130,000, **not met**); inside each lane +167.2 ps at the slow corner; `make synth` passes.
+  Its database timed again with the present `syn/vtm.sdc` (every crossing path bounded, no false
+  path between the clocks but `test_mode_i`'s into the APB flops' reset pins; the timing step of
+  `make synth` run by hand): no setup path fails at either corner (worst +206.5 ps at the slow
+  corner), and every path between the clocks is a bounded handshake path. Hold is not checked
+  before the clock tree (-2.0 ps at the fast corner into a RAM macro's write data). `make
+  synth-cdc-selftest` shows the crossing check failing on planted unsynchronised paths.
   `make pnr` has not been run; units laid out by `make pnr-unit`: `vtm_job_mgr` routed and
-  passes at both corners.
+  passes at both corners (RTL of 10d4e32, with the earlier memory limit; not run again).
 - Netlist simulation (`make netlist-qr`, `make netlist-lane`): the QR unit tests pass on a
   Yosys gate netlist of the engine, a lane test on a word-level netlist of the lane.
