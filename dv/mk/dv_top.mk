@@ -25,13 +25,9 @@ DV_TOP_CHK_UNITS := vtm_apb_cdc vtm_regs vtm_job_mgr vtm_rd_dma vtm_tile_buf vtm
   vtm_rot_replay vtm_rz_dist vtm_lane vtm_dp_unit vtm_llr_unit vtm_out_reorder vtm_wr_dma vtm_dbg
 DV_TOP_UNIT_CHK := $(foreach u,$(DV_TOP_CHK_UNITS),$(if $(filter %/$(u).sv,$(DV_TOP_RTL_LIST)),\
   $(sort $(wildcard dv/checkers/$(u)_*.sv))))
-# The ring controller's state-table properties (the module that make formal-ring proves, with its
-# bind statement), bound in every ring controller as in the job manager's unit testbench.
-DV_TOP_UNIT_CHK += $(if $(filter %/vtm_ring_ctrl.sv,$(DV_TOP_RTL_LIST)),\
-  dv/formal/vtm_ring_ctrl_fv.sv)
 DV_TOP_DEPS := $(filter-out %.py,$(wildcard dv/tb/* dv/tests/top/* dv/checkers/*.sv dv/common/*.sv \
   dv/common/*.f dv/model/*.cpp dv/model/*.h rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)) \
-  $(DV_TOP_UNIT_CHK) $(DV_TOP_RTL_F)
+  $(DV_TOP_RTL_F)
 # Compile jobs of one top-level build, per configuration (make test's shared-build stage gives
 # the macro cell, the longest build, all of JOBS and the test chip half of it). The generated C++
 # is compiled in DV_TOP_GROUPS groups of files whatever the number of jobs: fewer groups cost
