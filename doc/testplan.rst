@@ -74,8 +74,11 @@ Tests that exist
        ``formal-ring``: ``vtm_ring_ctrl`` (k-induction): every state change a row of the ring
        state table, ABORTING and DRAINING end once nothing is in flight, no fetch or start
        outside RUNNING, busy contexts killed while ABORTING; the same module is bound in the job
-       manager's and the top-level simulations. ``formal-wrdma``: ``vtm_wr_dma`` at 64-bit data,
-       a bounded check of 14 cycles from reset (not a proof; :doc:`known-issues`): W after AW,
+       manager's unit testbench, not in the top-level one (its assumption that the first cycle is
+       in reset fails at time 0 there, where a unit's reset comes from the reset synchroniser's
+       flop; the top-level builds run ``vtm_job_mgr_chk``'s start assertions instead).
+       ``formal-wrdma``: ``vtm_wr_dma`` at 64-bit data, a bounded check of 14 cycles from reset
+       (not a proof; :doc:`known-issues`): W after AW,
        WLAST on the burst's last beat, no AW on an outstanding ID, a vector retired only after
        the B of the burst with its last byte. Each target has a cover task; an undecided or
        timed-out task fails the target

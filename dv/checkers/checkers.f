@@ -29,7 +29,10 @@ dv/checkers/vtm_kb_dpq_bind.sv
 dv/checkers/vtm_apb_cdc_chk.sv
 dv/checkers/vtm_regs_chk.sv
 dv/checkers/vtm_job_mgr_chk.sv
-// The ring controller's state-table properties: the formal proof's module, bound in simulation too
+// The ring controller's state-table properties: the formal proof's module. It assumes that the
+// first cycle is in reset, so a simulation must hold the unit's reset from time 0 (the job
+// manager's unit testbench does; the top-level testbench, whose units take their reset from the
+// reset synchroniser's flop, does not bind it).
 dv/formal/vtm_ring_ctrl_fv.sv
 dv/checkers/vtm_job_mgr_bw_chk.sv
 dv/checkers/vtm_job_mgr_disp_chk.sv

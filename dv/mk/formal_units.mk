@@ -14,8 +14,9 @@
 #   make formal-ring      vtm_ring_ctrl: every state change is a row of the ring state table,
 #                         ABORTING and DRAINING end once nothing is in flight, no fetch or start
 #                         outside RUNNING, every busy context killed while ABORTING (ring 0,
-#                         every input free); simulation: the same module, bound by
-#                         dv/checkers/checkers.f and the job manager's unit testbench
+#                         every input free); simulation: the same module, bound by the
+#                         job manager's unit testbench (not at the top level: its assumption
+#                         that the first cycle is in reset fails at time 0 there)
 #   make formal-wrdma     vtm_wr_dma (64-bit data): a bounded check, 14 cycles from reset, not a
 #                         proof: W beats after their AW with WLAST on the burst's last beat, no
 #                         AW on an ID still outstanding, a vector retired only after the B of
