@@ -496,4 +496,27 @@ Verification not written
   "Mutation run"). ``di02`` (the distributor's lane choice) is killed by the new
   ``tb_dist_lanes``, which checks every vector's lane against the model; ``ro02`` is killed by
   ``tb_reorder_random`` (with one lane, ``tb_reorder_tc_random``, the fault changes nothing).
+- Ring starts: the ring controller's state-table properties (``vtm_ring_ctrl_fv``, proved by
+  ``make formal-ring``) are bound in the job manager's unit testbench only; at the top level the
+  assumption that the first cycle is in reset fails at time 0 (a unit's reset comes from the
+  reset synchroniser's flop), so the top-level builds check ring starts by ``vtm_job_mgr_chk``'s
+  ``a_start_alone`` and ``a_start_only`` instead. The proof assumes the register file's start
+  rule (``m_start_alone``), which ``vtm_regs_chk`` asserts in simulation and no proof covers.
+- An abort whose write reaches a DRAINING ring after the status writes of both its active jobs
+  were issued ends STOPPED with ERR_CODE ST_ABORTED and JOB_ERR while both jobs report ST_OK
+  (``top_ring_ctrl_race``, case b: every abort that took effect in its sweep). The ring state
+  table says that each active job completes with ST_ABORTED and does not say what a job whose
+  status write is already in flight reports; the test accepts ST_OK or ST_ABORTED per job.
+- Dispatcher tests: ``tb_jobmgr_recwait``'s own bound monitor was not shown failing on a broken
+  copy; a copy of the dispatcher that takes a tile outside the turns while the granted ring's
+  tile cannot go passes ``tb_jobmgr_starve``, ``tb_jobmgr_wrr`` and ``tb_jobmgr_recwait`` in both
+  parameter sets (no test makes that case happen). ``top_disp_rec_wait``'s macro-cell phase with
+  1-cycle memory alone does not reach the old checker's false stop (the count stops at the
+  bound); its 40-cycle phase and the test chip do.
+- A top-level run with Verilator's error limit raised (``+verilator+error+limit+N``) does not
+  stop on an assertion failure and can end "TEST PASSED" with exit status 0: the environment does
+  not count assertion failures itself. No make target sets that option.
+- ``make synth-cdc-selftest`` plants unsynchronised paths in a small test design under the top's
+  port names, not in the block's netlist; a unit run of ``vtm_apb_cdc`` (``syn/unit.sdc``) does
+  not time the crossing (its APB side has no clock there).
 - Only one seed per test runs in ``make test``.
