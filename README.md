@@ -178,10 +178,14 @@ top 710 s at -j 8, the test chip 358 s at -j 4); beside it `make lint` 176 s, `m
 `make formal` 89 s. On 8 cores with this release's last RTL (clean clone of 0262bd9, empty
 HOME, nothing else running): 1,132 s (19 minutes), green, `241 passed, 1 failed` (the listed
 `top_throughput`); beside it `make lint` 184 s (with the bind check), `make elab` 195 s, `make
-formal` 86 s (81e5c54, one tile-buffer simplification earlier: 1,264 s, the same counts). The build
-work's targets, 12 minutes on 8 cores and 45 on 2, are
-not met (19 minutes on 8 cores with 0262bd9; 46 minutes on 2 cores with dc8b713, whose suite had
-210 tests against 242 now; the 2-core run was not repeated); the 2-core run is inside the
+formal` 86 s (81e5c54, one tile-buffer simplification earlier: 1,264 s, the same counts). With
+the ring start rule, the dispatcher checker's record waits and their tests (clean clone of
+b58a136, empty HOME, 8 cores; a unit layout at low priority beside it): 1,272 s (21 minutes),
+green, `248 passed, 1 failed` (the listed `top_throughput`); shared simulators 1,012 s (the
+macro-cell top 657 s at -j 8, the test chip 369 s at -j 4); beside it `make lint` 215 s, `make
+elab` 241 s, `make formal` 113 s. The build work's targets, 12 minutes on 8 cores and 45 on 2,
+are not met (21 minutes on 8 cores with b58a136; 46 minutes on 2 cores with dc8b713, whose suite
+had 210 tests against 249 now; the 2-core run was not repeated); the 2-core run is inside the
 120-minute limit of one CI run and the aim of 60 minutes.
 
 ## Measured results
