@@ -442,9 +442,9 @@ Targets not met and checks not run
   make target.
 
 - CI time: the aim is ten minutes and the target of the build work was ``.ci/run`` within 12 minutes
-  on 8 cores and within 45 on 2. Latest figures: on 8 cores 1,072 s (18 minutes, green, 238 passed
-  and the listed ``top_throughput``) on a clean clone of cb643bc with an empty HOME, the last steps
-  of ``make synth`` and a unit synthesis beside it; on 2 cores 2,743 s (46 minutes, green, 207
+  on 8 cores and within 45 on 2. Latest figures: on 8 cores 1,272 s (21 minutes, green, 248 passed
+  and the listed ``top_throughput``) on a clean clone of b58a136 with an empty HOME, a unit layout
+  beside it; on 2 cores 2,743 s (46 minutes, green, 207
   passed and the 3 failures listed then) on a clean clone of dc8b713 with an empty HOME, ``taskset
   -c 0,1``, the other six cores busy with ``make synth``, unit syntheses and simulations (load 18 to
   27). The 2-core run is within the aim of 60 minutes and the 120-minute limit of one CI run, above
