@@ -330,13 +330,14 @@ Targets not met and checks not run
   6c, and the RAM wrapper's single body, which ``make syn-unit`` of the tile buffer and the
   distributor showed unchanged). ``make synth`` run 7 synthesized every unit at the RTL of
   ``c64ae1c``, all of the above included, with the memory check at 4,096 bits; ``make syn-unit``
-  was not run on that RTL, and no unit flow at the test chip's parameters ran with that check.
+  was not run on that RTL, and of the unit flows at the test chip's parameters only the job
+  manager's layout (``make pnr-unit UNIT=vtm_job_mgr``) ran with that check.
 - ``make synth`` (macro-cell top): run 7 is the latest (above; :doc:`synthesis`, "make synth");
   hold is reported, not checked, before the clock tree (-2.0 ps at BC into a RAM macro's
   write-data pin, from the QR engine's output register). ``make pnr`` (test-chip top through the
   layout flow) has not been run. Layout of units (``make pnr-unit``, :doc:`synthesis`, "Layout of
-  units"): ``vtm_job_mgr`` routed and passes at both corners on the RTL of ``10d4e32`` with the
-  earlier memory limit of 16,384 bits (not run again with the platform's 4,096; 18,941
+  units"): ``vtm_job_mgr`` routed and passes at both corners on the RTL of ``10d4e32``, and again
+  with the same figures on the RTL of ``0c26799`` with the memory check at 4,096 bits (18,941
   cells, WC setup +431.3 ps, hold +82.7 ps WC and +37.4 ps BC, no router violation); ``vtm_rz_dist``
   at the test chip's parameters to the clock tree with 6 RAM macros (passes; not routed, and on
   the RTL before its send register); ``vtm_dbg`` to the clock tree (the flow's report: setup

@@ -227,6 +227,7 @@ Figures come from the make target named beside them (`.ci/run` on a clean clone,
   before the clock tree (-2.0 ps at the fast corner into a RAM macro's write data). `make
   synth-cdc-selftest` shows the crossing check failing on planted unsynchronised paths.
   `make pnr` has not been run; units laid out by `make pnr-unit`: `vtm_job_mgr` routed and
-  passes at both corners (RTL of 10d4e32, with the earlier memory limit; not run again).
+  passes at both corners (run again on 0c26799 with the 4,096-bit memory check: 18,941 cells,
+  slow-corner setup +431.3 ps, hold +82.7 and +37.4 ps, no router violation).
 - Netlist simulation (`make netlist-qr`, `make netlist-lane`): the QR unit tests pass on a
   Yosys gate netlist of the engine, a lane test on a word-level netlist of the lane.
