@@ -575,7 +575,7 @@ floorplan.
   +509.9 ps (ring 0's token bucket, ``u_bw_bucket.int_q[0]`` to ``int_q[1]``, depth 21).
 - Routed again on the RTL and flow files of ``0c26799`` (the job manager's RTL as in ``10d4e32``;
   the memory check at the platform's 4,096 bits), ``make pnr-unit UNIT=vtm_job_mgr SYN_CORES=3``
-  from an empty folder at ``nice -n 10`` beside a ``.ci/run``, 17:44 to 18:32 UTC (the detailed
+  from an empty folder at ``nice -n 10`` beside a ``.ci/run``, 17:29 to 18:30 UTC (the detailed
   router five passes, 4,743 to 0 violations): passes with the same figures, 18,941 cells, 0
   router violations, no unrouted net, WC setup +431.3 ps, hold +82.7 ps (WC) and +37.4 ps (BC),
   BC setup +622.3 ps.
