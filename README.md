@@ -101,6 +101,8 @@ make netlist-qr   # the six QR engine tests on its Yosys netlist (large build; n
 make netlist-lane # tb_lane_tc_streams on the lane's Yosys netlist (not in make test)
 make synth        # macro-cell top bottom up on asap7, timing at both corners (hours; not in CI)
 make pnr-unit UNIT=<module> # one test-chip unit through the whole layout flow (not in CI)
+make synth-cdc-selftest # the clock-crossing check on a small test design: passes as it is,
+                        # fails on each planted unsynchronised path (not in CI)
 make coverage     # make test with line and branch coverage, per-unit table (not in CI)
 make mutants      # 30 planted faults drawn from the fault table, killed or not (not in CI)
 ```
